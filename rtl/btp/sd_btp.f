@@ -1,0 +1,1 @@
+rtl/btp/sd_btp.sv

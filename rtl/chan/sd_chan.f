@@ -1,0 +1,1 @@
+rtl/chan/sd_chan.sv

@@ -1,0 +1,1 @@
+rtl/det/sd_det.sv

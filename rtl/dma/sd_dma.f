@@ -1,0 +1,1 @@
+rtl/dma/sd_dma.sv

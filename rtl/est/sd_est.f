@@ -1,0 +1,1 @@
+rtl/est/sd_est.sv

@@ -1,0 +1,1 @@
+rtl/fe/sd_fe.sv

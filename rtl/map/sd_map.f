@@ -1,0 +1,1 @@
+rtl/map/sd_map.sv

@@ -1,0 +1,1 @@
+rtl/mf/sd_mf.sv

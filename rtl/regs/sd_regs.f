@@ -1,0 +1,1 @@
+rtl/regs/sd_regs.sv

@@ -1,0 +1,16 @@
+rtl/pkg/sd_pkg.sv
+rtl/common/sd_ram_sp.sv
+rtl/common/sd_ram_tp.sv
+-f rtl/fe/sd_fe.f
+-f rtl/chan/sd_chan.f
+-f rtl/tune/sd_tune.f
+-f rtl/mf/sd_mf.f
+-f rtl/det/sd_det.f
+-f rtl/est/sd_est.f
+-f rtl/trk/sd_trk.f
+-f rtl/map/sd_map.f
+-f rtl/btp/sd_btp.f
+-f rtl/dma/sd_dma.f
+-f rtl/regs/sd_regs.f
+rtl/top/sd_lane.sv
+rtl/top/sd_bdm.sv

@@ -1,0 +1,1 @@
+rtl/trk/sd_trk.sv

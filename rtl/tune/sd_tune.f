@@ -1,0 +1,1 @@
+rtl/tune/sd_tune.sv
