@@ -1,0 +1,198 @@
+sd_chan: polyphase channelizer
+==============================
+
+sd_chan splits the 64 Msps complex input into 16 channels of 8 Msps on a 4 MHz grid.
+It is a 2x oversampled polyphase filter bank: a 192-tap prototype in 16 branches of 12 taps, decimation 8, and a 2-parallel radix-2 MDC 16-point FFT.
+Both lanes get one item per clock.
+Lane 0 carries channels 0 to 7 and lane 1 carries channels 8 to 15, with the channel field giving k and k - 8.
+Channel 8 (Nyquist) is unused, and its slot leaves with valid low.
+
+Definition
+----------
+
+For channel k and output frame n the unit computes::
+
+   y_k[n] = sum_{m=0}^{191} h[m] x[8n - m] exp(-j 2 pi k (8n - m) / 16)
+
+where x[s] is the s-th valid input after reset and h is the prototype with a DC gain of exactly one.
+Channel k is centred on 4k MHz for k <= 7 and on 4(k - 16) MHz for k >= 9.
+A tone at f MHz above the centre of channel k leaves that channel as exp(+j 2 pi f n / 8).
+The exp(-j 2 pi k 8n / 16) = (-1)^(kn) factor is the odd-frame rotation of the 2x oversampled structure, and it is applied inside the unit, so every channel leaves at baseband.
+
+Structure
+---------
+
+With m = 8j + p (p = 0..7, j = 0..23) the sum splits into eight delay chains.
+Chain p holds x[8n - p - 8j] and shifts once per frame, when input 8n - p arrives, so each chain register loads once every eight clocks.
+The even taps of chain p form branch p and the odd taps form branch p + 8.
+The item of frame phase t (input 8n + t) reads chain -t mod 8, in the same clock that shifts it, so chain 0 takes its newest tap straight from the input register.
+One clock therefore needs 24 taps, 24 coefficients h[8j + p] and 24 coefficient-by-complex products, giving the pair (v_p, v_{p+8}) in the order p = 0, 7, 6, ..., 1.
+
+Writing the FFT input as u_i = v_{-i mod 16} turns the channel sum into a plain forward DFT of u, and the pair read at phase t is (u_t, u_{t+8}) in natural order except that the two values are exchanged for t >= 1.
+The odd-frame rotation is the same exchange, because swapping v_p and v_{p+8} negates every odd channel.
+Both are folded into one swap bit that flips the sign of the first butterfly's difference, so they cost no multiplier.
+
+The FFT is a radix-2 decimation-in-frequency MDC with two paths.
+Stage s pairs items 8 / 2^s apart through a commutator with delay lines of 4, 2 and 1 items.
+Stages 1 and 2 multiply the difference path by W16^t and W16^(2t), stage 3 rotates by -j inside its butterfly and stage 4 has no twiddle.
+The pairs leave in bit-reversed order with channel k on the upper path and k + 8 on the lower path, which matches the lane split.
+
+Every register of the datapath loads only with a valid item, and the delay lines of the chains and the commutators advance per item, not per clock.
+A gap in i_valid therefore holds items in place and the output follows in item time.
+The only state that is reset is the frame phase, the frame parity, a fill count and the valid and tag bits, because the rest are pure delay lines.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - step
+   * - 1
+     - input register, chain shift
+   * - 2
+     - tap and coefficient select
+   * - 3
+     - 48 real products
+   * - 4 to 7
+     - two 12-term adder trees, rounding to the branch format
+   * - 8 to 10
+     - stage 1: butterfly, twiddle products, twiddle sums
+   * - 11 to 13
+     - stage 2 (commutator delay 4 items)
+   * - 14
+     - stage 3 (commutator delay 2 items)
+   * - 15
+     - stage 4 (commutator delay 1 item)
+   * - 16
+     - output rounding and saturation into o_lane
+
+Output slot s of frame n (s = 0..7, channel bitrev(s) on lane 0) leaves 16 clocks after input 8n + s + 7 was presented on i_data.
+With continuous input this is 23 + s clocks after x[8n] was presented, so channels 0 and 8 come 23 clocks after x[8n] and channels 7 and 15 come 30 clocks after it.
+The slot order is 0, 4, 2, 6, 1, 5, 3, 7 on lane 0 and the same plus 8 on lane 1.
+sd_fe delays the ADC sample by 3 clocks, so channel k of frame n leaves in clock 8n + 26 + s of the time base, where s is the slot of k.
+
+The first frame with valid outputs after reset is n = 24, the first whose 192 taps were all written after reset (x[1] to x[192]).
+Earlier slots leave with valid low.
+
+Fixed-point formats
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - format
+   * - input x
+     - signed 16 bits per rail
+   * - prototype h
+     - signed 18 bits, 20 fraction bits, sum exactly 2^20
+   * - product and branch sum
+     - 34 and 38 bits, 20 fraction bits, never rounded
+   * - branch output v
+     - signed 18 bits, 4 fraction bits, round half up
+   * - twiddles
+     - signed 16 bits, 14 fraction bits, products rounded half up
+   * - FFT stage outputs
+     - 19, 20, 21 and 22 bits, 4 fraction bits
+   * - output y
+     - signed 16 bits per rail, round half up then saturate to -32768..32767
+
+The generator checks that no branch can overflow its 18 bits: the largest sum of absolute coefficients of one branch is 0.140, so a branch output stays below 0.140 x 32768 x sqrt(2) = 6490 in magnitude, under the 8192 that the format holds.
+Each FFT stage adds one bit, which covers the growth of its butterfly.
+The output saturates only for inputs whose channel content exceeds full scale (the sum of absolute coefficients is 1.65).
+
+Prototype
+---------
+
+The prototype is a 192-tap Parks-McClellan design with a passband to 2.4 MHz and a stopband from 5.6 MHz (64 MHz sample rate, stopband weight 30), normalized to a DC gain of one.
+Everything from 5.6 MHz up aliases onto the passband at the 8 Msps output.
+``rtl/chan/gen_chan_coeffs.py`` designs it, quantizes it to 18 bits, places the rounding residue on the two centre taps, checks ripple, rejection and branch gain, and writes ``rtl/chan/sd_chan_coeffs_pkg.sv`` with the twiddle table.
+The unquantized design reaches about 165 dB of rejection, so the figure below is set by the 18-bit coefficients.
+
+Verification
+------------
+
+The testbench drives one stimulus per test from random initial state and checks every clock against the input history: valid, channel field, slot order, lane pairing and the Nyquist slot.
+It writes inputs and outputs to files in the simulation directory.
+``dv/unit/chan/check.py`` computes y_k[n] from the definition above in double precision with the committed coefficients, clips it to the output range, and requires at least 60 dB SQNR in every channel whose reference power is at least 60 dB above the output rounding noise (1/6 LSB^2).
+A weaker channel cannot show 60 dB through a 16-bit output, so it is held to an error of at most 1 LSB rms instead.
+For the stopband stimulus it also measures, from the hardware output, the rejection of the tone in every channel whose centre is at least 5.6 MHz away.
+
+The figures below were measured by ``make test`` (tests chan_*).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - channels held to 60 dB
+     - worst SQNR (dB)
+   * - chan_tones
+     - one tone per used channel, random offset within 2 MHz, -24 dBFS each
+     - 15
+     - 73.5
+   * - chan_edges_up
+     - one tone per used channel at +2.4 MHz
+     - 15
+     - 73.2
+   * - chan_edges_down
+     - one tone per used channel at -2.4 MHz
+     - 15
+     - 73.4
+   * - chan_nyquist
+     - tones at 32 MHz (-4 dBFS) and 30 MHz
+     - 2
+     - 84.3
+   * - chan_noise
+     - complex Gaussian noise, 6000 rms per rail
+     - 15
+     - 76.5
+   * - chan_full_scale
+     - full-scale tone at 21 MHz
+     - 2
+     - 96.7
+   * - chan_saturate
+     - full-scale complex square wave at 12.5 MHz, output saturates
+     - 15
+     - 76.6
+   * - chan_small
+     - one tone per used channel, -30 dBFS each
+     - 15
+     - 67.5
+   * - chan_stopband
+     - tone at 13.6 MHz, -0.8 dBFS
+     - 2
+     - 93.7
+   * - chan_gaps
+     - as chan_tones with 30% of clocks idle
+     - 15
+     - 73.5
+   * - chan_reset
+     - as chan_tones with a reset after input 1203
+     - 15 per segment
+     - 73.2
+
+In every test the channels below the 60 dB level stayed within 0.40 LSB rms of the reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - required
+     - measured
+   * - passband ripple to 2.4 MHz, committed coefficients
+     - flat (checked against 0.01 dB)
+     - 0.0001 dB peak to peak
+   * - alias rejection from 5.6 MHz, committed coefficients
+     - 80 dB
+     - 97.0 dB
+   * - stopband rejection at the hardware output (chan_stopband, worst channel)
+     - 80 dB
+     - 96.5 dB
+
+In the stopband test, 11 of the 13 channels that lie 5.6 MHz or more from the tone gave an all-zero output, so only a bound (100.3 dB, set by the output LSB) is known for them.
+The measured 96.5 dB comes from channel 1 and is close to the rounding floor as well.
+
+The small-signal case shows the limit of the 16-bit output: a tone at -30 dBFS gives about 68 dB, and one below about -38 dBFS cannot reach 60 dB, whatever the internal precision.

@@ -1,0 +1,127 @@
+// Channelizer branch pair: 24 coefficient products and two 12-term adder trees.
+module sd_chan_mac
+  import sd_pkg::*;
+  import sd_chan_coeffs_pkg::*;
+  import sd_chan_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
+    input  tag_t                     i_tag,
+    input  cplx_t   [CHAIN_TAPS-1:0] i_data,
+    input  coef_t   [CHAIN_TAPS-1:0] i_coef,
+    output logic                     o_valid,
+    output tag_t                     o_tag,
+    output branch_t                  o_low,    // branch p, even taps
+    output branch_t                  o_high    // branch p + 8, odd taps
+);
+
+  localparam int unsigned GROUPS = 2;
+  localparam int unsigned RAILS = 2;
+  localparam int unsigned TERMS = CHAIN_TAPS / GROUPS;
+  localparam int unsigned STAGES = 5;
+  localparam int unsigned LEVEL1 = TERMS / 2;
+  localparam int unsigned LEVEL2 = LEVEL1 / 2;
+  localparam logic signed [BRANCH_SUM_W-1:0] ROUND = BRANCH_SUM_W'(1) <<< (BRANCH_SHIFT - 1);
+
+  typedef logic signed [BRANCH_SUM_W-1:0] sum_t;
+
+  logic [STAGES-1:0] valid_r;
+  tag_t tag_r[STAGES];
+
+  sum_t product_r[GROUPS][RAILS][TERMS];
+  sum_t level1_r[GROUPS][RAILS][LEVEL1];
+  sum_t level2_r[GROUPS][RAILS][LEVEL2];
+  sum_t level3_r[GROUPS][RAILS][2];
+  sum_t total[GROUPS][RAILS];
+
+  // VALID AND TAG PIPELINE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      for (int s = 0; s < STAGES; s++) begin
+        tag_r[s] <= '0;
+      end
+    end else begin
+      valid_r <= {valid_r[STAGES-2:0], i_valid};
+      if (i_valid) begin
+        tag_r[0] <= i_tag;
+      end
+      for (int s = 1; s < STAGES; s++) begin
+        if (valid_r[s-1]) begin
+          tag_r[s] <= tag_r[s-1];
+        end
+      end
+    end
+  end
+
+  // PRODUCTS
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int k = 0; k < TERMS; k++) begin
+          product_r[g][0][k] <= BRANCH_SUM_W'(i_data[GROUPS*k+g].re * i_coef[GROUPS*k+g]);
+          product_r[g][1][k] <= BRANCH_SUM_W'(i_data[GROUPS*k+g].im * i_coef[GROUPS*k+g]);
+        end
+      end
+    end
+  end
+
+  // ADDER TREE
+  // The rounding constant rides on the odd leg of the third level.
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int r = 0; r < RAILS; r++) begin
+        if (valid_r[0]) begin
+          for (int k = 0; k < LEVEL1; k++) begin
+            level1_r[g][r][k] <= product_r[g][r][2*k] + product_r[g][r][2*k+1];
+          end
+        end
+        if (valid_r[1]) begin
+          for (int k = 0; k < LEVEL2; k++) begin
+            level2_r[g][r][k] <= level1_r[g][r][2*k] + level1_r[g][r][2*k+1];
+          end
+        end
+        if (valid_r[2]) begin
+          level3_r[g][r][0] <= level2_r[g][r][0] + level2_r[g][r][1];
+          level3_r[g][r][1] <= level2_r[g][r][2] + ROUND;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int r = 0; r < RAILS; r++) begin
+        total[g][r] = level3_r[g][r][0] + level3_r[g][r][1];
+      end
+    end
+  end
+
+  // BRANCH OUTPUTS
+  always_ff @(posedge i_clk) begin
+    if (valid_r[3]) begin
+      o_low.re  <= total[0][0][BRANCH_SHIFT+:BRANCH_W];
+      o_low.im  <= total[0][1][BRANCH_SHIFT+:BRANCH_W];
+      o_high.re <= total[1][0][BRANCH_SHIFT+:BRANCH_W];
+      o_high.im <= total[1][1][BRANCH_SHIFT+:BRANCH_W];
+    end
+  end
+
+  assign o_valid = valid_r[4];
+  assign o_tag   = tag_r[4];
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The generator bounds every branch gain, so the dropped top bits are copies of the sign.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_range
+    for (genvar r = 0; r < RAILS; r++) begin : g_rail
+      a_branch_fits :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          valid_r[3] |-> (total[g][r] >>> (BRANCH_SHIFT + BRANCH_W - 1)) == 0
+          || (total[g][r] >>> (BRANCH_SHIFT + BRANCH_W - 1)) == -1);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,131 @@
+// Channelizer input side: branch delay chains, tap selection and frame tags.
+module sd_chan_poly
+  import sd_pkg::*;
+  import sd_chan_coeffs_pkg::*;
+  import sd_chan_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_valid,
+    input  cplx_t                  i_data,
+    output logic                   o_valid,
+    output tag_t                   o_tag,
+    output cplx_t [CHAIN_TAPS-1:0] o_data,
+    output coef_t [CHAIN_TAPS-1:0] o_coef
+);
+
+  localparam int unsigned FRAMES_W = $clog2(FILL_FRAMES + 1);
+
+  // FRAME COUNTERS
+  logic [PHASE_W-1:0] phase_r;
+  logic [FRAMES_W-1:0] frames_r;
+  logic odd_r;
+
+  // INPUT REGISTER
+  logic in_valid_r;
+  cplx_t in_data_r;
+  logic [PHASE_W-1:0] in_phase_r;
+  logic in_odd_r;
+  logic in_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+      frames_r <= '0;
+      odd_r <= 1'b0;
+      in_valid_r <= 1'b0;
+      in_phase_r <= '0;
+      in_odd_r <= 1'b0;
+      in_ok_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_valid;
+      if (i_valid) begin
+        phase_r <= phase_r + 1'b1;
+        in_phase_r <= phase_r;
+        in_odd_r <= odd_r;
+        in_ok_r <= frames_r == FRAMES_W'(FILL_FRAMES);
+        if (phase_r == PHASE_W'(DECIMATION - 1)) begin
+          odd_r <= !odd_r;
+          if (frames_r != FRAMES_W'(FILL_FRAMES)) begin
+            frames_r <= frames_r + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      in_data_r <= i_data;
+    end
+  end
+
+  // BRANCH CHAINS
+  // Chain p holds x[8n - p - 8j] for tap j. The item of phase t is read from
+  // chain -t mod 8 in the same clock that shifts it into that chain, so chain 0
+  // takes its newest tap straight from the input register.
+  logic [PHASE_W-1:0] chain_sel;
+  cplx_t tap_view[DECIMATION][CHAIN_TAPS];
+
+  assign chain_sel = PHASE_W'(0) - in_phase_r;
+
+  for (genvar p = 0; p < DECIMATION; p++) begin : g_chain
+    localparam int unsigned LENGTH = (p == 0) ? CHAIN_TAPS - 1 : CHAIN_TAPS;
+    cplx_t chain_r[LENGTH];
+
+    always_ff @(posedge i_clk) begin
+      if (in_valid_r && chain_sel == PHASE_W'(p)) begin
+        chain_r[0] <= in_data_r;
+        for (int j = 1; j < LENGTH; j++) begin
+          chain_r[j] <= chain_r[j-1];
+        end
+      end
+    end
+
+    for (genvar j = 0; j < CHAIN_TAPS; j++) begin : g_view
+      if (p == 0 && j == 0) begin : g_head
+        assign tap_view[p][j] = in_data_r;
+      end else if (p == 0) begin : g_shifted
+        assign tap_view[p][j] = chain_r[j-1];
+      end else begin : g_plain
+        assign tap_view[p][j] = chain_r[j];
+      end
+    end
+  end
+
+  // TAP SELECTION
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_valid <= 1'b0;
+      o_tag   <= '0;
+    end else begin
+      o_valid <= in_valid_r;
+      if (in_valid_r) begin
+        o_tag.phase <= in_phase_r;
+        o_tag.ok <= in_ok_r;
+        o_tag.swap <= (in_phase_r != '0) ^ in_odd_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_valid_r) begin
+      for (int j = 0; j < CHAIN_TAPS; j++) begin
+        o_data[j] <= tap_view[chain_sel][j];
+        o_coef[j] <= COEF[DECIMATION*j+int'(chain_sel)];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_frames_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_r <= FRAMES_W'(FILL_FRAMES));
+  a_ok_after_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_valid_r && in_ok_r |-> frames_r == FRAMES_W'(FILL_FRAMES));
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
+`endif
+
+endmodule
