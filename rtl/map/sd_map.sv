@@ -2,12 +2,365 @@
 module sd_map
   import sd_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  sym_item_t                i_sym,
-    input  burst_hdr_t               i_hdr,
-    output llr_item_t                o_llr,
-    output burst_hdr_t               o_hdr,
-    output burst_end_t               o_end
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  sym_item_t  i_sym,
+    input  burst_hdr_t i_hdr,
+    output llr_item_t  o_llr,
+    output burst_hdr_t o_hdr,
+    output burst_end_t o_end
 );
+
+  localparam int unsigned FRAC = 8;  // fraction bits of the metrics, in sample LSBs
+  localparam int unsigned DIAG_K_W = 25;  // signed coefficient
+  localparam logic signed [DIAG_K_W-1:0] DIAG_K = 25'sd11863283;  // 2^24 / sqrt(2)
+  localparam int unsigned DIAG_FRAC = 24;
+  localparam int unsigned DIAG_PROD_W = SAMPLE_W + DIAG_K_W;
+  localparam int unsigned SOFT_W = SAMPLE_W + 1 + FRAC;  // x, y, s, d
+  localparam int unsigned LAMBDA_W = SOFT_W + 2;
+  localparam int unsigned MANT_W = 16;
+  localparam int unsigned EXP_W = 5;
+  localparam int unsigned SCALED_W = LAMBDA_W + MANT_W + 1;
+  localparam int unsigned ROUND_W = 8;  // LLR with one extra bit before rounding
+  localparam int unsigned STAGES = 7;
+  localparam int unsigned BITS_MAX = 3;
+
+  typedef logic signed [DIAG_PROD_W-1:0] diag_prod_t;
+  typedef logic signed [SOFT_W-1:0] metric_t;
+  typedef logic signed [LAMBDA_W-1:0] lambda_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [ROUND_W-1:0] half_t;
+  typedef logic signed [LLR_W-1:0] llr_t;
+
+  typedef struct packed {
+    carrier_t carrier;
+    logic first;
+    logic last;
+    logic dropped;
+    mod_t modulation;
+    logic llr6;
+    logic [MANT_W-1:0] mant;
+    logic [EXP_W-1:0] exponent;
+  } tag_t;
+
+  function automatic metric_t max_of(input metric_t a, input metric_t b);
+    return (a >= b) ? a : b;
+  endfunction
+
+  function automatic metric_t min_of(input metric_t a, input metric_t b);
+    return (a <= b) ? a : b;
+  endfunction
+
+  function automatic metric_t abs_of(input metric_t a);
+    return a[SOFT_W-1] ? -a : a;
+  endfunction
+
+  // floor(p 2^-(e+7)) saturated to 8 bits
+  function automatic half_t scale_down(input scaled_t product, input logic [EXP_W-1:0] exponent);
+    scaled_t shifted;
+    shifted = product >>> ({1'b0, exponent} + 6'd7);
+    if (shifted > scaled_t'(127)) return half_t'(127);
+    if (shifted < scaled_t'(-128)) return half_t'(-128);
+    return half_t'(shifted);
+  endfunction
+
+  // round half up and saturate to 6 or 4 bits, 4-bit LLRs sign-extended
+  function automatic llr_t finish(input half_t half, input logic llr6);
+    logic signed [ROUND_W:0] rounded;
+    rounded = ((ROUND_W + 1)'(half) + 9'sd1) >>> 1;
+    if (llr6) begin
+      if (rounded > 9'sd31) return 6'sd31;
+      if (rounded < -9'sd32) return -6'sd32;
+    end else begin
+      if (rounded > 9'sd7) return 6'sd7;
+      if (rounded < -9'sd8) return -6'sd8;
+    end
+    return llr_t'(rounded);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // BURST SETTINGS
+  // ---------------------------------------------------------------------------
+  logic [LANE_CH_W-1:0] in_channel;
+  tag_t in_tag;
+  mod_t mod_r[LANE_CHANNELS];
+  logic [LANE_CHANNELS-1:0] llr6_r;
+  logic [MANT_W-1:0] mant_r[LANE_CHANNELS];
+  logic [EXP_W-1:0] exponent_r[LANE_CHANNELS];
+
+  assign in_channel = i_sym.carrier[LANE_CH_W-1:0];
+
+  always_comb begin
+    in_tag.carrier = i_sym.carrier;
+    in_tag.first = i_sym.first;
+    in_tag.last = i_sym.last;
+    in_tag.dropped = i_sym.dropped;
+    if (i_sym.first) begin
+      in_tag.modulation = i_hdr.desc.modulation;
+      in_tag.llr6 = i_hdr.desc.cfg.llr6;
+      in_tag.mant = i_hdr.llr_mant;
+      in_tag.exponent = i_hdr.llr_exp;
+    end else begin
+      in_tag.modulation = mod_r[in_channel];
+      in_tag.llr6 = llr6_r[in_channel];
+      in_tag.mant = mant_r[in_channel];
+      in_tag.exponent = exponent_r[in_channel];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sym.valid && i_sym.first) begin
+      mod_r[in_channel] <= i_hdr.desc.modulation;
+      llr6_r[in_channel] <= i_hdr.desc.cfg.llr6;
+      mant_r[in_channel] <= i_hdr.llr_mant;
+      exponent_r[in_channel] <= i_hdr.llr_exp;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TAGS AND HEADERS
+  // ---------------------------------------------------------------------------
+  logic [STAGES-1:0] valid_r;
+  tag_t tag_r[STAGES-1];
+  burst_hdr_t hdr_r[STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[STAGES-2:0], i_sym.valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sym.valid) tag_r[0] <= in_tag;
+    if (i_sym.valid && i_sym.first) hdr_r[0] <= i_hdr;
+    for (int s = 1; s < STAGES - 1; s++) begin
+      if (valid_r[s-1]) tag_r[s] <= tag_r[s-1];
+    end
+    for (int s = 1; s < STAGES; s++) begin
+      if (valid_r[s-1] && tag_r[s-1].first) hdr_r[s] <= hdr_r[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // M1, M2: DIAGONAL PROJECTIONS
+  // ---------------------------------------------------------------------------
+  // s = (x + y) / sqrt(2), d = (x - y) / sqrt(2), everything with FRAC fraction bits
+  sample_t m1_re_r;
+  sample_t m1_im_r;
+  diag_prod_t m2_re_k_r;
+  diag_prod_t m2_im_k_r;
+  sample_t m2_re_r;
+  sample_t m2_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_sym.valid) begin
+      m1_re_r <= i_sym.data.re;
+      m1_im_r <= i_sym.data.im;
+    end
+    if (valid_r[0]) begin
+      m2_re_k_r <= m1_re_r * DIAG_K;
+      m2_im_k_r <= m1_im_r * DIAG_K;
+      m2_re_r   <= m1_re_r;
+      m2_im_r   <= m1_im_r;
+    end
+  end
+
+  logic signed [DIAG_PROD_W:0] diag_sum;
+  logic signed [DIAG_PROD_W:0] diag_diff;
+  metric_t m3_x_r;
+  metric_t m3_y_r;
+  metric_t m3_s_r;
+  metric_t m3_d_r;
+
+  assign diag_sum  = (DIAG_PROD_W + 1)'(m2_re_k_r) + (DIAG_PROD_W + 1)'(m2_im_k_r);
+  assign diag_diff = (DIAG_PROD_W + 1)'(m2_re_k_r) - (DIAG_PROD_W + 1)'(m2_im_k_r);
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[1]) begin
+      m3_x_r <= metric_t'(m2_re_r) <<< FRAC;
+      m3_y_r <= metric_t'(m2_im_r) <<< FRAC;
+      m3_s_r <= metric_t'(diag_sum >>> (DIAG_FRAC - FRAC));
+      m3_d_r <= metric_t'(diag_diff >>> (DIAG_FRAC - FRAC));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // M4, M5: MAX-LOG METRICS
+  // ---------------------------------------------------------------------------
+  // 8PSK: L0 = max A + min A with A = {x, s, y, -d}, L1 = max B + min B with
+  // B = {x, s, -y, d}, L2 = max(|x|, |d|) - max(|s|, |y|).
+  metric_t m4_hi_xs_r;
+  metric_t m4_lo_xs_r;
+  metric_t m4_hi_a_r;
+  metric_t m4_lo_a_r;
+  metric_t m4_hi_b_r;
+  metric_t m4_lo_b_r;
+  metric_t m4_edge_r;
+  metric_t m4_diag_r;
+  metric_t m4_s_r;
+  metric_t m4_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[2]) begin
+      m4_hi_xs_r <= max_of(m3_x_r, m3_s_r);
+      m4_lo_xs_r <= min_of(m3_x_r, m3_s_r);
+      m4_hi_a_r <= max_of(m3_y_r, -m3_d_r);
+      m4_lo_a_r <= min_of(m3_y_r, -m3_d_r);
+      m4_hi_b_r <= max_of(-m3_y_r, m3_d_r);
+      m4_lo_b_r <= min_of(-m3_y_r, m3_d_r);
+      m4_edge_r <= max_of(abs_of(m3_x_r), abs_of(m3_d_r));
+      m4_diag_r <= max_of(abs_of(m3_s_r), abs_of(m3_y_r));
+      m4_s_r <= m3_s_r;
+      m4_d_r <= m3_d_r;
+    end
+  end
+
+  lambda_t lambda[BITS_MAX];
+  lambda_t m5_lambda_r[BITS_MAX];
+
+  always_comb begin
+    case (tag_r[3].modulation)
+      MOD_BPSK: begin
+        lambda[0] = lambda_t'(m4_s_r) <<< 1;
+        lambda[1] = '0;
+        lambda[2] = '0;
+      end
+      MOD_8PSK: begin
+        lambda[0] = lambda_t'(max_of(m4_hi_xs_r, m4_hi_a_r)) +
+            lambda_t'(min_of(m4_lo_xs_r, m4_lo_a_r));
+        lambda[1] = lambda_t'(max_of(m4_hi_xs_r, m4_hi_b_r)) +
+            lambda_t'(min_of(m4_lo_xs_r, m4_lo_b_r));
+        lambda[2] = lambda_t'(m4_edge_r) - lambda_t'(m4_diag_r);
+      end
+      default: begin
+        lambda[0] = lambda_t'(m4_s_r) + lambda_t'(m4_d_r);
+        lambda[1] = lambda_t'(m4_s_r) - lambda_t'(m4_d_r);
+        lambda[2] = '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[3]) m5_lambda_r <= lambda;
+  end
+
+  // ---------------------------------------------------------------------------
+  // M6, M7: SCALE, ROUND, SATURATE
+  // ---------------------------------------------------------------------------
+  scaled_t m6_scaled_r[BITS_MAX];
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4]) begin
+      for (int b = 0; b < BITS_MAX; b++) begin
+        m6_scaled_r[b] <= m5_lambda_r[b] * $signed({1'b0, tag_r[4].mant});
+      end
+    end
+  end
+
+  tag_t out_tag;
+  logic [1:0] count;
+  logic [3*LLR_W-1:0] packed_llr;
+  llr_item_t llr_r;
+  burst_end_t end_r;
+
+  assign out_tag = tag_r[5];
+
+  always_comb begin
+    case (out_tag.modulation)
+      MOD_BPSK: count = 2'd1;
+      MOD_8PSK: count = 2'd3;
+      default:  count = 2'd2;
+    endcase
+    for (int b = 0; b < BITS_MAX; b++) begin
+      packed_llr[b*LLR_W+:LLR_W] =
+          finish(scale_down(m6_scaled_r[b], out_tag.exponent), out_tag.llr6);
+    end
+    if (out_tag.dropped) begin
+      count = '0;
+      packed_llr = '0;
+    end else if (count == 2'd1) begin
+      packed_llr[3*LLR_W-1:LLR_W] = '0;
+    end else if (count == 2'd2) begin
+      packed_llr[3*LLR_W-1:2*LLR_W] = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      llr_r.valid <= 1'b0;
+      end_r.valid <= 1'b0;
+    end else begin
+      llr_r.valid <= valid_r[5];
+      end_r.valid <= valid_r[5] && out_tag.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[5]) begin
+      llr_r.carrier <= out_tag.carrier;
+      llr_r.first <= out_tag.first;
+      llr_r.last <= out_tag.last;
+      llr_r.dropped <= out_tag.dropped;
+      llr_r.count <= count;
+      llr_r.llr <= packed_llr;
+      end_r.carrier <= out_tag.carrier;
+    end
+  end
+
+  assign o_llr = llr_r;
+  assign o_hdr = hdr_r[STAGES-1];
+  assign o_end = end_r;
+
+  logic unused;
+  assign unused = ^{i_sym.index, valid_r[STAGES-1], out_tag.mant};
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [LANE_CHANNELS-1:0] open_r;
+  logic [LANE_CHANNELS-1:0] out_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      out_open_r <= '0;
+    end else begin
+      if (i_sym.valid)
+        open_r[in_channel] <= i_sym.first ? !i_sym.last : open_r[in_channel] && !i_sym.last;
+      if (o_llr.valid) begin
+        out_open_r[o_llr.carrier[LANE_CH_W-1:0]] <= o_llr.first ? !o_llr.last
+            : out_open_r[o_llr.carrier[LANE_CH_W-1:0]] && !o_llr.last;
+      end
+    end
+  end
+
+  a_first_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym.valid && i_sym.first |-> !open_r[in_channel]);
+
+  a_inside_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym.valid && !i_sym.first |-> open_r[in_channel]);
+
+  a_dropped_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym.valid && i_sym.dropped |-> i_sym.last);
+
+  a_header_carrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sym.valid && i_sym.first |-> i_hdr.desc.carrier == i_sym.carrier);
+
+  a_out_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr.valid |-> o_llr.first != out_open_r[o_llr.carrier[LANE_CH_W-1:0]]);
+
+  a_out_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr.valid |-> (o_llr.dropped ? o_llr.count == 2'd0 && o_llr.last : o_llr.count != 2'd0));
+
+  a_end_with_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_end.valid == (o_llr.valid && o_llr.last) && (!o_end.valid || o_end.carrier == o_llr.carrier));
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym.valid |-> ##(STAGES) o_llr.valid);
+`endif
+
 endmodule

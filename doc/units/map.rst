@@ -1,0 +1,72 @@
+sd_map demapper
+===============
+
+sd_map turns each derotated symbol into max-log LLRs, scales them by the burst's ``llr_mant`` and ``llr_exp`` and saturates them to 6 or 4 bits.
+It is a seven-stage pipeline with one symbol per clock and no stall.
+The modulation, width and scale of a carrier are taken from the header with the first symbol and held per carrier, and each item carries them down the pipeline.
+
+Metrics
+-------
+
+With x + jy the symbol, s = (x + y)/sqrt(2) and d = (x - y)/sqrt(2), the max-log values for unit points are
+
+.. list-table::
+   :header-rows: 1
+
+   * - modulation
+     - Lambda
+   * - pi/2-BPSK
+     - L0 = 2s
+   * - QPSK
+     - L0 = s + d, L1 = s - d
+   * - 8PSK
+     - L0 = max A + min A with A = {x, s, y, -d}; L1 = max B + min B with B = {x, s, -y, d}; L2 = max(|x|, |d|) - max(|s|, |y|)
+
+The 8PSK forms follow from the Gray labels, because the points with b0 = 1 (or b1 = 1) are the negatives of a set with b0 = 0 (or b1 = 0).
+The LLR is floor(Lambda llr_mant 2^-llr_exp + 1/2), saturated to -32..31 or -8..7.
+Rounding is done as floor(P 2^-(e+7)), saturated to 8 bits, then plus one and halved, which gives the same result with a short adder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - M1
+     - input, burst settings
+   * - M2
+     - x and y times 2^24/sqrt(2) (11,863,283)
+   * - M3
+     - s and d truncated to 8 fraction bits, x and y aligned
+   * - M4
+     - pairwise maxima and minima, magnitudes
+   * - M5
+     - Lambda per bit, 27 bits with 8 fraction bits
+   * - M6
+     - Lambda times llr_mant, 44 bits
+   * - M7
+     - shift, round, saturate, pack; o_llr, o_hdr and o_end registered
+
+The metric error is below 0.0094 sample LSB (truncation of s and d and the coefficient), so an LLR can differ from the exact rounding only when the scaled value lies within 0.0094 llr_mant 2^-llr_exp of a half-integer.
+
+An item with ``dropped`` leaves with count 0, zero LLRs and ``last``.
+LLR slots above the count are zero, and 4-bit LLRs are sign-extended to 6 bits.
+``o_end`` is asserted with the carrier in the clock where an item with ``last`` leaves.
+
+Verification
+------------
+
+The testbench (``dv/unit/map``) computes each LLR from the definition, by searching all labelled points of the constellation in real arithmetic, and demands an exact match except on a rounding edge as above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (``make test-NAME``)
+     - result
+   * - map_random
+     - 56,027 LLRs exact, none on a rounding edge, noisy points and full-range samples, back-to-back items of any carrier, 126 dropped items
+   * - map_gray
+     - exact points of every label: 39,137 LLR signs equal to their Gray bits, carriers 8 to 15
+   * - map_saturation
+     - corner samples and random scales, 23,874 saturated LLRs exact
+   * - map_reset
+     - four resets with items in flight, no output during reset, traffic from the first clock after it

@@ -1,0 +1,126 @@
+sd_trk carrier tracker
+======================
+
+sd_trk derotates each payload symbol with a per-carrier NCO and runs a second-order decision-directed loop whose updates pass a phase window.
+The NCO of a carrier starts at the header's ``phase_payload`` and ``freq`` on the burst's first symbol.
+Every later symbol is derotated by the phase that the previous symbol's update left, so the loop has no delay inside it.
+For pi/2-BPSK, (index mod 4) quarter cycles are added to the table phase, so the output already lies at plus or minus exp(j pi/4).
+
+Loop
+----
+
+For symbol z with decision d (unit point) the loop computes
+
+* the phase error e = Im(z conj d) / (2 pi a) in cycles, with a the header's amplitude,
+* the window vector w = z conj(d) exp(j delta), where delta is the tracked phase minus the window reference,
+* the window test ``|Im w| <= tan(m) Re w`` by one product and one compare.
+
+An accepted symbol updates nu' = nu + 2^-ki e, theta' = theta + nu' + 2^-kp e and delta' = delta + 2^-kp e.
+A rejected symbol only advances theta' = theta + nu.
+In tracking mode delta is held at 0, so the reference is the tracked phase.
+In fixed mode the reference moves by nu alone, because delta collects exactly the proportional corrections.
+
+tan(m) is ``win_tan`` clamped when the header arrives: to 16383 (below 1.0) for QPSK and to 6786 (below tan(22.5 deg) = 6786.4 LSB) for 8PSK.
+pi/2-BPSK keeps the register value, at most 65535 (about 76 degrees).
+
+The gain 1 / (2 pi a) comes from a six-stage pipeline (``sd_trk_gain``) started by the header.
+It normalizes a to m 2^p with m in [1, 2), seeds 1/m with 24/17 - 8/17 m, refines it by one Newton step (error under 0.4 %) and scales it by 2^18 / (2 pi) and by 2^18 / (2 pi sqrt 2).
+The second gain serves odd decisions, whose error is formed as Im(u (1 - j)) and carries a sqrt(2).
+The exponent p is added to kp and ki once per burst, so each error term is one arithmetic shift.
+
+Pipeline
+--------
+
+Stages are numbered by the clock edge after arrival.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - S1
+     - NCO read, table indices of theta (plus the BPSK quarter turns) and delta, rounded to 10 bits
+   * - S2
+     - quarter-wave table (257 entries, 32767 full scale, ``gen_trk_sine.py``)
+   * - S3, S4
+     - derotation products and sums, rounded to 18 bits
+   * - S5
+     - output register, saturated to 16 bits; slicer products
+   * - S6
+     - decision k (point at k pi/4)
+   * - S7
+     - v = z conj(d), exact quarter turns and (1 - j) for odd k
+   * - S8
+     - products v exp(j delta) and Im v times the gain
+   * - S9
+     - w rounded to 21 bits; 2^-kp e and 2^-ki e, saturated to a quarter cycle
+   * - S10
+     - tan(m) Re w
+   * - S11
+     - window compare, rejected errors zeroed
+   * - edge 12
+     - per-carrier theta, nu and delta written
+
+The output latency is 5 clocks and the loop latency is 12 clocks, within the 14 clocks that separate two symbols of one carrier.
+
+Formats
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+   * - theta, delta
+     - unsigned 0.32 cycles
+   * - nu
+     - signed 0.32 cycles per symbol
+   * - table phase
+     - 10 bits (0.35 degrees)
+   * - cos, sin
+     - signed 1.15, 32767 full scale
+   * - derotated symbol
+     - 18 bits in sample LSBs, output saturated to 16 bits
+   * - error gain
+     - unsigned 16 bits, 2^18 / (2 pi m)
+   * - tan(m)
+     - unsigned 2.14
+
+Per-carrier state (theta, nu, delta, modulation, mode, tan(m), gains and shifts) sits in flops indexed by the carrier's low three bits.
+The open flag of each carrier is reset, and the rest is written by the burst's first symbol before any use.
+A non-first item of a carrier without an open burst still passes, with undefined data.
+
+Assertions
+----------
+
+* no update is applied outside the window, and a rejected symbol applies no correction,
+* tan(m) is within the clamp of the burst's modulation,
+* every data symbol reaches S11 exactly 11 clocks after its arrival and nothing else does, and no item of a carrier arrives while its previous one is still in the loop,
+* stream rules: items only for active carriers, first only outside a burst, dropped only with last, the header's carrier equals the item's.
+
+Verification
+------------
+
+The testbench (``dv/unit/trk``) drives bursts through a real-valued model of the loop above and compares the derotation of every symbol with the model.
+It also compares every window decision at S11 with the model, except those within 0.5 degrees of the window edge.
+In the window test outliers are placed against the model's own reference, 1.5 to 2.5 degrees outside or 1.5 degrees inside the edge.
+QPSK bursts of the phase tests run at Es/N0 10 dB with kp = 5, ki = 10 and m = 30 degrees, with phase errors of up to 7.2 degrees and frequency errors of up to 4e-4 cycles per symbol in the header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (``make test-NAME``)
+     - result
+   * - trk_phase_track
+     - 2.57 degrees RMS residual phase error, no cycle slip, peak 10.2 degrees, 16,379 symbols
+   * - trk_phase_fixed
+     - 2.46 degrees RMS, no cycle slip, peak 10.2 degrees
+   * - trk_window
+     - 327 rejected and 1,593 accepted decisions equal to the model
+   * - trk_walk
+     - slow walk to 60 degrees: tracking mode ends 0.07 degrees off; outlier walk to 70 degrees: fixed mode moves 16.5 degrees and returns, tracking mode follows it and slips by 90 degrees
+   * - trk_mods, trk_interleave, trk_latency, trk_reset
+     - 8PSK and pi/2-BPSK, eight interleaved carriers, minimum spacing equal to wide spacing bit for bit, reset with bursts in flight
+
+The peak error of 10.2 degrees at 10 dB exceeds the plus or minus 6 degrees of the phase budget in the architecture notes (Targets and how they are measured).
+It is loop jitter, not a slip, and a narrower loop lowers it at the cost of frequency pull-in.
