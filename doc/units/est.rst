@@ -1,0 +1,184 @@
+sd_est estimator and payload readout
+====================================
+
+sd_est keeps the last 256 symbols of every carrier of its lane in a sample ring, turns each detection into the burst estimates of ``burst_hdr_t`` and the timing correction for sd_mf, and reads the payload back out of the ring for sd_trk.
+The estimator works on the UW as it sits in the ring, read through the same cubic interpolator as the payload, so the estimates and the first payload symbol share one sampling grid.
+Three stages (timing, UW sums, post-processing) work on three detections at once, so a queue of detections is served at the pace of the slower of the last two stages.
+
+Ring
+----
+
+The ring holds 8 carriers of 256 symbols, both samples of each, in two 1024 x 64 single-port macros (``sd_ram_sp``).
+Symbol n of carrier c sits in macro n[0] at address {c, n[7:1]}, with the on-time sample in bits 31:0 and the mid sample in bits 63:32.
+The on-time sample of a carrier waits in a flop until its mid sample arrives, and the pair is then written in one clock to one macro.
+A read drives both macros, with the address of the other macro moved on by one where needed, and returns symbols n and n + 1 two clocks later.
+
+* Writes never wait. A read is issued only in a clock without a write, which leaves at least 0.6 read clocks per clock at the lane's peak of 0.4 symbols per clock.
+* A read of symbol n is allowed when the carrier's last written symbol w satisfies w - n >= 0 (w - n >= 1 if n + 1 is needed), and n is overwritten when w - n >= 256, both modulo 2^16.
+* The seam store keeps, per carrier and per ticket parity, the last seam item (ticket and symbol number), so the seam of the next burst can arrive while the previous one is still read out.
+* The symbol numbers of the last two opening markers of each carrier are kept. A detection takes the later one when its peak lies at or after s0 + F + L - 1 - M of that opening, and the earlier one otherwise, because the next burst's marker can arrive while a window is still open.
+
+Estimator
+---------
+
+Detections enter an 8-entry queue, which also holds the entries of the three stages until their result has been handed to the readout.
+The queue overflows only if more than 8 detections of a lane are queued or in work, which the assertions report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+     - clocks
+   * - timing
+     - vertex |Cl - Ce| / (2 (2 Cp - Ce - Cl)) by an 8-bit restoring divider, correction table, u0 and tau, correction to sd_mf
+     - 12
+   * - UW sums
+     - pair reads from u0 - 1 to u0 + L, at most one every other clock, two interpolations per pair, sums of z conj(u) over 8-symbol blocks and of abs(z)^2
+     - 40 (L = 32) to 80 (L = 64)
+   * - post-processing
+     - frequency, phase, amplitude, noise, logarithms and scales, one step per clock with a shared 16-stage CORDIC and a two-clock log2
+     - about 85
+
+**Timing.**
+The parabola through the metrics one half symbol before, at and after the peak gives a vertex offset in half symbols, clamped to plus or minus one half.
+A 129-entry table (``gen_est_lut.py``) maps the parabola's offset to the offset of the expected metric of raised-cosine pulses at roll-off 0.25, including the ISI of a random UW, because the parabola alone underestimates it by up to 0.036 symbols.
+The roll-off changes the mapping by less than 0.003 symbols.
+With p = 2 (peak - L + 1) + peak phase + 2 x offset in half symbols, u0 is the on-time symbol nearest to the UW start and tau = p/2 - u0 lies in (-0.5, 0.5].
+The correction (ticket, step tau, payload end u0 + length - 1) leaves as soon as the timing stage ends, so it reaches sd_mf within about 15 clocks of the detection when the queue is empty.
+
+**Frequency and phase.**
+With D_j the sums over blocks of 8 UW symbols, the 16-symbol sums S_k = D_2k + D_2k+1 give Omega = arg(sum of S_k+1 conj S_k), the phase advance over 16 symbols.
+The frequency is Omega / 16 cycles per symbol and is unambiguous for plus or minus 1/32 cycles per symbol, three times the required 1%.
+Each D_j is rotated by Omega (nsub - 1 - 2j) / 4, with nsub = L / 8, which moves its phase to the UW centre, and the angle of their sum is the phase at the centre.
+The header's phase is that phase minus f (L - 1) / 2, and ``phase_payload`` adds f (L + 1) / 2 instead.
+
+**Amplitude, noise and scales.**
+The magnitude of the rotated sum, divided by sqrt(2) L and the CORDIC gain squared (one constant per L), is the amplitude.
+It is raised by 1 + (8 pi f)^2 (1 - 1/64) / 6 for the loss inside the 8-symbol blocks, which is 2 % at 1% frequency offset.
+Blocks of 8 rather than 16 symbols keep that correction small, because an error in it enters the noise estimate multiplied by the SNR.
+The noise is N0 L = sum abs(z)^2 - L a^2, and Es/N0 and the LLR scale follow in the log domain:
+
+* snr_db = 10 log10(2) (log2(a^2) + log2(L) - log2(N0 L)),
+* log2(llr_mant 2^-llr_exp) = 1 + log2(a) - log2(N0) - log2(q), with q = 0.25 for 6-bit and 1 for 4-bit LLRs,
+* metric = C / (2P) = 2^(log2 C - log2 P - 1).
+
+log2 uses a leading-one detector and a 64-entry table of log2(1 + (i + 0.5)/64), and the inverse a 64-entry table of 2^((i + 0.5)/64).
+Both are accurate to 0.012 in log2, which is 0.034 dB of Es/N0.
+A noise estimate of zero or less counts as 1 LSB^2.
+
+**Start offset.**
+The start offset is 2 (u0_peak - s0 - F - A) + peak phase, where u0_peak = peak - L + 1 is taken before the timing moves u0, so it is the half-symbol position of the detected peak.
+
+Formats
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+   * - UW products z conj(u), block sums
+     - signed 24 bits in sample LSBs
+   * - sum of abs(z)^2
+     - unsigned 40 bits
+   * - CORDIC data, angle
+     - signed 20 bits, signed 0.18 cycles, 16 micro-rotations
+   * - amplitude inside the estimator
+     - unsigned 20.4 sample LSBs
+   * - logarithms
+     - unsigned 6.8
+   * - interpolator position mu
+     - unsigned 1.15, mu = 2 tau for tau >= 0 and 1 + 2 tau otherwise
+   * - header fields
+     - as ``burst_hdr_t``, amplitude saturated to 65535
+
+Readout
+-------
+
+A finished estimate is handed over when its carrier has no burst in readout, 14 clocks have passed since the carrier's last symbol and the first payload symbol can be read.
+The handoff issues the first symbol itself, together with the header, so the readout keeps only a small context per carrier (next symbol, index, last index, ticket, mu, the previous symbol's two samples and a 4-bit spacing counter).
+A handoff that must wait holds the estimator's last stage, while the timing stage and the UW stage go on with later detections.
+
+In every clock the readout takes, in this order: the handoff, the UW read of the estimator or a ready carrier (alternating when both wait), chosen round robin from the carrier after the last one served.
+A carrier is ready when its spacing counter has reached 14 and its next symbol n is readable or has been overwritten.
+
+For symbol n the readout reads symbols n and n + 1 and keeps symbol n - 1 from the previous read:
+
+* n at or after the burst's seam symbol, with the seam's ticket equal to the burst's: the on-time sample of n, which is the sample nearest to the corrected instant,
+* otherwise, for tau >= 0: the Catmull-Rom cubic through mid(n - 1), on(n), mid(n), on(n + 1) at mu = 2 tau,
+* otherwise, for tau < 0: the cubic through on(n - 1), mid(n - 1), on(n), mid(n) at mu = 1 + 2 tau.
+
+The interpolator is a Farrow form of three multiply and three add stages, with coefficients at twice their value.
+Its output is rounded and saturated to 16 bits.
+The latency from the ring request to ``o_sym`` is 10 clocks.
+
+If the next symbol of a carrier has been overwritten, the readout issues one item with ``dropped`` and ``last`` set and frees the carrier.
+If the UW was overwritten before the estimator read it, the handoff issues that item with ``first`` and the header.
+
+Assertions
+----------
+
+* the detection queue never overflows and its pointers stay ordered,
+* every timed detection gives exactly one correction, and no correction leaves without one,
+* UW reads return at most every other clock and are granted only on request, and a UW read of an overwritten symbol marks the burst,
+* no readout read of an overwritten symbol, and no read in a write clock,
+* two symbols of one carrier leave at least 14 clocks apart,
+* at most one ring request per clock,
+* a first item only outside a burst of its carrier and every other item inside one,
+* the header is not replaced before its first symbol has left,
+* the seam of a later burst never replaces the seam of a burst still in readout,
+* ring writes of a carrier come in symbol order.
+
+Verification
+------------
+
+The testbench (``dv/unit/est``) generates each carrier's 2-sample-per-symbol stream in real arithmetic: raised-cosine pulses of the carrier's roll-off, a frequency and phase rotation, a fractional delay, and noise with the raised-cosine autocorrelation, quantized to 16 bits.
+It stands in for the timing loop of sd_mf by shifting the sampling grid by the received step at the next on-time item, which it flags with the seam and the ticket, and it discards a correction whose payload has ended.
+Detections are computed from the generated samples with the detector's own definitions (segment sums, C, P, largest C/P among the five positions around the true UW end, and the neighbouring metrics).
+Symbol numbers start 1,500 below the 16-bit wrap.
+
+Every payload symbol is compared with the model: straight symbols exactly, interpolated ones within 2.5 LSB of the model's cubic at the header's timing.
+The header's timing is itself checked against the true timing.
+The estimates are compared with the true burst parameters.
+For frequency and phase the reference is the Cramer-Rao bound of a tone of L symbols.
+For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimator with known timing and frequency (0.89, 0.71 and 0.61 dB, and 21.5 %, 16.4 % and 14.0 % RMS for L = 32, 48 and 64).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (``make test-NAME``)
+     - stimulus
+     - result
+   * - est_accuracy
+     - 240 QPSK bursts on 8 carriers, Es/N0 10 dB, L of 32, 48 and 64, frequency within 1% of Rs, timing within 0.4 symbols
+     - timing 0.022 symbols RMS, frequency 5.6e-4 cycles per symbol RMS (bound 4.9e-4), phase 0.0118 cycles RMS (bound 0.0107), amplitude -2.0 % bias and 4.2 % RMS, SNR +0.17 dB bias and 0.87 dB RMS, metric 0.6 % RMS, LLR scale +8 % bias and 22 % RMS
+   * - est_seam
+     - 56 bursts on lane 1, Es/N0 30 dB
+     - every burst has interpolated symbols before its seam and straight ones after it
+   * - est_discard
+     - every correction discarded
+     - 64 payloads delivered fully interpolated
+   * - est_catchup
+     - 8 aligned carriers, back-to-back bursts of 64 symbols (L = 32), 6 groups
+     - 99.3 clocks per detection from the first detection to the eighth first symbol, all payloads delivered with 14-clock spacing
+   * - est_backlog
+     - one carrier at 6 clocks per symbol with back-to-back short bursts
+     - 3 estimates waited for the readout of their carrier's previous burst, nothing lost
+   * - est_overflow
+     - one carrier at 4 clocks per symbol with detections 150 symbols late, one detection 300 symbols late
+     - two payload overruns and one lost UW dropped, the other carrier unaffected
+   * - est_reset
+     - reset with a detection queued and five carriers in readout
+     - no output from the second clock of reset, every burst after reset delivered
+
+The amplitude carries the cubic interpolator's loss, up to 3 % near tau = plus or minus 0.25.
+With the amplitude error entering the noise estimate, the SNR and LLR scale errors are 1.14 and 1.21 times those of the ideal estimator.
+The frequency error of single bursts reaches 2.4e-3 cycles per symbol for L = 32 at 10 dB, which the tracker has to pull in.
+
+Notes
+-----
+
+* The symbol just before the seam is interpolated, as the specification requires for symbols written before the seam. For tau >= 0 its last tap is the seam sample, which lies on the corrected grid, so that one symbol carries a small extra error.
+* The start offset follows the reading above. If the specification means u0 after the timing has moved it, the offset changes by one half symbol for peaks whose timing crosses to the next symbol.
+* The queue counts detections in work, so 8 is the limit of detections waiting and in work together.

@@ -1,0 +1,889 @@
+// Unit testbench of sd_est: synthetic lane streams, detections and a scoreboard.
+module tb;
+  import sd_pkg::*;
+  import est_tb_pkg::*;
+
+  localparam int LANE = LANE_CHANNELS;
+  localparam int READOUT_LATENCY = 10;  // ring request to o_sym
+  localparam int MIN_SPACING = TRK_LOOP_LATENCY;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n;
+  mf_item_t item;
+  detection_t det;
+  uw_entry_t [UW_ENTRIES-1:0] uw_table;
+  logic [LANE-1:0] active;
+  tcorr_t tcorr;
+  sym_item_t sym;
+  burst_hdr_t hdr;
+
+  always #5 clk = ~clk;
+
+  sd_est dut (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_item    (item),
+      .i_det     (det),
+      .i_uw_table(uw_table),
+      .i_active  (active),
+      .o_tcorr   (tcorr),
+      .o_sym     (sym),
+      .o_hdr     (hdr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // TEST SETTINGS
+  // ---------------------------------------------------------------------------
+  string test_name;
+  int bursts_per_carrier;
+  int carriers_used;
+  real esn0_db;
+  int period[LANE];  // clocks per symbol
+  int payload_min;
+  int payload_max;
+  int guard_min;
+  int first_sym;
+  int lane_base;  // first carrier of the lane
+  int guard_max;
+  bit aligned;
+  bit discard_all;
+  int late_symbols[LANE];  // detection delay of every burst of a carrier
+  int uw_late_burst;  // burst index on carrier 0 detected after its UW was overwritten
+  longint watchdog_cycles;
+  longint reset_at;
+
+  // ---------------------------------------------------------------------------
+  // MODEL STATE
+  // ---------------------------------------------------------------------------
+  longint cycle;
+  int errors;
+  carrier_c cars[LANE];
+  longint next_due[LANE];
+  int seq_next[LANE];
+  burst_c plan[LANE][$];
+  burst_c det_queue[$];
+  longint det_ready[$];
+  longint write_cycle[LANE][int];
+  longint last_out_cycle[LANE];
+  bit in_reset;
+  int finished_bursts;
+  int dropped_bursts;
+  int dropped_at_first;
+  int dropped_in_payload;
+  int planned_bursts;
+  int seam_bursts;
+  longint group_first_det[int];
+  longint group_last_first[int];
+
+  stat_c st_timing, st_freq, st_phase, st_phase_pl, st_amp, st_snr, st_metric, st_llr;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int uw_len_of(int index);
+    case (index % 3)
+      0: return 32;
+      1: return 48;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic uw_len_t uw_code_of(int index);
+    case (index % 3)
+      0: return UW_LEN_32;
+      1: return UW_LEN_48;
+      default: return UW_LEN_64;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PLAN
+  // ---------------------------------------------------------------------------
+  function automatic burst_c make_burst(int c, int index, ref int u0_min);
+    burst_c b;
+    int offset, nominal;
+    b = new();
+    b.carrier = c;
+    b.seq = seq_next[c];
+    seq_next[c]++;
+    if (aligned) begin
+      b.uw_index = 0;
+      b.aperture = 0;
+      offset = 0;
+      b.tau = uniform_in(-0.4, 0.4);
+    end else begin
+      b.uw_index = $urandom % UW_ENTRIES;
+      b.aperture = $urandom % 17;
+      offset = int'($urandom % (2 * b.aperture + 1)) - b.aperture;
+      b.tau = uniform_in(-0.4, 0.4);
+    end
+    b.uw_len = uw_len_of(b.uw_index);
+    b.length = b.uw_len + payload_min + int'($urandom % (payload_max - payload_min + 1));
+    nominal = u0_min + b.aperture;
+    b.u0 = nominal + offset;
+    b.open_sym = nominal - int'(FILL_SYMBOLS) - b.aperture;
+    b.freq = uniform_in(-0.01, 0.01);
+    b.phase = uniform();
+    b.amp = uniform_in(1500.0, 6000.0);
+    b.esn0_db = esn0_db;
+    b.n0 = b.amp * b.amp / $pow(10.0, esn0_db / 10.0);
+    b.rolloff = cars[c].alpha > 0.3 ? ROLLOFF_35 : (cars[c].alpha > 0.22 ? ROLLOFF_25 : ROLLOFF_20);
+    b.alpha = cars[c].alpha;
+    b.llr6 = $urandom & 1;
+    b.make_points(uw_table[b.uw_index]);
+    b.detect_at = b.u0 + b.uw_len + 2 + late_symbols[c];
+    b.late_detection = late_symbols[c] > 0;
+    if (c == 0 && index == uw_late_burst) begin
+      b.detect_at = b.u0 + b.uw_len + 2 + 300;
+      b.late_detection = 1'b1;
+    end
+    b.desc = '0;
+    b.desc.seq = seq_t'(b.seq);
+    b.desc.carrier = carrier_t'(lane_base + c);
+    b.desc.superframe = SF_W'($urandom);
+    b.desc.entry = ENTRY_W'($urandom);
+    b.desc.bank = 1'($urandom);
+    b.desc.modulation = MOD_QPSK;
+    b.desc.length_m1 = LEN_M1_W'(b.length - 1);
+    b.desc.uw_index = UW_IDX_W'(b.uw_index);
+    b.desc.uw_length = uw_code_of(b.uw_index);
+    b.desc.aperture = APERTURE_W'(b.aperture);
+    b.desc.cfg.enable = 1'b1;
+    b.desc.cfg.rolloff = b.rolloff;
+    b.desc.cfg.llr6 = b.llr6;
+    b.desc.cfg.sym_period = PERIOD_W'(period[c] << 16);
+    b.desc.cfg.nco_freq = NCO_W'($urandom);
+    b.desc.cfg.win_tan = WIN_TAN_W'($urandom);
+    u0_min = b.u0 + b.length + (aligned ? 0 : guard_min + int'($urandom % (guard_max - guard_min + 1)));
+    return b;
+  endfunction
+
+  function automatic void place(burst_c b);
+    b.start_time = real'(b.u0) + b.tau + cars[b.carrier].grid;
+    b.placed = 1'b1;
+  endfunction
+
+  task automatic start_traffic();
+    real alphas[3] = '{0.2, 0.25, 0.35};
+    for (int c = 0; c < LANE; c++) begin
+      int u0_min;
+      plan[c].delete();
+      write_cycle[c].delete();
+      cars[c] = null;
+      if (c >= carriers_used || (lane_base + c) == int'(UNUSED_CARRIER)) continue;
+      cars[c] = new(c, alphas[aligned?0 : c%3]);
+      cars[c].discard_all = discard_all;
+      // symbol numbers wrap at 2^16 during the test
+      cars[c].next_sym = first_sym;
+      u0_min = first_sym + int'(FILL_SYMBOLS) + 40 + (aligned ? 0 : int'($urandom % 30));
+      for (int k = 0; k < bursts_per_carrier; k++) begin
+        burst_c b;
+        b = make_burst(c, k, u0_min);
+        plan[c].push_back(b);
+        cars[c].bursts.push_back(b);
+        planned_bursts++;
+      end
+      cars[c].noise_n0 = plan[c][0].n0;
+      place(plan[c][0]);
+      next_due[c] = cycle + (aligned ? 0 : int'($urandom % period[c]));
+      last_out_cycle[c] = -1000;
+    end
+    det_queue.delete();
+    det_ready.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DRIVER
+  // ---------------------------------------------------------------------------
+  function automatic void emit_hooks(int c, int n);
+    // next burst placed once the previous payload has ended
+    for (int k = 1; k < plan[c].size(); k++) begin
+      burst_c prev, b;
+      prev = plan[c][k-1];
+      b = plan[c][k];
+      if (!b.placed && n >= prev.u0 + prev.length) begin
+        place(b);
+        cars[c].noise_n0 = b.n0;
+      end
+    end
+    foreach (plan[c][k]) begin
+      burst_c b;
+      b = plan[c][k];
+      if (b.placed && !b.detected && n == b.detect_at) begin
+        detect(cars[c], b);
+        det_queue.push_back(b);
+        det_ready.push_back(cycle + 2 + ($urandom % 4));
+      end
+    end
+  endfunction
+
+  task automatic drive();
+    int pick;
+    item <= '0;
+    det  <= '0;
+    if (in_reset) return;
+
+    // lane item
+    pick = -1;
+    for (int c = 0; c < LANE; c++) begin
+      if (cars[c] != null && next_due[c] <= cycle && (pick < 0 || next_due[c] < next_due[pick]))
+        pick = c;
+    end
+    if (pick >= 0) begin
+      mf_item_t it;
+      int n;
+      if (!cars[pick].next_mid) emit_hooks(pick, cars[pick].next_sym);
+      cars[pick].next_item(it, n);
+      if (it.seam) begin
+        foreach (plan[pick][k]) begin
+          if (plan[pick][k].seq == int'(it.ticket) && plan[pick][k].tcorr_seen) begin
+            plan[pick][k].seam_seen = 1'b1;
+            plan[pick][k].seam_sym  = n;
+          end
+        end
+      end
+      if (it.mid) write_cycle[pick][n] = cycle + 1;
+      item <= it;
+      next_due[pick] += longint'(period[pick]) / 2;
+      if (it.mid) next_due[pick] += longint'(period[pick] % 2);
+    end
+
+    // detection, one per clock in arrival order
+    if (det_queue.size() > 0 && det_ready[0] <= cycle) begin
+      burst_c b;
+      detection_t d;
+      b = det_queue.pop_front();
+      void'(det_ready.pop_front());
+      d = '0;
+      d.valid = 1'b1;
+      d.peak_sym = sym_num_t'(b.peak_sym);
+      d.peak_mid = b.peak_mid;
+      for (int j = 0; j < MAX_SEGS; j++) begin
+        d.seg_re[j] = SEG_W'(b.seg_re[j]);
+        d.seg_im[j] = SEG_W'(b.seg_im[j]);
+      end
+      d.metric_early = METRIC_W'(b.metric_early);
+      d.metric_peak = METRIC_W'(b.metric_peak);
+      d.metric_late = METRIC_W'(b.metric_late);
+      d.power = POWER_W'(b.power);
+      d.desc = b.desc;
+      det <= d;
+      b.det_cycle = cycle;
+      if (aligned) begin
+        int group;
+        group = b.seq;
+        if (!group_first_det.exists(group) || group_first_det[group] > cycle)
+          group_first_det[group] = cycle;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SCOREBOARD
+  // ---------------------------------------------------------------------------
+  function automatic burst_c find_burst(int c, int seq);
+    foreach (plan[c][k]) if (plan[c][k].seq == seq) return plan[c][k];
+    return null;
+  endfunction
+
+  function automatic void check_tcorr();
+    burst_c b;
+    int c, last_sent;
+    real step;
+    c = int'(tcorr.carrier) - lane_base;
+    if (c < 0 || c >= LANE || cars[c] == null) begin
+      fail($sformatf("correction for unused carrier %0d", c));
+      return;
+    end
+    b = find_burst(c, int'(tcorr.ticket));
+    if (b == null || !b.detected || b.det_cycle == 0) begin
+      fail($sformatf("correction for carrier %0d ticket %0d without a detection", c, tcorr.ticket));
+      return;
+    end
+    if (b.tcorr_seen) fail($sformatf("second correction for carrier %0d ticket %0d", c, b.seq));
+    b.tcorr_seen = 1'b1;
+    if (tcorr.payload_end != sym_num_t'(b.u0 + b.length - 1)) begin
+      fail($sformatf(
+           "payload end %0d, expected %0d", tcorr.payload_end, sym_num_t'(b.u0 + b.length - 1)));
+    end
+    step = real'(tcorr.step) / 32768.0;
+    if (step - b.tau > 0.1 || step - b.tau < -0.1) begin
+      fail($sformatf("carrier %0d ticket %0d step %.4f, timing %.4f", c, b.seq, step, b.tau));
+    end
+
+    // timing-loop stand-in
+    last_sent = cars[c].next_mid ? cars[c].next_sym : cars[c].next_sym - 1;
+    if (cars[c].discard_all || last_sent > b.u0 + b.length - 1) begin
+      b.discarded = 1'b1;
+    end else begin
+      cars[c].correction_pending = 1'b1;
+      cars[c].pending_step = int'(tcorr.step);
+      cars[c].pending_ticket = b.seq;
+    end
+  endfunction
+
+  function automatic void check_header(burst_c b);
+    real value, metric_truth, llr_truth, llr_value, snr, n, var_omega, var_center;
+    int start_expected;
+    b.hdr = hdr;
+    b.header_seen = 1'b1;
+    if (hdr.desc != b.desc)
+      fail($sformatf("carrier %0d ticket %0d descriptor differs", b.carrier, b.seq));
+    start_expected = 2 * (b.peak_sym - b.uw_len + 1 - b.open_sym - int'(FILL_SYMBOLS) - b.aperture) +
+        int'(b.peak_mid);
+    if (int'(hdr.start_offset) != start_expected) begin
+      fail($sformatf(
+           "carrier %0d ticket %0d start offset %0d, expected %0d",
+           b.carrier,
+           b.seq,
+           hdr.start_offset,
+           start_expected
+           ));
+    end
+    if (sym.dropped) return;
+
+    // Cramer-Rao bounds of a tone in complex noise, N = L symbols
+    snr = $pow(10.0, b.esn0_db / 10.0);
+    n = real'(b.uw_len);
+    var_omega = 6.0 / (snr * n * (n * n - 1.0));  // (rad/symbol)^2
+    var_center = 1.0 / (2.0 * n * snr);  // rad^2
+    value = real'(hdr.timing) / 32768.0;
+    st_timing.add(value - b.tau);
+    value = real'(hdr.freq) / 65536.0;
+    st_freq.add_theory(value - b.freq, var_omega / (4.0 * PI * PI));
+    value = real'(hdr.phase) / 65536.0;
+    st_phase.add_theory(wrap_cycles(value - b.phase),
+                        (var_center + (n - 1.0) * (n - 1.0) / 4.0 * var_omega) / (4.0 * PI * PI));
+    value = real'(hdr.phase_payload) / 65536.0;
+    st_phase_pl.add_theory(
+        wrap_cycles(value - b.phase - b.freq * b.uw_len),
+        (var_center + (n + 1.0) * (n + 1.0) / 4.0 * var_omega) / (4.0 * PI * PI));
+    st_amp.add_theory(real'(hdr.amplitude) / b.amp - 1.0, var_center);
+    st_snr.add_theory(real'(hdr.snr_db) / 256.0 - b.esn0_db, ideal_rms(b.uw_len, 1'b0) ** 2);
+    if (trace) begin
+      // reference: UW interpolated at the true timing, derotated with the true frequency
+      real sr, si, pz, zr, zi, rot, cr, ci, tau_h, mu;
+      carrier_c car;
+      car = cars[b.carrier];
+      sr = 0;
+      si = 0;
+      pz = 0;
+      tau_h = b.tau;
+      for (int k = 0; k < b.uw_len; k++) begin
+        int m;
+        m = b.u0 + k;
+        if (tau_h < 0) begin
+          mu = 1.0 + 2.0 * tau_h;
+          zr = cubic(car.on_re[m-1], car.mid_re[m-1], car.on_re[m], car.mid_re[m], mu);
+          zi = cubic(car.on_im[m-1], car.mid_im[m-1], car.on_im[m], car.mid_im[m], mu);
+        end else begin
+          mu = 2.0 * tau_h;
+          zr = cubic(car.mid_re[m-1], car.on_re[m], car.mid_re[m], car.on_re[m+1], mu);
+          zi = cubic(car.mid_im[m-1], car.on_im[m], car.mid_im[m], car.on_im[m+1], mu);
+        end
+        pz += zr * zr + zi * zi;
+        rot = -2.0 * PI * (b.freq * k + b.phase);
+        // z conj(u) exp(-j rot)
+        cr  = zr * b.re[k] + zi * b.im[k];
+        ci  = zi * b.re[k] - zr * b.im[k];
+        sr += cr * $cos(rot) - ci * $sin(rot);
+        si += cr * $sin(rot) + ci * $cos(rot);
+      end
+      $display(
+          "TRACE ref amp %.0f rms %.0f snr %.2f", $sqrt(sr * sr + si * si) / (b.uw_len * $sqrt(2.0)
+          ), $sqrt(pz / b.uw_len), 10.0 * $log10
+          ((sr * sr + si * si) / (2.0 * b.uw_len * b.uw_len) / (pz / b.uw_len - (sr * sr + si * si) / (2.0 * b.uw_len * b.uw_len))
+              ));
+    end
+    if (trace)
+      $display(
+          "TRACE @%0d hdr c=%0d ticket=%0d L=%0d tau %.3f/%.3f f %.5f/%.5f ph %.4f/%.4f amp %0d/%.0f snr %.2f/%.2f llr %0d*2^-%0d/%.5f",
+          cycle,
+          b.carrier,
+          b.seq,
+          b.uw_len,
+          real'(hdr.timing) / 32768.0,
+          b.tau,
+          real'(hdr.freq) / 65536.0,
+          b.freq,
+          real'(hdr.phase) / 65536.0,
+          b.phase,
+          hdr.amplitude,
+          b.amp,
+          real'(hdr.snr_db) / 256.0,
+          b.esn0_db,
+          hdr.llr_mant,
+          hdr.llr_exp,
+          2.0 * b.amp / b.n0 / (b.llr6 ? 0.25 : 1.0)
+      );
+    metric_truth = real'(b.metric_peak) / (2.0 * real'(b.power));
+    if (metric_truth < 255.0) st_metric.add(real'(hdr.metric) / 256.0 / metric_truth - 1.0);
+    llr_truth = 2.0 * b.amp / b.n0 / (b.llr6 ? 0.25 : 1.0);
+    llr_value = real'(hdr.llr_mant) * $pow(2.0, -real'(hdr.llr_exp));
+    st_llr.add_theory(llr_value / llr_truth - 1.0, ideal_rms(b.uw_len, 1'b1) ** 2);
+
+    if (real'(hdr.timing) / 32768.0 - b.tau > 0.1 || real'(hdr.timing) / 32768.0 - b.tau < -0.1)
+      fail($sformatf(
+           "carrier %0d ticket %0d timing %.4f, true %.4f",
+           b.carrier,
+           b.seq,
+           real'(hdr.timing) / 32768.0,
+           b.tau
+           ));
+    if (real'(hdr.freq) / 65536.0 - b.freq > 0.003 || real'(hdr.freq) / 65536.0 - b.freq < -0.003)
+      fail($sformatf(
+           "carrier %0d ticket %0d frequency %.5f, true %.5f",
+           b.carrier,
+           b.seq,
+           real'(hdr.freq) / 65536.0,
+           b.freq
+           ));
+  endfunction
+
+  // RMS errors of the ideal data-aided SNR estimator (known timing and frequency) at
+  // Es/N0 10 dB, from a NumPy Monte Carlo of 20,000 UWs per length
+  function automatic real ideal_rms(int uw_len, bit llr);
+    case (uw_len)
+      32: return llr ? 0.215 : 0.89;
+      48: return llr ? 0.164 : 0.71;
+      default: return llr ? 0.140 : 0.61;
+    endcase
+  endfunction
+
+  function automatic real expected_value(burst_c b, int n, bit imag, output bit straight);
+    carrier_c car;
+    real mu, tau_h;
+    car = cars[b.carrier];
+    straight = b.seam_seen && n >= b.seam_sym;
+    if (straight) return imag ? real'(car.on_im[n]) : real'(car.on_re[n]);
+    tau_h = real'(b.hdr.timing) / 32768.0;
+    if (tau_h < 0) begin
+      mu = 1.0 + 2.0 * tau_h;
+      if (imag) return cubic(car.on_im[n-1], car.mid_im[n-1], car.on_im[n], car.mid_im[n], mu);
+      return cubic(car.on_re[n-1], car.mid_re[n-1], car.on_re[n], car.mid_re[n], mu);
+    end
+    mu = 2.0 * tau_h;
+    if (imag) return cubic(car.mid_im[n-1], car.on_im[n], car.mid_im[n], car.on_im[n+1], mu);
+    return cubic(car.mid_re[n-1], car.on_re[n], car.mid_re[n], car.on_re[n+1], mu);
+  endfunction
+
+  function automatic void check_symbol();
+    burst_c b;
+    int c, n;
+    c = int'(sym.carrier) - lane_base;
+    if (c < 0 || c >= LANE || cars[c] == null) begin
+      fail($sformatf("symbol of unused carrier %0d", c));
+      return;
+    end
+    if (cycle - last_out_cycle[c] < MIN_SPACING) begin
+      fail($sformatf("carrier %0d symbols %0d clocks apart", c, cycle - last_out_cycle[c]));
+    end
+    last_out_cycle[c] = cycle;
+
+    b = null;
+    foreach (plan[c][k]) begin
+      if (b == null && plan[c][k].detected && !plan[c][k].finished) b = plan[c][k];
+    end
+    if (b == null) begin
+      fail($sformatf("symbol of carrier %0d without an open burst", c));
+      return;
+    end
+    if (sym.first != !b.header_seen) begin
+      fail($sformatf("carrier %0d ticket %0d first flag %0d", c, b.seq, sym.first));
+    end
+    if (sym.first) begin
+      b.first_cycle = cycle;
+      b.next_index  = b.uw_len;
+      check_header(b);
+      if (aligned) begin
+        if (!group_last_first.exists(b.seq) || group_last_first[b.seq] < cycle)
+          group_last_first[b.seq] = cycle;
+      end
+    end
+    n = b.u0 + int'(sym.index);
+
+    if (sym.dropped) begin
+      longint issue;
+      issue = cycle - READOUT_LATENCY;
+      if (!sym.last) fail("dropped item without last");
+      // a burst dropped on its first item may have lost its UW instead
+      if (sym.first) n = b.u0 - 1;
+      if (!(write_cycle[c].exists(n + 256) && write_cycle[c][n+256] <= issue + 1)) begin
+        fail($sformatf(
+             "carrier %0d ticket %0d dropped at index %0d before symbol %0d was overwritten",
+             c,
+             b.seq,
+             sym.index,
+             n
+             ));
+      end
+      if (!b.late_detection && c != 0) fail($sformatf("carrier %0d ticket %0d dropped", c, b.seq));
+      b.finished = 1'b1;
+      b.dropped  = 1'b1;
+      dropped_bursts++;
+      if (sym.first) dropped_at_first++;
+      else dropped_in_payload++;
+      return;
+    end
+
+    if (int'(sym.index) != b.next_index) begin
+      fail($sformatf(
+           "carrier %0d ticket %0d index %0d, expected %0d", c, b.seq, sym.index, b.next_index));
+    end
+    b.next_index = int'(sym.index) + 1;
+    begin
+      bit straight;
+      real want_re, want_im;
+      want_re = expected_value(b, n, 1'b0, straight);
+      want_im = expected_value(b, n, 1'b1, straight);
+      if (straight) b.straight_count++;
+      else b.interp_count++;
+      if (real'(sym.data.re) - want_re > 2.5 || real'(sym.data.re) - want_re < -2.5 ||
+          real'(sym.data.im) - want_im > 2.5 || real'(sym.data.im) - want_im < -2.5) begin
+        fail($sformatf(
+             "carrier %0d ticket %0d index %0d (%s) got (%0d, %0d) expected (%.1f, %.1f)",
+             c,
+             b.seq,
+             sym.index,
+             straight ? "straight" : "interpolated",
+             int'(sym.data.re),
+             int'(sym.data.im),
+             want_re,
+             want_im
+             ));
+      end
+    end
+    if (sym.last != (int'(sym.index) == b.length - 1)) begin
+      fail($sformatf("carrier %0d ticket %0d last flag at index %0d", c, b.seq, sym.index));
+    end
+    if (sym.last) begin
+      b.finished = 1'b1;
+      finished_bursts++;
+      if (b.straight_count > 0 && b.interp_count > 0) seam_bursts++;
+    end
+  endfunction
+
+  bit trace;
+  int reset_edges;
+
+  task automatic monitor();
+    if (trace && sym.valid && sym.first)
+      $display(
+          "TRACE @%0d sym c=%0d first=%0d last=%0d drop=%0d index=%0d data=(%0d,%0d)",
+          cycle,
+          sym.carrier,
+          sym.first,
+          sym.last,
+          sym.dropped,
+          sym.index,
+          int'(sym.data.re),
+          int'(sym.data.im)
+      );
+    if (trace && tcorr.valid)
+      $display(
+          "TRACE @%0d tcorr c=%0d ticket=%0d step=%0d end=%0d",
+          cycle,
+          tcorr.carrier,
+          tcorr.ticket,
+          tcorr.step,
+          tcorr.payload_end
+      );
+    if (trace && det.valid)
+      $display(
+          "TRACE @%0d det c=%0d ticket=%0d peak=%0d mid=%0d",
+          cycle,
+          det.desc.carrier,
+          det.desc.seq,
+          det.peak_sym,
+          det.peak_mid
+      );
+    if (in_reset) begin
+      if (reset_edges > 0 && (sym.valid || tcorr.valid)) fail("output during reset");
+      reset_edges++;
+      return;
+    end
+    if (tcorr.valid) check_tcorr();
+    if (sym.valid) check_symbol();
+  endtask
+
+  function automatic bit all_done();
+    for (int c = 0; c < LANE; c++) begin
+      foreach (plan[c][k]) if (!plan[c][k].finished) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CLOCKING
+  // ---------------------------------------------------------------------------
+  bit running;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // estimate ready while the readout still serves the carrier's previous burst
+  int handoff_waits;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_calc.u_post.pr_valid_r && !dut.res_ready &&
+        dut.u_readout.busy_r[dut.res.hdr.desc.carrier[2:0]] && !$past(
+            dut.u_calc.u_post.pr_valid_r
+        ))
+      handoff_waits++;
+  end
+
+  always @(posedge clk) begin
+    if (trace && dut.u_calc.u_post.p_state_r == dut.u_calc.u_post.P_DONE && !dut.u_calc.u_post.pr_valid_r)
+      $display(
+          "TRACE @%0d post c=%0d pow=%0d amp_c=%0d noise=%0d segs=%0d,%0d %0d,%0d %0d,%0d %0d,%0d omega=%0d mag=%0d shifts=%0d,%0d",
+          cycle,
+          dut.u_calc.u_post.p_entry.desc.carrier,
+          dut.u_calc.u_post.p_pow_r,
+          dut.u_calc.u_post.amp_c_r,
+          dut.u_calc.u_post.noise_r,
+          dut.u_calc.u_post.p_seg_re_r[0],
+          dut.u_calc.u_post.p_seg_im_r[0],
+          dut.u_calc.u_post.p_seg_re_r[1],
+          dut.u_calc.u_post.p_seg_im_r[1],
+          dut.u_calc.u_post.p_seg_re_r[2],
+          dut.u_calc.u_post.p_seg_im_r[2],
+          dut.u_calc.u_post.p_seg_re_r[3],
+          dut.u_calc.u_post.p_seg_im_r[3],
+          dut.u_calc.u_post.omega_r,
+          dut.u_calc.u_post.mag_r,
+          dut.u_calc.u_post.seg_shift_r,
+          dut.u_calc.u_post.t_shift_r
+      );
+  end
+
+  always @(negedge clk) begin
+    if (running) begin
+      monitor();
+      drive();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TEST FLOW
+  // ---------------------------------------------------------------------------
+  initial begin
+    bit ok;
+    cycle = 0;
+    errors = 0;
+    running = 1'b0;
+    in_reset = 1'b1;
+    rst_n = 1'b0;
+    item = '0;
+    det = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "accuracy";
+    trace = $test$plusargs("trace");
+
+    // defaults
+    bursts_per_carrier = 30;
+    carriers_used = LANE;
+    esn0_db = 10.0;
+    payload_min = 32;
+    payload_max = 160;
+    guard_min = 0;
+    first_sym = 65536 - 1500;
+    lane_base = 0;
+    guard_max = 40;
+    aligned = 1'b0;
+    discard_all = 1'b0;
+    uw_late_burst = -1;
+    watchdog_cycles = 3_000_000;
+    reset_at = -1;
+    for (int c = 0; c < LANE; c++) begin
+      period[c] = 20;
+      late_symbols[c] = 0;
+    end
+
+    case (test_name)
+      // pulse tails of a stronger burst just before the UW would count as noise
+      "accuracy": guard_min = 8;
+      "seam": begin
+        lane_base = 8;
+        esn0_db = 30.0;
+        bursts_per_carrier = 8;
+      end
+      "discard": begin
+        discard_all = 1'b1;
+        bursts_per_carrier = 8;
+        esn0_db = 20.0;
+      end
+      "catchup": begin
+        aligned = 1'b1;
+        payload_min = 32;
+        payload_max = 32;
+        bursts_per_carrier = 6;
+        esn0_db = 20.0;
+      end
+      "overflow": begin
+        carriers_used = 2;
+        period[0] = 4;
+        late_symbols[0] = 150;
+        payload_min = 1200;
+        payload_max = 1400;
+        bursts_per_carrier = 3;
+        uw_late_burst = 1;
+        esn0_db = 20.0;
+      end
+      // a second burst of a carrier is estimated while its first is still read out
+      "backlog": begin
+        carriers_used = 2;
+        period[0] = 6;
+        guard_max = 0;
+        payload_min = 32;
+        payload_max = 48;
+        bursts_per_carrier = 6;
+        esn0_db = 20.0;
+      end
+      "reset": begin
+        bursts_per_carrier = 6;
+        reset_at = 9000;
+        esn0_db = 20.0;
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    if ($value$plusargs("esn0=%f", esn0_db)) $display("Es/N0 set to %.1f dB", esn0_db);
+    st_timing = new("timing", "symbols", 0.01, 0.03);
+    st_freq = new("frequency", "cycles/symbol", 0.0002, 0.0006);
+    st_phase = new("phase", "cycles", 0.004, 0.02);
+    st_phase_pl = new("phase_payload", "cycles", 0.004, 0.02);
+    // the cubic interpolator loses up to 3 % of the amplitude near tau = +-0.25
+    st_amp = new("amplitude", "relative", 0.03, 0.05);
+    st_snr = new("snr", "dB", 0.5, 1.0);
+    st_metric = new("metric", "relative", 0.01, 0.015);
+    st_llr = new("llr_scale", "relative", 0.12, 0.3);
+    st_freq.rms_factor = 1.3;
+    st_phase.rms_factor = 1.3;
+    st_phase_pl.rms_factor = 1.3;
+    st_amp.rms_factor = 1.3;
+    st_snr.rms_factor = 1.3;
+    st_llr.rms_factor = 1.3;
+
+    // UW table
+    for (int u = 0; u < UW_ENTRIES; u++) begin
+      uw_table[u].symbols = {$urandom, $urandom, $urandom, $urandom};
+      uw_table[u].length = uw_code_of(u);
+      uw_table[u].threshold = 16'h2000;
+    end
+    active = '0;
+
+    repeat (5) @(posedge clk);
+    start_traffic();
+    for (int c = 0; c < LANE; c++) active[c] = cars[c] != null;
+    @(negedge clk);
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    running = 1'b1;
+
+    while (!all_done()) begin
+      @(posedge clk);
+      if (cycle > watchdog_cycles) begin
+        $display("ERROR watchdog: %0d cycles, %0d of %0d bursts finished", cycle, finished_bursts,
+                 planned_bursts);
+        $fatal(1, "TEST FAILED (watchdog)");
+      end
+      // reset once the estimator and the readout both hold work
+      if (reset_at >= 0 && cycle >= reset_at && dut.u_calc.o_queued != 0 &&
+          dut.u_readout.busy_r != '0) begin
+        @(negedge clk);
+        $display(
+            "RESET @%0d with %0d detections queued, readout contexts busy %b, %0d bursts finished",
+            cycle, dut.u_calc.o_queued, dut.u_readout.busy_r, finished_bursts);
+        if (dut.u_calc.o_queued == 0 || dut.u_readout.busy_r == '0)
+          fail("reset did not hit the estimator and the readout in mid-traffic");
+        in_reset = 1'b1;
+        reset_edges = 0;
+        rst_n = 1'b0;
+        repeat (20) @(negedge clk);
+        // the lane restarts its symbol numbers with the reset
+        planned_bursts  = 0;
+        finished_bursts = 0;
+        for (int c = 0; c < LANE; c++) seq_next[c] = 0;
+        start_traffic();
+        rst_n = 1'b1;
+        in_reset = 1'b0;
+        reset_at = -1;
+      end
+    end
+    repeat (400) @(posedge clk);
+    running = 1'b0;
+
+    // REPORT
+    $display(
+        "bursts planned %0d, finished %0d, dropped %0d, with both interpolated and straight symbols %0d",
+        planned_bursts, finished_bursts, dropped_bursts, seam_bursts);
+    ok = 1'b1;
+    case (test_name)
+      "accuracy": begin
+        ok &= st_timing.report();
+        ok &= st_freq.report();
+        ok &= st_phase.report();
+        ok &= st_phase_pl.report();
+        ok &= st_amp.report();
+        ok &= st_snr.report();
+        ok &= st_metric.report();
+        ok &= st_llr.report();
+      end
+      "seam": begin
+        if (seam_bursts == 0) fail("no burst had symbols on both sides of its seam");
+        for (int c = 0; c < LANE; c++)
+        foreach (plan[c][k])
+        if (!plan[c][k].seam_seen)
+          fail($sformatf("carrier %0d ticket %0d saw no seam", c, plan[c][k].seq));
+      end
+      "discard": begin
+        for (int c = 0; c < LANE; c++)
+        foreach (plan[c][k])
+        if (plan[c][k].straight_count != 0) fail("straight symbol after a discarded correction");
+      end
+      "catchup": begin
+        real worst, total;
+        int groups;
+        worst  = 0.0;
+        total  = 0.0;
+        groups = 0;
+        foreach (group_first_det[g]) begin
+          real average;
+          average = real'(group_last_first[g] - group_first_det[g]) / real'(LANE);
+          $display(
+              "CATCHUP group %0d: first detection @%0d, last first symbol @%0d, %.1f clocks per detection",
+              g, group_first_det[g], group_last_first[g], average);
+          if (average > worst) worst = average;
+          total += average;
+          groups++;
+        end
+        $display("CATCHUP average %.1f clocks per detection, worst group %.1f (limit 160)",
+                 total / groups, worst);
+        if (worst > 160.0) fail("estimator slower than 160 clocks per detection");
+        for (int c = 0; c < LANE; c++)
+        foreach (plan[c][k]) if (plan[c][k].dropped) fail("burst dropped in catch-up");
+      end
+      "backlog": begin
+        $display("BACKLOG handoffs that waited for the previous burst of their carrier: %0d",
+                 handoff_waits);
+        if (handoff_waits == 0) fail("no estimate waited for the readout of its carrier");
+        if (dropped_bursts != 0) fail("burst dropped in the backlog test");
+      end
+      "overflow": begin
+        $display("OVERFLOW dropped at the first item %0d, inside the payload %0d",
+                 dropped_at_first, dropped_in_payload);
+        if (dropped_at_first == 0 || dropped_in_payload == 0)
+          fail("expected both a lost UW and a payload overrun");
+        foreach (plan[1][k]) if (plan[1][k].dropped) fail("carrier 1 dropped");
+      end
+      default: ;
+    endcase
+    if (!ok) fail("estimate statistics outside their limits");
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s with %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

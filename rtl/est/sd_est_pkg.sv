@@ -1,0 +1,60 @@
+// Local types of the burst estimator.
+package sd_est_pkg;
+  import sd_pkg::*;
+
+  localparam int unsigned RING_SYMBOLS = 256;  // per carrier
+  localparam int unsigned RING_ADDR_W = 10;
+  localparam int unsigned DET_DEPTH = 8;
+  localparam int unsigned DET_PTR_W = 3;
+  localparam int unsigned ACC_W = 24;  // segment sums of z conj(u)
+  localparam int unsigned POW_W = 40;  // sum of |z|^2 over the UW
+  localparam int unsigned MU_W = 17;  // interpolator position, unsigned 1.15 (0 .. 1.0)
+  localparam int unsigned GAP_W = 4;
+  localparam int unsigned EST_SUBS = 8;  // UW sums over 8 symbols
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  // Both samples of one symbol, as stored in one macro word
+  typedef struct packed {
+    cplx_t mid;
+    cplx_t on;
+  } ring_sym_t;
+
+  // Symbols n (first) and n + 1 (second) of one read
+  typedef struct packed {
+    ring_sym_t second;
+    ring_sym_t first;
+  } ring_pair_t;
+
+  // Queued detection
+  typedef struct packed {
+    sym_num_t peak_sym;
+    logic peak_mid;
+    logic [METRIC_W-1:0] metric_early;
+    logic [METRIC_W-1:0] metric_peak;
+    logic [METRIC_W-1:0] metric_late;
+    logic [POWER_W-1:0] power;
+    sym_num_t open_sym;
+    burst_desc_t desc;
+  } det_entry_t;
+
+  // Finished estimate, handed to the readout
+  typedef struct packed {
+    burst_hdr_t hdr;
+    sym_num_t first_sym;  // symbol number of the first payload symbol
+    logic [6:0] uw_len;
+    logic dropped;  // UW overwritten before it was read
+    ring_sym_t hist;  // last UW symbol
+  } est_result_t;
+
+  // Interpolator position from the timing estimate
+  function automatic logic [MU_W-1:0] mu_of(input logic signed [15:0] timing);
+    logic signed [MU_W:0] twice;
+    twice = MU_W'(signed'(timing)) <<< 1;
+    if (timing < 0) begin
+      twice = twice + (MU_W + 1)'(32768);
+    end
+    return twice[MU_W-1:0];
+  endfunction
+
+endpackage

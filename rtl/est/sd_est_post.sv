@@ -1,0 +1,520 @@
+// Post-processing of the UW sums: frequency, phase, amplitude, noise and scales.
+module sd_est_post
+  import sd_pkg::*;
+  import sd_est_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    output logic                        o_start,
+    input  logic        [DET_PTR_W-1:0] i_slot,
+    output logic        [DET_PTR_W-1:0] o_slot,
+    input  det_entry_t                  i_entry,
+    input  logic        [          6:0] i_len,
+    input  acc_t        [ EST_SUBS-1:0] i_seg_re,
+    input  acc_t        [ EST_SUBS-1:0] i_seg_im,
+    input  logic        [    POW_W-1:0] i_pow,
+    input  logic signed [         15:0] i_tau,
+    input  logic signed [         15:0] i_start_offset,
+    input  sym_num_t                    i_u0,
+    input  logic                        i_overwritten,
+    input  ring_sym_t                   i_hist,
+    output logic                        o_res_valid,
+    output est_result_t                 o_res,
+    input  logic                        i_res_ready
+);
+
+  import sd_est_lut::*;
+
+  localparam int unsigned CORDIC_W = 20;
+  localparam int unsigned ANGLE_W = 18;
+  localparam int unsigned XPROD_W = 2 * ACC_W + 4;
+  localparam int unsigned T_W = CORDIC_W + 3;
+  localparam int unsigned SUBS = EST_SUBS;
+  localparam int unsigned WIDE_W = 54;
+  localparam int unsigned LOG_W = 14;
+
+  typedef logic signed [CORDIC_W-1:0] cdata_t;
+  typedef logic signed [ANGLE_W-1:0] angle_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  function automatic logic [5:0] msb_of(input logic [WIDE_W-1:0] value);
+    logic [5:0] position;
+    position = '0;
+    for (int i = 0; i < WIDE_W; i++) begin
+      if (value[i]) position = 6'(i);
+    end
+    return position;
+  endfunction
+
+  function automatic logic [WIDE_W-1:0] magnitude_bits(input wide_t value);
+    return value < 0 ? WIDE_W'(-value) : WIDE_W'(value);
+  endfunction
+
+  typedef enum logic [4:0] {
+    P_IDLE,
+    P_SUM16,
+    P_XPROD,
+    P_XNORM,
+    P_XLOAD,
+    P_XWAIT,
+    P_ROT,
+    P_RWAIT,
+    P_TNORM,
+    P_TLOAD,
+    P_TWAIT,
+    P_AMP1,
+    P_AMP2,
+    P_AMP3,
+    P_AMP4,
+    P_NOISE,
+    P_LOG,
+    P_LWAIT,
+    P_SCALE,
+    P_EXP,
+    P_DONE
+  } p_state_e;
+
+  p_state_e p_state_r;
+  logic p_start;
+  logic [2:0] p_count_r;
+  logic [DET_PTR_W-1:0] p_slot_r;
+  det_entry_t p_entry;
+  logic [6:0] p_len_r;
+  acc_t [SUBS-1:0] p_seg_re_r;
+  logic signed [ACC_W:0] seg16_re_r[MAX_SEGS + 1];
+  logic signed [ACC_W:0] seg16_im_r[MAX_SEGS + 1];
+  acc_t [SUBS-1:0] p_seg_im_r;
+  logic [POW_W-1:0] p_pow_r;
+
+  logic signed [XPROD_W-1:0] xm_rr_r, xm_ii_r, xm_ir_r, xm_ri_r;
+  logic signed [XPROD_W:0] xs_re_r, xs_im_r;
+  wide_t x_re_r, x_im_r;
+  logic [1:0] xp_valid_r;
+  logic [5:0] shift_r;
+  logic [5:0] seg_shift_r;
+  logic [5:0] t_shift_r;
+
+  logic cordic_valid_r;
+  logic cordic_vector_r;
+  cdata_t cordic_x_r, cordic_y_r;
+  angle_t cordic_angle_r;
+  logic   cordic_out_valid;
+  cdata_t cordic_out_x, cordic_out_y;
+  angle_t cordic_out_angle;
+
+  angle_t omega_r;  // phase advance over one segment
+  logic [3:0] rot_count_r;
+  logic signed [T_W-1:0] t_re_r, t_im_r;
+  angle_t center_r;
+  cdata_t mag_r;
+  logic [31:0] omega_sq_r;
+  logic [16:0] sinc_gain_r;  // 1.16
+  logic [39:0] amp_prod_r;
+  logic [23:0] amp_r;  // 20.4
+  logic [40:0] amp_gain_r;
+  logic [23:0] amp_c_r;  // 20.4
+  logic [47:0] amp_sq_r;  // 40.8
+  wide_t noise_r;  // L N0, 8 fraction bits
+  logic [LOG_W-1:0] log_amp_r, log_noise_r, log_peak_r, log_power_r;
+  logic signed [LOG_W+2:0] snr_log_r, llr_log_r, metric_log_r;
+  logic signed [15:0] snr_r;
+  logic [15:0] llr_mant_r;
+  logic [4:0] llr_exp_r;
+  logic [15:0] metric_r;
+  logic [2:0] log_issue_r;
+  logic [2:0] log_count_r;
+  logic log_in_valid;
+  logic [47:0] log_in;
+  logic log_out_valid;
+  logic [LOG_W-1:0] log_out;
+
+  // Values passed through post-processing unchanged
+  logic signed [15:0] ar_tau_keep_r;
+  logic signed [15:0] ar_start_keep_r;
+  sym_num_t ar_u0_keep_r;
+  logic ar_ovf_keep_r;
+  ring_sym_t ar_hist_keep_r;
+
+  // Result handed to the readout
+  logic pr_valid_r;
+  est_result_t pr_res_r;
+
+  assign p_start = p_state_r == P_IDLE && i_valid;
+  assign p_entry = i_entry;
+
+  function automatic logic [17:0] amp_scale(input logic [6:0] length);
+    case (length)
+      7'd32:   return 18'd136708;
+      7'd48:   return 18'd91139;
+      default: return 18'd68354;
+    endcase
+  endfunction
+
+  function automatic logic [LOG_W-1:0] log_length(input logic [6:0] length);
+    case (length)
+      7'd32:   return LOG_W'(1280);
+      7'd48:   return LOG_W'(1430);
+      default: return LOG_W'(1536);
+    endcase
+  endfunction
+
+  // CONTROL
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_state_r <= P_IDLE;
+      pr_valid_r <= 1'b0;
+      xp_valid_r <= '0;
+      cordic_valid_r <= 1'b0;
+      log_issue_r <= '0;
+    end else begin
+      xp_valid_r <= {xp_valid_r[0], p_state_r == P_XPROD && p_count_r < 3'd3};
+      cordic_valid_r <= p_state_r == P_XLOAD || p_state_r == P_TLOAD ||
+          (p_state_r == P_ROT && rot_count_r < 4'd8);
+      log_issue_r <= p_state_r == P_LOG ? log_issue_r + 1'b1 : '0;
+      case (p_state_r)
+        P_IDLE:  if (p_start) p_state_r <= P_SUM16;
+        P_SUM16: p_state_r <= P_XPROD;
+        P_XPROD: if (p_count_r == 3'd5) p_state_r <= P_XNORM;
+        P_XNORM: p_state_r <= P_XLOAD;
+        P_XLOAD: p_state_r <= P_XWAIT;
+        P_XWAIT: if (cordic_out_valid) p_state_r <= P_ROT;
+        P_ROT:   if (rot_count_r == 4'd8) p_state_r <= P_RWAIT;
+        P_RWAIT: if (cordic_out_valid && rot_count_r == 4'd7) p_state_r <= P_TNORM;
+        P_TNORM: p_state_r <= P_TLOAD;
+        P_TLOAD: p_state_r <= P_TWAIT;
+        P_TWAIT: if (cordic_out_valid) p_state_r <= P_AMP1;
+        P_AMP1:  p_state_r <= P_AMP2;
+        P_AMP2:  p_state_r <= P_AMP3;
+        P_AMP3:  p_state_r <= P_AMP4;
+        P_AMP4:  p_state_r <= P_NOISE;
+        P_NOISE: p_state_r <= P_LOG;
+        P_LOG:   if (log_issue_r == 3'd3) p_state_r <= P_LWAIT;
+        P_LWAIT: if (log_out_valid && log_count_r == 3'd3) p_state_r <= P_SCALE;
+        P_SCALE: p_state_r <= P_EXP;
+        P_EXP:   p_state_r <= P_DONE;
+        P_DONE: begin
+          if (!pr_valid_r) begin
+            p_state_r  <= P_IDLE;
+            pr_valid_r <= 1'b1;
+          end
+        end
+        default: p_state_r <= P_IDLE;
+      endcase
+      if (i_res_ready) pr_valid_r <= 1'b0;
+    end
+  end
+
+  // DATAPATH
+  always_ff @(posedge i_clk) begin
+    case (p_state_r)
+      P_IDLE: begin
+        if (p_start) begin
+          p_slot_r <= i_slot;
+          p_len_r <= i_len;
+          p_seg_re_r <= i_seg_re;
+          p_seg_im_r <= i_seg_im;
+          p_pow_r <= i_pow;
+          p_count_r <= '0;
+          x_re_r <= '0;
+          x_im_r <= '0;
+        end
+      end
+      P_XPROD: begin
+        p_count_r <= p_count_r + 1'b1;
+      end
+      P_XNORM: begin
+        logic [WIDE_W-1:0] seg_bits;
+        shift_r <= msb_of(magnitude_bits(x_re_r) | magnitude_bits(x_im_r));
+        seg_bits = '0;
+        for (int j = 0; j < SUBS; j++) begin
+          seg_bits = seg_bits | magnitude_bits(WIDE_W'(p_seg_re_r[j])) |
+              magnitude_bits(WIDE_W'(p_seg_im_r[j]));
+        end
+        seg_shift_r <= msb_of(seg_bits) > 6'd15 ? msb_of(seg_bits) - 6'd15 : 6'd0;
+      end
+      P_XLOAD: begin
+        logic [5:0] down;
+        down = shift_r > 6'd16 ? shift_r - 6'd16 : 6'd0;
+        cordic_vector_r <= 1'b1;
+        cordic_x_r <= CORDIC_W'(x_re_r >>> down);
+        cordic_y_r <= CORDIC_W'(x_im_r >>> down);
+        cordic_angle_r <= '0;
+        rot_count_r <= '0;
+      end
+      P_XWAIT: begin
+        if (cordic_out_valid) omega_r <= cordic_out_angle;
+        t_re_r <= '0;
+        t_im_r <= '0;
+      end
+      P_ROT: begin
+        // sum j is centred 4 (nsub - 1 - 2j) symbols before the UW centre
+        if (rot_count_r < 4'd8) begin
+          logic signed [ANGLE_W+4:0] turns;
+          logic signed [4:0] weight;
+          weight = signed'({1'b0, p_len_r[6:3]}) - 5'sd1 - signed'({1'b0, rot_count_r[2:0], 1'b0});
+          turns  = (ANGLE_W + 5)'(omega_r) * (ANGLE_W + 5)'(weight);
+          cordic_vector_r <= 1'b0;
+          cordic_x_r <= CORDIC_W'(p_seg_re_r[rot_count_r[2:0]] >>> seg_shift_r);
+          cordic_y_r <= CORDIC_W'(p_seg_im_r[rot_count_r[2:0]] >>> seg_shift_r);
+          cordic_angle_r <= ANGLE_W'(turns >>> 2);
+          rot_count_r <= rot_count_r + 1'b1;
+        end else begin
+          rot_count_r <= '0;
+        end
+        // sinc loss of the segment sums
+        if (rot_count_r == 4'd0) begin
+          logic signed [15:0] omega_q16;
+          omega_q16 = 16'(omega_r >>> 2);
+          omega_sq_r <= 32'(omega_q16 * omega_q16);
+        end
+        // 1 + (8 pi f)^2 (1 - 1/64) / 6 with f = omega / 2^20
+        if (rot_count_r == 4'd1) begin
+          sinc_gain_r <= 17'(65536 + ((44'(omega_sq_r) * 44'd1658) >> 28));
+        end
+      end
+      P_RWAIT: begin
+        if (cordic_out_valid) begin
+          t_re_r <= t_re_r + T_W'(cordic_out_x);
+          t_im_r <= t_im_r + T_W'(cordic_out_y);
+          rot_count_r <= rot_count_r + 1'b1;
+        end
+      end
+      P_TNORM: begin
+        logic [5:0] top;
+        top = msb_of(magnitude_bits(WIDE_W'(t_re_r)) | magnitude_bits(WIDE_W'(t_im_r)));
+        t_shift_r <= top > 6'd16 ? top - 6'd16 : 6'd0;
+      end
+      P_TLOAD: begin
+        cordic_vector_r <= 1'b1;
+        cordic_x_r <= CORDIC_W'(t_re_r >>> t_shift_r);
+        cordic_y_r <= CORDIC_W'(t_im_r >>> t_shift_r);
+        cordic_angle_r <= '0;
+      end
+      P_TWAIT: begin
+        if (cordic_out_valid) begin
+          center_r <= cordic_out_angle;
+          mag_r <= cordic_out_x;
+        end
+      end
+      P_AMP1:  amp_prod_r <= 40'(unsigned'(mag_r) * amp_scale(p_len_r));
+      P_AMP2: begin
+        logic [5:0] total;
+        total = seg_shift_r + t_shift_r;
+        amp_r <= total >= 6'd20 ? 24'(amp_prod_r << (total - 6'd20)) :
+            24'(amp_prod_r >> (6'd20 - total));
+      end
+      P_AMP3:  amp_gain_r <= amp_r * sinc_gain_r;
+      P_AMP4: begin
+        amp_c_r <= 24'(amp_gain_r >> 16);
+      end
+      P_NOISE: begin
+        amp_sq_r <= amp_c_r * amp_c_r;
+      end
+      P_LOG: begin
+        if (log_issue_r == 3'd0) begin
+          logic [WIDE_W-1:0] scaled;
+          scaled = p_len_r == 7'd48 ? (WIDE_W'(amp_sq_r) << 5) + (WIDE_W'(amp_sq_r) << 4) :
+              WIDE_W'(amp_sq_r) << (p_len_r == 7'd32 ? 5 : 6);
+          noise_r <= (WIDE_W'(p_pow_r) << 8) - scaled;
+        end
+      end
+      P_SCALE: begin
+        logic signed [LOG_W+2:0] ratio;
+        ratio = signed'((LOG_W + 3)'(log_amp_r)) + signed'((LOG_W + 3)'(log_length(p_len_r))) -
+            signed'((LOG_W + 3)'(log_noise_r));
+        snr_log_r <= ratio;
+        llr_log_r <= signed'((LOG_W + 3)'(log_amp_r >> 1)) + signed'((LOG_W + 3)'(log_length(
+            p_len_r
+        ))) + (LOG_W + 3)'(5 * 256) - signed'((LOG_W + 3)'(log_noise_r)) +
+            (p_entry.desc.cfg.llr6 ? (LOG_W + 3)'(512) : '0);
+        metric_log_r <= signed'((LOG_W + 3)'(log_peak_r)) - signed'((LOG_W + 3)'(log_power_r)) +
+            (LOG_W + 3)'(7 * 256);
+      end
+      P_EXP: begin
+        logic signed [LOG_W+2:0] whole;
+        logic [15:0] frac;
+        logic [31:0] shifted;
+        logic signed [31:0] snr_prod;
+        snr_prod = 32'(snr_log_r) * 32'sd49321;
+        snr_r <= 16'(snr_prod >>> 14);
+        // LLR scale
+        whole = llr_log_r >>> 8;
+        frac  = exp2_frac(llr_log_r[7:2]);
+        if (whole > 15) begin
+          llr_mant_r <= 16'hFFFF;
+          llr_exp_r  <= '0;
+        end else if (whole < -16) begin
+          llr_mant_r <= '0;
+          llr_exp_r  <= 5'd31;
+        end else begin
+          llr_mant_r <= frac;
+          llr_exp_r  <= 5'(15 - whole);
+        end
+        // C / 2P
+        whole = metric_log_r >>> 8;
+        frac = exp2_frac(metric_log_r[7:2]);
+        shifted = 32'(frac) << whole[4:0];
+        if (whole > 15) metric_r <= 16'hFFFF;
+        else if (whole < 0) metric_r <= '0;
+        else metric_r <= 16'(shifted >> 15);
+      end
+      default: ;
+    endcase
+
+    // logarithms return in issue order
+    if (p_state_r == P_NOISE) begin
+      log_count_r <= '0;
+    end else if (log_out_valid) begin
+      log_count_r <= log_count_r + 1'b1;
+      case (log_count_r)
+        3'd0: log_amp_r <= log_out;
+        3'd1: log_noise_r <= log_out;
+        3'd2: log_peak_r <= log_out;
+        default: log_power_r <= log_out;
+      endcase
+    end
+
+    // 16-symbol sums from pairs of 8-symbol sums
+    if (p_state_r == P_SUM16) begin
+      for (int j = 0; j < MAX_SEGS; j++) begin
+        seg16_re_r[j] <= (ACC_W + 1)'(p_seg_re_r[2*j]) + (ACC_W + 1)'(p_seg_re_r[2*j+1]);
+        seg16_im_r[j] <= (ACC_W + 1)'(p_seg_im_r[2*j]) + (ACC_W + 1)'(p_seg_im_r[2*j+1]);
+      end
+      seg16_re_r[MAX_SEGS] <= '0;
+      seg16_im_r[MAX_SEGS] <= '0;
+    end
+
+    // segment cross products D(j+1) conj(D(j))
+    if (p_state_r == P_XPROD && p_count_r < 3'd3) begin
+      logic signed [ACC_W:0] ar, ai, br, bi;
+      ar = seg16_re_r[p_count_r+1'b1];
+      ai = seg16_im_r[p_count_r+1'b1];
+      br = seg16_re_r[p_count_r];
+      bi = seg16_im_r[p_count_r];
+      xm_rr_r <= XPROD_W'(ar * br);
+      xm_ii_r <= XPROD_W'(ai * bi);
+      xm_ir_r <= XPROD_W'(ai * br);
+      xm_ri_r <= XPROD_W'(ar * bi);
+    end
+    if (xp_valid_r[0]) begin
+      xs_re_r <= (XPROD_W + 1)'(xm_rr_r) + (XPROD_W + 1)'(xm_ii_r);
+      xs_im_r <= (XPROD_W + 1)'(xm_ir_r) - (XPROD_W + 1)'(xm_ri_r);
+    end
+    if (xp_valid_r[1]) begin
+      x_re_r <= x_re_r + WIDE_W'(xs_re_r);
+      x_im_r <= x_im_r + WIDE_W'(xs_im_r);
+    end
+  end
+
+  sd_est_cordic #(
+      .DATA_W (CORDIC_W),
+      .ANGLE_W(ANGLE_W),
+      .STAGES (16)
+  ) u_cordic (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (cordic_valid_r),
+      .i_vector(cordic_vector_r),
+      .i_x     (cordic_x_r),
+      .i_y     (cordic_y_r),
+      .i_angle (cordic_angle_r),
+      .o_valid (cordic_out_valid),
+      .o_x     (cordic_out_x),
+      .o_y     (cordic_out_y),
+      .o_angle (cordic_out_angle)
+  );
+
+  // LOGARITHMS
+  always_comb begin
+    log_in_valid = p_state_r == P_LOG;
+    case (log_issue_r)
+      3'd0: log_in = amp_sq_r;
+      3'd1: log_in = noise_r <= 0 ? 48'd1 : 48'(noise_r);
+      3'd2: log_in = 48'(p_entry.metric_peak);
+      default: log_in = 48'(p_entry.power);
+    endcase
+  end
+
+  sd_est_log2 #(
+      .IN_W(48)
+  ) u_log2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(log_in_valid),
+      .i_value(log_in),
+      .o_valid(log_out_valid),
+      .o_log  (log_out)
+  );
+
+  // RESULT
+  always_ff @(posedge i_clk) begin
+    if (p_state_r == P_DONE && !pr_valid_r) begin
+      logic signed [15:0] omega_q16;
+      logic signed [15:0] center_q16;
+      logic signed [23:0] back;
+      logic signed [23:0] ahead;
+      omega_q16 = 16'((omega_r + angle_t'(2)) >>> 2);
+      center_q16 = 16'((center_r + angle_t'(2)) >>> 2);
+      back = 24'(omega_q16) * 24'(p_len_r - 1'b1);
+      ahead = 24'(omega_q16) * 24'(p_len_r + 1'b1);
+      pr_res_r.hdr.desc <= p_entry.desc;
+      pr_res_r.hdr.freq <= (omega_q16 + 16'sd8) >>> 4;
+      pr_res_r.hdr.phase <= center_q16 - 16'((back + 24'sd16) >>> 5);
+      pr_res_r.hdr.phase_payload <= center_q16 + 16'((ahead + 24'sd16) >>> 5);
+      pr_res_r.hdr.timing <= ar_tau_keep_r;
+      pr_res_r.hdr.amplitude <= amp_c_r[23:20] != 0 ? 16'hFFFF : amp_c_r[19:4];
+      pr_res_r.hdr.snr_db <= snr_r;
+      pr_res_r.hdr.metric <= metric_r;
+      pr_res_r.hdr.start_offset <= ar_start_keep_r;
+      pr_res_r.hdr.llr_mant <= llr_mant_r;
+      pr_res_r.hdr.llr_exp <= llr_exp_r;
+      pr_res_r.first_sym <= ar_u0_keep_r + sym_num_t'(p_len_r);
+      pr_res_r.uw_len <= p_len_r;
+      pr_res_r.dropped <= ar_ovf_keep_r;
+      pr_res_r.hist <= ar_hist_keep_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p_start) begin
+      ar_tau_keep_r <= i_tau;
+      ar_start_keep_r <= i_start_offset;
+      ar_u0_keep_r <= i_u0;
+      ar_ovf_keep_r <= i_overwritten;
+      ar_hist_keep_r <= i_hist;
+    end
+  end
+
+  assign o_res_valid = pr_valid_r;
+  assign o_res = pr_res_r;
+  assign o_start = p_start;
+  assign o_slot = p_slot_r;
+
+  // Detection fields that only the header copies
+  logic unused_entry;
+  assign unused_entry = ^p_entry;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start |-> p_state_r == P_IDLE && i_valid)
+  else $error("post-processing started while busy");
+
+  a_result_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_valid && !i_res_ready |=> o_res_valid && $stable(
+      o_res
+  ))
+  else $error("result changed before it was taken");
+
+  a_cordic_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cordic_out_valid |-> p_state_r inside {P_XWAIT, P_RWAIT, P_TWAIT})
+  else $error("CORDIC result outside a wait state");
+`endif
+
+endmodule
