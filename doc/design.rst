@@ -120,7 +120,9 @@ Every datapath register loads only when it holds a valid item of an active carri
   On a detection it derives, from the UW read back through the readout interpolator and from the correlation values, the estimates of ``burst_hdr_t``.
   The UW start is u0 = peak symbol - L + 1 on the peak's phase.
   The fractional timing is the delay of the true symbol instants from the on-time grid, in (-0.5, 0.5] symbols, and the timing correction step equals it.
-  The start offset is 2 * (u0 - s0 - F - A) + peak phase, in half symbols, after the fractional timing has moved u0 to the nearest on-time symbol.
+  The start offset is the peak's position in half symbols from the nominal UW start, 2 * (peak symbol - L + 1 - s0 - F - A) + peak phase.
+  With D the true UW start after the nominal one, in symbols on the on-time grid, the start offset is within one half symbol of 2D, and D minus the fractional timing is an integer.
+  Note that the on-time grid is set at a cold opening to within half an sd_mf input sample of the opening instant, and after a warm opening it is wherever the carrier's loop left it.
   It must finish a detection within 160 clocks on average.
 * **Readout.**
   Payload symbol i (i = L to length - 1, counted from the UW start) is the sample of symbol number u0 + i.

@@ -1,0 +1,103 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who saw only the requirements and the plan.
+They worked concrete cases through it and reported the faults they could show.
+A second set of cases, found by reading the plan and the requirements, was worked into the specification later.
+The table keeps each case, its severity, the fix, and the test or run that covers it.
+A test named here that does not pass yet is listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Back-to-back bursts k (S = 1000, length 96, A = 16) and k+1 (S = 1096) at 3.2 Msym/s. Feeding stopped at k's latest end or at k's miss, inside k+1's window, so k+1 was missed.
+     - high
+     - One feed-until instant per carrier, the latest need of any open burst. A detection or miss lowers only its own burst's need.
+     - btp_feed, top_smoke
+   * - R2
+     - Superframe-relative time. A window closing after the superframe count restarts never closes, and an entry at S = 0 opens without fill time.
+     - high
+     - Free-running 48-bit time, per-carrier symbol period, intervals counted from the opening, openings in the previous superframe, bank decided a fixed lead before the boundary.
+     - btp_plan, btp_sf_edge
+   * - R3
+     - Drop run not sticky. Queue holds 10 to 13, 14 joins a run, 10 is written, 15 is queued, 16 finds the queue full: a record is lost or 15 overtakes 14.
+     - high
+     - While a run is pending, every later ticket of the carrier joins it.
+     - model (make model), dma_droprun, formal_dma
+   * - R4
+     - Reset in mid-burst with 6 of 16 beats sent: the next record's beats complete the old burst.
+     - high
+     - No second reset domain. The AXI interconnect is reset with the block, and software quiesces (RUN cleared, IDLE) before a reset of the block alone.
+     - top_reset, top_quiesce
+   * - R5
+     - Fixed window reference drifts with a residual frequency error and then rejects every update.
+     - medium
+     - In fixed mode the reference advances by the loop's frequency integrator only.
+     - trk_walk
+   * - R6
+     - The eighth of eight aligned corrections lands after its payload and would act on the next burst's UW.
+     - high
+     - Corrections and seam flags carry the ticket. A late correction is discarded and the whole payload is interpolated.
+     - mf_late, est_late
+   * - R7
+     - Gardner loop and estimator correct the same timing error, leaving up to 0.145 T.
+     - high
+     - The loop is held at the nominal rate from the opening or the previous payload end until the burst's correction.
+     - mf_hold, top_ber
+   * - R8
+     - One threshold per carrier cannot serve UWs with two and four segments.
+     - medium
+     - Each UW table entry carries its own threshold.
+     - det_stats, top_detect
+   * - R9
+     - Recursive state never initialized, so a run from unknown state stays unknown.
+     - medium
+     - Every recursive state is set at reset or at a cold opening. Every test starts from random initial state.
+     - all tests (random initial state)
+   * - R10
+     - Enables above 35% on short bursts with a fixed 32-sample block and feeding to the latest end.
+     - high
+     - Fixed small tuner blocks, detection lowers the feed end, the active bit falls when the last symbol leaves sd_map.
+     - top_power
+   * - R11
+     - A 27-clock tracker loop lets the ring overflow after about 950 payload symbols, and eight aligned bursts need an estimate every 160 clocks.
+     - medium
+     - Tracker loop latency at most 14 clocks. Estimator at most 160 clocks per detection on average.
+     - trk_latency, est_aligned
+   * - C1
+     - A warm opening on a carrier still in use zeroed the tuner NCO phase and cleared the detector's power and history, turning the end of the earlier burst or its detection bad.
+     - high
+     - Openings are cold or warm. Only a cold opening (carrier inactive) initializes recursive state, and a warm one only queues the descriptor.
+     - tune_warm, det_warm
+   * - C2
+     - Tuner blocks of 8 * 2^d samples overrun the ping-pong buffer and break the latency bound when one lane mixes d = 0 and d = 4.
+     - high
+     - Every carrier is served in fixed 8-sample blocks, and its whole state loads and stores within one block time.
+     - tune_mixed
+   * - C3
+     - A rate change after prefetch opens the next burst at a time computed from the old rate, and unbanked settings break either the old plan's last bursts or the new plan's first.
+     - high
+     - Carrier settings are banked with the plan, captured at prefetch and carried in the descriptor. An entry whose chain settings differ while the carrier is still active is dropped as a plan conflict.
+     - btp_rate_switch, top_plan_switch
+   * - C4
+     - In external strobe mode an entry at S = 0 at 200 ksym/s must open 6,720 clocks before a strobe that has not arrived.
+     - high
+     - The strobe is advance notice. The superframe starts SF_DELAY clocks after it, and SF_DELAY is at least the bank lead time.
+     - btp_ext_strobe
+   * - C5
+     - The ring space of a burst dropped after allocation is never freed, so every later burst of the carrier is dropped for LLR space.
+     - high
+     - Every record carries RING_NEXT, the ring offset after the carrier's last allocation, and software copies it to LLR_RD.
+     - dma_ring_next, top_axi_drop
+   * - C6
+     - A drop run that spans a plan switch cannot rebuild superframe and entry numbers for its records.
+     - medium
+     - Drop-run records carry ID_VALID = 0. Software identifies those bursts by sequence number.
+     - dma_droprun
