@@ -1,0 +1,135 @@
+// One rail of the folded 33-tap matched filter with a delay line per carrier.
+module sd_mf_fir
+  import sd_pkg::*;
+  import sd_mf_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_valid,
+    input  lane_ch_t                   i_ch,
+    input  sample_t                    i_sample,
+    input  logic                       i_flush,
+    input  coef_t      [HALF_TAPS-1:0] i_coef,    // valid one clock after i_valid
+    output logic                       o_valid,
+    output mf_sample_t                 o_sample
+);
+
+  localparam int unsigned PRE_W = SAMPLE_W + 1;
+  localparam int unsigned FULL_W = PRE_W + COEF_W;
+  localparam int unsigned PROD_W = 26;
+  localparam int unsigned ACC_W = 30;
+  localparam int unsigned PROD_DROP = sd_mf_coeffs_pkg::COEF_FRAC - 8;
+  localparam int unsigned OUT_DROP = 8 - MF_FRAC;
+  localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(1) <<< (OUT_DROP - 1);
+  localparam logic signed [ACC_W-1:0] OUT_MAX = ACC_W'((1 <<< (MF_W - 1)) - 1);
+  localparam logic signed [ACC_W-1:0] OUT_MIN = -(ACC_W'(1) <<< (MF_W - 1));
+  localparam int unsigned SUMS1 = 9;
+  localparam int unsigned SUMS2 = 5;
+  localparam int unsigned SUMS3 = 3;
+
+  typedef logic signed [PRE_W-1:0] pre_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  logic [FIR_LATENCY-1:0] valid_r;
+
+  // ---------------------------------------------------------------------------
+  // DELAY LINES
+  // ---------------------------------------------------------------------------
+  // A cold opening flushes the line, so the first outputs see zeros ahead of
+  // the opening sample instead of the carrier's previous burst.
+  sample_t line_r[LANE_CHANNELS][LINE_DEPTH];
+  sample_t tap[TAPS];
+
+  always_comb begin
+    tap[0] = i_sample;
+    for (int k = 1; k < TAPS; k++) begin
+      tap[k] = i_flush ? '0 : line_r[i_ch][k-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      for (int k = 0; k < LINE_DEPTH; k++) begin
+        line_r[i_ch][k] <= tap[k];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FOLD AND MULTIPLY
+  // ---------------------------------------------------------------------------
+  pre_t  pre_r [HALF_TAPS];
+  prod_t prod_r[HALF_TAPS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      for (int k = 0; k < HALF_TAPS - 1; k++) begin
+        pre_r[k] <= PRE_W'(tap[k]) + PRE_W'(tap[TAPS-1-k]);
+      end
+      pre_r[HALF_TAPS-1] <= PRE_W'(tap[HALF_TAPS-1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[0]) begin
+      for (int k = 0; k < HALF_TAPS; k++) begin
+        prod_r[k] <= PROD_W'((FULL_W'(pre_r[k]) * FULL_W'(i_coef[k])) >>> PROD_DROP);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ADDER TREE
+  // ---------------------------------------------------------------------------
+  acc_t sum1_r[SUMS1];
+  acc_t sum2_r[SUMS2];
+  acc_t sum3_r[SUMS3];
+  acc_t sum4_r[2];
+  acc_t total;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[1]) begin
+      for (int j = 0; j < SUMS1 - 1; j++) begin
+        sum1_r[j] <= ACC_W'(prod_r[2*j]) + ACC_W'(prod_r[2*j+1]);
+      end
+      sum1_r[SUMS1-1] <= ACC_W'(prod_r[HALF_TAPS-1]);
+    end
+    if (valid_r[2]) begin
+      for (int j = 0; j < SUMS2 - 1; j++) begin
+        sum2_r[j] <= sum1_r[2*j] + sum1_r[2*j+1];
+      end
+      sum2_r[SUMS2-1] <= sum1_r[SUMS1-1];
+    end
+    if (valid_r[3]) begin
+      sum3_r[0] <= sum2_r[0] + sum2_r[1];
+      sum3_r[1] <= sum2_r[2] + sum2_r[3];
+      sum3_r[2] <= sum2_r[4];
+    end
+    if (valid_r[4]) begin
+      sum4_r[0] <= sum3_r[0] + sum3_r[1];
+      sum4_r[1] <= sum3_r[2] + ROUND;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ROUND AND SATURATE
+  // ---------------------------------------------------------------------------
+  assign total = (sum4_r[0] + sum4_r[1]) >>> OUT_DROP;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[5]) begin
+      if (total > OUT_MAX) o_sample <= OUT_MAX[MF_W-1:0];
+      else if (total < OUT_MIN) o_sample <= OUT_MIN[MF_W-1:0];
+      else o_sample <= MF_W'(total);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[FIR_LATENCY-2:0], i_valid};
+  end
+
+  assign o_valid = valid_r[FIR_LATENCY-1];
+
+endmodule

@@ -1,0 +1,460 @@
+// Interpolator NCO, timing correction and Gardner loop of the eight carriers of a lane.
+module sd_mf_loop
+  import sd_pkg::*;
+  import sd_mf_pkg::*;
+(
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  fir_item_t                                     i_fir,
+    input  logic       [LANE_CHANNELS-1:0]                i_active,
+    input  logic       [LANE_CHANNELS-1:0][SYM_INC_W-1:0] i_sym_inc,
+    input  recip_t     [LANE_CHANNELS-1:0]                i_recip,
+    input  shift_t     [LANE_CHANNELS-1:0]                i_kp_shift,
+    input  shift_t     [LANE_CHANNELS-1:0]                i_ki_shift,
+    input  tcorr_t                                        i_tcorr,
+    input  done_item_t                                    i_done,
+    output strobe_t                                       o_strobe,
+    output logic                                          o_late_corr
+);
+
+  localparam phase_t ONE = phase_t'(1) <<< POS_FRAC;
+  localparam int unsigned STEP_SHIFT = POS_FRAC + 1 - 15;  // symbols 1.15 to half symbols 2.24
+  localparam int unsigned PROD_W = 2 * SAMPLE_W + 1;
+  localparam int unsigned V_W = INTEG_W - V_SHIFT;
+  localparam int unsigned KICK_SHIFT = 2;  // proportional path, gain 2^-(kp+2) into half symbols
+  localparam logic signed [TED_W-1:0] INTEG_MAX = TED_W'((64'd1 <<< (INTEG_W - 1)) - 1);
+  localparam logic signed [TED_W-1:0] INTEG_MIN = -(TED_W'(1) <<< (INTEG_W - 1));
+  localparam phase_t INC_MAX = ONE - 1;
+  localparam phase_t INC_MIN = phase_t'(1);
+
+  typedef logic signed [SAMPLE_W:0] diff_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [TED_W-1:0] ted_t;
+  typedef logic signed [INTEG_W-1:0] integ_t;
+
+  // ---------------------------------------------------------------------------
+  // PER-CARRIER STATE
+  // ---------------------------------------------------------------------------
+  // control
+  logic run_r[LANE_CHANNELS];
+  logic next_on_r[LANE_CHANNELS];
+  sym_num_t next_sym_r[LANE_CHANNELS];
+  loop_state_t state_r[LANE_CHANNELS];
+  mark_state_t mark_r[LANE_CHANNELS];
+  logic mark_cold_r[LANE_CHANNELS];
+  epoch_t epoch_r[LANE_CHANNELS];
+  // datapath
+  pos_t pos_r[LANE_CHANNELS];
+  logic [SYM_INC_W-1:0] inc_r[LANE_CHANNELS];  // nominal rate plus integrator
+  logic [SYM_INC_W-1:0] kick_inc_r[LANE_CHANNELS];  // rate plus pending phase kick
+  logic kick_pend_r[LANE_CHANNELS];
+  phase_t step_inc_r[LANE_CHANNELS];  // nominal rate minus the pending step
+  integ_t integ_r[LANE_CHANNELS];
+  seq_t ticket_r[LANE_CHANNELS];
+  sym_num_t end_r[LANE_CHANNELS];
+  mf_cplx_t hist_r[LANE_CHANNELS][FARROW_TAPS-1];
+  cplx_t prev_on_r[LANE_CHANNELS];
+  cplx_t mid_r[LANE_CHANNELS];
+
+  // ---------------------------------------------------------------------------
+  // NCO STAGE
+  // ---------------------------------------------------------------------------
+  lane_ch_t ch;
+  logic take;
+  logic cold_start;
+  logic warm_flag;
+  logic running;
+  logic use_step;
+  phase_t pos;
+  phase_t sum_nominal;
+  phase_t sum_step;
+  logic event_step;
+  phase_t sum;
+  logic strobe;
+  logic fire;
+  logic on_time;
+  phase_t over;
+  pos_t pos_new;
+  logic seam;
+  logic past_end;
+  logic go_track;
+  logic go_hold;
+  logic update;
+  logic attach;
+  mark_state_t mark_new;
+
+  assign ch = i_fir.carrier[LANE_CH_W-1:0];
+  assign take = i_fir.valid;
+  assign cold_start = take && i_fir.flag && i_fir.cold;
+  assign warm_flag = take && i_fir.flag && !i_fir.cold;
+  assign running = take && run_r[ch] && !cold_start;
+
+  assign pos = phase_t'(pos_r[ch]);
+  assign sum_nominal = pos + (kick_pend_r[ch] ? phase_t'(kick_inc_r[ch]) : phase_t'(inc_r[ch]));
+  assign sum_step = pos + step_inc_r[ch];
+  assign use_step = state_r[ch] == LOOP_PEND && next_on_r[ch];
+  assign event_step = use_step && (sum_nominal >= ONE || sum_step >= ONE);
+  assign sum = event_step ? sum_step : sum_nominal;
+  assign strobe = sum >= ONE;
+  assign over = sum - ONE;
+  assign pos_new = strobe ? POS_W'(over) : POS_W'(sum);
+
+  assign fire = running && strobe;
+  assign on_time = next_on_r[ch];
+  assign seam = fire && on_time && (event_step || state_r[ch] == LOOP_DUE);
+  assign past_end = sym_after(next_sym_r[ch], end_r[ch]);
+  assign go_track = seam;
+  assign go_hold = fire && on_time && state_r[ch] == LOOP_TRACK && past_end;
+  assign update = fire && on_time && state_r[ch] == LOOP_TRACK && !past_end;
+
+  // Opening flag goes on the first strobe at or after the flagged sample
+  always_comb begin
+    attach   = 1'b0;
+    mark_new = mark_r[ch];
+    if (running) begin
+      case (mark_r[ch])
+        MARK_NEXT: begin
+          attach   = strobe && over == '0;
+          mark_new = attach ? MARK_IDLE : MARK_WAIT;
+        end
+        MARK_WAIT: begin
+          attach   = strobe;
+          mark_new = attach ? MARK_IDLE : MARK_WAIT;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CORRECTIONS
+  // ---------------------------------------------------------------------------
+  tcorr_t tcorr_r;
+  lane_ch_t corr_ch;
+  sym_num_t sym_after_clock;
+  logic corr_late;
+  logic accept;
+  logic [LANE_CHANNELS-1:0] restart;  // loop cleared, in-flight updates dropped
+
+  assign corr_ch = tcorr_r.carrier[LANE_CH_W-1:0];
+  assign sym_after_clock = next_sym_r[corr_ch] + sym_num_t'(fire && on_time && ch == corr_ch);
+  assign corr_late = !i_active[corr_ch] || sym_after(sym_after_clock, tcorr_r.payload_end);
+  assign accept = tcorr_r.valid && !corr_late;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tcorr_r.valid <= 1'b0;
+      o_late_corr   <= 1'b0;
+    end else begin
+      tcorr_r.valid <= i_tcorr.valid;
+      o_late_corr   <= tcorr_r.valid && corr_late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tcorr.valid) begin
+      tcorr_r.carrier <= i_tcorr.carrier;
+      tcorr_r.ticket <= i_tcorr.ticket;
+      tcorr_r.step <= i_tcorr.step;
+      tcorr_r.payload_end <= i_tcorr.payload_end;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      restart[c] = (accept && corr_ch == lane_ch_t'(c))
+          || ((cold_start || go_hold) && ch == lane_ch_t'(c));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LOOP FILTER PIPELINE
+  // ---------------------------------------------------------------------------
+  logic ted_valid_r[6];
+  lane_ch_t ted_ch_r[6];
+  epoch_t ted_epoch_r[6];
+  diff_t diff_re_r;
+  diff_t diff_im_r;
+  sample_t mid_re_r;
+  sample_t mid_im_r;
+  prod_t prod_re_r;
+  prod_t prod_im_r;
+  ted_t ted_r;
+  ted_t prop_r[3];
+  ted_t integ_step_r;
+  integ_t integ_new_r;
+  ted_t integ_sum;
+  phase_t inc_sum;
+  phase_t kick_sum;
+  logic [SYM_INC_W-1:0] inc_new;
+  logic [SYM_INC_W-1:0] kick_new;
+  logic [SYM_INC_W-1:0] kick_base;
+  logic integ_write;
+  logic inc_write;
+  logic kick_write;
+  logic kick_taken;
+  lane_ch_t done_ch;
+
+  assign done_ch = i_done.ch;
+
+  // Gardner error Re{mid * conj(on - previous on)}, positive when sampling late
+  always_ff @(posedge i_clk) begin
+    if (i_done.valid && !i_done.mid && i_done.update) begin
+      diff_re_r <= diff_t'(i_done.data.re) - diff_t'(prev_on_r[done_ch].re);
+      diff_im_r <= diff_t'(i_done.data.im) - diff_t'(prev_on_r[done_ch].im);
+      mid_re_r <= mid_r[done_ch].re;
+      mid_im_r <= mid_r[done_ch].im;
+      ted_ch_r[0] <= done_ch;
+      ted_epoch_r[0] <= i_done.epoch;
+    end
+    if (ted_valid_r[0]) begin
+      prod_re_r <= PROD_W'(mid_re_r * diff_re_r);
+      prod_im_r <= PROD_W'(mid_im_r * diff_im_r);
+      ted_ch_r[1] <= ted_ch_r[0];
+      ted_epoch_r[1] <= ted_epoch_r[0];
+    end
+    if (ted_valid_r[1]) begin
+      ted_r <= TED_W'(prod_re_r) + TED_W'(prod_im_r);
+      ted_ch_r[2] <= ted_ch_r[1];
+      ted_epoch_r[2] <= ted_epoch_r[1];
+    end
+    if (ted_valid_r[2]) begin
+      prop_r[0] <= ted_r >>> (5'(i_kp_shift[ted_ch_r[2]]) + 5'(KICK_SHIFT));
+      integ_step_r <= ted_r >>> i_ki_shift[ted_ch_r[2]];
+      ted_ch_r[3] <= ted_ch_r[2];
+      ted_epoch_r[3] <= ted_epoch_r[2];
+    end
+    if (ted_valid_r[3]) begin
+      integ_new_r <= INTEG_W'(integ_sum);
+      prop_r[1] <= prop_r[0];
+      ted_ch_r[4] <= ted_ch_r[3];
+      ted_epoch_r[4] <= ted_epoch_r[3];
+    end
+    if (ted_valid_r[4]) begin
+      prop_r[2] <= prop_r[1];
+      ted_ch_r[5] <= ted_ch_r[4];
+      ted_epoch_r[5] <= ted_epoch_r[4];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < 6; s++) ted_valid_r[s] <= 1'b0;
+    end else begin
+      ted_valid_r[0] <= i_done.valid && !i_done.mid && i_done.update;
+      for (int s = 1; s < 6; s++) ted_valid_r[s] <= ted_valid_r[s-1];
+    end
+  end
+
+  // Integrator sets the rate. The proportional path is a one-off phase kick,
+  // added to the rate of the carrier's next sample, because a held rate would
+  // be overwritten by the next update before the carrier's next block arrives.
+  assign kick_taken = running && ch == ted_ch_r[5] && kick_pend_r[ch];
+  assign kick_base = (kick_pend_r[ted_ch_r[5]] && !kick_taken) ? kick_inc_r[ted_ch_r[5]]
+      : inc_r[ted_ch_r[5]];
+
+  always_comb begin
+    integ_sum = TED_W'(integ_r[ted_ch_r[3]]) + integ_step_r;
+    if (integ_sum > INTEG_MAX) integ_sum = INTEG_MAX;
+    else if (integ_sum < INTEG_MIN) integ_sum = INTEG_MIN;
+    inc_sum = phase_t'(i_sym_inc[ted_ch_r[4]]) + phase_t'(V_W'(integ_new_r >>> V_SHIFT));
+    if (inc_sum > INC_MAX) inc_sum = INC_MAX;
+    else if (inc_sum < INC_MIN) inc_sum = INC_MIN;
+    inc_new  = SYM_INC_W'(inc_sum);
+    kick_sum = phase_t'(kick_base) + phase_t'(prop_r[2]);
+    if (kick_sum > INC_MAX) kick_sum = INC_MAX;
+    else if (kick_sum < INC_MIN) kick_sum = INC_MIN;
+    kick_new = SYM_INC_W'(kick_sum);
+  end
+
+  assign integ_write = ted_valid_r[3] && ted_epoch_r[3] == epoch_r[ted_ch_r[3]]
+      && state_r[ted_ch_r[3]] == LOOP_TRACK;
+  assign inc_write = ted_valid_r[4] && ted_epoch_r[4] == epoch_r[ted_ch_r[4]]
+      && state_r[ted_ch_r[4]] == LOOP_TRACK;
+  assign kick_write = ted_valid_r[5] && ted_epoch_r[5] == epoch_r[ted_ch_r[5]]
+      && state_r[ted_ch_r[5]] == LOOP_TRACK;
+
+  // ---------------------------------------------------------------------------
+  // STATE UPDATE
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        run_r[c] <= 1'b0;
+        next_on_r[c] <= 1'b1;
+        next_sym_r[c] <= '0;
+        state_r[c] <= LOOP_HOLD;
+        mark_r[c] <= MARK_IDLE;
+        mark_cold_r[c] <= 1'b0;
+        epoch_r[c] <= '0;
+      end
+    end else begin
+      if (cold_start) begin
+        run_r[ch] <= 1'b1;
+        next_on_r[ch] <= 1'b1;
+        state_r[ch] <= LOOP_HOLD;
+        mark_r[ch] <= MARK_NEXT;
+        mark_cold_r[ch] <= 1'b1;
+      end else if (running) begin
+        if (fire) begin
+          next_on_r[ch] <= !on_time;
+          if (on_time) next_sym_r[ch] <= next_sym_r[ch] + 1'b1;
+        end
+        if (event_step) state_r[ch] <= strobe ? LOOP_TRACK : LOOP_DUE;
+        else if (go_track) state_r[ch] <= LOOP_TRACK;
+        else if (go_hold) state_r[ch] <= LOOP_HOLD;
+        mark_r[ch] <= warm_flag ? MARK_NEXT : mark_new;
+        if (warm_flag) mark_cold_r[ch] <= 1'b0;
+      end
+      if (accept) state_r[corr_ch] <= LOOP_PEND;
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        if (restart[c]) epoch_r[c] <= epoch_r[c] + 1'b1;
+      end
+    end
+  end
+
+  // NCO, history and correction registers
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      hist_r[ch][0] <= i_fir.data;
+      for (int k = 1; k < FARROW_TAPS - 1; k++) hist_r[ch][k] <= hist_r[ch][k-1];
+    end
+    if (cold_start) pos_r[ch] <= POS_W'(ONE - phase_t'(i_sym_inc[ch]));
+    else if (running) pos_r[ch] <= pos_new;
+    if (accept) begin
+      ticket_r[corr_ch] <= tcorr_r.ticket;
+      end_r[corr_ch] <= tcorr_r.payload_end;
+      step_inc_r[corr_ch] <= phase_t'(i_sym_inc[corr_ch]) - (phase_t'(tcorr_r.step) <<< STEP_SHIFT);
+    end
+  end
+
+  // loop integrator and rate, cleared on every restart
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      if (restart[c]) begin
+        integ_r[c] <= '0;
+        inc_r[c]   <= i_sym_inc[c];
+      end else begin
+        if (integ_write && ted_ch_r[3] == lane_ch_t'(c)) integ_r[c] <= INTEG_W'(integ_sum);
+        if (inc_write && ted_ch_r[4] == lane_ch_t'(c)) inc_r[c] <= inc_new;
+        if (kick_write && ted_ch_r[5] == lane_ch_t'(c)) kick_inc_r[c] <= kick_new;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < LANE_CHANNELS; c++) kick_pend_r[c] <= 1'b0;
+    end else begin
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        if (restart[c]) kick_pend_r[c] <= 1'b0;
+        else if (kick_write && ted_ch_r[5] == lane_ch_t'(c)) kick_pend_r[c] <= 1'b1;
+        else if (running && ch == lane_ch_t'(c)) kick_pend_r[c] <= 1'b0;
+      end
+    end
+  end
+
+  // Gardner sample memory
+  always_ff @(posedge i_clk) begin
+    if (i_done.valid) begin
+      if (i_done.mid) mid_r[done_ch] <= i_done.data;
+      else prev_on_r[done_ch] <= i_done.data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // INTERPOLATION REQUEST
+  // ---------------------------------------------------------------------------
+  logic nco_valid_r;
+  strobe_meta_t nco_meta_r;
+  mf_cplx_t [FARROW_TAPS-1:0] nco_taps_r;
+  phase_t nco_over_r;
+  logic [2*PHASE_W-1:0] frac_full;
+  logic [2*PHASE_W-1:0] frac_round;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) nco_valid_r <= 1'b0;
+    else nco_valid_r <= fire;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fire) begin
+      nco_meta_r.carrier <= i_fir.carrier;
+      nco_meta_r.mid <= !on_time;
+      nco_meta_r.sym <= on_time ? next_sym_r[ch] : next_sym_r[ch] - 1'b1;
+      nco_meta_r.open <= attach;
+      nco_meta_r.cold <= attach && mark_cold_r[ch];
+      nco_meta_r.seam <= seam;
+      nco_meta_r.ticket <= seam ? ticket_r[ch] : '0;
+      nco_meta_r.update <= update;
+      nco_meta_r.epoch <= epoch_r[ch];
+      nco_taps_r[0] <= i_fir.data;
+      for (int k = 1; k < FARROW_TAPS; k++) nco_taps_r[k] <= hist_r[ch][k-1];
+      nco_over_r <= over;
+    end
+  end
+
+  // Offset behind y[n-1] is over / increment. An instant before y[n-2] lies
+  // in the past, so it is clamped and the strobe leaves at once.
+  assign frac_full = (2 * PHASE_W)'(nco_over_r) * (2 * PHASE_W)'(i_recip[nco_meta_r.carrier[LANE_CH_W-1:0]]);
+  assign frac_round = (frac_full + (1 << (POS_FRAC + RECIP_FRAC - FRAC_W - 1)))
+      >> (POS_FRAC + RECIP_FRAC - FRAC_W);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_strobe.valid <= 1'b0;
+    else o_strobe.valid <= nco_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (nco_valid_r) begin
+      o_strobe.meta <= nco_meta_r;
+      o_strobe.taps <= nco_taps_r;
+      o_strobe.frac <= (frac_round >= (1 << FRAC_W)) ? '1 : FRAC_W'(frac_round);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [LANE_CHANNELS-1:0] seam_seen_r;
+  seq_t seam_ticket_r[LANE_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) seam_seen_r <= '0;
+    else if (seam) begin
+      seam_seen_r[ch]   <= 1'b1;
+      seam_ticket_r[ch] <= ticket_r[ch];
+    end
+  end
+
+  // one correction per burst, and never a second while one is pending
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tcorr_r.valid |-> !(state_r[corr_ch] inside {LOOP_PEND, LOOP_DUE}));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tcorr.valid |-> i_tcorr.step <= 16'sh4000 && i_tcorr.step >= -16'sh4000);
+
+  // step and updates only up to the payload end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seam |-> !past_end && on_time);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update |-> !sym_after(
+      next_sym_r[ch], end_r[ch]
+  ));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    integ_write |-> state_r[ted_ch_r[3]] == LOOP_TRACK);
+
+  // seam only once per ticket
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seam |-> !(seam_seen_r[ch] && seam_ticket_r[ch] == ticket_r[ch]));
+
+  // at a cold opening the flagged item is on time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fire && attach && mark_cold_r[ch] |-> on_time && over == '0);
+
+  // at most one strobe per sample needs an increment below one half symbol
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running |-> sum < (ONE <<< 2));
+`endif
+
+endmodule
