@@ -18,7 +18,9 @@ lint:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -p "script syn/elab.ys; write_rtlil $(BUILD)/elab/sd_bdm.il"
+	@# read_slang turns an undriven net into x constants, so any x left on a cell input is one
+	@! grep -nE "connect .*'[01]*x" $(BUILD)/elab/sd_bdm.il || { echo 'elab: undriven net'; exit 1; }
 
 test:
 	bash dv/bin/run_tests $(BUILD) dv/tests.d $(JOBS)

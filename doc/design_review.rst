@@ -40,17 +40,17 @@ A test named here that does not pass yet is listed in the README's known issues.
      - Fixed window reference drifts with a residual frequency error and then rejects every update.
      - medium
      - In fixed mode the reference advances by the loop's frequency integrator only.
-     - trk_walk
+     - trk_phase_fixed, trk_walk
    * - R6
      - The eighth of eight aligned corrections lands after its payload and would act on the next burst's UW.
      - high
      - Corrections and seam flags carry the ticket. A late correction is discarded and the whole payload is interpolated.
-     - mf_late, est_late
+     - mf_late_corr, mf_back_to_back, est_discard, est_seam
    * - R7
      - Gardner loop and estimator correct the same timing error, leaving up to 0.145 T.
      - high
      - The loop is held at the nominal rate from the opening or the previous payload end until the burst's correction.
-     - mf_hold, top_ber
+     - mf_gardner, mf_warm_open, top_ber
    * - R8
      - One threshold per carrier cannot serve UWs with two and four segments.
      - medium
@@ -70,7 +70,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - A 27-clock tracker loop lets the ring overflow after about 950 payload symbols, and eight aligned bursts need an estimate every 160 clocks.
      - medium
      - Tracker loop latency at most 14 clocks. Estimator at most 160 clocks per detection on average.
-     - trk_latency, est_aligned
+     - trk_latency, est_catchup
    * - C1
      - A warm opening on a carrier still in use zeroed the tuner NCO phase and cleared the detector's power and history, turning the end of the earlier burst or its detection bad.
      - high
