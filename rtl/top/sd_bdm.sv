@@ -117,7 +117,9 @@ module sd_bdm
 
   // CARRIER LANES
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    sd_lane u_lane (
+    sd_lane #(
+        .LANE(lane)
+    ) u_lane (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_chan     (chan_lane[lane]),

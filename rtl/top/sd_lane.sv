@@ -1,7 +1,9 @@
 // One carrier lane: tuner to demapper for eight channels.
 module sd_lane
   import sd_pkg::*;
-(
+#(
+    parameter int LANE = 0
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  chan_item_t                   i_chan,
@@ -29,7 +31,9 @@ module sd_lane
   burst_hdr_t trk_hdr;
 
   // FRONT
-  sd_tune u_tune (
+  sd_tune #(
+      .LANE(LANE)
+  ) u_tune (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_chan  (i_chan),

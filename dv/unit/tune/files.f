@@ -1,0 +1,6 @@
+rtl/pkg/sd_pkg.sv
+rtl/common/sd_ram_sp.sv
+rtl/common/sd_ram_tp.sv
+-f rtl/tune/sd_tune.f
+dv/unit/tune/tb_pkg.sv
+dv/unit/tune/tb.sv

@@ -1,0 +1,97 @@
+// Internal formats and block timing of the carrier tuner.
+package sd_tune_pkg;
+
+  import sd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // SIZES AND FORMATS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BLOCK = 8;  // channel samples per block
+  localparam int unsigned BLOCK_W = 3;
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned DECIM_W = 3;
+  localparam int unsigned HB_W = 18;  // internal rail, signed, 1/2 input LSB
+  localparam int unsigned ODD_TAPS = 8;  // odd-phase line O[0..7]
+  localparam int unsigned EVEN_TAPS = 4;  // even-phase line E[0..3]
+  localparam int unsigned STATE_ENTRIES = 12;  // O[0..6], E[0..3], parity
+  localparam int unsigned STATE_ADDR_W = LANE_CH_W + BLOCK_W;
+  localparam int unsigned SEQ_TAG_W = 8;  // block count of a carrier, for order checks
+  localparam int unsigned OUT_FIFO_DEPTH = 8;
+  localparam int unsigned READY_DEPTH = 16;
+
+  // Clock of each event within the block, counted from the dispatch slot
+  localparam int unsigned T_NCO_READ = 2;
+  localparam int unsigned T_NCO_START = 4;
+  localparam int unsigned T_SAMPLE_READ = 6;
+  localparam int unsigned STAGE_WINDOW[STAGES] = '{10, 16, 23, 33};
+  localparam int unsigned T_S3_ISSUE = 28;
+  localparam int unsigned T_S4_ISSUE = 40;
+
+  typedef logic signed [HB_W-1:0] hb_t;
+
+  typedef struct packed {
+    logic flag;  // opening marker
+    hb_t  re;
+    hb_t  im;
+  } hb_entry_t;
+
+  localparam int unsigned HB_ENTRY_W = $bits(hb_entry_t);
+  localparam int unsigned STATE_WORD_W = 2 * HB_ENTRY_W;
+
+  // ---------------------------------------------------------------------------
+  // BLOCK AND STREAM TAGS
+  // ---------------------------------------------------------------------------
+  // Block taken from the ready queue, one per 8-clock slot.
+  typedef struct packed {
+    logic valid;
+    logic [LANE_CH_W-1:0] channel;
+    logic half;
+    logic [DECIM_W-1:0] decim;
+    logic init;  // state starts from zero: cold opening or first use after reset
+    logic signed [NCO_W-1:0] freq;
+    logic [SEQ_TAG_W-1:0] seq;
+  } block_t;
+
+  // What the NCO needs about a block
+  typedef struct packed {
+    logic valid;
+    logic [LANE_CH_W-1:0] channel;
+    logic [DECIM_W-1:0] decim;
+    logic signed [NCO_W-1:0] freq;
+    logic [SEQ_TAG_W-1:0] seq;
+  } nco_block_t;
+
+  // What a halfband stage needs to know about one slot.
+  typedef struct packed {
+    logic valid;  // block uses this stage
+    logic init;
+    logic [LANE_CH_W-1:0] channel;
+  } stage_plan_t;
+
+  // Tag travelling with a sample through the mixer and the MAC engine.
+  typedef struct packed {
+    logic valid;
+    logic [LANE_CH_W-1:0] channel;
+    logic [DECIM_W-1:0] decim;
+    logic [BLOCK_W-1:0] index;  // sample index within the block at this stage
+    logic [SEQ_TAG_W-1:0] seq;
+  } sample_tag_t;
+
+  // Window of one halfband output: four symmetric pairs and the centre tap.
+  typedef struct packed {
+    hb_entry_t [3:0] newer;  // pair i, pair 0 outermost
+    hb_entry_t [3:0] older;
+    hb_entry_t centre;
+    logic flag;  // marker of this output
+  } hb_window_t;
+
+  // Item queued for the lane output.
+  typedef struct packed {
+    logic [LANE_CH_W-1:0] channel;
+    logic flag;
+    logic [SEQ_TAG_W-1:0] seq;
+    logic [BLOCK_W-1:0] index;
+    cplx_t data;
+  } out_entry_t;
+
+endpackage
