@@ -29,7 +29,7 @@ Clock, reset and time
 * sd_btp owns the time base, a free-running 48-bit count of clocks that is 0 in the first clock after reset and increments every clock.
   The ADC sample presented in the clock where the count is t is input sample t.
 * Superframe starts are instants of the time base.
-  In internal mode the first superframe starts ``BANK_LEAD`` (16,384) clocks after RUN is set, and the next ones every SF_LEN clocks.
+  In internal mode the first superframe starts ``BANK_LEAD`` (16,384) clocks after the first clock in which RUN reads 1, and the next ones every SF_LEN clocks.
   In external mode a pulse on ``i_sf_strobe`` announces a superframe that starts SF_DELAY clocks later.
   SF_LEN and SF_DELAY must be at least 16,384.
   A strobe that arrives before the superframe announced by the previous one has started is ignored and counted as a plan error.
@@ -54,7 +54,7 @@ Plan and apertures
 * An entry whose t_S is at or beyond the start of the following superframe is not scheduled and counts as a plan error.
   An entry whose modulation or UW length is reserved counts as a plan error too.
 * When t_open is reached, the entry takes the carrier's next sequence number (its ticket) and its fate is decided at once.
-  It is dropped with reason plan conflict if its start lies before the end (t_S + length * P) of the previous burst of its carrier, or if the carrier is still active and the entry's chain settings (NCO frequency, symbol period, symbol increment, roll-off, timing gains) differ from those of the burst in the chain.
+  It is dropped with reason plan conflict if its start lies before the end (t_S + length * P) of the previous opened burst of its carrier, or if the carrier is still active and the entry's chain settings (NCO frequency, symbol period, symbol increment, roll-off, timing gains) differ from those of the burst in the chain.
   It is dropped with reason payload rule if its length minus its UW length is below 32 symbols.
   It is dropped with reason queue full if the record sequencer reports the carrier busy (queue full or drop run pending).
   A disabled carrier's entries are skipped without a ticket.

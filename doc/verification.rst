@@ -1,0 +1,305 @@
+Shelduck-BDM verification
+=========================
+
+We verify the block at its ports against one transaction-level reference model.
+The model and every test are written from ``interface.rst`` and ``design.rst``, without the RTL.
+Where the block and the specification disagree, the specification decides.
+
+Environment
+-----------
+
+The reference model (``dv/model``) is a set of SystemVerilog classes in real arithmetic.
+It draws a plan, builds the composite ADC signal that the plan's bursts produce, and predicts every record.
+The top-level testbench (``dv/top``, module ``tb``) wraps ``sd_bdm`` with the parts below, all in ``dv/common``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - job
+   * - plan generator (``plan_gen``)
+     - carrier settings, UW table and entries from constraints, and the APB writes that program them
+   * - signal generator (``signal_gen``)
+     - composite 64 Msps input, AWGN, DC offset, 12-bit quantizer
+   * - predictor
+     - superframe times, tickets, sequence numbers, identities and allowed outcomes of every record
+   * - APB driver
+     - register accesses, drives on the falling edge and samples PREADY on the rising edge
+   * - AXI slave memory
+     - sparse memory, random stalls on AW, W and B, a hold window, one-shot SLVERR or DECERR on chosen addresses, channel reset with the block on request
+   * - record monitor
+     - acts as the host: polls REC_WR, decodes records and LLRs from memory, writes LLR_RD from RING_NEXT and then REC_RD
+   * - scoreboard
+     - checks each record against the prediction, counts bit errors from the LLR signs, collects figures and cover points
+   * - port checker
+     - concurrent assertions on the APB and AXI ports, bound into ``sd_bdm``
+   * - watchdog
+     - fails the test after ``+max_cycles`` clocks (3,000,000 by default)
+
+The ADC driver plays sample t in the clock where the block's time base is t.
+The testbench keeps its own copy of the time base, cleared by reset exactly as the specification states.
+
+Time reference
+^^^^^^^^^^^^^^
+
+RUN is written by APB.
+We take the time base of the clock that completes that write as t_w, and the first superframe start as t_sf(0) = t_w + 1 + 16,384.
+Symbol S of superframe n then starts at t_sf(n) + S * P, where P is SYM_PERIOD in clocks.
+A clock or two of doubt in this choice moves a burst by at most 0.1 symbol at 3.2 Msym/s, which the timing tolerance below covers.
+
+Each test clears RUN in the first 1,024 clocks of a superframe.
+The generator never opens an aperture there, so the set of issued tickets does not depend on the exact clock of the stop.
+
+Stimulus
+--------
+
+Plans
+^^^^^
+
+* Carriers are drawn from 0 to 7 and 9 to 15.
+  A rate is a symbol period of 20 to 320 clocks (3.2 Msym/s to 200 ksym/s), either drawn from a list or uniform.
+  SYM_PERIOD is the period in 16.16 and SYM_INC is 16 * 2^d / SYM_PERIOD rounded to 0.24, with d from the period.
+* The NCO offset is drawn so that the occupied band, Rs (1 + roll-off) wide, stays within 2.4 MHz of the channel centre.
+  The model also keeps 0.3 MHz free between the bands of adjacent carriers (0 and 15 are adjacent, 7 and 9 are not), because overlapping carriers are no valid traffic.
+* Roll-off, modulation, UW entry (lengths 32, 48, 64 with their own thresholds), aperture 0 to 16 and length are drawn per entry.
+  The UW thresholds put a noise position at one false pass in about 1.3e5 (C/(2P) of 4.75, 5.62 and 7.27 for four, three and two segments).
+* Bursts of a carrier are placed in time order with random gaps, some with no guard at all.
+  A chosen share of entries breaks the payload rule or overlaps its predecessor, and a chosen share carries no signal.
+* The first aperture of every carrier opens at least 1,024 clocks after the superframe start.
+* Loop gains are fixed (TIM_KP 6, TIM_KI 12, CAR_KP 4, CAR_KI 9) and the window is 30 degrees, clamped by the block for 8PSK.
+  WIN_TRACK and the LLR width are drawn where a test asks for it.
+
+Programming follows ``interface.rst``: CTRL cleared, SF_LEN, FE_CTRL (DC_SHIFT 12), the UW table, the record ring (64 records), one LLR ring per carrier (32 KB unless the test says otherwise), IRQ_ENABLE, the counters cleared, then all 16 carrier settings, all 16 segment words and the entries of the shadow bank, PLAN_SWITCH and RUN.
+Every carrier's settings and segment word are written, because the RAM-backed windows start unwritten.
+
+Signal
+^^^^^^
+
+Each burst is its UW followed by random payload bits, mapped with the constellations of ``interface.rst`` and shaped by a root-raised-cosine pulse of the carrier's roll-off (8 symbols each side, unit energy).
+For every burst the model draws:
+
+* the true UW start at S + delta + tau symbols, with delta from -A to A and tau from -0.5 to 0.5, clipped so that the start stays within S - A to S + A;
+* a frequency offset within 1% of the symbol rate, a phase, and a gain step of up to 2 dB either way;
+* on carriers that a test marks as strong, 10 dB more power than their neighbours;
+* on request, a phase walk in the payload of 0.17 cycles (61 degrees) in total, more than pi/4.
+
+A burst's Es/N0 is amplitude^2 * P / N0 with N0 the complex noise power per ADC sample (24 LSB rms by default).
+The carrier sits at c * 4 MHz, or (c - 16) * 4 MHz for c from 9, plus its programmed NCO offset as the 0.32 register value gives it.
+The sum of all bursts and the noise is rounded to 12 bits.
+
+Record prediction
+-----------------
+
+The predictor walks the superframes that a test runs and every entry of the bank in force for each one.
+An entry whose start lies at or past the next superframe start, or whose modulation is reserved, is a plan error and gets no ticket.
+A disabled carrier gets no tickets.
+Every other entry whose aperture opens while RUN is set takes the carrier's next sequence number, and its allowed outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - expected record
+   * - start before the end of the carrier's previous open burst
+     - dropped, plan conflict
+   * - chain settings differ from the previous burst, opening before that burst's end
+     - dropped, plan conflict
+   * - payload below 32 symbols
+     - dropped, payload rule
+   * - signal sent in the aperture
+     - detected
+   * - no signal sent
+     - missed
+   * - in ``top_axi_drop``, the carrier behind the AXI hold
+     - detected, or dropped for LLR space or LLR overflow
+   * - in ``top_axi_drop``, the carrier with an injected SLVERR
+     - detected, or dropped for bus error (exactly one)
+   * - in ``top_detect``
+     - detected or missed, counted
+
+Tests avoid a changed chain setting whose opening falls after the previous burst's nominal end but before the carrier's enable has fallen, because the model cannot tell when the block's active bit falls.
+
+Checks
+------
+
+Records are checked exactly for identity, order and status, and within tolerance for estimates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - check
+   * - sequence number, carrier
+     - next expected number of that carrier (records of one carrier in order, none lost or repeated)
+   * - status and reason
+     - inside the allowed set above
+   * - superframe, entry, bank, ID_VALID
+     - as predicted, ID_VALID set (drop-run records: ID_VALID 0 and every other field zero but RING_NEXT)
+   * - modulation, LLR6, LLR length
+     - for detected records: the entry's modulation and width, and bits-per-symbol * payload LLRs (bytes for 6-bit, half rounded up for 4-bit)
+   * - LLR offset and RING_NEXT
+     - the offset equals the carrier's previous RING_NEXT, RING_NEXT is the offset plus the allocation rounded to 8 bytes modulo the ring size, and RING_NEXT does not move for a record without allocation
+   * - estimates, metric, LLR length on other records
+     - zero for missed records and bursts dropped at issue, LLR length zero for every dropped burst
+   * - LLRs
+     - a negative LLR decides 1, a zero LLR counts as an error
+   * - frequency
+     - within 5 * sqrt(2) * sigma + 3e-4 cycles per symbol, sigma = sqrt(6 / (Es/N0 * L (L^2 - 1))) / 2 pi
+   * - phase
+     - after removing one constant per carrier, within 5 * sqrt(2) * sigma + 3 degrees, sigma^2 = (4L - 2) / (L (L + 1)) / (2 Es/N0), on carriers with NCO 0 only
+   * - timing and start offset
+     - timing in (-0.5, 0.5], and start offset / 2 + timing within 0.75 symbol of delta + tau
+   * - amplitude
+     - after removing one gain per carrier, within 1 dB + 2 * 20 log10(1 + 5 / sqrt(2 L Es/N0))
+   * - Es/N0
+     - within 1.5 dB + 5 * 4.34 / sqrt(L) dB of the burst's Es/N0, or above 25 dB less that tolerance when the burst is above 25 dB
+   * - metric
+     - at least T * L / 2, less one LSB
+   * - bit errors per burst
+     - at most 5 * n * BER(Es/N0 - 2 dB) where a test is strict (zero in practice at the SNRs used)
+   * - cycle slip
+     - more than an eighth of the second half of a payload wrong fails every test
+
+The specification fixes neither the phase reference of the chain nor its gain.
+With NCO 0 the mixing in sd_tune is the identity, so the phase of a carrier differs from the model's by one constant, and we fit it from all of that carrier's bursts.
+With an NCO offset the constant changes at every cold opening by up to a quarter cycle, so we do not check phase there.
+The LLR signs check the phase of every burst to within the decision region anyway.
+The start offset and the timing are checked as a sum, because the on-time grid sits up to half a symbol from the nominal symbol times.
+
+At the end of every test the scoreboard requires all predicted records, the testbench waits for STATUS.IDLE, and the counters CNT_DETECTED, CNT_MISSED and CNT_DROPPED must equal the records seen.
+IRQ_STATUS must show the matching events, o_irq must be high, and a W1C write must clear them.
+
+Port assertions
+^^^^^^^^^^^^^^^
+
+``sd_tb_port_checker`` is bound into ``sd_bdm`` and asserts:
+
+* PREADY, AWVALID, WVALID and BREADY low from the second clock of reset;
+* AW and W held stable until accepted;
+* AWBURST INCR, AWSIZE 8 bytes, AWLEN at most 15, AWCACHE 0011, AWPROT 000, 8-byte aligned, no 4 KB crossing;
+* at most four writes outstanding between AW and B handshakes;
+* at most 8 APB wait states, and our own APB and B channel rules;
+* carrier 8 never active, and no unknown value on the control outputs.
+
+The AXI slave memory also checks that WLAST falls on beat AWLEN + 1.
+
+Tests
+-----
+
+Burst counts are scaled to a few minutes of simulation each.
+The counts below are for the default plusargs and seeds, and ``+frames=N`` scales most tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs and checks
+     - review
+   * - ``top_smoke``
+     - 15 carriers at 1 Msym/s, QPSK, roll-off 0.25, 96 to 320 symbols, half of them back to back, odd carriers 10 dB up, NCO offsets on odd carriers, 30% stalls on AW, W and B, two superframes. Every record and LLR sign, ID, STATUS after reset, PSLVERR outside the map
+     - R1, R9
+   * - ``top_reset``
+     - reset during a write burst with the memory's channels reset too, an APB read of ID that starts in the first clock after reset, then a clean checked run
+     - R4
+   * - ``top_quiesce``
+     - RUN cleared in mid-plan, open bursts finish, STATUS.IDLE with no write outstanding, every record of the first run checked, block reset alone, then a clean checked run
+     - R4
+   * - ``top_miss``
+     - a third of the apertures without signal give missed records in order, with payload-rule and overlap drops mixed in
+     - R3 (order)
+   * - ``top_axi_drop``
+     - carrier 2 at 3.2 Msym/s 8PSK with an 8 KB ring, AXI held for 40,000 clocks; at least one of its bursts dropped while six slow carriers lose none. One SLVERR on an LLR write of carrier 5 (one bus-error drop) and one DECERR on a record write; CNT_BUS_ERROR is 2
+     - C5
+   * - ``top_plan_switch``
+     - plan switch requested for superframe 2 with a 400-symbol burst straddling it (finishes under the old bank), a rate change with a long gap (no drop), a rate change opening under the old burst (plan conflict), PSLVERR while pending, STATUS.BANK and PLAN_SWITCHED, a plan error counted
+     - C3
+   * - ``top_b2b``
+     - every burst back to back with no guard, A = 16, 96 symbols, 3.2 and 2 Msym/s
+     - R1, R6
+   * - ``top_edge``
+     - every true UW start at S - A or S + A
+     - R2
+   * - ``top_walk``
+     - QPSK at 16 dB with a 61-degree phase walk over each 512-symbol payload, no slip and no bit error
+     - R5
+   * - ``top_ber``
+     - target, below
+     - R7
+   * - ``top_detect``
+     - target, below
+     - R8
+   * - ``top_phase``
+     - target, below
+     - R5
+   * - ``top_power``
+     - target, below
+     - R10
+
+Model self-test
+^^^^^^^^^^^^^^^
+
+The model runs alone in ``dv/model_selftest`` (``make test``, no RTL).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - check
+   * - ``model_map``
+     - QPSK and 8PSK Gray labels against ``interface.rst``, neighbours of 8PSK differ in one bit, pi/2-BPSK rotation, UW points, decisions invert the maps
+   * - ``model_pulse``
+     - RRC pulses have unit energy and intersymbol interference below 3e-3 after the matched filter
+   * - ``model_noiseless``
+     - 15 carriers of every modulation and mixed rates, odd carriers 10 dB up, one with a phase walk, quantized to 12 bits: the model's matched filter at the true timing, frequency and phase recovers every bit
+   * - ``model_awgn``
+     - QPSK at Eb/N0 4 dB over 38,400 bits within 15% of theory, noise power within 2% of its setting
+   * - ``model_predict``
+     - a hand-worked plan: sequence numbers, superframes, entry indices, back to back, overlap, payload rule, no signal, a disabled carrier, a burst running past the superframe end, two plan errors, opening time
+
+Targets
+-------
+
+Each target prints one line ``FIGURE name value target``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - test and figure
+     - how it is measured
+   * - uncoded QPSK BER at Eb/N0 7 dB no worse than theory at 6.5 dB (1.40e-3)
+     - ``top_ber``, ``top_ber_qpsk_ebn0_7db``
+     - 15 carriers at 2 Msym/s, 64-symbol UW and 512-symbol payloads, random phase, fractional timing and offset within 1% of Rs. The odd carriers are measured at Es/N0 10.01 dB while the even ones are 10 dB stronger. Two superframes of 131,072 clocks give about 100,000 measured bits
+   * - 99% detection at Es/N0 2 dB with a 64-symbol UW, at most 2 false detections in 2,000 noise-only apertures
+     - ``top_detect``, ``top_detect_pd_esn0_2db`` and ``top_detect_false`` (per 2,000)
+     - 96-symbol bursts back to back with A = 16 at 3.2 and 2 Msym/s on all carriers, 60% of the apertures without signal, six superframes. A smaller run than 2,000 noise apertures is scaled and says so in the log
+   * - residual phase error at most 3 degrees RMS on QPSK at Es/N0 10 dB
+     - ``top_phase``, ``top_phase_uw_rms_deg_esn0_10db``
+     - phase of the UW estimate at the UW centre against the sent phase, after each carrier's constant, NCO 0 on every carrier. Cycle slips and bit errors are counted from the LLR signs
+   * - active bit on at most 35% of cycles at a 25% plan load
+     - ``top_power``, ``top_power_active_max``
+     - seven carriers with lengths 64 to 4,096 and apertures 0 to 16 loading exactly 25% of one superframe of 262,144 clocks, counted over that superframe. Eight carriers with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, reported without a target
+
+The LLRs of a QPSK burst at 10 dB sit at or near saturation in both widths, so the tracker's own phase error cannot be read from them at the ports.
+``top_phase`` therefore measures the estimator, which sets the tracker's starting point, and not the tracker's loop jitter.
+
+Cover points
+------------
+
+The scoreboard counts cover points and prints them as ``COVER name count``:
+
+* every status and reason seen, and drop-run records;
+* detected bursts per modulation, decimation d, roll-off, UW length and LLR width;
+* detected bursts with aperture 0, aperture 16, a start at the aperture edge, a phase walk, an NCO offset, the fixed window reference;
+* detected bursts back to back, after a plan switch, and straddling a superframe boundary;
+* LLR ring wrap and record ring wrap.
+
+Not covered at the top level
+----------------------------
+
+* The external superframe strobe (SF_EXT) is not exercised.
+* Queue-full drops and drop runs are not forced, because a full record ring would be needed for long enough to fill a queue of four.
+  The record sequencer's rules are left to its own tests.
+* The REC_RD and LLR_RD races with hardware writes are not targeted.
+* Late timing corrections (CNT_LATE_CORR) and ring overflow in sd_est are not forced.
+* Byte strobes on APB writes are not exercised.

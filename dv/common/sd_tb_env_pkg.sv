@@ -1,0 +1,933 @@
+package sd_tb_env_pkg;
+  import sd_pkg::*;
+  import sd_model_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER MAP
+  // ---------------------------------------------------------------------------
+  localparam int REG_ID = 'h000;
+  localparam int REG_CTRL = 'h004;
+  localparam int REG_STATUS = 'h008;
+  localparam int REG_SF_LEN = 'h00C;
+  localparam int REG_SF_DELAY = 'h010;
+  localparam int REG_SF_COUNT = 'h014;
+  localparam int REG_PLAN_SWITCH = 'h018;
+  localparam int REG_TIME_LO = 'h01C;
+  localparam int REG_TIME_HI = 'h020;
+  localparam int REG_FE_CTRL = 'h024;
+  localparam int REG_FE_POWER = 'h028;
+  localparam int REG_IRQ_STATUS = 'h030;
+  localparam int REG_IRQ_ENABLE = 'h034;
+  localparam int REG_CARRIER_ACTIVE = 'h038;
+  localparam int REG_REC_BASE = 'h040;
+  localparam int REG_REC_SIZE = 'h044;
+  localparam int REG_REC_RD = 'h048;
+  localparam int REG_REC_WR = 'h04C;
+  localparam int REG_CNT_DETECTED = 'h050;
+  localparam int REG_CNT_MISSED = 'h054;
+  localparam int REG_CNT_DROPPED = 'h058;
+  localparam int REG_CNT_PLAN_ERROR = 'h05C;
+  localparam int REG_CNT_LATE_CORR = 'h060;
+  localparam int REG_CNT_BUS_ERROR = 'h064;
+  localparam int REG_LLR = 'h100;
+  localparam int REG_UW = 'h400;
+  localparam int REG_CARRIER_CFG = 'h800;
+  localparam int REG_SEGMENT = 'hC00;
+  localparam int REG_PLAN = 'h2000;
+  localparam int REG_UNMAPPED = 'h1000;
+
+  localparam int unsigned ID_VALUE = 32'h5344_0100;
+
+  localparam int IRQ_REC_WRITTEN = 0;
+  localparam int IRQ_PLAN_SWITCHED = 2;
+  localparam int IRQ_PLAN_ERROR = 3;
+  localparam int IRQ_DROPPED = 4;
+  localparam int IRQ_BUS_ERROR = 5;
+  localparam int IRQ_MISSED = 8;
+  localparam int IRQ_DETECTED = 9;
+
+  localparam int unsigned REC_BASE_ADDR = 32'h1000_0000;
+  localparam int unsigned LLR_BASE_ADDR = 32'h2000_0000;
+  localparam int unsigned LLR_STRIDE = 32'h0010_0000;
+
+  // ---------------------------------------------------------------------------
+  // APB DRIVER
+  // ---------------------------------------------------------------------------
+  // Drives on the falling edge, samples on the rising edge
+  class apb_driver;
+    virtual sd_tb_apb_if vif;
+    virtual sd_tb_top_if top;
+    bit busy;
+    int next_ticket;
+    int serving;
+    int errors;
+    int max_wait;
+
+    function new(virtual sd_tb_apb_if vif, virtual sd_tb_top_if top);
+      this.vif = vif;
+      this.top = top;
+    endfunction
+
+    task automatic idle();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+    endtask
+
+    // First come, first served between the test and the record monitor
+    task automatic acquire();
+      int ticket = next_ticket++;
+      while (busy || serving != ticket) @(negedge vif.clk);
+      busy = 1'b1;
+    endtask
+
+    task automatic release_bus();
+      busy = 1'b0;
+      serving++;
+    endtask
+
+    // One transfer; t_done is the time base of the clock that completes it
+    task automatic access (input bit write, input int addr, input int unsigned wdata,
+                           input bit [3:0] strb, output int unsigned rdata, output bit slverr,
+                           output longint t_done, input bit aligned = 1'b1);
+      int waits = 0;
+      acquire();
+      if (aligned) @(negedge vif.clk);
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = 16'(addr);
+      vif.pwdata = wdata;
+      vif.pstrb = write ? strb : 4'b0;
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.pready === 1'b1) break;
+        waits++;
+        if (waits > 64) begin
+          $display("ERROR: APB access to 0x%04x never completes", addr);
+          errors++;
+          break;
+        end
+      end
+      if (waits > max_wait) max_wait = waits;
+      rdata  = vif.prdata;
+      slverr = vif.pslverr;
+      t_done = top.now;
+      @(negedge vif.clk);
+      idle();
+      release_bus();
+    endtask
+
+    task automatic write(int addr, int unsigned data, output bit slverr);
+      int unsigned rdata;
+      longint t;
+      access (1'b1, addr, data, 4'hf, rdata, slverr, t);
+    endtask
+
+    // A write that must be accepted
+    task automatic wr(int addr, int unsigned data);
+      bit slverr;
+      write(addr, data, slverr);
+      if (slverr) begin
+        $display("ERROR: APB write 0x%08x to 0x%04x got PSLVERR", data, addr);
+        errors++;
+      end
+    endtask
+
+    task automatic rd(int addr, output int unsigned data);
+      bit slverr;
+      longint t;
+      access (1'b0, addr, 0, 4'h0, data, slverr, t);
+      if (slverr) begin
+        $display("ERROR: APB read of 0x%04x got PSLVERR", addr);
+        errors++;
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // AXI SLAVE MEMORY
+  // ---------------------------------------------------------------------------
+  class axi_aw;
+    bit [3:0] id;
+    bit [31:0] addr;
+    int len;
+  endclass
+
+  class axi_beat;
+    bit [63:0] data;
+    bit [7:0] strb;
+    bit last;
+  endclass
+
+  class axi_b;
+    bit [3:0] id;
+    bit [1:0] resp;
+    longint due;
+  endclass
+
+  class axi_slave;
+    virtual sd_tb_axi_if vif;
+    virtual sd_tb_top_if top;
+    bit [63:0] mem[bit [28:0]];  // 8-byte words
+    // Stall knobs, percent of clocks
+    int aw_stall;
+    int w_stall;
+    int b_stall;
+    int b_latency_max = 6;
+    longint hold_from = -1;  // no AW or W accepted in [hold_from, hold_until)
+    longint hold_until = -1;
+    // One-shot error responses on bursts touching an address
+    bit [31:0] err_addr[$];
+    bit [1:0] err_resp[$];
+    int injected;
+    axi_aw aw_q[$];
+    axi_beat w_q[$];
+    axi_b b_q[$];
+    int outstanding;
+    int max_outstanding;
+    int bursts;
+    int beats;
+    int errors;
+    int stalled_clocks;
+
+    function new(virtual sd_tb_axi_if vif, virtual sd_tb_top_if top);
+      this.vif = vif;
+      this.top = top;
+    endfunction
+
+    function void error(string msg);
+      errors++;
+      $display("ERROR: AXI slave: %s", msg);
+    endfunction
+
+    function void reset_channels();
+      aw_q.delete();
+      w_q.delete();
+      b_q.delete();
+      outstanding = 0;
+    endfunction
+
+    function byte read_byte(bit [31:0] addr);
+      bit [63:0] w = mem.exists(addr[31:3]) ? mem[addr[31:3]] : 64'h0;
+      return w[8*addr[2:0]+:8];
+    endfunction
+
+    function bit [63:0] read_word(bit [31:0] addr);
+      return mem.exists(addr[31:3]) ? mem[addr[31:3]] : 64'h0;
+    endfunction
+
+    function bit holding();
+      return top.now >= hold_from && top.now < hold_until;
+    endfunction
+
+    // Pair address and data in order and queue the response
+    function void complete();
+      while (aw_q.size() > 0) begin
+        axi_aw a = aw_q[0];
+        int n = 0;
+        bit have_last = 1'b0;
+        axi_b b;
+        foreach (w_q[i]) begin
+          n++;
+          if (w_q[i].last) begin
+            have_last = 1'b1;
+            break;
+          end
+        end
+        if (!have_last && n < a.len + 1) return;
+        if (n != a.len + 1)
+          error($sformatf("burst at 0x%08x: AWLEN %0d but WLAST on beat %0d", a.addr, a.len, n));
+        b = new();
+        b.id = a.id;
+        b.resp = 2'b00;
+        for (int k = 0; k < n; k++) begin
+          axi_beat w = w_q.pop_front();
+          bit [31:0] addr = a.addr + 8 * k;
+          bit [63:0] old = mem.exists(addr[31:3]) ? mem[addr[31:3]] : 64'h0;
+          for (int by = 0; by < 8; by++) if (w.strb[by]) old[8*by+:8] = w.data[8*by+:8];
+          mem[addr[31:3]] = old;
+        end
+        for (int i = 0; i < err_addr.size(); i++) begin
+          if (err_addr[i] >= a.addr && err_addr[i] < a.addr + 8 * n) begin
+            b.resp = err_resp[i];
+            err_addr.delete(i);
+            err_resp.delete(i);
+            injected++;
+            break;
+          end
+        end
+        b.due = top.now + $urandom_range(b_latency_max, 1);
+        b_q.push_back(b);
+        void'(aw_q.pop_front());
+        bursts++;
+      end
+    endfunction
+
+    task automatic run();
+      bit b_taken;
+      vif.awready = 1'b0;
+      vif.wready = 1'b0;
+      vif.bvalid = 1'b0;
+      vif.bid = '0;
+      vif.bresp = '0;
+      forever begin
+        @(posedge vif.clk);
+        b_taken = 1'b0;
+        if (vif.rst_n !== 1'b1) begin
+          reset_channels();
+        end else begin
+          if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+            axi_aw a = new();
+            a.id   = vif.awid;
+            a.addr = vif.awaddr;
+            a.len  = vif.awlen;
+            aw_q.push_back(a);
+            outstanding++;
+            if (outstanding > max_outstanding) max_outstanding = outstanding;
+          end
+          if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+            axi_beat w = new();
+            w.data = vif.wdata;
+            w.strb = vif.wstrb;
+            w.last = vif.wlast;
+            w_q.push_back(w);
+            beats++;
+          end
+          b_taken = vif.bvalid === 1'b1 && vif.bready === 1'b1;
+          if (b_taken) begin
+            void'(b_q.pop_front());
+            outstanding--;
+          end
+          complete();
+        end
+        @(negedge vif.clk);
+        if (vif.rst_n !== 1'b1) begin
+          vif.awready = 1'b0;
+          vif.wready  = 1'b0;
+          vif.bvalid  = 1'b0;
+        end else begin
+          bit hold = holding();
+          if (hold) stalled_clocks++;
+          vif.awready = !hold && ($urandom_range(99, 0) >= aw_stall);
+          vif.wready  = !hold && ($urandom_range(99, 0) >= w_stall);
+          // A response once offered stays until taken
+          if (b_taken) vif.bvalid = 1'b0;
+          if (vif.bvalid !== 1'b1 && b_q.size() > 0 && b_q[0].due <= top.now && $urandom_range(
+                  99, 0
+              ) >= b_stall) begin
+            vif.bvalid = 1'b1;
+            vif.bid = b_q[0].id;
+            vif.bresp = b_q[0].resp;
+          end
+        end
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // RECORDS
+  // ---------------------------------------------------------------------------
+  class rec_item;
+    int index;  // slot in the record ring
+    bit [63:0] w[4];
+    int seq;
+    int carrier;
+    int status;
+    int reason;
+    bit id_valid;
+    int modulation;
+    bit llr6;
+    int bank;
+    int entry;
+    int superframe;
+    int llr_offset;
+    int ring_next;
+    int llr_length;
+    real freq;  // cycles per symbol
+    real phase;  // cycles
+    real timing;  // symbols
+    int amplitude;
+    real snr_db;
+    real metric;
+    int start_offset;  // half symbols
+    int reserved;
+    byte llr[];  // decoded LLR values
+    longint t_seen;
+
+    function void decode();
+      seq = w[0][15:0];
+      carrier = w[0][19:16];
+      status = w[0][21:20];
+      reason = w[0][24:22];
+      id_valid = w[0][25];
+      modulation = w[0][27:26];
+      llr6 = w[0][28];
+      bank = w[0][29];
+      entry = w[0][39:30];
+      superframe = w[0][63:40];
+      llr_offset = w[1][23:0];
+      ring_next = w[1][47:24];
+      llr_length = w[1][63:48];
+      freq = real'($signed(w[2][15:0])) / 65536.0;
+      phase = real'($signed(w[2][31:16])) / 65536.0;
+      timing = real'($signed(w[2][47:32])) / 32768.0;
+      amplitude = w[2][63:48];
+      snr_db = real'($signed(w[3][15:0])) / 256.0;
+      metric = real'(w[3][31:16]) / 256.0;
+      start_offset = $signed(w[3][47:32]);
+      reserved = w[3][63:48];
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "carrier %0d seq %0d %s reason %0d id %0d sf %0d entry %0d bank %0d llr %0d@%0d next %0d",
+          carrier,
+          seq,
+          (status == 0) ? "detected" : (status == 1) ? "missed" : (status == 2) ?
+          "dropped" : "status 3",
+          reason,
+          id_valid,
+          superframe,
+          entry,
+          bank,
+          llr_length,
+          llr_offset,
+          ring_next
+      );
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // SCOREBOARD
+  // ---------------------------------------------------------------------------
+  class est_sample;
+    int  carrier;
+    real phase_err;  // cycles, before the carrier's constant is removed
+    real amp_ratio;
+    real phase_tol;  // cycles
+    real amp_tol_db;
+    int  seq;
+    bit  phase_valid;
+  endclass
+
+  class scoreboard;
+    predictor pred;
+    int pos[16];
+    int errors;
+    int llr_size[16];
+    int alloc[16];  // expected next ring offset per carrier
+    bit alloc_known[16];
+    // Counts
+    int n_records;
+    int n_status[3];
+    int n_reason[8];
+    int n_detected_expected;
+    int n_detected_present;  // detected among bursts that were sent
+    int n_present;
+    int n_false;  // detections of noise-only apertures
+    int n_noise;
+    longint bits_total;
+    longint bit_errors;
+    longint bits_measured;  // on carriers in measure_mask
+    longint errors_measured;
+    int measure_mask = 16'hffff;
+    bit strict_bits = 1'b1;
+    bit strict_detect = 1'b1;
+    bit check_est = 1'b1;
+    int slip_bursts;
+    // Phase residual over the payload, from the estimates
+    real phase_sq_sum;
+    longint phase_sq_count;
+    est_sample est[$];
+    int max_report = 30;
+    int cover_hits[string];
+
+    function new(predictor pred);
+      this.pred = pred;
+    endfunction
+
+    function void error(string msg);
+      errors++;
+      if (errors <= max_report) $display("ERROR: %s", msg);
+    endfunction
+
+    function void new_epoch();
+      for (int c = 0; c < 16; c++) begin
+        pos[c] = 0;
+        alloc[c] = 0;
+        alloc_known[c] = 1'b1;
+      end
+    endfunction
+
+    function real phase_tol_cycles(tx_burst b);
+      real es = undb(b.esn0_db);
+      int  l = b.uw_len;
+      real var0 = 2.0 * (2.0 * l - 1.0) / (l * (l + 1.0)) / (2.0 * es);
+      return (5.0 * $sqrt(2.0 * var0) + 3.0 * PI / 180.0) / TWO_PI;
+    endfunction
+
+    function real freq_tol(tx_burst b);
+      real es = undb(b.esn0_db);
+      int  l = b.uw_len;
+      real sigma = $sqrt(6.0 / (es * l * (l * l - 1.0))) / TWO_PI;
+      return 5.0 * $sqrt(2.0) * sigma + 3.0e-4;
+    endfunction
+
+    function real amp_tol_db(tx_burst b);
+      real es = undb(b.esn0_db);
+      return 1.0 + db(1.0 + 5.0 * $sqrt(1.0 / (2.0 * b.uw_len * es))) * 2.0;
+    endfunction
+
+    function real snr_tol_db(tx_burst b);
+      return 1.5 + 5.0 * 4.343 * $sqrt(1.0 / b.uw_len);
+    endfunction
+
+    function int allowed_bit_errors(tx_burst b);
+      real ber = theory_ber(b.entry.modulation, b.esn0_db - 2.0);
+      return int'($floor(5.0 * ber * b.llr_count()));
+    endfunction
+
+    function void check_estimates(rec_item r, tx_burst b);
+      real f_true = b.f_off;
+      real combined = r.start_offset / 2.0 + r.timing;
+      real offset_true = b.delta + b.tau;
+      real snr_true = b.esn0_db;
+      real snr_floor = 25.0;
+      est_sample e = new();
+      if (fabs(r.freq - f_true) > freq_tol(b))
+        error($sformatf(
+              "carrier %0d seq %0d: frequency %.5f, sent %.5f, tolerance %.5f cycles/symbol",
+              r.carrier,
+              r.seq,
+              r.freq,
+              f_true,
+              freq_tol(
+                  b
+              )
+              ));
+      if (r.timing <= -0.5 - 1.0 / 32768.0 || r.timing > 0.5 + 1.0 / 32768.0)
+        error($sformatf(
+              "carrier %0d seq %0d: timing %.4f outside (-0.5, 0.5]", r.carrier, r.seq, r.timing));
+      if (fabs(combined - offset_true) > 0.75)
+        error($sformatf(
+              "carrier %0d seq %0d: start offset %0d half symbols and timing %.3f give %.3f, sent %.3f symbols",
+              r.carrier,
+              r.seq,
+              r.start_offset,
+              r.timing,
+              combined,
+              offset_true
+              ));
+      if (snr_true > snr_floor) begin
+        if (r.snr_db < snr_floor - snr_tol_db(b))
+          error($sformatf(
+                "carrier %0d seq %0d: Es/N0 %.2f dB, sent %.2f dB",
+                r.carrier,
+                r.seq,
+                r.snr_db,
+                snr_true
+                ));
+      end else if (fabs(r.snr_db - snr_true) > snr_tol_db(b))
+        error($sformatf(
+              "carrier %0d seq %0d: Es/N0 %.2f dB, sent %.2f dB, tolerance %.2f",
+              r.carrier,
+              r.seq,
+              r.snr_db,
+              snr_true,
+              snr_tol_db(
+                  b
+              )
+              ));
+      if (r.metric + 1.0 / 256.0 < pred.uw_table[b.entry.uw].threshold / 4096.0 * b.uw_len / 2.0)
+        error($sformatf(
+              "carrier %0d seq %0d: metric %.3f below the threshold's %.3f",
+              r.carrier,
+              r.seq,
+              r.metric,
+              pred.uw_table[b.entry.uw].threshold / 4096.0 * b.uw_len / 2.0
+              ));
+      e.carrier = r.carrier;
+      e.seq = r.seq;
+      e.phase_err = r.phase - b.phase0;
+      e.phase_valid = (b.cfg.nco_freq == 0);
+      e.phase_tol = phase_tol_cycles(b);
+      e.amp_ratio = (b.amp > 0.0 && r.amplitude > 0) ? real'(r.amplitude) / b.amp : 0.0;
+      e.amp_tol_db = amp_tol_db(b);
+      if (r.amplitude == 0) error($sformatf("carrier %0d seq %0d: amplitude 0", r.carrier, r.seq));
+      est.push_back(e);
+    endfunction
+
+    // Phase error of the estimates projected over the payload, per symbol
+    function void phase_residual(rec_item r, tx_burst b, real constant);
+      for (int n = b.uw_len; n < b.nsym; n++) begin
+        real err = wrap_half(r.phase + r.freq * n - constant - b.phase_at(n));
+        phase_sq_sum += (err * 360.0) ** 2;
+        phase_sq_count++;
+      end
+    endfunction
+
+    function void check_llrs(rec_item r, tx_burst b);
+      int n = b.llr_count();
+      int errs = 0;
+      int first_half = 0;
+      int second_half = 0;
+      if (r.llr.size() != n) begin
+        error($sformatf(
+              "carrier %0d seq %0d: %0d LLRs read, expected %0d", r.carrier, r.seq, r.llr.size(), n
+              ));
+        return;
+      end
+      for (int i = 0; i < n; i++) begin
+        int decided = (r.llr[i] < 0) ? 1 : 0;
+        if (r.llr[i] == 0 || decided != b.bits[i]) begin
+          errs++;
+          if (i < n / 2) first_half++;
+          else second_half++;
+        end
+      end
+      bits_total += n;
+      bit_errors += errs;
+      if (measure_mask[r.carrier]) begin
+        bits_measured += n;
+        errors_measured += errs;
+      end
+      // A cycle slip turns most of the rest of the payload wrong
+      if (second_half > n / 8 && n >= 64) begin
+        slip_bursts++;
+        error($sformatf(
+              "carrier %0d seq %0d: %0d of %0d bits wrong in the second half, a cycle slip",
+              r.carrier,
+              r.seq,
+              second_half,
+              n - n / 2
+              ));
+      end else if (strict_bits && errs > allowed_bit_errors(b))
+        error($sformatf(
+              "carrier %0d seq %0d: %0d bit errors in %0d at Es/N0 %.1f dB, at most %0d allowed",
+              r.carrier,
+              r.seq,
+              errs,
+              n,
+              b.esn0_db,
+              allowed_bit_errors(
+                  b
+              )
+              ));
+    endfunction
+
+    function void check(rec_item r);
+      exp_record x;
+      int bit_of;
+      int c = r.carrier;
+      n_records++;
+      if (r.status < 3) n_status[r.status]++;
+      n_reason[r.reason]++;
+      if (!carrier_valid(c)) begin
+        error($sformatf("record for carrier %0d: %s", c, r.describe()));
+        return;
+      end
+      if (pos[c] >= pred.expected[c].size()) begin
+        error($sformatf("unexpected record %s", r.describe()));
+        return;
+      end
+      x = pred.expected[c][pos[c]];
+      pos[c]++;
+      // Identity and order
+      if (r.seq != x.seq) begin
+        error($sformatf(
+              "carrier %0d: record seq %0d, expected %0d (%s)", c, r.seq, x.seq, r.describe()));
+        return;
+      end
+      bit_of = outcome_bit(r.status, r.reason);
+      if (r.status == 1 && r.reason != 0) bit_of = 0;
+      if (r.status == 0 && r.reason != 0) bit_of = 0;
+      if ((bit_of & x.allowed) == 0)
+        error($sformatf("%s, expected %s", r.describe(), x.describe()));
+      if (r.status == 2 && r.reason == 3 && !r.id_valid) begin
+        // Drop-run record: only sequence, carrier, status, reason and RING_NEXT are set
+        if (r.w[0][63:25] != 0 || r.w[1][23:0] != 0 || r.w[1][63:48] != 0 || r.w[2] != 0 || r.w[3] != 0)
+          error($sformatf("drop-run record with fields set: %s", r.describe()));
+      end else if (!r.id_valid || r.superframe != x.superframe || r.entry != x.entry || r.bank != x.bank)
+        error($sformatf(
+              "%s, expected identity sf %0d entry %0d bank %0d",
+              r.describe(),
+              x.superframe,
+              x.entry,
+              x.bank
+              ));
+      if (r.reserved != 0)
+        error($sformatf("carrier %0d seq %0d: reserved field %0d", c, r.seq, r.reserved));
+      if (x.burst != null && x.burst.present) begin
+        n_present++;
+        if (r.status == 0 || (r.status == 2 && r.reason >= 4)) n_detected_present++;
+      end
+      if (x.burst != null && !x.burst.present) begin
+        n_noise++;
+        if (r.status == 0 || (r.status == 2 && r.reason >= 4)) n_false++;
+      end
+      check_ring(r, x);
+      sample_cover(r, x);
+      if (r.status == 0) begin
+        if (x.burst == null) return;
+        if (r.modulation != x.burst.entry.modulation || r.llr6 != x.burst.cfg.llr6)
+          error($sformatf(
+                "%s: modulation %0d LLR6 %0d, expected %0d %0d",
+                r.describe(),
+                r.modulation,
+                r.llr6,
+                x.burst.entry.modulation,
+                x.burst.cfg.llr6
+                ));
+        if (r.llr_length != x.burst.llr_bytes())
+          error($sformatf(
+                "%s: LLR length %0d, expected %0d", r.describe(), r.llr_length, x.burst.llr_bytes()
+                ));
+        if (x.burst.present) begin
+          check_llrs(r, x.burst);
+          if (check_est) check_estimates(r, x.burst);
+        end
+      end else if (r.status == 1 || (r.status == 2 && r.reason <= 3)) begin
+        if (r.w[2] != 0 || r.w[3] != 0 || r.llr_length != 0)
+          error($sformatf(
+                "%s: estimates or LLR length set on a burst without detection", r.describe()));
+      end else if (r.llr_length != 0)
+        error($sformatf("%s: dropped burst reports LLRs", r.describe()));
+    endfunction
+
+    function void hit(string name);
+      if (cover_hits.exists(name)) cover_hits[name]++;
+      else cover_hits[name] = 1;
+    endfunction
+
+    // Cover points of the test plan, counted from records and the model's draws
+    function void sample_cover(rec_item r, exp_record x);
+      tx_burst b = x.burst;
+      hit($sformatf("status_%0d_reason_%0d", r.status, r.reason));
+      if (r.id_valid == 0) hit("drop_run_record");
+      if (b == null || r.status != 0) return;
+      hit($sformatf("detected_mod_%0d", b.entry.modulation));
+      hit($sformatf("detected_decim_%0d", decim_of_period(b.cfg.sym_period)));
+      hit($sformatf("detected_rolloff_%0d", b.cfg.rolloff));
+      hit($sformatf("detected_uw_%0d", b.uw_len));
+      hit($sformatf("detected_llr%0d", b.cfg.llr6 ? 6 : 4));
+      if (b.entry.aperture == 0) hit("detected_aperture_0");
+      if (b.entry.aperture == 16) hit("detected_aperture_16");
+      if (b.entry.aperture > 0 && (b.delta == b.entry.aperture || b.delta == -b.entry.aperture))
+        hit("detected_aperture_edge");
+      if (b.walk_rate != 0.0) hit("detected_phase_walk");
+      if (r.seq > 0 && pos[r.carrier] >= 2) begin
+        exp_record p = pred.expected[r.carrier][pos[r.carrier]-2];
+        if (p.burst != null && p.burst.t_end == b.t_s) hit("detected_back_to_back");
+        if (p.burst != null && p.bank != x.bank) hit("detected_after_plan_switch");
+      end
+      if (b.t_end > b.t_sf + pred.frames[0].t_next - pred.frames[0].t_start)
+        hit("detected_straddles_superframe");
+      if (r.llr_offset + r.llr_length > llr_size[r.carrier]) hit("llr_ring_wrap");
+      if (b.cfg.nco_freq != 0) hit("detected_nco_offset");
+      if (!b.cfg.win_track) hit("detected_window_fixed");
+    endfunction
+
+    function void report_cover();
+      foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
+    endfunction
+
+    // LLR allocation follows the carrier's previous record
+    function void check_ring(rec_item r, exp_record x);
+      int c = r.carrier;
+      int size = llr_size[c];
+      int expect_next;
+      if (size == 0) begin
+        if (r.ring_next != 0 && alloc_known[c])
+          error($sformatf("%s: RING_NEXT moved on a carrier without a ring", r.describe()));
+        return;
+      end
+      if (r.status == 0) begin
+        int alloc_bytes = ((r.llr_length + 7) / 8) * 8;
+        if (alloc_known[c] && r.llr_offset != alloc[c])
+          error($sformatf("%s: LLR offset %0d, expected %0d", r.describe(), r.llr_offset, alloc[c]
+                ));
+        expect_next = (r.llr_offset + alloc_bytes) % size;
+        if (r.ring_next != expect_next)
+          error($sformatf("%s: RING_NEXT %0d, expected %0d", r.describe(), r.ring_next, expect_next
+                ));
+        alloc[c] = r.ring_next;
+        alloc_known[c] = 1'b1;
+      end else if (r.status == 2 && r.reason >= 5) begin
+        // Space may have been allocated before the drop
+        alloc[c] = r.ring_next;
+      end else if (alloc_known[c] && r.ring_next != alloc[c])
+        error($sformatf(
+              "%s: RING_NEXT %0d, expected %0d (no allocation)", r.describe(), r.ring_next, alloc[c]
+              ));
+    endfunction
+
+    // Every predicted record has arrived
+    function void final_check(bit complete = 1'b1);
+      if (!complete) return;
+      for (int c = 0; c < 16; c++) begin
+        if (pos[c] < pred.expected[c].size())
+          error($sformatf(
+                "carrier %0d: %0d of %0d records missing, first %s",
+                c,
+                pred.expected[c].size() - pos[c],
+                pred.expected[c].size(),
+                pred.expected[c][pos[c]].describe()
+                ));
+      end
+    endfunction
+
+    // Phase up to one constant per carrier, amplitude up to one gain per carrier
+    function void fit_estimates();
+      for (int c = 0; c < 16; c++) begin
+        real sc = 0.0;
+        real ss = 0.0;
+        real constant;
+        real log_gain = 0.0;
+        int  n_phase = 0;
+        int  n_amp = 0;
+        foreach (est[i]) begin
+          if (est[i].carrier != c) continue;
+          if (est[i].phase_valid) begin
+            sc += $cos(TWO_PI * est[i].phase_err);
+            ss += $sin(TWO_PI * est[i].phase_err);
+            n_phase++;
+          end
+          if (est[i].amp_ratio > 0.0) begin
+            log_gain += db(est[i].amp_ratio);
+            n_amp++;
+          end
+        end
+        constant = $atan2(ss, sc) / TWO_PI;
+        if (n_amp > 0) log_gain /= n_amp;
+        foreach (est[i]) begin
+          if (est[i].carrier != c) continue;
+          if (est[i].phase_valid && n_phase > 1) begin
+            real d = wrap_half(est[i].phase_err - constant);
+            if (fabs(d) > est[i].phase_tol)
+              error($sformatf(
+                    "carrier %0d seq %0d: phase %.1f degrees from the carrier's common phase, tolerance %.1f",
+                    c,
+                    est[i].seq,
+                    d * 360.0,
+                    est[i].phase_tol * 360.0
+                    ));
+          end
+          if (est[i].amp_ratio > 0.0 && n_amp > 1 && fabs(
+                  db(est[i].amp_ratio) - log_gain
+              ) > est[i].amp_tol_db)
+            error($sformatf(
+                  "carrier %0d seq %0d: amplitude %.2f dB from the carrier's common gain, tolerance %.2f",
+                  c,
+                  est[i].seq,
+                  db(
+                      est[i].amp_ratio
+                  ) - log_gain,
+                  est[i].amp_tol_db
+                  ));
+        end
+      end
+    endfunction
+
+    function void report();
+      $display("records %0d: detected %0d, missed %0d, dropped %0d; bits %0d, errors %0d",
+               n_records, n_status[0], n_status[1], n_status[2], bits_total, bit_errors);
+      report_cover();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // RECORD MONITOR
+  // ---------------------------------------------------------------------------
+  // Acts as the host: reads REC_WR, decodes records and LLRs from memory, and
+  // hands ring space back through LLR_RD and REC_RD
+  class rec_monitor;
+    apb_driver apb;
+    axi_slave mem;
+    scoreboard sb;
+    virtual sd_tb_top_if top;
+    int unsigned rec_base;
+    int rec_size;
+    int rd_index;
+    int unsigned llr_base[16];
+    int llr_size[16];
+    bit enabled;
+    bit consume = 1'b1;  // move the read pointers
+    int poll_interval = 256;
+    int seen;
+    rec_item items[$];
+
+    function new(apb_driver apb, axi_slave mem, scoreboard sb, virtual sd_tb_top_if top);
+      this.apb = apb;
+      this.mem = mem;
+      this.sb  = sb;
+      this.top = top;
+    endfunction
+
+    function rec_item fetch(int k);
+      rec_item r = new();
+      r.index = k;
+      for (int i = 0; i < 4; i++) r.w[i] = mem.read_word(rec_base + 32 * k + 8 * i);
+      r.decode();
+      if (top != null) r.t_seen = top.now;
+      if (r.status == 0 && carrier_valid(r.carrier) && llr_size[r.carrier] > 0) begin
+        int n = r.llr_length;
+        int count;
+        int c = r.carrier;
+        count = r.llr6 ? n : 2 * n;
+        // An odd count of 4-bit LLRs leaves the last nibble as padding
+        if (!r.llr6 && sb.pos[c] < sb.pred.expected[c].size() &&
+            sb.pred.expected[c][sb.pos[c]].burst != null)
+          count = sb.pred.expected[c][sb.pos[c]].burst.llr_count();
+        if (!r.llr6 && count > 2 * n) count = 2 * n;
+        r.llr = new[count];
+        for (int i = 0; i < count; i++) begin
+          int  byte_index = r.llr6 ? i : i / 2;
+          int  ofs = (r.llr_offset + byte_index) % llr_size[c];
+          byte v = mem.read_byte(llr_base[c] + ofs);
+          if (r.llr6) r.llr[i] = v;
+          else begin
+            bit [3:0] nib = (i % 2 == 0) ? v[3:0] : v[7:4];
+            r.llr[i] = byte'($signed(nib));
+          end
+        end
+      end
+      return r;
+    endfunction
+
+    task automatic service();
+      int unsigned wr;
+      apb.rd(REG_REC_WR, wr);
+      wr &= 16'hffff;
+      if (wr >= rec_size) begin
+        $display("ERROR: REC_WR %0d outside a ring of %0d", wr, rec_size);
+        sb.errors++;
+        return;
+      end
+      while (rd_index != wr) begin
+        rec_item r = fetch(rd_index);
+        items.push_back(r);
+        sb.check(r);
+        seen++;
+        rd_index = (rd_index + 1) % rec_size;
+        if (rd_index == 0) sb.hit("record_ring_wrap");
+        if (consume) begin
+          if (carrier_valid(r.carrier)) apb.wr(REG_LLR + 16 * r.carrier + 8, r.ring_next);
+          apb.wr(REG_REC_RD, rd_index);
+        end
+      end
+    endtask
+
+    task automatic run();
+      forever begin
+        repeat (poll_interval) @(posedge top.clk);
+        if (enabled && top.rst_n === 1'b1) service();
+      end
+    endtask
+  endclass
+endpackage

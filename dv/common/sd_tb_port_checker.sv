@@ -1,0 +1,141 @@
+// Protocol rules at the APB and AXI ports of sd_bdm, bound into the block.
+module sd_tb_port_checker
+  import sd_pkg::*;
+(
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_psel,
+    input logic                    i_penable,
+    input logic                    i_pwrite,
+    input logic [  APB_ADDR_W-1:0] i_paddr,
+    input logic [  APB_DATA_W-1:0] i_pwdata,
+    input logic [             3:0] i_pstrb,
+    input logic [  APB_DATA_W-1:0] o_prdata,
+    input logic                    o_pready,
+    input logic                    o_pslverr,
+    input logic [    AXI_ID_W-1:0] o_awid,
+    input logic [  AXI_ADDR_W-1:0] o_awaddr,
+    input logic [             7:0] o_awlen,
+    input logic [             2:0] o_awsize,
+    input logic [             1:0] o_awburst,
+    input logic [             3:0] o_awcache,
+    input logic [             2:0] o_awprot,
+    input logic                    o_awvalid,
+    input logic                    i_awready,
+    input logic [  AXI_DATA_W-1:0] o_wdata,
+    input logic [  AXI_STRB_W-1:0] o_wstrb,
+    input logic                    o_wlast,
+    input logic                    o_wvalid,
+    input logic                    i_wready,
+    input logic [    AXI_ID_W-1:0] i_bid,
+    input logic [             1:0] i_bresp,
+    input logic                    i_bvalid,
+    input logic                    o_bready,
+    input logic                    o_irq,
+    input logic [NUM_CARRIERS-1:0] o_carrier_active
+);
+
+  // OUTSTANDING WRITES AND APB WAITS
+  int   outstanding;
+  int   apb_wait;
+  int   w_beats;
+  int   aw_beats_owed;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) begin
+    in_reset <= !i_rst_n;
+    if (!i_rst_n) begin
+      outstanding <= 0;
+      apb_wait <= 0;
+    end else begin
+      outstanding <= outstanding + int'(o_awvalid && i_awready) - int'(i_bvalid && o_bready);
+      if (i_psel && i_penable && !o_pready) apb_wait <= apb_wait + 1;
+      else apb_wait <= 0;
+    end
+  end
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n && in_reset |-> !o_pready && !o_awvalid && !o_wvalid && !o_bready)
+  else $error("port active while in reset");
+
+  // AXI WRITE ADDRESS
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_awvalid && !i_awready |=> o_awvalid && $stable(
+      o_awaddr
+  ) && $stable(
+      o_awlen
+  ) && $stable(
+      o_awid
+  ))
+  else $error("AW dropped or changed before AWREADY");
+
+  a_aw_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_awvalid |-> o_awburst == 2'd1 && o_awsize == 3'd3 && o_awlen <= 8'd15 && o_awcache == 4'b0011 && o_awprot == 3'b000 && o_awaddr[2:0] == 3'd0)
+  else $error("AW burst type, size, length, cache, prot or alignment");
+
+  a_aw_4k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_awvalid |-> ({1'b0, o_awaddr[11:0]} + 13'((o_awlen + 1) * 8)) <= 13'd4096)
+  else $error("AW burst crosses a 4 KB boundary");
+
+  // AXI WRITE DATA
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wvalid && !i_wready |=> o_wvalid && $stable(
+      o_wdata
+  ) && $stable(
+      o_wstrb
+  ) && $stable(
+      o_wlast
+  ))
+  else $error("W dropped or changed before WREADY");
+
+  // AXI WRITE RESPONSE, driven by the testbench memory
+  a_b_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_bvalid && !o_bready |=> i_bvalid && $stable(
+      i_bid
+  ) && $stable(
+      i_bresp
+  ))
+  else $error("testbench B channel dropped a response");
+
+  a_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding <= 4 && outstanding >= 0)
+  else $error("%0d writes outstanding", outstanding);
+
+  // APB
+  a_apb_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> i_psel && i_penable)
+  else $error("APB setup phase not followed by an access phase");
+
+  a_apb_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pwdata
+  ))
+  else $error("APB request changed during wait states");
+
+  a_apb_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_wait <= 8)
+  else $error("APB access held more than 8 wait states");
+
+  // STATUS OUTPUTS
+  a_nyquist_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_carrier_active[UNUSED_CARRIER])
+  else $error("carrier 8 active");
+
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_pready, o_awvalid, o_wvalid, o_bready, o_irq, o_carrier_active}
+  ))
+  else $error("control output unknown");
+
+endmodule

@@ -1,0 +1,1086 @@
+package sd_model_pkg;
+  import sd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // CONSTANTS
+  // ---------------------------------------------------------------------------
+  localparam real PI = 3.14159265358979323846;
+  localparam real TWO_PI = 2.0 * PI;
+  localparam real SQRT_HALF = 0.70710678118654752440;
+  localparam real CLOCK_HZ = 64.0e6;
+  localparam real CHANNEL_HZ = 8.0e6;
+  localparam real CHANNEL_SPACING_HZ = 4.0e6;
+  localparam real BAND_EDGE_HZ = 2.4e6;  // occupied band limit around a channel centre
+  localparam real NEIGHBOUR_GAP_HZ = 0.3e6;  // free gap kept between adjacent carriers
+  localparam int PULSE_SPAN = 8;  // RRC half length, symbols
+  localparam int PULSE_OVS = 256;  // table points per symbol
+  localparam int ADC_MAX = 2047;
+  localparam int OPEN_QUIET = 1024;  // clocks after a superframe start without openings
+
+  typedef enum int {
+    ST_DETECTED = 0,
+    ST_MISSED   = 1,
+    ST_DROPPED  = 2
+  } model_status_e;
+
+  // Allowed outcomes of one expected record, one bit per (status, reason)
+  localparam int OK_DETECTED = 1 << 0;
+  localparam int OK_MISSED = 1 << 1;
+  localparam int OK_PLAN_CONFLICT = 1 << 2;
+  localparam int OK_PAYLOAD_RULE = 1 << 3;
+  localparam int OK_QUEUE_FULL = 1 << 4;
+  localparam int OK_LLR_SPACE = 1 << 5;
+  localparam int OK_LLR_OVERFLOW = 1 << 6;
+  localparam int OK_RING_OVERFLOW = 1 << 7;
+  localparam int OK_BUS_ERROR = 1 << 8;
+
+  function automatic int outcome_bit(int status, int reason);
+    if (status == ST_DETECTED) return OK_DETECTED;
+    if (status == ST_MISSED) return OK_MISSED;
+    case (reason)
+      1: return OK_PLAN_CONFLICT;
+      2: return OK_PAYLOAD_RULE;
+      3: return OK_QUEUE_FULL;
+      4: return OK_LLR_SPACE;
+      5: return OK_LLR_OVERFLOW;
+      6: return OK_RING_OVERFLOW;
+      7: return OK_BUS_ERROR;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic string outcome_names(int mask);
+    string s = "";
+    string names[9] = '{
+        "detected",
+        "missed",
+        "plan conflict",
+        "payload rule",
+        "queue full",
+        "LLR space",
+        "LLR overflow",
+        "ring overflow",
+        "bus error"
+    };
+    for (int i = 0; i < 9; i++) begin
+      if (mask[i]) s = (s == "") ? names[i] : {s, "|", names[i]};
+    end
+    return s;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // NUMBERS
+  // ---------------------------------------------------------------------------
+  function automatic real urand();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real urange(real lo, real hi);
+    return lo + (hi - lo) * urand();
+  endfunction
+
+  function automatic int irange(int lo, int hi);
+    if (hi <= lo) return lo;
+    return lo + int'($urandom_range(hi - lo, 0));
+  endfunction
+
+  function automatic real gauss();
+    real u1 = urand();
+    real u2 = urand();
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+  endfunction
+
+  function automatic real fabs(real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
+  function automatic real frac(real x);
+    return x - $floor(x);
+  endfunction
+
+  // Signed fraction in [-0.5, 0.5)
+  function automatic real wrap_half(real x);
+    return x - $floor(x + 0.5);
+  endfunction
+
+  function automatic real db(real x);
+    return 10.0 * $log10(x);
+  endfunction
+
+  function automatic real undb(real x);
+    return 10.0 ** (x / 10.0);
+  endfunction
+
+  function automatic real erfc(real x);
+    real z = (x < 0.0) ? -x : x;
+    real t = 1.0 / (1.0 + 0.5 * z);
+    real r;
+    r = t * $exp(-z * z - 1.26551223 + t * (1.00002368 + t * (0.37409196 + t * (0.09678418 +
+        t * (-0.18628806 + t * (0.27886807 + t * (-1.13520398 + t * (1.48851587 +
+        t * (-0.82215223 + t * 0.17087277)))))))));
+    return (x >= 0.0) ? r : 2.0 - r;
+  endfunction
+
+  function automatic real qfunc(real x);
+    return 0.5 * erfc(x * SQRT_HALF);
+  endfunction
+
+  // Uncoded Gray QPSK bit error rate at Eb/N0 in dB
+  function automatic real qpsk_ber(real ebn0_db);
+    return qfunc($sqrt(2.0 * undb(ebn0_db)));
+  endfunction
+
+  // Bit error rate of every modulation at Es/N0 in dB (Gray, nearest-neighbour bound for 8PSK)
+  function automatic real theory_ber(int modulation, real esn0_db);
+    real es = undb(esn0_db);
+    case (modulation)
+      0: return qfunc($sqrt(2.0 * es));
+      1: return qfunc($sqrt(es));
+      default: return 2.0 / 3.0 * qfunc($sqrt(2.0 * es) * $sin(PI / 8.0));
+    endcase
+  endfunction
+
+  function automatic int bits_per_symbol(int modulation);
+    return (modulation == 0) ? 1 : (modulation == 1) ? 2 : 3;
+  endfunction
+
+  function automatic int uw_length_of(int code);
+    return (code == 0) ? 32 : (code == 1) ? 48 : 64;
+  endfunction
+
+  function automatic int decim_of_period(int unsigned sym_period);
+    if (sym_period < (40 << 16)) return 0;
+    if (sym_period < (80 << 16)) return 1;
+    if (sym_period < (160 << 16)) return 2;
+    if (sym_period < (320 << 16)) return 3;
+    return 4;
+  endfunction
+
+  function automatic real channel_centre_hz(int carrier);
+    return (carrier < 9) ? carrier * CHANNEL_SPACING_HZ : (carrier - 16) * CHANNEL_SPACING_HZ;
+  endfunction
+
+  function automatic bit carrier_valid(int carrier);
+    return carrier >= 0 && carrier < 16 && carrier != 8;
+  endfunction
+
+  // Detection threshold T (unsigned 4.12) for a UW length, at one false pass in
+  // about 1.3e5 noise positions: C/(2P) >= x with x = 4.75, 5.62, 7.27 for 4, 3, 2 segments
+  function automatic int default_threshold(int uw_len);
+    real x = (uw_len == 64) ? 4.75 : (uw_len == 48) ? 5.62 : 7.27;
+    return int'($floor(2.0 * x / uw_len * 4096.0 + 0.5));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CONSTELLATIONS
+  // ---------------------------------------------------------------------------
+  // Payload bits b0 b1 b2 of one symbol, symbol index n counted from the UW start
+  function automatic void map_symbol(input int modulation, input int b0, input int b1, input int b2,
+                                     input int n, output real re, output real im);
+    real angle;
+    int  label;
+    int  k;
+    int  psk8  [8] = '{0, 1, 3, 2, 7, 6, 4, 5};  // label b0b1b2 to k
+    case (modulation)
+      0: begin
+        angle = PI / 4.0 + (n % 4) * PI / 2.0;
+        re = (1 - 2 * b0) * $cos(angle);
+        im = (1 - 2 * b0) * $sin(angle);
+      end
+      1: begin
+        re = (1 - 2 * b0) * SQRT_HALF;
+        im = (1 - 2 * b1) * SQRT_HALF;
+      end
+      default: begin
+        label = b0 * 4 + b1 * 2 + b2;
+        k = psk8[label];
+        re = $cos(k * PI / 4.0);
+        im = $sin(k * PI / 4.0);
+      end
+    endcase
+  endfunction
+
+  function automatic void uw_point(input int value, output real re, output real im);
+    re = (1 - 2 * (value & 1)) * SQRT_HALF;
+    im = (1 - 2 * ((value >> 1) & 1)) * SQRT_HALF;
+  endfunction
+
+  // Nearest point by exhaustive search, returns the bits
+  function automatic void decide(input int modulation, input int n, input real re, input real im,
+                                 output int b0, output int b1, output int b2);
+    real best = -1.0e30;
+    real pr;
+    real pi_;
+    real m;
+    int  nbits = bits_per_symbol(modulation);
+    b0 = 0;
+    b1 = 0;
+    b2 = 0;
+    for (int label = 0; label < (1 << nbits); label++) begin
+      int x0 = (nbits == 1) ? label : (nbits == 2) ? (label >> 1) & 1 : (label >> 2) & 1;
+      int x1 = (nbits == 2) ? label & 1 : (label >> 1) & 1;
+      int x2 = label & 1;
+      map_symbol(modulation, x0, x1, x2, n, pr, pi_);
+      m = re * pr + im * pi_;
+      if (m > best) begin
+        best = m;
+        b0   = x0;
+        b1   = (nbits >= 2) ? x1 : 0;
+        b2   = (nbits == 3) ? x2 : 0;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PULSE
+  // ---------------------------------------------------------------------------
+  class rrc_pulse;
+    real alpha;
+    real tab[];
+
+    static function real rrc(real alpha, real t);
+      real num;
+      real den;
+      if (t < 1.0e-9 && t > -1.0e-9) return 1.0 - alpha + 4.0 * alpha / PI;
+      if (fabs(fabs(4.0 * alpha * t) - 1.0) < 1.0e-9)
+        return alpha * SQRT_HALF * ((1.0 + 2.0 / PI) * $sin(
+            PI / (4.0 * alpha)
+        ) + (1.0 - 2.0 / PI) * $cos(
+            PI / (4.0 * alpha)
+        ));
+      num = $sin(PI * t * (1.0 - alpha)) + 4.0 * alpha * t * $cos(PI * t * (1.0 + alpha));
+      den = PI * t * (1.0 - (4.0 * alpha * t) ** 2);
+      return num / den;
+    endfunction
+
+    function new(real alpha);
+      int  n = 2 * PULSE_SPAN * PULSE_OVS + 2;
+      real energy = 0.0;
+      real scale;
+      this.alpha = alpha;
+      tab = new[n];
+      for (int i = 0; i < n; i++) tab[i] = rrc(alpha, real'(i) / PULSE_OVS - PULSE_SPAN);
+      tab[n-1] = 0.0;
+      tab[0]   = 0.0;
+      // Unit energy per symbol after truncation
+      for (int i = 0; i < n - 1; i++) energy += tab[i] * tab[i];
+      scale = 1.0 / $sqrt(energy / PULSE_OVS);
+      for (int i = 0; i < n; i++) tab[i] *= scale;
+    endfunction
+
+    function real at(real tau);
+      real x;
+      int  i;
+      if (tau <= -PULSE_SPAN || tau >= PULSE_SPAN) return 0.0;
+      x = (tau + PULSE_SPAN) * PULSE_OVS;
+      i = int'($floor(x));
+      x -= i;
+      return tab[i] * (1.0 - x) + tab[i+1] * x;
+    endfunction
+  endclass
+
+  class pulse_bank;
+    static rrc_pulse pulses[3];
+
+    static function rrc_pulse get(int rolloff);
+      if (pulses[rolloff] == null) pulses[rolloff] = new(alpha_of(rolloff));
+      return pulses[rolloff];
+    endfunction
+
+    static function real alpha_of(int rolloff);
+      return (rolloff == 0) ? 0.2 : (rolloff == 1) ? 0.25 : 0.35;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // CONFIGURATION
+  // ---------------------------------------------------------------------------
+  class carrier_setting;
+    bit enable;
+    int rolloff;
+    int nco_freq;  // signed 0.32 of 8 MHz
+    int unsigned sym_period;  // 16.16 clocks
+    int unsigned sym_inc;  // 0.24 half symbols per sd_mf input sample
+    int tim_kp = 6;
+    int tim_ki = 12;
+    int car_kp = 4;
+    int car_ki = 9;
+    int win_tan = 9459;  // tan(30 degrees), 2.14
+    bit win_track = 1'b1;
+    bit llr6 = 1'b1;
+
+    function new();
+      enable   = 1'b0;
+      rolloff  = 1;
+      nco_freq = 0;
+      set_period(64.0);
+    endfunction
+
+    function carrier_setting copy();
+      carrier_setting c = new();
+      c.enable = enable;
+      c.rolloff = rolloff;
+      c.nco_freq = nco_freq;
+      c.sym_period = sym_period;
+      c.sym_inc = sym_inc;
+      c.tim_kp = tim_kp;
+      c.tim_ki = tim_ki;
+      c.car_kp = car_kp;
+      c.car_ki = car_ki;
+      c.win_tan = win_tan;
+      c.win_track = win_track;
+      c.llr6 = llr6;
+      return c;
+    endfunction
+
+    function void set_period(real clocks);
+      int d;
+      sym_period = int'($floor(clocks * 65536.0 + 0.5));
+      d = decim_of_period(sym_period);
+      sym_inc = int'($floor(16.0 * (2.0 ** d) / period() * 16777216.0 + 0.5));
+    endfunction
+
+    function void set_nco_hz(real hz);
+      nco_freq = int'($floor(hz / CHANNEL_HZ * 4294967296.0 + 0.5));
+    endfunction
+
+    function real period();
+      return real'(sym_period) / 65536.0;
+    endfunction
+
+    function real rs_hz();
+      return CLOCK_HZ / period();
+    endfunction
+
+    function real alpha();
+      return pulse_bank::alpha_of(rolloff);
+    endfunction
+
+    function real nco_hz();
+      return real'(nco_freq) * CHANNEL_HZ / 4294967296.0;
+    endfunction
+
+    function real half_band_hz();
+      return rs_hz() * (1.0 + alpha()) / 2.0;
+    endfunction
+
+    // Settings that the chain of an open burst depends on
+    function bit same_chain(carrier_setting o);
+      return nco_freq == o.nco_freq && sym_period == o.sym_period && sym_inc == o.sym_inc &&
+          rolloff == o.rolloff && tim_kp == o.tim_kp && tim_ki == o.tim_ki;
+    endfunction
+
+    function void words(output int unsigned w[6]);
+      w[0] = enable | (rolloff << 1) | (win_track << 3) | (llr6 << 4);
+      w[1] = nco_freq;
+      w[2] = sym_period;
+      w[3] = sym_inc;
+      w[4] = tim_kp | (tim_ki << 4) | (car_kp << 8) | (car_ki << 12);
+      w[5] = win_tan;
+    endfunction
+  endclass
+
+  class uw_entry;
+    int len_code;
+    int threshold;
+    int sym[64];
+
+    function new(int len_code = 2);
+      this.len_code = len_code;
+      threshold = default_threshold(uw_length_of(len_code));
+      for (int i = 0; i < 64; i++) sym[i] = $urandom_range(3, 0);
+    endfunction
+
+    function int length();
+      return uw_length_of(len_code);
+    endfunction
+
+    function void words(output int unsigned w[5]);
+      for (int k = 0; k < 4; k++) begin
+        w[k] = 0;
+        for (int n = 0; n < 16; n++) w[k] |= (sym[16*k+n] & 3) << (2 * n);
+      end
+      w[4] = (len_code & 3) | (threshold << 16);
+    endfunction
+  endclass
+
+  class plan_entry;
+    int carrier;
+    int start;
+    int length;
+    int modulation;
+    int uw;
+    int aperture;
+    int index;  // position in its bank
+    // Test intent, not programmed
+    bit no_signal;  // nothing is sent in this entry's aperture
+    bit walk;  // phase walk in the payload
+
+    function new(int carrier = 0, int start = 0, int length = 64, int modulation = 1, int uw = 0,
+                 int aperture = 0);
+      this.carrier = carrier;
+      this.start = start;
+      this.length = length;
+      this.modulation = modulation;
+      this.uw = uw;
+      this.aperture = aperture;
+      index = -1;
+    endfunction
+
+    function bit [63:0] word();
+      bit [63:0] w = '0;
+      w[3:0]   = carrier[3:0];
+      w[23:4]  = start[19:0];
+      w[35:24] = 12'(length - 1);
+      w[37:36] = modulation[1:0];
+      w[40:38] = uw[2:0];
+      w[45:41] = aperture[4:0];
+      return w;
+    endfunction
+  endclass
+
+  // One plan bank: carrier settings, segment table and entries
+  class plan_bank;
+    carrier_setting cfg[16];
+    plan_entry per_carrier[16][$];
+    plan_entry entries[$];
+    int seg_first[16];
+    int seg_count[16];
+
+    function new();
+      for (int c = 0; c < 16; c++) cfg[c] = new();
+    endfunction
+
+    function void add(plan_entry e);
+      per_carrier[e.carrier].push_back(e);
+    endfunction
+
+    // Entries of a carrier are stored contiguously and in time order
+    function void build();
+      entries.delete();
+      for (int c = 0; c < 16; c++) begin
+        seg_first[c] = entries.size();
+        seg_count[c] = per_carrier[c].size();
+        foreach (per_carrier[c][i]) begin
+          per_carrier[c][i].index = entries.size();
+          entries.push_back(per_carrier[c][i]);
+        end
+        if (seg_count[c] == 0) seg_first[c] = 0;
+      end
+      if (entries.size() > PLAN_DEPTH) $fatal(1, "plan has %0d entries", entries.size());
+    endfunction
+
+    function int unsigned segment_word(int c);
+      return (seg_first[c] & 32'h3ff) | ((seg_count[c] & 32'h7ff) << 10);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // BURSTS
+  // ---------------------------------------------------------------------------
+  // One scheduled occurrence of a plan entry and what was sent in it
+  class tx_burst;
+    int carrier;
+    int superframe;
+    int bank_id;
+    plan_entry entry;
+    carrier_setting cfg;
+    int uw_len;
+    int seq;
+    real period;
+    real t_sf;  // superframe start, clocks
+    real t_s;  // nominal UW start
+    real t_open;
+    real t_end;  // nominal end, t_s + length * period
+    bit present;  // signal sent
+    int delta;  // whole-symbol start offset, -A..A
+    real tau;  // fractional timing, symbols
+    real f_off;  // cycles per symbol
+    real phase0;  // cycles at the first UW symbol
+    real walk_rate;  // extra cycles per symbol during the payload
+    real esn0_db;
+    real amp;  // ADC LSB, per complex sample
+    real fc_norm;  // carrier frequency in cycles per clock
+    real t0;  // true time of the first UW symbol
+    real t_first;
+    real t_last;
+    int nsym;
+    real sym_re[];
+    real sym_im[];
+    byte bits[];  // payload bits in transmit order
+    rrc_pulse pulse;
+
+    function int payload_symbols();
+      return entry.length - uw_len;
+    endfunction
+
+    function int llr_count();
+      return bits_per_symbol(entry.modulation) * payload_symbols();
+    endfunction
+
+    function int llr_bytes();
+      return cfg.llr6 ? llr_count() : (llr_count() + 1) / 2;
+    endfunction
+
+    // Symbols, bits and timing from the random draws already set
+    function void build(uw_entry uw);
+      int nb = bits_per_symbol(entry.modulation);
+      nsym   = entry.length;
+      sym_re = new[nsym];
+      sym_im = new[nsym];
+      bits   = new[llr_count()];
+      foreach (bits[i]) bits[i] = byte'($urandom_range(1, 0));
+      for (int n = 0; n < nsym; n++) begin
+        if (n < uw_len) uw_point(uw.sym[n], sym_re[n], sym_im[n]);
+        else begin
+          int k = (n - uw_len) * nb;
+          map_symbol(entry.modulation, bits[k], (nb > 1) ? bits[k+1] : 0, (nb > 2) ? bits[k+2] : 0,
+                     n, sym_re[n], sym_im[n]);
+        end
+      end
+      t0 = t_s + (delta + tau) * period;
+      t_first = t0 - PULSE_SPAN * period;
+      t_last = t0 + (nsym - 1 + PULSE_SPAN) * period;
+      fc_norm = (channel_centre_hz(carrier) + cfg.nco_hz()) / CLOCK_HZ;
+      pulse = pulse_bank::get(cfg.rolloff);
+    endfunction
+
+    function real phase_at(real u);
+      real ph = phase0 + f_off * u;
+      if (u > uw_len) ph += walk_rate * (u - uw_len);
+      return ph;
+    endfunction
+
+    // Complex envelope at time t, before the carrier
+    function void envelope(input real t, output real re, output real im);
+      real u = (t - t0) / period;
+      int  kmin = int'($ceil(u - PULSE_SPAN));
+      int  kmax = int'($floor(u + PULSE_SPAN));
+      real h;
+      real ph;
+      real sr = 0.0;
+      real si = 0.0;
+      if (kmin < 0) kmin = 0;
+      if (kmax > nsym - 1) kmax = nsym - 1;
+      for (int k = kmin; k <= kmax; k++) begin
+        h = pulse.at(u - k);
+        sr += h * sym_re[k];
+        si += h * sym_im[k];
+      end
+      ph = TWO_PI * frac(phase_at(u));
+      re = amp * (sr * $cos(ph) - si * $sin(ph));
+      im = amp * (sr * $sin(ph) + si * $cos(ph));
+    endfunction
+
+    function void add_to(input longint t, inout real re, inout real im);
+      real er;
+      real ei;
+      real ph;
+      if (real'(t) < t_first || real'(t) > t_last) return;
+      envelope(real'(t), er, ei);
+      ph = TWO_PI * frac(fc_norm * real'(t));
+      re += er * $cos(ph) - ei * $sin(ph);
+      im += er * $sin(ph) + ei * $cos(ph);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // SIGNAL
+  // ---------------------------------------------------------------------------
+  // Composite ADC input: every present burst on its carrier, AWGN, DC, 12-bit quantizer
+  class signal_gen;
+    tx_burst pending[$];  // sorted by t_first
+    tx_burst live[$];
+    real noise_sigma;  // rms of the complex noise, LSB
+    real dc_re;
+    real dc_im;
+    longint last_t;
+    int clipped;
+    longint produced;
+
+    function new(real noise_sigma = 24.0);
+      this.noise_sigma = noise_sigma;
+      dc_re = 0.0;
+      dc_im = 0.0;
+      last_t = -1;
+    endfunction
+
+    function void clear();
+      pending.delete();
+      live.delete();
+      last_t = -1;
+    endfunction
+
+    function void add(tx_burst b);
+      int i = pending.size();
+      if (!b.present) return;
+      while (i > 0 && pending[i-1].t_first > b.t_first) i--;
+      pending.insert(i, b);
+    endfunction
+
+    function void sample_real(input longint t, output real re, output real im);
+      real sigma = noise_sigma * SQRT_HALF;
+      re = dc_re + sigma * gauss();
+      im = dc_im + sigma * gauss();
+      while (pending.size() > 0 && pending[0].t_first <= real'(t))
+      live.push_back(pending.pop_front());
+      for (int i = live.size() - 1; i >= 0; i--) begin
+        if (live[i].t_last < real'(t)) live.delete(i);
+        else live[i].add_to(t, re, im);
+      end
+    endfunction
+
+    function int quant(real x);
+      int v = int'($floor(x + 0.5));
+      if (v > ADC_MAX) begin
+        clipped++;
+        return ADC_MAX;
+      end
+      if (v < -ADC_MAX - 1) begin
+        clipped++;
+        return -ADC_MAX - 1;
+      end
+      return v;
+    endfunction
+
+    // Samples are asked for in time order
+    function void sample (input longint t, output int i_adc, output int q_adc);
+      real re;
+      real im;
+      sample_real(t, re, im);
+      i_adc  = quant(re);
+      q_adc  = quant(im);
+      last_t = t;
+      produced++;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // IDEAL DEMODULATOR
+  // ---------------------------------------------------------------------------
+  // Matched filter at the true timing, frequency and phase of one burst
+  class ideal_demod;
+    static function void symbol_at(input real sig_re[], input real sig_im[], input longint t_base,
+                                   input tx_burst b, input int k, output real zr, output real zi);
+      real tk = b.t0 + k * b.period;
+      longint t_lo = longint'($ceil(tk - PULSE_SPAN * b.period));
+      longint t_hi = longint'($floor(tk + PULSE_SPAN * b.period));
+      real ar = 0.0;
+      real ai = 0.0;
+      real h;
+      real ph;
+      real xr;
+      real xi;
+      real rr;
+      real ri;
+      for (longint t = t_lo; t <= t_hi; t++) begin
+        if (t < t_base || t - t_base >= sig_re.size()) continue;
+        xr = sig_re[t-t_base];
+        xi = sig_im[t-t_base];
+        ph = -TWO_PI *
+            (frac(b.fc_norm * real'(t)) + frac(b.phase_at((real'(t) - b.t0) / b.period)));
+        rr = xr * $cos(ph) - xi * $sin(ph);
+        ri = xr * $sin(ph) + xi * $cos(ph);
+        h = b.pulse.at((real'(t) - tk) / b.period);
+        ar += rr * h;
+        ai += ri * h;
+      end
+      zr = ar / (b.period * b.amp);
+      zi = ai / (b.period * b.amp);
+    endfunction
+
+    // Payload bit errors of a burst
+    static function int bit_errors(input real sig_re[], input real sig_im[], input longint t_base,
+                                   input tx_burst b, output int nbits);
+      int  nb = bits_per_symbol(b.entry.modulation);
+      int  errors = 0;
+      int  d0;
+      int  d1;
+      int  d2;
+      real zr;
+      real zi;
+      nbits = 0;
+      for (int n = b.uw_len; n < b.nsym; n++) begin
+        int k = (n - b.uw_len) * nb;
+        symbol_at(sig_re, sig_im, t_base, b, n, zr, zi);
+        decide(b.entry.modulation, n, zr, zi, d0, d1, d2);
+        errors += (d0 != b.bits[k]);
+        if (nb > 1) errors += (d1 != b.bits[k+1]);
+        if (nb > 2) errors += (d2 != b.bits[k+2]);
+        nbits += nb;
+      end
+      return errors;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // EXPECTED RECORDS
+  // ---------------------------------------------------------------------------
+  class exp_record;
+    int carrier;
+    int seq;
+    bit id_valid;
+    int superframe;
+    int entry;
+    int bank;
+    int allowed;  // OK_* mask
+    tx_burst burst;  // null for none
+    bit check_estimates;
+    real t_open;
+    string note;
+
+    function string describe();
+      return $sformatf(
+          "carrier %0d seq %0d sf %0d entry %0d bank %0d expect %s%s",
+          carrier,
+          seq,
+          superframe,
+          entry,
+          bank,
+          outcome_names(
+              allowed
+          ),
+          (note == "") ? "" : {" (", note, ")"}
+      );
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // PLAN GENERATOR
+  // ---------------------------------------------------------------------------
+  class plan_knobs;
+    int carriers[$];  // carriers to use
+    real periods[$];  // allowed symbol periods in clocks, empty for 20..320
+    int rolloff = -1;  // -1 for random
+    int modulation = -1;
+    int uw_len_code = -1;
+    int len_min = 64;
+    int len_max = 256;
+    int short_len_max = 0;  // with a chance, lengths below len_max only up to this
+    int ap_min = 0;
+    int ap_max = 16;
+    real load = 0.3;  // fraction of carrier time in bursts
+    int max_bursts = 4;  // per carrier and superframe
+    int b2b_percent = 30;  // back to back with no guard
+    int payload_rule_percent = 0;  // deliberately too short payload
+    int conflict_percent = 0;  // deliberate overlap with the previous burst
+    int no_signal_percent = 0;
+    int walk_percent = 0;
+    bit nco_random = 1'b1;
+    bit nco_zero_even = 1'b0;  // even carriers keep NCO 0
+    bit llr6_random = 1'b0;
+    bit llr6 = 1'b1;
+    bit win_track_random = 1'b1;
+    bit alternate = 1'b0;  // periods taken in turn by carrier parity
+  endclass
+
+  class plan_gen;
+    plan_knobs k;
+    int sf_len;
+
+    function new(plan_knobs k, int sf_len);
+      this.k = k;
+      this.sf_len = sf_len;
+    endfunction
+
+    static function int adjacent_up(int c);
+      if (c == 7) return -1;
+      if (c == 15) return 0;
+      return c + 1;
+    endfunction
+
+    // Rates and NCO offsets of the used carriers, keeping each occupied band
+    // inside its channel and a gap to both neighbours
+    function void settings(plan_bank b);
+      bit used[16];
+      foreach (k.carriers[i]) used[k.carriers[i]] = 1'b1;
+      for (int attempt = 0; attempt < 200; attempt++) begin
+        bit ok = 1'b1;
+        foreach (k.carriers[i]) begin
+          int c = k.carriers[i];
+          carrier_setting s = b.cfg[c];
+          real p;
+          real room;
+          s.enable  = 1'b1;
+          s.rolloff = (k.rolloff >= 0) ? k.rolloff : irange(0, 2);
+          if (k.alternate && k.periods.size() > 0) p = k.periods[c%k.periods.size()];
+          else if (k.periods.size() > 0) p = k.periods[irange(0, k.periods.size()-1)];
+          else p = urange(20.0, 320.0);
+          s.set_period(p);
+          room = BAND_EDGE_HZ - s.half_band_hz();
+          if (room < 0.0) begin
+            s.rolloff = 0;
+            room = BAND_EDGE_HZ - s.half_band_hz();
+          end
+          if (!k.nco_random || (k.nco_zero_even && c % 2 == 0)) s.set_nco_hz(0.0);
+          else s.set_nco_hz(urange(-room, room) * 0.95);
+          s.llr6 = k.llr6_random ? 1'($urandom_range(1, 0)) : k.llr6;
+          s.win_track = k.win_track_random ? 1'($urandom_range(1, 0)) : 1'b1;
+        end
+        foreach (k.carriers[i]) begin
+          int  c = k.carriers[i];
+          int  u = adjacent_up(c);
+          real gap;
+          if (u < 0 || !used[u]) continue;
+          gap = CHANNEL_SPACING_HZ + b.cfg[u].nco_hz() - b.cfg[u].half_band_hz() -
+              b.cfg[c].nco_hz() - b.cfg[c].half_band_hz();
+          if (gap < NEIGHBOUR_GAP_HZ) ok = 1'b0;
+        end
+        if (ok) return;
+      end
+      $fatal(1, "plan_gen: no spectrally clean rate assignment");
+    endfunction
+
+    function int pick_len(int uw_len);
+      int lo = k.len_min;
+      int hi = k.len_max;
+      if (k.short_len_max > 0 && $urandom_range(1, 0)) hi = k.short_len_max;
+      if (lo < uw_len + PAYLOAD_MIN) lo = uw_len + PAYLOAD_MIN;
+      if (hi < lo) hi = lo;
+      return irange(lo, hi);
+    endfunction
+
+    // Entries of one carrier in time order, repeated every superframe
+    function void entries(plan_bank b, int c, uw_entry uw_table[8]);
+      carrier_setting s = b.cfg[c];
+      real p = s.period();
+      real sf_sym = real'(sf_len) / p;
+      int first_min = FILL_SYMBOLS + 16 + int'($ceil(real'(OPEN_QUIET) / p)) + 1;
+      int cursor;
+      int limit;
+      int busy = 0;
+      int n = 0;
+      int first_start;
+      int prev_start;
+      int prev_len;
+      bit prev_conflict = 1'b0;
+      first_start = first_min + irange(0, 20);
+      cursor = first_start;
+      limit = int'($floor(sf_sym)) - 2;
+      while (n < k.max_bursts) begin
+        plan_entry e = new();
+        int gap;
+        int uwi = irange(0, 7);
+        if (k.uw_len_code >= 0) begin
+          int tries = 0;
+          while (uw_table[uwi].len_code != k.uw_len_code && tries < 100) begin
+            uwi = irange(0, 7);
+            tries++;
+          end
+        end
+        e.carrier = c;
+        e.uw = uwi;
+        e.modulation = (k.modulation >= 0) ? k.modulation : irange(0, 2);
+        e.aperture = irange(k.ap_min, k.ap_max);
+        e.length = pick_len(uw_table[uwi].length());
+        if (n > 0 && irange(0, 99) < k.payload_rule_percent && !prev_conflict)
+          e.length = uw_table[uwi].length() + irange(0, PAYLOAD_MIN - 1);
+        e.no_signal = irange(0, 99) < k.no_signal_percent;
+        e.walk = irange(0, 99) < k.walk_percent;
+        // Keep the carrier at the plan load on average
+        gap = int'($floor(e.length * (1.0 / k.load - 1.0) * urange(0.5, 1.5)));
+        if (n == 0) gap = 0;
+        else if (irange(0, 99) < k.b2b_percent) gap = 0;
+        e.start = cursor + gap;
+        if (n > 0 && !prev_conflict && irange(0, 99) < k.conflict_percent && e.length > 96) begin
+          e.start = prev_start + prev_len - irange(1, 16);
+          prev_conflict = 1'b1;
+        end else prev_conflict = 1'b0;
+        // The burst must end before the first burst of the next superframe starts
+        if (real'(e.start + e.length) > sf_sym + first_start - 1) break;
+        if (e.start > limit) break;
+        b.add(e);
+        prev_start = e.start;
+        prev_len   = e.length;
+        if (!prev_conflict) cursor = e.start + e.length;
+        else cursor = prev_start + prev_len;
+        n++;
+      end
+    endfunction
+
+    function plan_bank make(uw_entry uw_table[8]);
+      plan_bank b = new();
+      settings(b);
+      foreach (k.carriers[i]) entries(b, k.carriers[i], uw_table);
+      b.build();
+      return b;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // BURST DRAWS
+  // ---------------------------------------------------------------------------
+  // Per-burst channel draws within their limits
+  class burst_knobs;
+    real esn0_db = 20.0;  // nominal for weak carriers
+    real strong_db = 10.0;  // extra on strong carriers
+    int strong_mask = 0;  // carriers sent 10 dB stronger
+    real gain_step_db = 2.0;  // uniform +- between bursts
+    real f_off_max = 0.01;  // fraction of Rs
+    bit edge_aperture = 1'b0;  // true start at S - A or S + A
+    real walk_cycles = 0.17;  // phase walk over a payload, above 1/8 cycle
+    real noise_sigma = 24.0;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // SCHEDULE AND RECORD PREDICTION
+  // ---------------------------------------------------------------------------
+  class sf_span;
+    int number;
+    real t_start;
+    real t_next;
+    plan_bank bank;
+    int bank_id;
+  endclass
+
+  class predictor;
+    uw_entry uw_table[8];
+    sf_span frames[$];
+    tx_burst bursts[16][$];  // tickets per carrier in order, null when none was sent
+    exp_record expected[16][$];
+    int next_seq[16];
+    int plan_errors;
+    burst_knobs bk;
+    signal_gen sig;
+    longint t_stop;  // openings at or after it are not issued
+
+    function new(burst_knobs bk, signal_gen sig);
+      this.bk  = bk;
+      this.sig = sig;
+      t_stop   = 64'h7fff_ffff_ffff;
+    endfunction
+
+    function void reset_epoch();
+      frames.delete();
+      for (int c = 0; c < 16; c++) begin
+        bursts[c].delete();
+        expected[c].delete();
+        next_seq[c] = 0;
+      end
+      plan_errors = 0;
+      t_stop = 64'h7fff_ffff_ffff;
+    endfunction
+
+    function void add_frame(int number, real t_start, int sf_len, plan_bank bank, int bank_id);
+      sf_span f = new();
+      f.number = number;
+      f.t_start = t_start;
+      f.t_next = t_start + sf_len;
+      f.bank = bank;
+      f.bank_id = bank_id;
+      frames.push_back(f);
+    endfunction
+
+    // Draw what is sent in one occurrence
+    function void draw(tx_burst b);
+      real p = b.period;
+      int  a = b.entry.aperture;
+      real gain;
+      b.present = !b.entry.no_signal;
+      if (bk.edge_aperture) b.delta = $urandom_range(1, 0) ? a : -a;
+      else b.delta = irange(-a, a);
+      b.tau = urange(-0.5, 0.5);
+      // Keep the true start inside S - A .. S + A
+      if (b.delta == a && b.tau > 0.0) b.tau = -b.tau;
+      if (b.delta == -a && b.tau < 0.0) b.tau = -b.tau;
+      b.f_off = urange(-bk.f_off_max, bk.f_off_max);
+      b.phase0 = urand();
+      b.walk_rate = b.entry.walk ?
+          (($urandom_range(1, 0) ? 1.0 : -1.0) * bk.walk_cycles / b.payload_symbols()) : 0.0;
+      gain = urange(-bk.gain_step_db, bk.gain_step_db);
+      b.esn0_db = bk.esn0_db + gain + (bk.strong_mask[b.carrier] ? bk.strong_db : 0.0);
+      // Es = amp^2 * period per symbol against N0 = sigma^2 per complex sample
+      b.amp = $sqrt(undb(b.esn0_db) * bk.noise_sigma * bk.noise_sigma / p);
+      b.build(uw_table[b.entry.uw]);
+    endfunction
+
+    // Tickets of every superframe, with fates per the design's issue rules
+    function void schedule(bit build_signal = 1'b1);
+      tx_burst prev_open[16];
+      real all_open[$];
+      int c;
+      foreach (frames[fi]) begin
+        sf_span f = frames[fi];
+        for (c = 0; c < 16; c++) begin
+          carrier_setting s = f.bank.cfg[c];
+          if (!s.enable) continue;
+          foreach (f.bank.per_carrier[c][i]) begin
+            plan_entry e = f.bank.per_carrier[c][i];
+            tx_burst b = new();
+            exp_record r = new();
+            real p = s.period();
+            b.carrier = c;
+            b.superframe = f.number;
+            b.bank_id = f.bank_id;
+            b.entry = e;
+            b.cfg = s;
+            b.uw_len = uw_table[e.uw].length();
+            b.period = p;
+            b.t_sf = f.t_start;
+            b.t_s = f.t_start + e.start * p;
+            b.t_open = b.t_s - (e.aperture + FILL_SYMBOLS) * p;
+            b.t_end = b.t_s + e.length * p;
+            if (b.t_s >= f.t_next || e.modulation == 3) begin
+              plan_errors++;
+              continue;
+            end
+            if (b.t_open >= real'(t_stop)) continue;
+            b.seq = next_seq[c]++;
+            r.carrier = c;
+            r.seq = b.seq;
+            r.id_valid = 1'b1;
+            r.superframe = f.number % (1 << 24);
+            r.entry = e.index;
+            r.bank = f.bank_id;
+            r.burst = null;
+            r.t_open = b.t_open;
+            if (prev_open[c] != null && b.t_s < prev_open[c].t_end) begin
+              r.allowed = OK_PLAN_CONFLICT;
+              r.note = "overlaps the previous burst";
+            end else if (prev_open[c] != null && !prev_open[c].cfg.same_chain(
+                    s
+                ) && b.t_open < prev_open[c].t_end) begin
+              r.allowed = OK_PLAN_CONFLICT;
+              r.note = "chain settings change while active";
+            end else if (e.length - b.uw_len < PAYLOAD_MIN) begin
+              r.allowed = OK_PAYLOAD_RULE;
+            end else begin
+              prev_open[c] = b;
+              draw(b);
+              r.burst = b;
+              r.check_estimates = b.present;
+              r.allowed = b.present ? OK_DETECTED : OK_MISSED;
+              if (b.present && build_signal) sig.add(b);
+            end
+            bursts[c].push_back(r.burst);
+            expected[c].push_back(r);
+          end
+        end
+      end
+    endfunction
+
+    // Latest opening before t and earliest after, over the whole schedule
+    function longint quiet_stop(real after);
+      real best = 1.0e30;
+      foreach (frames[fi]) begin
+        sf_span f = frames[fi];
+        for (int c = 0; c < 16; c++) begin
+          if (!f.bank.cfg[c].enable) continue;
+          foreach (f.bank.per_carrier[c][i]) begin
+            plan_entry e = f.bank.per_carrier[c][i];
+            real p = f.bank.cfg[c].period();
+            real t = f.t_start + (e.start - e.aperture - FILL_SYMBOLS) * p;
+            if (t > after && t < best) best = t;
+          end
+        end
+      end
+      return longint'($floor(best));
+    endfunction
+
+    function int total_expected();
+      int n = 0;
+      for (int c = 0; c < 16; c++) n += expected[c].size();
+      return n;
+    endfunction
+  endclass
+endpackage

@@ -1,0 +1,8 @@
+-f rtl/sd_bdm.f
++incdir+dv/common
+dv/model/sd_model_pkg.sv
+dv/common/sd_tb_ifs.sv
+dv/common/sd_tb_env_pkg.sv
+dv/common/sd_tb_port_checker.sv
+dv/top/sd_top_pkg.sv
+dv/top/tb.sv
