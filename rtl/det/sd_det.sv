@@ -1,15 +1,485 @@
 // Unique-word detector with segmented non-coherent correlators.
 module sd_det
   import sd_pkg::*;
+  import sd_det_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  mf_item_t                     i_item,
-    input  burst_desc_t                  i_desc,
-    input  uw_entry_t [UW_ENTRIES-1:0]   i_uw_table,
-    input  logic [LANE_CHANNELS-1:0]     i_active,
-    output detection_t                   o_det,
-    output outcome_t                     o_miss,
-    output det_note_t                    o_note
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  mf_item_t                        i_item,
+    input  burst_desc_t                     i_desc,
+    input  uw_entry_t   [   UW_ENTRIES-1:0] i_uw_table,
+    input  logic        [LANE_CHANNELS-1:0] i_active,
+    output detection_t                      o_det,
+    output outcome_t                        o_miss,
+    output det_note_t                       o_note
 );
+
+  localparam int unsigned STAGES = 8;
+  localparam int unsigned SLOTS = 2;  // burst in its window and one waiting
+  localparam int unsigned COUNT_W = 2;
+
+  // ---------------------------------------------------------------------------
+  // ENTRY
+  // ---------------------------------------------------------------------------
+  logic [LANE_CH_W-1:0] in_channel;
+  logic in_accept;
+  logic in_push;
+  logic [POSITION_W-1:0] in_position;
+  logic [POSITION_W-1:0] in_offset[SLOTS];
+  logic [SLOTS-1:0] in_hit;
+  det_ctrl_t in_ctrl;
+  det_slot_t in_slot;
+
+  logic [COUNT_W-1:0] count_r[LANE_CHANNELS];
+  det_slot_t slot_r[LANE_CHANNELS][SLOTS];
+
+  logic t_pop;
+  logic [LANE_CH_W-1:0] t_channel;
+  logic unused_item_fields;  // seam and ticket serve sd_est
+
+  assign unused_item_fields = ^{i_item.seam, i_item.ticket};
+
+  assign in_channel = i_item.carrier[LANE_CH_W-1:0];
+  assign in_accept = i_item.valid && i_active[in_channel];
+  assign in_push = in_accept && i_item.open;
+  assign in_position = {i_item.sym, i_item.mid};
+
+  // Correlate from the position before the window to the last one a search
+  // can reach, so the metrics either side of any peak exist.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      in_offset[s] = in_position - {slot_r[in_channel][s].s0, 1'b0};
+      in_hit[s] = (count_r[in_channel] > COUNT_W'(s)) && !in_offset[s][POSITION_W-1] &&
+          in_offset[s] >= POSITION_W'(slot_r[in_channel][s].first) - 1'b1 &&
+          in_offset[s] <= POSITION_W'(slot_r[in_channel][s].last) + POSITION_W'(SEARCH_SAMPLES + 1);
+    end
+
+    in_ctrl.channel = in_channel;
+    in_ctrl.mid = i_item.mid;
+    in_ctrl.sym = i_item.sym;
+    in_ctrl.cold = i_item.open && i_item.cold;
+    in_ctrl.compute = |in_hit;
+    if (in_hit[0]) begin
+      in_ctrl.uw_index = slot_r[in_channel][0].desc.uw_index;
+      in_ctrl.length   = slot_r[in_channel][0].desc.uw_length;
+    end else begin
+      in_ctrl.uw_index = slot_r[in_channel][1].desc.uw_index;
+      in_ctrl.length   = slot_r[in_channel][1].desc.uw_length;
+    end
+
+    in_slot.desc = i_desc;
+    in_slot.s0 = i_item.sym;
+    in_slot.first = window_first(i_desc.uw_length);
+    in_slot.last = window_last(i_desc.uw_length, i_desc.aperture);
+  end
+
+  // ---------------------------------------------------------------------------
+  // DESCRIPTOR QUEUES
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        count_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        logic push;
+        logic pop;
+        push = in_push && in_channel == LANE_CH_W'(c);
+        pop  = t_pop && t_channel == LANE_CH_W'(c);
+        if (push && !pop && count_r[c] != COUNT_W'(SLOTS)) begin
+          count_r[c] <= count_r[c] + 1'b1;
+        end else if (pop && !push) begin
+          count_r[c] <= count_r[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // A pop moves the waiting burst to the head. A push fills the first free
+  // slot after that move, and a push into a full queue is lost (asserted).
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      logic push;
+      logic pop;
+      push = in_push && in_channel == LANE_CH_W'(c);
+      pop  = t_pop && t_channel == LANE_CH_W'(c);
+      if (pop) begin
+        slot_r[c][0] <= slot_r[c][1];
+      end
+      if (push) begin
+        if (count_r[c] == 2'd0 || (count_r[c] == 2'd1 && pop)) begin
+          slot_r[c][0] <= in_slot;
+        end else if (count_r[c] == 2'd1 || pop) begin
+          slot_r[c][1] <= in_slot;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONTROL PIPELINE
+  // ---------------------------------------------------------------------------
+  logic [STAGES:1] valid_r;
+  det_ctrl_t ctrl_r[1:STAGES];
+  logic [STAGES:1] compute;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-1:1], in_accept};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_accept) begin
+      ctrl_r[1] <= in_ctrl;
+    end
+    for (int k = 2; k <= STAGES; k++) begin
+      if (valid_r[k-1]) begin
+        ctrl_r[k] <= ctrl_r[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 1; k <= STAGES; k++) begin
+      compute[k] = valid_r[k] && ctrl_r[k].compute;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HISTORY, POWER AND CORRELATION
+  // ---------------------------------------------------------------------------
+  cplx_t [UW_MAX_LEN-1:0] window_s1;
+  cplx_t sample_s1;
+  cplx_t [LENGTHS-1:0] leaving_s1;
+  logic [POWER_W-1:0] power_s4;
+  logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_re_s4;
+  logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_im_s4;
+  logic [METRIC_W-1:0] metric_s7;
+
+  sd_det_hist u_hist (
+      .i_clk    (i_clk),
+      .i_load   (in_accept),
+      .i_cold   (in_ctrl.cold),
+      .i_capture(in_accept && in_ctrl.compute),
+      .i_channel(in_channel),
+      .i_mid    (i_item.mid),
+      .i_data   (i_item.data),
+      .o_window (window_s1),
+      .o_sample (sample_s1),
+      .o_leaving(leaving_s1)
+  );
+
+  sd_det_power u_power (
+      .i_clk       (i_clk),
+      .i_s1_valid  (valid_r[1]),
+      .i_s1_sample (sample_s1),
+      .i_s1_leaving(leaving_s1),
+      .i_s2_valid  (valid_r[2]),
+      .i_s3_valid  (valid_r[3]),
+      .i_s3_compute(ctrl_r[3].compute),
+      .i_s3_channel(ctrl_r[3].channel),
+      .i_s3_mid    (ctrl_r[3].mid),
+      .i_s3_cold   (ctrl_r[3].cold),
+      .i_s3_length (ctrl_r[3].length),
+      .o_s4_power  (power_s4)
+  );
+
+  sd_det_corr u_corr (
+      .i_clk        (i_clk),
+      .i_compute    (compute[6:1]),
+      .i_uw_table   (i_uw_table),
+      .i_s1_window  (window_s1),
+      .i_s1_uw_index(ctrl_r[1].uw_index),
+      .i_s1_length  (ctrl_r[1].length),
+      .i_s3_length  (ctrl_r[3].length),
+      .o_s4_seg_re  (seg_re_s4),
+      .o_s4_seg_im  (seg_im_s4),
+      .o_s7_metric  (metric_s7)
+  );
+
+  // ---------------------------------------------------------------------------
+  // STAGES 5 TO 8
+  // ---------------------------------------------------------------------------
+  logic [POWER_W-1:0] power_r[5:STAGES];
+  logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_re_r[5:STAGES];
+  logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_im_r[5:STAGES];
+  logic [METRIC_W-1:0] metric_s8;
+  logic [TN_W-1:0] tn_s7;
+  logic [THRESH_PROD_W-1:0] thresh_prod_s8;
+  logic [CROSS_W-1:0] new_by_best_s8;  // C_new * P_best
+  logic [CROSS_W-1:0] best_by_new_s8;  // C_best * P_new
+  logic [CROSS_W-1:0] new_by_prev_s8;  // against the item that was in stage 8
+  logic [CROSS_W-1:0] prev_by_new_s8;
+  logic forward_r;  // the item ahead set the best of this carrier
+
+  logic [METRIC_W-1:0] best_metric_r[LANE_CHANNELS];
+  logic [POWER_W-1:0] best_power_r[LANE_CHANNELS];
+  logic t_set_best;
+
+  always_ff @(posedge i_clk) begin
+    if (compute[4]) begin
+      power_r[5]  <= power_s4;
+      seg_re_r[5] <= seg_re_s4;
+      seg_im_r[5] <= seg_im_s4;
+    end
+    for (int k = 6; k <= STAGES; k++) begin
+      if (compute[k-1]) begin
+        power_r[k]  <= power_r[k-1];
+        seg_re_r[k] <= seg_re_r[k-1];
+        seg_im_r[k] <= seg_im_r[k-1];
+      end
+    end
+  end
+
+  // THRESHOLD SCALE
+  // C >= T * L * P with T in 4.12 and L = 16 * segments is 256 * C >= T * segments * P.
+  always_ff @(posedge i_clk) begin
+    if (compute[6]) begin
+      tn_s7 <= TN_W'(i_uw_table[ctrl_r[6].uw_index].threshold) *
+          TN_W'(segments_of(ctrl_r[6].length));
+    end
+    if (compute[7]) begin
+      metric_s8 <= metric_s7;
+    end
+  end
+
+  // PRODUCTS
+  // The best of a carrier can change in the clock before its next item reaches
+  // stage 8, so that item is also compared with the one ahead of it.
+  always_ff @(posedge i_clk) begin
+    if (compute[7]) begin
+      thresh_prod_s8 <= THRESH_PROD_W'(tn_s7) * THRESH_PROD_W'(power_r[7]);
+      new_by_best_s8 <= CROSS_W'(metric_s7) * CROSS_W'(best_power_r[ctrl_r[7].channel]);
+      best_by_new_s8 <= CROSS_W'(best_metric_r[ctrl_r[7].channel]) * CROSS_W'(power_r[7]);
+      new_by_prev_s8 <= CROSS_W'(metric_s7) * CROSS_W'(power_r[8]);
+      prev_by_new_s8 <= CROSS_W'(metric_s8) * CROSS_W'(power_r[7]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_r <= 1'b0;
+    end else begin
+      forward_r <= valid_r[7] && valid_r[8] && ctrl_r[7].channel == ctrl_r[8].channel && t_set_best;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // THRESHOLD, WINDOW AND SEARCH
+  // ---------------------------------------------------------------------------
+  det_slot_t t_head;
+  logic t_head_valid;
+  logic [POSITION_W-1:0] t_offset;
+  logic t_after;
+  logic t_in_window;
+  logic t_closed;
+  logic t_pass;
+  logic t_searching;
+  logic [SEARCH_COUNT_W-1:0] t_count;
+  logic t_greater;
+  logic t_start;
+  logic t_step;
+  logic t_better;
+  logic t_done;
+  logic t_miss;
+  logic [METRIC_W-1:0] t_late;
+
+  logic [LANE_CHANNELS-1:0] search_r;
+  logic [SEARCH_COUNT_W-1:0] search_count_r[LANE_CHANNELS];
+  logic [LANE_CHANNELS-1:0] late_pending_r;  // best was set by the previous position
+  sym_num_t best_sym_r[LANE_CHANNELS];
+  logic [LANE_CHANNELS-1:0] best_mid_r;
+  logic signed [MAX_SEGS-1:0][SEG_W-1:0] best_seg_re_r[LANE_CHANNELS];
+  logic signed [MAX_SEGS-1:0][SEG_W-1:0] best_seg_im_r[LANE_CHANNELS];
+  logic [METRIC_W-1:0] early_metric_r[LANE_CHANNELS];
+  logic [METRIC_W-1:0] late_metric_r[LANE_CHANNELS];
+  logic [METRIC_W-1:0] prev_metric_r[LANE_CHANNELS];
+
+  assign t_channel = ctrl_r[STAGES].channel;
+  assign t_head = slot_r[t_channel][0];
+  assign t_head_valid = valid_r[STAGES] && count_r[t_channel] != '0;
+  assign t_offset = {ctrl_r[STAGES].sym, ctrl_r[STAGES].mid} - {t_head.s0, 1'b0};
+  assign t_after = !t_offset[POSITION_W-1];
+  assign t_in_window = t_after && t_offset >= POSITION_W'(t_head.first) &&
+      t_offset <= POSITION_W'(t_head.last);
+  assign t_closed = t_after && t_offset >= POSITION_W'(t_head.last);
+  assign t_pass = compute[STAGES] &&
+      {metric_s8, THRESH_FRAC'(0)} >= thresh_prod_s8[METRIC_W+THRESH_FRAC-1:0] &&
+      thresh_prod_s8[THRESH_PROD_W-1:METRIC_W+THRESH_FRAC] == '0;
+  assign t_searching = search_r[t_channel];
+  assign t_count = search_count_r[t_channel] + 1'b1;
+  assign t_greater = forward_r ? new_by_prev_s8 > prev_by_new_s8 : new_by_best_s8 > best_by_new_s8;
+
+  assign t_start = t_head_valid && !t_searching && t_in_window && t_pass;
+  assign t_miss = t_head_valid && !t_searching && !t_start && t_closed;
+  assign t_step = t_head_valid && t_searching;
+  assign t_better = t_step && t_count <= SEARCH_COUNT_W'(SEARCH_SAMPLES) && t_greater;
+  assign t_set_best = t_start || t_better;
+  assign t_done = t_step && ((t_count == SEARCH_COUNT_W'(SEARCH_SAMPLES) && !t_better) ||
+                             t_count == SEARCH_COUNT_W'(SEARCH_SAMPLES + 1));
+  assign t_pop = t_miss || t_done;
+  assign t_late = late_pending_r[t_channel] ? metric_s8 : late_metric_r[t_channel];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_r <= '0;
+      late_pending_r <= '0;
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        search_count_r[c] <= '0;
+      end
+    end else begin
+      if (t_start) begin
+        search_r[t_channel] <= 1'b1;
+        search_count_r[t_channel] <= '0;
+      end else if (t_step) begin
+        search_r[t_channel] <= !t_done;
+        search_count_r[t_channel] <= t_count;
+      end
+      if (t_start || t_step) begin
+        late_pending_r[t_channel] <= t_set_best;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t_set_best) begin
+      best_sym_r[t_channel] <= ctrl_r[STAGES].sym;
+      best_mid_r[t_channel] <= ctrl_r[STAGES].mid;
+      best_seg_re_r[t_channel] <= seg_re_r[STAGES];
+      best_seg_im_r[t_channel] <= seg_im_r[STAGES];
+      best_metric_r[t_channel] <= metric_s8;
+      best_power_r[t_channel] <= power_r[STAGES];
+      early_metric_r[t_channel] <= prev_metric_r[t_channel];
+    end
+    if (t_step && late_pending_r[t_channel]) begin
+      late_metric_r[t_channel] <= metric_s8;
+    end
+    if (compute[STAGES]) begin
+      prev_metric_r[t_channel] <= metric_s8;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  detection_t det_r;
+  outcome_t   miss_r;
+  det_note_t  note_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      det_r.valid <= 1'b0;
+    end else begin
+      det_r.valid <= t_done;
+    end
+    if (t_done) begin
+      det_r.peak_sym <= best_sym_r[t_channel];
+      det_r.peak_mid <= best_mid_r[t_channel];
+      det_r.seg_re <= best_seg_re_r[t_channel];
+      det_r.seg_im <= best_seg_im_r[t_channel];
+      det_r.metric_early <= early_metric_r[t_channel];
+      det_r.metric_peak <= best_metric_r[t_channel];
+      det_r.metric_late <= t_late;
+      det_r.power <= best_power_r[t_channel];
+      det_r.desc <= t_head.desc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      miss_r.valid <= 1'b0;
+    end else begin
+      miss_r.valid <= t_miss;
+    end
+    if (t_miss) begin
+      miss_r.carrier <= t_head.desc.carrier;
+      miss_r.seq <= t_head.desc.seq;
+      miss_r.status <= STATUS_MISSED;
+      miss_r.reason <= REASON_NONE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      note_r.valid <= 1'b0;
+    end else begin
+      note_r.valid <= t_pop;
+    end
+    if (t_pop) begin
+      note_r.carrier <= t_head.desc.carrier;
+      note_r.seq <= t_head.desc.seq;
+      note_r.detected <= t_done;
+    end
+  end
+
+  assign o_det  = det_r;
+  assign o_miss = miss_r;
+  assign o_note = note_r;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [POSITION_W-1:0] t_peak_offset;
+  logic [7:0] opened_r[LANE_CHANNELS];
+  logic [7:0] closed_r[LANE_CHANNELS];
+
+  assign t_peak_offset = {best_sym_r[t_channel], best_mid_r[t_channel]} - {t_head.s0, 1'b0};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        opened_r[c] <= '0;
+        closed_r[c] <= '0;
+      end
+    end else begin
+      if (in_push) begin
+        opened_r[in_channel] <= opened_r[in_channel] + 1'b1;
+      end
+      if (t_pop) begin
+        closed_r[t_channel] <= closed_r[t_channel] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < LANE_CHANNELS; c++) begin : g_outcome_check
+    a_open_bursts :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (opened_r[c] - closed_r[c]) <= 8'(SLOTS) && COUNT_W'(opened_r[c] - closed_r[c]) == count_r[c]);
+  end
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_push |-> count_r[in_channel] != COUNT_W'(SLOTS) || (t_pop && t_channel == in_channel));
+  a_cold_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_push && in_ctrl.cold |-> count_r[in_channel] == '0 && !search_r[in_channel]);
+  a_desc_carrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_push |-> i_desc.carrier == i_item.carrier);
+  a_pass_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t_start |-> t_in_window && compute[STAGES]);
+  a_search_computed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t_step |-> compute[STAGES] && t_after && t_offset <= POSITION_W'(t_head.last) + 
+      POSITION_W'(SEARCH_SAMPLES + 1));
+  a_peak_in_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t_done |-> t_peak_offset >= POSITION_W'(t_head.first) &&
+      t_peak_offset <= POSITION_W'(t_head.last) + POSITION_W'(SEARCH_SAMPLES));
+  a_pop_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t_pop |-> t_head_valid);
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_det.valid && o_miss.valid));
+  a_note_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_note.valid == (o_det.valid || o_miss.valid) &&
+      (o_note.valid -> o_note.detected == o_det.valid));
+`endif
+
 endmodule

@@ -1,0 +1,85 @@
+package det_tb_pkg;
+  import sd_pkg::*;
+
+  localparam int F_SYM = FILL_SYMBOLS;
+  localparam int M_SYM = WINDOW_MARGIN;
+  localparam int POS_MOD = 1 << (SYM_W + 1);
+  localparam real PI = 3.14159265358979323846;
+
+  typedef enum int {
+    EXPECT_ANY,
+    EXPECT_DETECT,
+    EXPECT_MISS
+  } expect_t;
+
+  typedef enum int {
+    STATS_NONE,
+    STATS_PD,
+    STATS_FA
+  } stats_t;
+
+  // One burst of a run. The first burst of a run opens cold, later ones warm.
+  typedef struct {
+    int uw_index;
+    int aperture;
+    int guard;  // symbols after the previous burst's end
+    int payload;
+    bit open_mid;  // flagged item is a mid sample (warm openings only)
+    bit present;
+    int offset;  // UW start in symbols from S = s0 + F + A
+    int phase;  // 0: UW on the on-time samples, 1: on the mid samples
+    real esn0_db;
+    real amp;  // per rail, 0 selects it from esn0_db
+    real freq;  // cycles per symbol
+    real theta;
+    expect_t outcome;
+    stats_t stats;
+    string tag;
+    int echo_shift;  // leading copy of the burst, half symbols early
+    real echo_gain;
+    bit constant;  // noiseless constant samples instead of a burst
+    int open_at;  // flagged item in half symbols from the run start, -1 for plan spacing
+  } burst_spec_t;
+
+  typedef struct {
+    bit wait_outcome;
+    mf_item_t item;
+    burst_desc_t desc;
+  } step_t;
+
+  typedef struct {
+    int pos_true;
+    bit present;
+    expect_t outcome;
+    stats_t stats;
+    int outcomes;
+    string tag;
+  } truth_t;
+
+  typedef struct {
+    bit detected;
+    carrier_t carrier;
+    seq_t seq;
+    detection_t det;
+    longint cycle;
+  } det_event_t;
+
+  function automatic int uw_len(uw_len_t length);
+    return int'(uw_symbols(length));
+  endfunction
+
+  function automatic real urand();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(urand())) * $cos(2.0 * PI * urand());
+  endfunction
+
+  function automatic int urange(int lo, int hi);
+    return lo + int'($urandom % unsigned'(hi - lo + 1));
+  endfunction
+
+  `include "det_model.sv"
+  `include "det_env.sv"
+endpackage

@@ -1,0 +1,6 @@
+rtl/pkg/sd_pkg.sv
+-f rtl/det/sd_det.f
++incdir+dv/unit/det
+dv/unit/det/det_tb_pkg.sv
+dv/unit/det/det_if.sv
+dv/unit/det/tb.sv

@@ -1,0 +1,172 @@
+// Segmented non-coherent correlator over one window of 64 samples.
+module sd_det_corr
+  import sd_pkg::*;
+  import sd_det_pkg::*;
+(
+    input  logic                                    i_clk,
+    input  logic        [           6:1]            i_compute,      // compute item in stage k
+    input  uw_entry_t   [UW_ENTRIES-1:0]            i_uw_table,
+    input  cplx_t       [UW_MAX_LEN-1:0]            i_s1_window,
+    input  logic        [  UW_IDX_W-1:0]            i_s1_uw_index,
+    input  uw_len_t                                 i_s1_length,
+    input  uw_len_t                                 i_s3_length,
+    output logic signed [  MAX_SEGS-1:0][SEG_W-1:0] o_s4_seg_re,    // S_j, first UW segment at 0
+    output logic signed [  MAX_SEGS-1:0][SEG_W-1:0] o_s4_seg_im,
+    output logic        [  METRIC_W-1:0]            o_s7_metric
+);
+
+  localparam int unsigned PAIRS = UW_MAX_LEN / 2;
+  localparam int unsigned OCTETS = UW_MAX_LEN / 8;
+
+  logic [2*UW_MAX_LEN-1:0] uw_symbols_s1;
+  logic signed [TERM_W-1:0] term_re[UW_MAX_LEN];
+  logic signed [TERM_W-1:0] term_im[UW_MAX_LEN];
+  logic signed [PAIR_W-1:0] pair_re_s2[PAIRS];
+  logic signed [PAIR_W-1:0] pair_im_s2[PAIRS];
+  logic signed [OCTET_W-1:0] octet_re_s3[OCTETS];
+  logic signed [OCTET_W-1:0] octet_im_s3[OCTETS];
+  logic signed [SEG_W-1:0] age_re[MAX_SEGS];
+  logic signed [SEG_W-1:0] age_im[MAX_SEGS];
+  logic [SEG_SQUARE_W-1:0] square_re_s5[MAX_SEGS];
+  logic [SEG_SQUARE_W-1:0] square_im_s5[MAX_SEGS];
+  logic [SEG_MAG_W-1:0] mag_s6[MAX_SEGS];
+
+  function automatic logic [SEG_SQUARE_W-1:0] square(input logic signed [SEG_W-1:0] value);
+    logic signed [SEG_SQUARE_W:0] wide;
+    wide = (SEG_SQUARE_W + 1)'(value);
+    return SEG_SQUARE_W'(wide * wide);
+  endfunction
+
+  assign uw_symbols_s1 = i_uw_table[i_s1_uw_index].symbols;
+
+  // TERMS
+  // The sample of age a meets UW symbol L-1-a, and ages from L on carry no weight.
+  for (genvar a = 0; a < UW_MAX_LEN; a++) begin : g_term
+    localparam int unsigned IDX32 = (a < 32) ? 31 - a : 0;
+    localparam int unsigned IDX48 = (a < 48) ? 47 - a : 0;
+    localparam int unsigned IDX64 = UW_MAX_LEN - 1 - a;
+
+    logic [1:0] point;
+    logic weight;
+    logic signed [TERM_W-1:0] x;
+    logic signed [TERM_W-1:0] y;
+    logic signed [TERM_W-1:0] ux;  // Re(u) * x
+    logic signed [TERM_W-1:0] uy;
+    logic signed [TERM_W-1:0] vx;  // Im(u) * x
+    logic signed [TERM_W-1:0] vy;
+
+    always_comb begin
+      case (i_s1_length)
+        UW_LEN_32: begin
+          point  = uw_symbols_s1[2*IDX32+:2];
+          weight = (a < 32);
+        end
+        UW_LEN_48: begin
+          point  = uw_symbols_s1[2*IDX48+:2];
+          weight = (a < 48);
+        end
+        default: begin
+          point  = uw_symbols_s1[2*IDX64+:2];
+          weight = 1'b1;
+        end
+      endcase
+      x = TERM_W'(i_s1_window[a].re);
+      y = TERM_W'(i_s1_window[a].im);
+      ux = point[0] ? -x : x;
+      uy = point[0] ? -y : y;
+      vx = point[1] ? -x : x;
+      vy = point[1] ? -y : y;
+      term_re[a] = weight ? ux + vy : '0;
+      term_im[a] = weight ? uy - vx : '0;
+    end
+  end
+
+  // PAIRS
+  always_ff @(posedge i_clk) begin
+    if (i_compute[1]) begin
+      for (int q = 0; q < PAIRS; q++) begin
+        pair_re_s2[q] <= PAIR_W'(term_re[2*q]) + PAIR_W'(term_re[2*q+1]);
+        pair_im_s2[q] <= PAIR_W'(term_im[2*q]) + PAIR_W'(term_im[2*q+1]);
+      end
+    end
+  end
+
+  // OCTETS
+  always_ff @(posedge i_clk) begin
+    if (i_compute[2]) begin
+      for (int m = 0; m < OCTETS; m++) begin
+        octet_re_s3[m] <= (OCTET_W'(pair_re_s2[4*m]) + OCTET_W'(pair_re_s2[4*m+1])) +
+            (OCTET_W'(pair_re_s2[4*m+2]) + OCTET_W'(pair_re_s2[4*m+3]));
+        octet_im_s3[m] <= (OCTET_W'(pair_im_s2[4*m]) + OCTET_W'(pair_im_s2[4*m+1])) +
+            (OCTET_W'(pair_im_s2[4*m+2]) + OCTET_W'(pair_im_s2[4*m+3]));
+      end
+    end
+  end
+
+  // SEGMENTS
+  // Age segment g holds UW segment (segments - 1 - g).
+  always_comb begin
+    for (int g = 0; g < MAX_SEGS; g++) begin
+      age_re[g] = SEG_W'(octet_re_s3[2*g]) + SEG_W'(octet_re_s3[2*g+1]);
+      age_im[g] = SEG_W'(octet_im_s3[2*g]) + SEG_W'(octet_im_s3[2*g+1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_compute[3]) begin
+      for (int j = 0; j < MAX_SEGS; j++) begin
+        o_s4_seg_re[j] <= '0;
+        o_s4_seg_im[j] <= '0;
+      end
+      case (i_s3_length)
+        UW_LEN_32: begin
+          o_s4_seg_re[0] <= age_re[1];
+          o_s4_seg_im[0] <= age_im[1];
+          o_s4_seg_re[1] <= age_re[0];
+          o_s4_seg_im[1] <= age_im[0];
+        end
+        UW_LEN_48: begin
+          o_s4_seg_re[0] <= age_re[2];
+          o_s4_seg_im[0] <= age_im[2];
+          o_s4_seg_re[1] <= age_re[1];
+          o_s4_seg_im[1] <= age_im[1];
+          o_s4_seg_re[2] <= age_re[0];
+          o_s4_seg_im[2] <= age_im[0];
+        end
+        default: begin
+          for (int j = 0; j < MAX_SEGS; j++) begin
+            o_s4_seg_re[j] <= age_re[MAX_SEGS-1-j];
+            o_s4_seg_im[j] <= age_im[MAX_SEGS-1-j];
+          end
+        end
+      endcase
+    end
+  end
+
+  // SQUARES
+  always_ff @(posedge i_clk) begin
+    if (i_compute[4]) begin
+      for (int j = 0; j < MAX_SEGS; j++) begin
+        square_re_s5[j] <= square(o_s4_seg_re[j]);
+        square_im_s5[j] <= square(o_s4_seg_im[j]);
+      end
+    end
+  end
+
+  // METRIC
+  always_ff @(posedge i_clk) begin
+    if (i_compute[5]) begin
+      for (int j = 0; j < MAX_SEGS; j++) begin
+        mag_s6[j] <= SEG_MAG_W'(square_re_s5[j]) + SEG_MAG_W'(square_im_s5[j]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_compute[6]) begin
+      o_s7_metric <= (METRIC_W'(mag_s6[0]) + METRIC_W'(mag_s6[1])) +
+          (METRIC_W'(mag_s6[2]) + METRIC_W'(mag_s6[3]));
+    end
+  end
+
+endmodule

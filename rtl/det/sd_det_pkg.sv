@@ -1,0 +1,77 @@
+// Pipeline records and window arithmetic of the unique-word detector.
+package sd_det_pkg;
+  import sd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // WIDTHS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned POSITION_W = SYM_W + 1;  // half-symbol position {sym, mid}
+  localparam int unsigned BOUND_W = 8;  // window bounds in half symbols from 2*s0
+  localparam int unsigned PHASES = 2;
+  localparam int unsigned LENGTHS = 3;  // running power sums over 32, 48 and 64 samples
+  localparam int unsigned TERM_W = SAMPLE_W + 2;  // r * conj(u) per rail
+  localparam int unsigned PAIR_W = TERM_W + 1;
+  localparam int unsigned OCTET_W = PAIR_W + 2;
+  localparam int unsigned SQUARE_W = 2 * SAMPLE_W;  // |r|^2
+  localparam int unsigned SEG_SQUARE_W = 2 * SEG_W - 3;  // S_re^2, at most 2^40
+  localparam int unsigned SEG_MAG_W = SEG_SQUARE_W + 1;
+  localparam int unsigned TN_W = THRESH_W + 2;  // T times segment count
+  localparam int unsigned THRESH_PROD_W = TN_W + POWER_W;
+  localparam int unsigned CROSS_W = METRIC_W + POWER_W;
+  localparam int unsigned SEARCH_COUNT_W = 3;
+  localparam int unsigned THRESH_FRAC = 8;  // 4.12 threshold times L/16 segments
+
+  // ---------------------------------------------------------------------------
+  // RECORDS
+  // ---------------------------------------------------------------------------
+  // Control fields of an item, carried through every stage.
+  typedef struct packed {
+    logic [LANE_CH_W-1:0] channel;
+    logic mid;
+    sym_num_t sym;
+    logic cold;
+    logic compute;  // inside the correlation range of a queued burst
+    logic [UW_IDX_W-1:0] uw_index;
+    uw_len_t length;
+  } det_ctrl_t;
+
+  // A queued burst with its window in half symbols from 2*s0.
+  typedef struct packed {
+    burst_desc_t desc;
+    sym_num_t s0;
+    logic [BOUND_W-1:0] first;
+    logic [BOUND_W-1:0] last;
+  } det_slot_t;
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic logic [2:0] segments_of(input uw_len_t length);
+    case (length)
+      UW_LEN_32: return 3'd2;
+      UW_LEN_48: return 3'd3;
+      default:   return 3'd4;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] length_slot(input uw_len_t length);
+    case (length)
+      UW_LEN_32: return 2'd0;
+      UW_LEN_48: return 2'd1;
+      default:   return 2'd2;
+    endcase
+  endfunction
+
+  // First armed position 2*(F + L - 1 - M)
+  function automatic logic [BOUND_W-1:0] window_first(input uw_len_t length);
+    return BOUND_W'(2 * (FILL_SYMBOLS - 1 - WINDOW_MARGIN)) + {uw_symbols(length), 1'b0};
+  endfunction
+
+  // Last armed position 2*(F + 2A + L - 1 + M) + 1
+  function automatic logic [BOUND_W-1:0] window_last(input uw_len_t length,
+                                                     input logic [APERTURE_W-1:0] aperture);
+    return BOUND_W'(2 * (FILL_SYMBOLS - 1 + WINDOW_MARGIN) + 1) + {uw_symbols(length), 1'b0} +
+        BOUND_W'({aperture, 2'b00});
+  endfunction
+
+endpackage
