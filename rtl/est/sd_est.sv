@@ -231,10 +231,30 @@ module sd_est
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Items of an inactive carrier are dropped, so the order is checked only
+  // from the first symbol after a cold opening of an active carrier on.
+  logic [LANE_CHANNELS-1:0] resync_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) resync_r <= '1;
+    else begin
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        if (!i_active[c] || item_valid_r && item_r.cold && item_ch == c) resync_r[c] <= 1'b1;
+        else if (write_busy && item_ch == c) resync_r[c] <= 1'b0;
+      end
+    end
+  end
+
   a_write_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_busy |-> item_r.sym == wsym_r[item_ch] + 1'b1 || wsym_r[item_ch] == '1)
-  else $error("ring written out of symbol order");
+      write_busy && !resync_r[item_ch] |-> item_r.sym == wsym_r[item_ch] + 1'b1)
+  else
+    $error(
+        "ring written out of symbol order: carrier %0d sym %0d after %0d",
+        item_ch,
+        item_r.sym,
+        wsym_r[item_ch]
+    );
 
   a_detection_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_det.valid |-> i_active[det_ch])

@@ -317,7 +317,8 @@ module sd_mf
 
   // on-time and mid items alternate, numbered per carrier
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_item.valid && seen_r[out_ch] |-> o_item.mid != last_mid_r[out_ch]);
+    o_item.valid && seen_r[out_ch] && !(o_item.open && o_item.cold)
+        |-> o_item.mid != last_mid_r[out_ch]);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_item.valid && seen_r[out_ch] && !o_item.mid |-> o_item.sym == last_sym_r[out_ch] + 1'b1);
