@@ -239,8 +239,9 @@ module sd_est
     if (!i_rst_n) resync_r <= '1;
     else begin
       for (int c = 0; c < LANE_CHANNELS; c++) begin
-        if (!i_active[c] || item_valid_r && item_r.cold && item_ch == c) resync_r[c] <= 1'b1;
-        else if (write_busy && item_ch == c) resync_r[c] <= 1'b0;
+        if (!i_active[c] || item_valid_r && item_r.cold && item_ch == LANE_CH_W'(c))
+          resync_r[c] <= 1'b1;
+        else if (write_busy && item_ch == LANE_CH_W'(c)) resync_r[c] <= 1'b0;
       end
     end
   end
