@@ -434,7 +434,7 @@ A record is written only after all LLR writes of its burst have been acknowledge
      - superframe number
    * - 1
      - 23:0
-     - LLR ring offset of the burst's first byte
+     - LLR ring offset of the burst's first byte (0 without an allocation)
    * - 1
      - 47:24
      - RING_NEXT: ring offset after the carrier's last allocation up to this burst

@@ -1,0 +1,159 @@
+sd_dma
+======
+
+sd_dma writes the LLRs of every detected burst into its carrier's ring and one 32-byte record per ticket into the record ring.
+It is built from four blocks:
+
+* ``sd_dma_pack`` (one per lane) allocates ring space at the header, packs LLRs into the lane's staging RAM and keeps the estimate and allocation tables.
+* ``sd_dma_axi`` takes staged bursts, issues AXI writes, collects write responses in order and turns the end of each staged burst into an outcome.
+* ``sd_dma_seq`` is the record sequencer: ticket queues, drop runs, round robin and record assembly.
+* ``sd_dma_fifo`` is the flop FIFO of the AW, W and response queues.
+
+Lane packer
+-----------
+
+Every LLR item enters a six-stage pipeline.
+The header's estimates are written to the estimate table in the clock of the item.
+Stages 1 to 3 compute the payload symbols, the LLR count and the allocation in words.
+Stage 4 reads the carrier's allocation offset (LLR_WR) and the ring settings, stage 5 decides the fit and writes LLR_WR and the allocation table, and stage 6 packs the item.
+Because stage 4 reads LLR_WR and stage 5 writes it, two allocating headers of one carrier must be at least two clocks apart.
+This holds because an allocating burst has at least one item after its header, and an assertion checks it.
+
+The fit rule is the one of the interface note: with sizes in words, the burst fits when used + words < size, where used = (LLR_WR - LLR_RD) modulo size.
+A burst whose first item is already dropped upstream gets no allocation and ends with reason ring overflow.
+
+Each lane has a staging RAM of two banks (even and odd words, 256 x 64 each), so an item that straddles two words writes both in one clock with bit masks.
+Each carrier owns a slice of 64 words, used as a ring addressed by a 12-bit running word count.
+4-bit LLRs are written as nibbles, and the last item of a burst also writes zeros to the end of its word.
+An item that would run more than 64 words ahead of the AXI side's read position drops its burst with reason LLR overflow, and the rest of the burst is discarded.
+A dropped item from upstream ends the burst with reason ring overflow.
+
+AXI side
+--------
+
+Each carrier has one active staged burst and a queue of three more, so every open ticket of a carrier can be staged.
+A candidate chunk is registered every clock per carrier.
+Its length is the smallest of 16 beats, the words to the 4 KB page end, the words to the ring end and the words left in the burst, and the chunk is ready when that many words are complete in staging.
+One issue engine serves the carriers round robin, taking turns with the record buffer.
+For a chunk it pushes the AW entry and a response-queue entry, then reads one staging word per clock into the 16-entry W FIFO.
+The engine reserves W FIFO space before it issues, so the W channel never waits on staging.
+At most four writes are outstanding, all with AWID 0, so responses return in issue order.
+
+Every staged burst ends with exactly one response-queue entry marked last.
+It is the last chunk of a complete burst, or a marker pushed when the burst was dropped.
+The marker waits behind the chunks already issued, so a dropped burst's outcome also comes only after all its writes are acknowledged.
+Drop reasons are kept per carrier and queue slot.
+The first reason wins: LLR overflow or ring overflow from the packer, or bus error from an SLVERR or DECERR response.
+A bus error also stops the packer from staging more of that burst.
+
+Record sequencer
+----------------
+
+The sequencer keeps, per carrier, the head sequence number, the queue count (0 to 4) and the drop-run count (16 bits).
+A ticket's slot is its sequence number modulo 4.
+Slot state (free, open, done), status, reason and two flags (header seen, space allocated) are flops.
+The plan identity of a queued ticket sits in a 64 x 35 RAM, and estimates and allocations in two 32-entry RAMs per lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - effect
+   * - ticket, carrier busy
+     - run count + 1
+   * - ticket, carrier not busy
+     - slot open (opened) or done (dropped at issue), queue count + 1
+   * - miss, DMA outcome, header-time drop
+     - slot done with status and reason
+   * - record selected
+     - head + 1, queue count - 1 or run count - 1
+
+busy is queue full or run pending, computed from the registers only.
+A carrier is ready when its head slot is done, or when its queue is empty and a run is pending.
+The select stage picks a ready carrier round robin when the record ring has room, and the pop happens in the same clock.
+The tables are read in that clock, and two clocks later the record is assembled into the record buffer.
+RING_NEXT is the record's own allocation end, or otherwise the previous record of the carrier, kept per carrier.
+A new record is selected only when the table read and the record buffer are empty.
+
+A record goes out as one four-beat burst at REC_BASE + 32 * index.
+The issue index advances at selection and REC_WR at the write response, so the ring is full when the issue index + 1 equals REC_RD.
+A REC_SIZE below 2 counts as full.
+o_rec_ring_full pulses when a ready record first finds the ring full.
+o_rec_written, o_detected and o_dropped pulse at the record's write response, and o_bus_error at every error response.
+
+Choices the specification leaves open
+-------------------------------------
+
+* A record without an allocation has LLR offset 0.
+* Modulation and LLR6 come from the header, so they are 0 in missed records and in records dropped before detection.
+* A burst whose first item is dropped upstream gets no allocation.
+
+Model checking
+--------------
+
+Two Murphi models in ``model/`` check the sequencing protocol with rumur (``make model``, outside CI).
+
+``seq_msgs.m`` has tickets, outcomes as messages in any order, LLR writes and records on one in-order AXI ID, bus errors, staging drops, the record ring with software reads and plan switches.
+An outcome that finds its slot not open, a ticket out of sequence, an opened ticket in a run, a record out of order, a record before its burst's writes are acknowledged and a record with the wrong bank are errors.
+``seq_pipe.m`` is the sequencer clock by clock: ticket, miss and DMA outcome in one clock, select, table read, assembly, record buffer and AXI writes, with RING_NEXT checked against allocations in sequence order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - size
+     - result
+   * - seq_msgs
+     - 2 carriers, queue depth 2, sequence modulo 4, 3 tickets in flight, ring of 2 slots, 2 writes outstanding
+     - no error, 1,621,224 states
+   * - seq_msgs, run not sticky
+     - same
+     - counterexample: ticket queued behind a pending run, its outcome is not expected
+   * - seq_msgs, busy sampled a clock late
+     - same
+     - counterexample: an opened ticket joins a drop run
+   * - seq_pipe
+     - 2 carriers, queue depth 2, 3 tickets, ring of 2 slots
+     - no error, 720,384 states
+
+The first counterexample is the case of the design review's finding R3, and the second shows why busy must come from the registers of the ticket's own clock.
+Both are directed tests (dma_sticky_run, and the back-to-back tickets of dma_sticky_run and dma_ring_next).
+The models leave out more than three tickets in flight, record rings above two slots, more than one LLR write per burst in ``seq_msgs`` and the data path.
+A ``seq_pipe`` run without the select stall found no hazard at a 3-slot ring, because RING_NEXT is read and written in the same stage. We kept the stall, so the record buffer has a single entry.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/dma``) plays sd_btp and the lanes and has an AXI memory with random stalls on AW, W and B, W ahead of AW, and error injection.
+Its reference model follows the interface note and checks every record field, the LLR bytes with their padding, LLR_WR, REC_WR and the event pulse counts.
+Drops that depend on bus timing (LLR overflow, bus error) are accepted only where they are possible: overflow in the tests that allow it, bus error only when an error response hit the burst's allocation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - dma_random
+     - random traffic, stalls on all channels
+   * - dma_random_busy
+     - heavy traffic, long runs, 40% stalls
+   * - dma_stall_drop
+     - long W stalls drop bursts of one heavy carrier, the others lose none
+   * - dma_ring_full
+     - 3-slot record ring and slow software
+   * - dma_llr_space
+     - small LLR rings
+   * - dma_bus_error
+     - error responses on LLR writes
+   * - dma_rec_error
+     - error response on a record write
+   * - dma_reset
+     - reset in mid-traffic with the memory reset, ticket in the first clock after
+   * - dma_sticky_run
+     - the R3 sequence across a plan switch
+   * - dma_ring_next
+     - records of one carrier back to back with and without allocation
+
+All ten pass (``make test-<name> BUILD=build/dma``).
+The SymbiYosys run in ``formal/dma`` is a bounded check of depth 12 of the sequencer at two carriers: records leave in sequence order, the queue and run account for every ticket without a record, open tickets stay in the queue, and a ready head leaves when the ring has room.
+It passes in about 110 s. Deeper runs did not finish within ten minutes.

@@ -1,0 +1,712 @@
+// Unit testbench of sd_dma.
+module tb;
+  import sd_pkg::*;
+  import tb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  llr_item_t [NUM_LANES-1:0] llr;
+  burst_hdr_t [NUM_LANES-1:0] hdr;
+  ticket_t ticket;
+  outcome_t [NUM_LANES-1:0] miss;
+  llr_ring_cfg_t [NUM_CARRIERS-1:0] llr_ring;
+  rec_ring_cfg_t rec_ring;
+  logic [NUM_CARRIERS-1:0][RING_OFS_W-1:0] llr_wr;
+  logic [15:0] rec_wr;
+  logic [NUM_CARRIERS-1:0] seq_busy;
+  logic idle, rec_written, rec_ring_full, detected, dropped, bus_error;
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid, awready = 1'b0;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast, wvalid, wready = 1'b0;
+  logic [AXI_ID_W-1:0] bid = '0;
+  logic [1:0] bresp = '0;
+  logic bvalid = 1'b0;
+  logic bready;
+
+  sd_dma u_dma (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_llr          (llr),
+      .i_hdr          (hdr),
+      .i_ticket       (ticket),
+      .i_miss         (miss),
+      .i_llr_ring     (llr_ring),
+      .i_rec_ring     (rec_ring),
+      .o_llr_wr       (llr_wr),
+      .o_rec_wr       (rec_wr),
+      .o_seq_busy     (seq_busy),
+      .o_idle         (idle),
+      .o_rec_written  (rec_written),
+      .o_rec_ring_full(rec_ring_full),
+      .o_detected     (detected),
+      .o_dropped      (dropped),
+      .o_bus_error    (bus_error),
+      .o_awid         (awid),
+      .o_awaddr       (awaddr),
+      .o_awlen        (awlen),
+      .o_awsize       (awsize),
+      .o_awburst      (awburst),
+      .o_awcache      (awcache),
+      .o_awprot       (awprot),
+      .o_awvalid      (awvalid),
+      .i_awready      (awready),
+      .o_wdata        (wdata),
+      .o_wstrb        (wstrb),
+      .o_wlast        (wlast),
+      .o_wvalid       (wvalid),
+      .i_wready       (wready),
+      .i_bid          (bid),
+      .i_bresp        (bresp),
+      .i_bvalid       (bvalid),
+      .o_bready       (bready)
+  );
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // TEST SETTINGS
+  // ---------------------------------------------------------------------------
+  axi_memory memory = new();
+  dma_model model = new();
+  longint unsigned cycle = 0;
+  int unsigned seed = 1;
+  int n_tickets = 400;
+  int ticket_pct = 2;
+  int miss_pct = 20;
+  int issue_drop_pct = 5;
+  int upstream_drop_pct = 5;
+  int item_pct = 60;
+  int sw_pct = 30;  // software reads a record
+  int max_symbols = 300;
+  int rec_size = 32;
+  int llr_size_min = 2048;
+  int llr_size_max = 8192;
+  int carriers_mask = 16'hfeff;
+  int w_stall_burst = 0;  // cycles of a long W stall, started at w_stall_at
+  int w_stall_at = 0;
+  int heavy_carrier = -1;
+  int reset_at = -1;
+  int rec_error_at = -1;
+  bit directed_r3 = 0;
+  bit directed_pipe = 0;
+  bit sw_hold = 0;
+  int cnt_rec_written = 0, cnt_detected = 0, cnt_dropped = 0, cnt_bus_error = 0, cnt_ring_full = 0;
+  int rec_errors_seen = 0;
+  bit plan_bank = 0;
+  logic [SF_W-1:0] superframe = 0;
+
+  // ---------------------------------------------------------------------------
+  // AXI SLAVE
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    bit err;
+  } aw_rec_t;
+  aw_rec_t aw_q[$];
+  aw_rec_t w_cur;
+  int w_beat = 0;
+  bit w_busy = 0;
+  bit b_q[$];
+  logic [63:0] w_data_q[$];
+  bit w_last_q[$];
+  longint unsigned rec_err_addr[$];
+  int w_stall_left = 0;
+
+  always @(negedge clk) begin
+    awready <= rst_n && ($urandom_range(99) >= memory.aw_stall_pct);
+    wready  <= rst_n && w_stall_left == 0 && ($urandom_range(99) >= memory.w_stall_pct);
+    if (w_stall_left > 0) w_stall_left--;
+    if (!rst_n) begin
+      bvalid <= 1'b0;
+    end else if (!bvalid || bready) begin
+      if (b_q.size() > 0 && $urandom_range(99) >= memory.b_stall_pct) begin
+        bvalid <= 1'b1;
+        bresp  <= b_q[0] ? ($urandom_range(1) ? 2'b10 : 2'b11) : 2'b00;
+      end else begin
+        bvalid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      aw_q.delete();
+      b_q.delete();
+      w_data_q.delete();
+      w_last_q.delete();
+      w_busy = 0;
+    end else begin
+      if (awvalid && awready) begin
+        aw_rec_t a;
+        a.addr  = awaddr;
+        a.beats = awlen + 1;
+        if (awsize != 3'd3 || awburst != 2'b01 || awcache != 4'b0011 || awprot != 3'b000 || awid != '0)
+          model.fail("AW attributes");
+        if ((awaddr % 4096) + 8 * (awlen + 1) > 4096) model.fail("4 KB crossing");
+        a.err = memory.decide_error(a.addr, a.beats, cycle);
+        if (a.err && a.addr >= rec_ring.base && a.addr < rec_ring.base + 32 * rec_ring.size)
+          rec_err_addr.push_back(a.addr);
+        aw_q.push_back(a);
+      end
+      if (bvalid && bready) void'(b_q.pop_front());
+      if (wvalid && wready) begin
+        if (wstrb != 8'hff) model.fail("partial strobe");
+        w_data_q.push_back(wdata);
+        w_last_q.push_back(wlast);
+      end
+      // W may lead AW: beats wait here for their address
+      forever begin
+        if (!w_busy && aw_q.size() > 0 && w_data_q.size() > 0) begin
+          w_cur  = aw_q.pop_front();
+          w_busy = 1;
+          w_beat = 0;
+        end
+        if (!w_busy || w_data_q.size() == 0) break;
+        begin
+          logic [63:0] data;
+          bit last;
+          data = w_data_q.pop_front();
+          last = w_last_q.pop_front();
+          if (!w_cur.err)
+            for (int k = 0; k < 8; k++) memory.mem[w_cur.addr+8*w_beat+k] = data[8*k+:8];
+          w_beat++;
+          if ((w_beat == w_cur.beats) != last) model.fail("WLAST position");
+          if (w_beat == w_cur.beats) begin
+            w_busy = 0;
+            b_q.push_back(w_cur.err);
+          end
+        end
+      end
+      if (rec_written) cnt_rec_written++;
+      if (detected) cnt_detected++;
+      if (dropped) cnt_dropped++;
+      if (bus_error) cnt_bus_error++;
+      if (rec_ring_full) cnt_ring_full++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PLAN AND LANES
+  // ---------------------------------------------------------------------------
+  seq_t next_seq[NUM_CARRIERS];
+  burst_job lane_jobs[NUM_CARRIERS][$];
+  int item_idx[NUM_CARRIERS];
+  longint unsigned last_item[NUM_CARRIERS];
+  longint unsigned last_rd_write[NUM_CARRIERS];
+  longint unsigned last_header[NUM_CARRIERS];
+  int issued = 0;
+  int hold_outcome = 0;  // directed cases keep lanes quiet
+
+  function automatic burst_job new_job(int c, bit opened, reason_t why);
+    burst_job job = new();
+    job.carrier = c;
+    job.seq = next_seq[c];
+    next_seq[c]++;
+    job.superframe = superframe;
+    job.entry = ENTRY_W'($urandom);
+    job.bank = plan_bank;
+    job.drop_at = -1;
+    job.fate = opened ? FATE_DETECT : FATE_ISSUE_DROP;
+    job.issue_reason = why;
+    return job;
+  endfunction
+
+  function automatic void make_detection(burst_job job);
+    int uw;
+    job.modulation = mod_t'($urandom_range(2));
+    job.llr6 = $urandom_range(1);
+    if (heavy_carrier >= 0) begin
+      if (job.carrier == heavy_carrier) begin
+        job.modulation = MOD_8PSK;
+        job.llr6 = 1;
+      end
+    end
+    job.uw_length = uw_len_t'($urandom_range(2));
+    uw = uw_symbols(job.uw_length);
+    job.symbols = $urandom_range(32, max_symbols);
+    if (heavy_carrier >= 0) job.symbols = (job.carrier == heavy_carrier) ? max_symbols : 32;
+    job.length_m1 = job.symbols + uw - 1;
+    if ($urandom_range(99) < upstream_drop_pct) job.drop_at = $urandom_range(job.symbols - 1);
+    job.hdr = '0;
+    job.hdr.freq = 16'($urandom);
+    job.hdr.phase = 16'($urandom);
+    job.hdr.phase_payload = 16'($urandom);
+    job.hdr.timing = 16'($urandom);
+    job.hdr.amplitude = 16'($urandom);
+    job.hdr.snr_db = 16'($urandom);
+    job.hdr.metric = 16'($urandom);
+    job.hdr.start_offset = 16'($urandom);
+    job.make_llrs();
+  endfunction
+
+  // Ticket in this clock, deciding its fate from the busy bit of this clock
+  task automatic issue_ticket(int c, bit other_drop, bit force_miss);
+    burst_job job;
+    bit opened;
+    reason_t why;
+    opened = !seq_busy[c] && !other_drop;
+    why = seq_busy[c] ? REASON_QUEUE_FULL :
+        other_drop ? reason_t'($urandom_range(1, 2)) : REASON_NONE;
+    job = new_job(c, opened, why);
+    if (seq_busy[c]) begin
+      job.fate = FATE_RUN;
+      job.superframe = 0;
+      job.entry = 0;
+      job.bank = 0;
+    end
+    ticket.valid = 1'b1;
+    ticket.carrier = carrier_t'(c);
+    ticket.seq = job.seq;
+    ticket.superframe = superframe;
+    ticket.entry = job.entry;
+    ticket.bank = plan_bank;
+    ticket.dropped = !opened;
+    ticket.reason = why;
+    if (job.fate == FATE_RUN) begin
+      ticket.superframe = superframe;
+      ticket.bank = plan_bank;
+    end
+    if (opened) begin
+      if (force_miss || $urandom_range(99) < miss_pct) job.fate = FATE_MISS;
+      else make_detection(job);
+      lane_jobs[c].push_back(job);
+    end
+    model.expect_q[c].push_back(job);
+    issued++;
+  endtask
+
+  function automatic bit carrier_ok(int c);
+    return carriers_mask[c] && c != UNUSED_CARRIER;
+  endfunction
+
+  // One lane action per clock: a miss or an LLR item
+  task automatic lane_step(int lane);
+    int order [LANE_CHANNELS];
+    int start;
+    miss[lane] = '0;
+    llr[lane]  = '0;
+    if (hold_outcome > 0) return;
+    if ($urandom_range(99) >= item_pct) return;
+    start = $urandom_range(LANE_CHANNELS - 1);
+    for (int k = 0; k < LANE_CHANNELS; k++) begin
+      int c;
+      burst_job job;
+      c = lane * LANE_CHANNELS + (start + k) % LANE_CHANNELS;
+      if (lane_jobs[c].size() == 0) continue;
+      if (cycle - last_item[c] < 2) continue;
+      job = lane_jobs[c][0];
+      if (job.fate == FATE_MISS) begin
+        miss[lane].valid = 1'b1;
+        miss[lane].carrier = carrier_t'(c);
+        miss[lane].seq = job.seq;
+        miss[lane].status = STATUS_MISSED;
+        miss[lane].reason = REASON_NONE;
+        void'(lane_jobs[c].pop_front());
+        last_item[c] = cycle;
+        return;
+      end
+      if (item_idx[c] == 0) begin
+        // ring settings stay still around a header
+        if (cycle - last_rd_write[c] < 8) continue;
+        hdr[lane] = job.hdr;
+        hdr[lane].desc.seq = job.seq;
+        hdr[lane].desc.carrier = carrier_t'(c);
+        hdr[lane].desc.modulation = job.modulation;
+        hdr[lane].desc.length_m1 = LEN_M1_W'(job.length_m1);
+        hdr[lane].desc.uw_length = job.uw_length;
+        hdr[lane].desc.cfg.llr6 = job.llr6;
+        model.header(job, llr_ring[c], cycle);
+        last_header[c] = cycle;
+      end
+      llr[lane].valid   = 1'b1;
+      llr[lane].carrier = carrier_t'(c);
+      llr[lane].first   = item_idx[c] == 0;
+      if (job.drop_at == item_idx[c]) begin
+        llr[lane].dropped = 1'b1;
+        llr[lane].last = 1'b1;
+        llr[lane].count = 2'd0;
+        item_idx[c] = 0;
+        void'(lane_jobs[c].pop_front());
+      end else begin
+        logic [3*LLR_W-1:0] data;
+        int b;
+        b = job.bits();
+        data = '0;
+        for (int i = 0; i < b; i++) data[LLR_W*i+:LLR_W] = job.llrs[item_idx[c]*b+i];
+        llr[lane].count = 2'(b);
+        llr[lane].llr   = data;
+        llr[lane].last  = item_idx[c] == job.symbols - 1;
+        if (item_idx[c] == job.symbols - 1) begin
+          item_idx[c] = 0;
+          void'(lane_jobs[c].pop_front());
+        end else begin
+          item_idx[c]++;
+        end
+      end
+      last_item[c] = cycle;
+      return;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SOFTWARE
+  // ---------------------------------------------------------------------------
+  int sw_rd = 0;
+
+  task automatic software_step();
+    record_t rec;
+    longint unsigned addr;
+    bit rec_err;
+    if (sw_hold || rec_wr == 16'(sw_rd) || $urandom_range(99) >= sw_pct) return;
+    addr = rec_ring.base + 32 * sw_rd;
+    rec_err = 0;
+    foreach (rec_err_addr[i]) if (rec_err_addr[i] == addr) rec_err = 1;
+    if (rec_err) begin
+      // the lost record belongs to the only carrier in this test
+      rec_errors_seen++;
+      rec_err_addr.delete();
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (model.expect_q[c].size() > 0) begin
+          record_t fake;
+          fake = '0;
+          fake.carrier = carrier_t'(c);
+          fake.seq = model.expect_q[c][0].seq;
+          model.check(fake, memory, 1);
+          break;
+        end
+      end
+    end else begin
+      for (int w = 0; w < 4; w++) rec[64*w+:64] = memory.read64(addr + 8 * w);
+      if (rec.carrier >= NUM_CARRIERS) model.fail("record carrier");
+      else begin
+        // LLR_RD follows RING_NEXT, but not next to a header of the carrier
+        while (cycle - last_header[rec.carrier] < 8) @(negedge clk);
+        model.check(rec, memory, 0);
+        llr_ring[rec.carrier].rd   = rec.ring_next;
+        last_rd_write[rec.carrier] = cycle;
+      end
+    end
+    sw_rd = (sw_rd + 1) % rec_size;
+    rec_ring.rd = 16'(sw_rd);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SETUP
+  // ---------------------------------------------------------------------------
+  task automatic configure();
+    longint unsigned base;
+    base = 64'h1000_0000;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      int size;
+      size = 8 * $urandom_range(llr_size_min / 8, llr_size_max / 8);
+      // some rings start just below a 4 KB boundary
+      llr_ring[c].base = AXI_ADDR_W'(base + ((c % 3 == 0) ? 4096 - 8 * $urandom_range(1, 20) : 0));
+      llr_ring[c].size = RING_OFS_W'(size);
+      llr_ring[c].rd = '0;
+      base += 64'h10_0000;
+    end
+    rec_ring.base = 32'h0800_0000 + 32'(4096 - 32 * 3);
+    rec_ring.size = 16'(rec_size);
+    rec_ring.rd   = '0;
+    memory.err_lo = 64'h1000_0000;
+    memory.err_hi = 64'h2000_0000;
+  endtask
+
+  task automatic restart_model();
+    model.reset();
+    memory.clear();
+    foreach (next_seq[c]) begin
+      next_seq[c] = 0;
+      lane_jobs[c].delete();
+      item_idx[c] = 0;
+      last_item[c] = 0;
+      last_rd_write[c] = 0;
+      last_header[c] = 0;
+    end
+    rec_err_addr.delete();
+    sw_rd = 0;
+    cnt_rec_written = 0;
+    cnt_detected = 0;
+    cnt_dropped = 0;
+    cnt_bus_error = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED CASES FROM THE MODEL CHECKS
+  // ---------------------------------------------------------------------------
+  // Sticky run: queue 10..13 full, 14 joins a run, record 10 leaves, then 15
+  // and 16 must join the run behind 14 (review finding R3).
+  task automatic run_r3();
+    int c;
+    c = 5;
+    sw_hold = 0;
+    hold_outcome = 1;
+    // tickets 0..9 complete first
+    for (int k = 0; k < 10; k++) begin
+      @(negedge clk);
+      ticket = '0;
+      issue_ticket(c, 1, 0);
+      @(negedge clk);
+      ticket = '0;
+      repeat (30) @(negedge clk);
+    end
+    // 10..13 open and wait for their windows
+    for (int k = 0; k < 4; k++) begin
+      @(negedge clk);
+      issue_ticket(c, 0, 1);
+    end
+    @(negedge clk);
+    ticket = '0;
+    if (!seq_busy[c]) model.fail("busy not set by a full queue");
+    // 14 joins a run, the plan switches
+    issue_ticket(c, 0, 0);
+    @(negedge clk);
+    ticket = '0;
+    plan_bank = !plan_bank;
+    superframe++;
+    // miss of 10 only, so record 10 leaves and the queue has room
+    hold_outcome = 0;
+    item_pct = 100;
+    wait (lane_jobs[c].size() == 3);
+    hold_outcome = 1;
+    repeat (40) @(negedge clk);
+    if (!seq_busy[c]) model.fail("run not sticky: busy low while the run is pending");
+    issue_ticket(c, 0, 0);
+    @(negedge clk);
+    issue_ticket(c, 0, 0);
+    @(negedge clk);
+    ticket = '0;
+    hold_outcome = 0;
+  endtask
+
+  // Records of one carrier back to back with mixed allocation: RING_NEXT of a
+  // record without allocation comes from the record before it.
+  task automatic run_pipe();
+    int c;
+    c = 2;
+    hold_outcome = 1;
+    sw_hold = 1;
+    for (int k = 0; k < 4; k++) begin
+      @(negedge clk);
+      issue_ticket(c, k == 1, k == 2);
+    end
+    @(negedge clk);
+    ticket = '0;
+    hold_outcome = 0;
+    item_pct = 100;
+    repeat (3000) @(negedge clk);
+    sw_hold = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  initial begin
+    int timeout;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("tickets=%d", n_tickets));
+    void'($value$plusargs("ticket_pct=%d", ticket_pct));
+    void'($value$plusargs("miss_pct=%d", miss_pct));
+    void'($value$plusargs("issue_drop_pct=%d", issue_drop_pct));
+    void'($value$plusargs("upstream_drop_pct=%d", upstream_drop_pct));
+    void'($value$plusargs("item_pct=%d", item_pct));
+    void'($value$plusargs("sw_pct=%d", sw_pct));
+    void'($value$plusargs("max_symbols=%d", max_symbols));
+    void'($value$plusargs("rec_size=%d", rec_size));
+    void'($value$plusargs("llr_size_min=%d", llr_size_min));
+    void'($value$plusargs("llr_size_max=%d", llr_size_max));
+    void'($value$plusargs("carriers=%h", carriers_mask));
+    void'($value$plusargs("aw_stall=%d", memory.aw_stall_pct));
+    void'($value$plusargs("w_stall=%d", memory.w_stall_pct));
+    void'($value$plusargs("b_stall=%d", memory.b_stall_pct));
+    void'($value$plusargs("err_pct=%d", memory.err_pct));
+    void'($value$plusargs("w_stall_burst=%d", w_stall_burst));
+    void'($value$plusargs("w_stall_at=%d", w_stall_at));
+    void'($value$plusargs("heavy=%d", heavy_carrier));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("rec_error_at=%d", rec_error_at));
+    directed_r3 = $test$plusargs("r3");
+    directed_pipe = $test$plusargs("pipe");
+    model.allow_overflow = $test$plusargs("allow_overflow");
+    process::self().srandom(seed);
+
+    ticket = '0;
+    miss = '0;
+    llr = '0;
+    hdr = '0;
+    configure();
+    restart_model();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    fork
+      begin : drivers
+        forever begin
+          @(negedge clk);
+          if (rst_n) begin
+            for (int lane = 0; lane < NUM_LANES; lane++) lane_step(lane);
+          end
+        end
+      end
+      begin : sw
+        forever begin
+          @(negedge clk);
+          if (rst_n) software_step();
+        end
+      end
+      begin : stall
+        // periodic long W stall
+        if (w_stall_burst > 0) begin
+          forever begin
+            repeat (w_stall_at) @(negedge clk);
+            w_stall_left = w_stall_burst;
+          end
+        end
+      end
+      begin : plan
+        if (directed_r3) run_r3();
+        if (directed_pipe) run_pipe();
+        while (issued < n_tickets) begin
+          @(negedge clk);
+          ticket = '0;
+          if (reset_at >= 0 && issued == reset_at) begin
+            // reset in mid-traffic, memory model and expectations with it
+            reset_at = -1;
+            rst_n = 1'b0;
+            miss = '0;
+            llr = '0;
+            repeat (3) @(negedge clk);
+            restart_model();
+            configure();
+            @(negedge clk);
+            rst_n = 1'b1;
+            // access in the first clock after reset
+            issue_ticket(1, 0, 0);
+            continue;
+          end
+          if (rec_error_at >= 0 && issued == rec_error_at) begin
+            memory.err_on_write = memory.writes + 1;
+            rec_error_at = -1;
+          end
+          if ($urandom_range(99) < ticket_pct) begin
+            int c;
+            do c = $urandom_range(NUM_CARRIERS - 1); while (!carrier_ok(c));
+            if ($urandom_range(999) < 3) begin
+              plan_bank = !plan_bank;
+              superframe++;
+            end
+            issue_ticket(c, $urandom_range(99) < issue_drop_pct, 0);
+          end
+        end
+        @(negedge clk);
+        ticket = '0;
+      end
+    join_none
+
+    // drain: every ticket recorded and the block idle
+    wait (issued >= n_tickets);
+    timeout = 0;
+    forever begin
+      bit empty;
+      @(negedge clk);
+      empty = 1;
+      foreach (model.expect_q[c]) if (model.expect_q[c].size() != 0) empty = 0;
+      if (empty && idle) break;
+      timeout++;
+      if (timeout > 400000) begin
+        foreach (model.expect_q[c])
+        if (model.expect_q[c].size() != 0)
+          $display(
+              "carrier %0d: %0d records missing, next seq %0d",
+              c,
+              model.expect_q[c].size(),
+              model.expect_q[c][0].seq
+          );
+        model.fail("watchdog: records did not drain");
+        break;
+      end
+    end
+    repeat (20) @(negedge clk);
+
+    // counters and pointers
+    if (cnt_rec_written != model.checked)
+      model.fail($sformatf("rec_written %0d, records %0d", cnt_rec_written, model.checked));
+    if (cnt_detected != model.n_detected)
+      model.fail($sformatf("detected pulses %0d, expected %0d", cnt_detected, model.n_detected));
+    if (cnt_dropped != model.n_dropped)
+      model.fail($sformatf("dropped pulses %0d, expected %0d", cnt_dropped, model.n_dropped));
+    if (cnt_bus_error != memory.errors)
+      model.fail($sformatf("bus_error pulses %0d, slave errors %0d", cnt_bus_error, memory.errors));
+    for (int c = 0; c < NUM_CARRIERS; c++)
+    if (llr_wr[c] !== RING_OFS_W'(model.wr[c])) model.fail($sformatf("LLR_WR of carrier %0d", c));
+    if (rec_wr !== 16'(sw_rd)) model.fail("REC_WR");
+    if ($test$plusargs("expect_full") && cnt_ring_full == 0) model.fail("record ring never full");
+    if ($test$plusargs("expect_overflow") && model.n_reason[REASON_LLR_OVERFLOW] == 0)
+      model.fail("no LLR overflow");
+    if ($test$plusargs("expect_space") && model.n_reason[REASON_LLR_SPACE] == 0)
+      model.fail("no LLR space drop");
+    if ($test$plusargs("expect_bus") && model.n_reason[REASON_BUS_ERROR] == 0)
+      model.fail("no bus error drop");
+    if ($test$plusargs("expect_run") && model.n_reason[REASON_QUEUE_FULL] == 0)
+      model.fail("no drop run");
+    if (heavy_carrier >= 0) begin
+      // only the heavy carrier may lose bursts to the stall
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (c != heavy_carrier && model.overflow_of[c] != 0)
+          model.fail($sformatf("carrier %0d lost bursts to the stall", c));
+        if (carrier_ok(c) && model.detected_of[c] == 0)
+          model.fail($sformatf("carrier %0d detected nothing", c));
+      end
+      if (model.overflow_of[heavy_carrier] == 0) model.fail("heavy carrier kept every burst");
+    end
+
+    $display(
+        "records %0d: detected %0d missed %0d dropped %0d (queue full %0d, space %0d, overflow %0d, ring %0d, bus %0d), ring full %0d, cycles %0d",
+        model.checked, model.n_detected, model.n_missed, model.n_dropped,
+        model.n_reason[REASON_QUEUE_FULL], model.n_reason[REASON_LLR_SPACE],
+        model.n_reason[REASON_LLR_OVERFLOW], model.n_reason[REASON_RING_OVERFLOW],
+        model.n_reason[REASON_BUS_ERROR], cnt_ring_full, cycle);
+    if (model.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", model.errors);
+    $finish;
+  end
+
+  always @(posedge clk)
+    if ($test$plusargs("trace") && rst_n)
+      for (int l = 0; l < 2; l++)
+        if (llr[l].valid)
+          $display(
+              "%0t lane %0d c %0d first %0d last %0d drop %0d cnt %0d",
+              $time,
+              l,
+              llr[l].carrier,
+              llr[l].first,
+              llr[l].last,
+              llr[l].dropped,
+              llr[l].count
+          );
+
+  // cycle watchdog
+  initial begin
+    int limit;
+    limit = 3000000;
+    void'($value$plusargs("watchdog=%d", limit));
+    repeat (limit) @(posedge clk);
+    $display("TEST FAILED: cycle watchdog");
+    $fatal(1, "watchdog");
+  end
+
+endmodule

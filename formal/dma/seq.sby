@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top seq_harness sd_pkg.sv sd_dma_pkg.sv sd_ram_tp.sv sd_dma_seq.sv seq_harness.sv
+prep -top seq_harness
+
+[files]
+../../rtl/pkg/sd_pkg.sv
+../../rtl/dma/sd_dma_pkg.sv
+../../rtl/common/sd_ram_tp.sv
+../../rtl/dma/sd_dma_seq.sv
+seq_harness.sv
