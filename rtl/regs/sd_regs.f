@@ -1,1 +1,2 @@
+rtl/regs/sd_regs_pkg.sv
 rtl/regs/sd_regs.sv

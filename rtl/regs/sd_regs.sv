@@ -1,43 +1,504 @@
 // APB4 register file, RAM window bridge and interrupt block.
 module sd_regs
   import sd_pkg::*;
+  import sd_regs_pkg::*;
 (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
     // APB4 slave
-    input  logic                                    i_psel,
-    input  logic                                    i_penable,
-    input  logic                                    i_pwrite,
-    input  logic [APB_ADDR_W-1:0]                   i_paddr,
-    input  logic [APB_DATA_W-1:0]                   i_pwdata,
-    input  logic [3:0]                              i_pstrb,
-    output logic [APB_DATA_W-1:0]                   o_prdata,
-    output logic                                    o_pready,
-    output logic                                    o_pslverr,
+    input  logic                                             i_psel,
+    input  logic                                             i_penable,
+    input  logic                                             i_pwrite,
+    input  logic          [  APB_ADDR_W-1:0]                 i_paddr,
+    input  logic          [  APB_DATA_W-1:0]                 i_pwdata,
+    input  logic          [             3:0]                 i_pstrb,
+    output logic          [  APB_DATA_W-1:0]                 o_prdata,
+    output logic                                             o_pready,
+    output logic                                             o_pslverr,
     // control
-    output logic                                    o_run,
-    output logic                                    o_sf_ext,
-    output logic [31:0]                             o_sf_len,
-    output logic [31:0]                             o_sf_delay,
-    output logic                                    o_switch_req,
-    output fe_cfg_t                                 o_fe_cfg,
-    output uw_entry_t [UW_ENTRIES-1:0]              o_uw_table,
-    output llr_ring_cfg_t [NUM_CARRIERS-1:0]        o_llr_ring,
-    output rec_ring_cfg_t                           o_rec_ring,
-    output win_req_t                                o_win,
-    input  win_rsp_t                                i_win,
+    output logic                                             o_run,
+    output logic                                             o_sf_ext,
+    output logic          [            31:0]                 o_sf_len,
+    output logic          [            31:0]                 o_sf_delay,
+    output logic                                             o_switch_req,
+    output fe_cfg_t                                          o_fe_cfg,
+    output uw_entry_t     [  UW_ENTRIES-1:0]                 o_uw_table,
+    output llr_ring_cfg_t [NUM_CARRIERS-1:0]                 o_llr_ring,
+    output rec_ring_cfg_t                                    o_rec_ring,
+    output win_req_t                                         o_win,
+    input  win_rsp_t                                         i_win,
     // status
-    input  logic                                    i_idle,
-    input  logic                                    i_bank,
-    input  logic                                    i_switch_pending,
-    input  logic [SF_W-1:0]                         i_sf_count,
-    input  time_t                                   i_time,
-    input  logic [31:0]                             i_fe_power,
-    input  cplx_t                                   i_fe_dc,
-    input  logic [NUM_CARRIERS-1:0]                 i_active,
-    input  logic [NUM_CARRIERS-1:0][RING_OFS_W-1:0] i_llr_wr,
-    input  logic [15:0]                             i_rec_wr,
-    input  irq_events_t                             i_events,
-    output logic                                    o_irq
+    input  logic                                             i_idle,
+    input  logic                                             i_bank,
+    input  logic                                             i_switch_pending,
+    input  logic          [        SF_W-1:0]                 i_sf_count,
+    input  time_t                                            i_time,
+    input  logic          [            31:0]                 i_fe_power,
+    input  cplx_t                                            i_fe_dc,
+    input  logic          [NUM_CARRIERS-1:0]                 i_active,
+    input  logic          [NUM_CARRIERS-1:0][RING_OFS_W-1:0] i_llr_wr,
+    input  logic          [            15:0]                 i_rec_wr,
+    input  irq_events_t                                      i_events,
+    output logic                                             o_irq
 );
+
+  typedef enum logic [2:0] {
+    XFER_IDLE,
+    XFER_REG,   // register answer in the next clock
+    XFER_WIN,   // window access outstanding
+    XFER_RMW,   // partial plan write, reading the old word
+    XFER_DONE   // response presented
+  } xfer_t;
+
+  // ---------------------------------------------------------------------------
+  // DECODE
+  // ---------------------------------------------------------------------------
+  logic [APB_ADDR_W-1:0] addr;
+  area_t area;
+  logic global_mapped;
+  carrier_t llr_carrier;
+  logic [1:0] llr_word;
+  logic [UW_IDX_W-1:0] uw_entry;
+  logic [2:0] uw_word;
+  logic plan_area;
+
+  assign addr = {i_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign llr_carrier = addr[7:4];
+  assign llr_word = addr[3:2];
+  assign uw_entry = addr[7:5];
+  assign uw_word = addr[4:2];
+  assign plan_area = addr[15:13] == 3'b001;
+  assign global_mapped = addr <= ADDR_CNT_LAST && addr != 16'h03C;
+
+  always_comb begin
+    if (addr[15:8] == 8'h00) begin
+      area = global_mapped ? AREA_GLOBAL : AREA_NONE;
+    end else if (addr[15:8] == 8'h01) begin
+      area = AREA_LLR;
+    end else if (addr[15:8] == 8'h04) begin
+      area = AREA_UW;
+    end else if (addr[15:9] == 7'h04 || addr[15:6] == 10'h030 || plan_area) begin
+      area = AREA_WINDOW;
+    end else begin
+      area = AREA_NONE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REGISTERS
+  // ---------------------------------------------------------------------------
+  logic run_r;
+  logic sf_ext_r;
+  logic [31:0] sf_len_r;
+  logic [31:0] sf_delay_r;
+  logic switch_req_r;
+  fe_cfg_t fe_cfg_r;
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_enable_r;
+  logic [15:0] time_hi_r;
+  rec_ring_cfg_t rec_ring_r;
+  llr_ring_cfg_t [NUM_CARRIERS-1:0] llr_ring_r;
+  uw_entry_t [UW_ENTRIES-1:0] uw_r;
+  logic [NUM_COUNTERS-1:0][CNT_W-1:0] count_r;
+  logic run_seen_r;
+  logic running_r;
+
+  logic [IRQ_W-1:0] irq_event;
+  logic [NUM_COUNTERS-1:0] count_event;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_REC_WRITTEN] = i_events.rec_written;
+    irq_event[IRQ_REC_RING_FULL] = i_events.rec_ring_full;
+    irq_event[IRQ_PLAN_SWITCHED] = i_events.plan_switched;
+    irq_event[IRQ_PLAN_ERROR] = i_events.plan_error;
+    irq_event[IRQ_DROPPED] = i_events.dropped;
+    irq_event[IRQ_BUS_ERROR] = i_events.bus_error;
+    irq_event[IRQ_POWER_READY] = i_events.power_ready;
+    irq_event[IRQ_LATE_CORRECTION] = i_events.late_correction;
+    irq_event[IRQ_MISSED] = i_events.missed;
+    irq_event[IRQ_DETECTED] = i_events.detected;
+
+    count_event = '0;
+    count_event[CNT_DETECTED] = i_events.detected;
+    count_event[CNT_MISSED] = i_events.missed;
+    count_event[CNT_DROPPED] = i_events.dropped;
+    count_event[CNT_PLAN_ERROR] = i_events.plan_error;
+    count_event[CNT_LATE_CORR] = i_events.late_correction;
+    count_event[CNT_BUS_ERROR] = i_events.bus_error;
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ MUX
+  // ---------------------------------------------------------------------------
+  logic [APB_DATA_W-1:0] reg_rdata;
+  logic [2:0] counter;
+
+  assign counter = 3'((addr - ADDR_CNT_FIRST) >> 2);
+
+  always_comb begin
+    reg_rdata = '0;
+    case (area)
+      AREA_GLOBAL: begin
+        if (addr >= ADDR_CNT_FIRST) begin
+          reg_rdata = count_r[counter];
+        end else begin
+          case (addr)
+            ADDR_ID: reg_rdata = ID_VALUE;
+            ADDR_CTRL: reg_rdata = {30'd0, sf_ext_r, run_r};
+            ADDR_STATUS: reg_rdata = {28'd0, running_r, i_switch_pending, i_bank, i_idle};
+            ADDR_SF_LEN: reg_rdata = sf_len_r;
+            ADDR_SF_DELAY: reg_rdata = sf_delay_r;
+            ADDR_SF_COUNT: reg_rdata = {8'd0, i_sf_count};
+            ADDR_TIME_LO: reg_rdata = i_time[31:0];
+            ADDR_TIME_HI: reg_rdata = {16'd0, time_hi_r};
+            ADDR_FE_CTRL: begin
+              reg_rdata = {19'd0, fe_cfg_r.power_log2, 3'd0, fe_cfg_r.dc_freeze, fe_cfg_r.dc_shift};
+            end
+            ADDR_FE_POWER: reg_rdata = i_fe_power;
+            ADDR_FE_DC: reg_rdata = {i_fe_dc.im, i_fe_dc.re};
+            ADDR_IRQ_STATUS: reg_rdata = APB_DATA_W'(irq_status_r);
+            ADDR_IRQ_ENABLE: reg_rdata = APB_DATA_W'(irq_enable_r);
+            ADDR_CARRIER_ACTIVE: reg_rdata = APB_DATA_W'(i_active);
+            ADDR_REC_BASE: reg_rdata = rec_ring_r.base;
+            ADDR_REC_SIZE: reg_rdata = {16'd0, rec_ring_r.size};
+            ADDR_REC_RD: reg_rdata = {16'd0, rec_ring_r.rd};
+            ADDR_REC_WR: reg_rdata = {16'd0, i_rec_wr};
+            default: reg_rdata = '0;
+          endcase
+        end
+      end
+      AREA_LLR: begin
+        case (llr_word)
+          2'd0: reg_rdata = llr_ring_r[llr_carrier].base;
+          2'd1: reg_rdata = APB_DATA_W'(llr_ring_r[llr_carrier].size);
+          2'd2: reg_rdata = APB_DATA_W'(llr_ring_r[llr_carrier].rd);
+          default: reg_rdata = APB_DATA_W'(i_llr_wr[llr_carrier]);
+        endcase
+      end
+      AREA_UW: begin
+        case (uw_word)
+          3'd0, 3'd1, 3'd2, 3'd3: reg_rdata = uw_r[uw_entry].symbols[32*uw_word[1:0]+:32];
+          3'd4: reg_rdata = {uw_r[uw_entry].threshold, 14'd0, uw_r[uw_entry].length};
+          default: reg_rdata = '0;
+        endcase
+      end
+      default: reg_rdata = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB TRANSFER
+  // ---------------------------------------------------------------------------
+  // A transfer starts on PSEL with no transfer under way, which is the setup
+  // phase, or an access phase whose setup fell into reset.
+  xfer_t xfer_r;
+  logic pready_r;
+  logic pslverr_r;
+  logic [APB_DATA_W-1:0] prdata_r;
+  win_req_t win_r;
+  logic [APB_DATA_W-1:0] strb_mask;
+  logic start;
+  logic complete;
+  logic reg_write;
+
+  assign start = i_psel && (xfer_r == XFER_IDLE);
+  assign complete = i_psel && i_penable && pready_r;
+  assign reg_write = complete && i_pwrite && !pslverr_r && area != AREA_WINDOW;
+
+  always_comb begin
+    strb_mask = '0;
+    for (int b = 0; b < 4; b++) begin
+      strb_mask[8*b+:8] = {8{i_pstrb[b]}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xfer_r <= XFER_IDLE;
+      pready_r <= 1'b0;
+      pslverr_r <= 1'b0;
+      win_r.req <= 1'b0;
+    end else begin
+      pready_r <= 1'b0;
+      case (xfer_r)
+        XFER_IDLE: begin
+          if (start) begin
+            pslverr_r <= 1'b0;
+            if (area == AREA_WINDOW) begin
+              win_r.req  <= 1'b1;
+              win_r.addr <= i_paddr[APB_ADDR_W-1:2];
+              if (!i_pwrite) begin
+                win_r.write <= 1'b0;
+                xfer_r <= XFER_WIN;
+              end else if (i_pstrb == 4'hF) begin
+                win_r.write <= 1'b1;
+                win_r.wdata <= i_pwdata;
+                xfer_r <= XFER_WIN;
+              end else if (plan_area) begin
+                win_r.write <= 1'b0;
+                xfer_r <= XFER_RMW;
+              end else begin
+                // partial writes to the settings and segment windows are dropped
+                win_r.req <= 1'b0;
+                pready_r <= 1'b1;
+                pslverr_r <= i_switch_pending;
+                xfer_r <= XFER_DONE;
+              end
+            end else begin
+              pready_r <= 1'b1;
+              pslverr_r <= area == AREA_NONE;
+              xfer_r <= XFER_DONE;
+            end
+          end
+        end
+        XFER_WIN: begin
+          if (i_win.ack) begin
+            win_r.req <= 1'b0;
+            pready_r <= 1'b1;
+            pslverr_r <= i_win.err;
+            xfer_r <= XFER_DONE;
+          end
+        end
+        XFER_RMW: begin
+          if (i_win.ack) begin
+            if (i_win.err) begin
+              win_r.req <= 1'b0;
+              pready_r <= 1'b1;
+              pslverr_r <= 1'b1;
+              xfer_r <= XFER_DONE;
+            end else begin
+              win_r.write <= 1'b1;
+              win_r.wdata <= (i_win.rdata & ~strb_mask) | (i_pwdata & strb_mask);
+              xfer_r <= XFER_WIN;
+            end
+          end
+        end
+        default: begin
+          if (complete || !i_psel) begin
+            xfer_r <= XFER_IDLE;
+          end else begin
+            pready_r <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Read data is captured at the start of the transfer, together with the
+  // TIME_HI latch, so TIME_LO and TIME_HI belong to one instant.
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      prdata_r <= (area == AREA_WINDOW || i_pwrite) ? '0 : reg_rdata;
+    end else if (xfer_r == XFER_WIN && i_win.ack) begin
+      prdata_r <= (win_r.write || i_win.err) ? '0 : i_win.rdata;
+    end
+  end
+
+  assign o_pready = pready_r;
+  assign o_pslverr = pslverr_r && pready_r;
+  assign o_prdata = pready_r ? prdata_r : '0;
+  assign o_win = win_r;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER WRITES
+  // ---------------------------------------------------------------------------
+  logic clear_write;
+  logic [IRQ_W-1:0] irq_clear;
+
+  assign clear_write = reg_write && area == AREA_GLOBAL && addr >= ADDR_CNT_FIRST;
+  assign irq_clear = (reg_write && area == AREA_GLOBAL && addr == ADDR_IRQ_STATUS) ?
+      IRQ_W'(i_pwdata & strb_mask) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+      sf_ext_r <= 1'b0;
+      sf_len_r <= 32'h0001_0000;
+      sf_delay_r <= 32'h0000_4000;
+      switch_req_r <= 1'b0;
+      fe_cfg_r <= '{dc_shift: 4'd8, dc_freeze: 1'b0, power_log2: 5'd12};
+      irq_enable_r <= '0;
+      time_hi_r <= '0;
+      rec_ring_r <= '0;
+      llr_ring_r <= '0;
+      uw_r <= '0;
+    end else begin
+      switch_req_r <= 1'b0;
+      if (start && !i_pwrite && area == AREA_GLOBAL && addr == ADDR_TIME_LO) begin
+        time_hi_r <= i_time[47:32];
+      end
+      if (reg_write) begin
+        case (area)
+          AREA_GLOBAL: begin
+            case (addr)
+              ADDR_CTRL: begin
+                if (i_pstrb[0]) begin
+                  run_r <= i_pwdata[0];
+                  sf_ext_r <= i_pwdata[1];
+                end
+              end
+              ADDR_SF_LEN: sf_len_r <= merge_bytes(sf_len_r, i_pwdata, i_pstrb);
+              ADDR_SF_DELAY: sf_delay_r <= merge_bytes(sf_delay_r, i_pwdata, i_pstrb);
+              ADDR_PLAN_SWITCH: switch_req_r <= i_pwdata[0] && i_pstrb[0];
+              ADDR_FE_CTRL: begin
+                if (i_pstrb[0]) begin
+                  fe_cfg_r.dc_shift  <= i_pwdata[3:0];
+                  fe_cfg_r.dc_freeze <= i_pwdata[4];
+                end
+                if (i_pstrb[1]) begin
+                  fe_cfg_r.power_log2 <= i_pwdata[12:8];
+                end
+              end
+              ADDR_IRQ_ENABLE: begin
+                irq_enable_r <= IRQ_W'(merge_bytes(APB_DATA_W'(irq_enable_r), i_pwdata, i_pstrb));
+              end
+              ADDR_REC_BASE: rec_ring_r.base <= merge_bytes(rec_ring_r.base, i_pwdata, i_pstrb);
+              ADDR_REC_SIZE: begin
+                rec_ring_r.size <= 16'(merge_bytes({16'd0, rec_ring_r.size}, i_pwdata, i_pstrb));
+              end
+              ADDR_REC_RD: begin
+                rec_ring_r.rd <= 16'(merge_bytes({16'd0, rec_ring_r.rd}, i_pwdata, i_pstrb));
+              end
+              default: ;
+            endcase
+          end
+          AREA_LLR: begin
+            case (llr_word)
+              2'd0: begin
+                llr_ring_r[llr_carrier].base <=
+                    merge_bytes(llr_ring_r[llr_carrier].base, i_pwdata, i_pstrb);
+              end
+              2'd1: begin
+                llr_ring_r[llr_carrier].size <= RING_OFS_W
+                    '(merge_bytes(APB_DATA_W'(llr_ring_r[llr_carrier].size), i_pwdata, i_pstrb));
+              end
+              2'd2: begin
+                llr_ring_r[llr_carrier].rd <= RING_OFS_W
+                    '(merge_bytes(APB_DATA_W'(llr_ring_r[llr_carrier].rd), i_pwdata, i_pstrb));
+              end
+              default: ;
+            endcase
+          end
+          AREA_UW: begin
+            if (uw_word[2] == 1'b0) begin
+              uw_r[uw_entry].symbols[32*uw_word[1:0]+:32] <=
+                  merge_bytes(uw_r[uw_entry].symbols[32*uw_word[1:0]+:32], i_pwdata, i_pstrb);
+            end else if (uw_word == 3'd4) begin
+              if (i_pstrb[0]) begin
+                uw_r[uw_entry].length <= uw_len_t'(i_pwdata[1:0]);
+              end
+              if (i_pstrb[2]) begin
+                uw_r[uw_entry].threshold[7:0] <= i_pwdata[23:16];
+              end
+              if (i_pstrb[3]) begin
+                uw_r[uw_entry].threshold[15:8] <= i_pwdata[31:24];
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // INTERRUPTS AND COUNTERS
+  // ---------------------------------------------------------------------------
+  logic [IRQ_W-1:0] irq_status_nxt;
+
+  assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        count_r[k] <= '0;
+      end
+    end else begin
+      irq_status_r <= irq_status_nxt;
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        if (clear_write && counter == 3'(k)) begin
+          count_r[k] <= CNT_W'(count_event[k]);
+        end else if (count_event[k] && count_r[k] != '1) begin
+          count_r[k] <= count_r[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RUNNING
+  // ---------------------------------------------------------------------------
+  // sd_btp shows superframe number 2^24 - 1 from RUN until the first
+  // superframe starts, so the first other value marks the start.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_seen_r <= 1'b0;
+      running_r  <= 1'b0;
+    end else begin
+      run_seen_r <= run_r;
+      if (!run_r) begin
+        running_r <= 1'b0;
+      end else if (run_seen_r && i_sf_count != '1) begin
+        running_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_run = run_r;
+  assign o_sf_ext = sf_ext_r;
+  assign o_sf_len = sf_len_r;
+  assign o_sf_delay = sf_delay_r;
+  assign o_switch_req = switch_req_r;
+  assign o_fe_cfg = fe_cfg_r;
+  assign o_uw_table = uw_r;
+  assign o_llr_ring = llr_ring_r;
+  assign o_rec_ring = rec_ring_r;
+  assign o_irq = |(irq_status_r & irq_enable_r);
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // APB: an access phase follows its setup phase with the same transfer
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_psel && !i_penable |=> i_psel && i_penable);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  ));
+
+  // PREADY only in an access phase, and an access finishes within 12 clocks
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_psel && !i_penable |-> ##[1:12] o_pready);
+
+  // window: a request holds its fields until acknowledged, and an
+  // acknowledge only answers a request
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_win.req && !i_win.ack |=> o_win.req && $stable(
+      o_win.addr
+  ) && $stable(
+      o_win.write
+  ) && $stable(
+      o_win.wdata
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win.ack |-> o_win.req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win.ack |=> !o_win.req || xfer_r == XFER_WIN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win.req |-> ##[0:8] i_win.ack);
+
+  // a status bit only falls by its own clearing write
+  for (genvar b = 0; b < IRQ_W; b++) begin : g_irq
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        irq_status_r[b] && !irq_clear[b] |=> irq_status_r[b]);
+  end
+`endif
+
 endmodule

@@ -1,0 +1,228 @@
+sd_btp: burst time plan
+=======================
+
+sd_btp owns the time base, runs the superframes, holds the two plan banks with their segment tables and carrier settings, converts each carrier's next plan entry into clock times, issues tickets with their fates, sends opening requests to the lanes and drives the feed and active bits of every carrier.
+It follows Shelduck-BDM design, Clock reset and time, Plan and apertures, and Bursts tickets and records (Enables).
+The unit is split into five modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - content
+   * - ``sd_btp_frame``
+     - time base, superframe timer, bank decisions, switch request and lock, table of superframe starts
+   * - ``sd_btp_bank``
+     - two plan RAMs (``sd_ram_sp``, 1024 x 46), segment tables and carrier settings of both banks in flops, register window
+   * - ``sd_btp_fetch``
+     - per-carrier pointer and slot, prefetch pipeline with the time conversion, due selection, plan error count
+   * - ``sd_btp_issue``
+     - sequence numbers, fates, tickets, opening requests, feed-until and active bit per carrier
+   * - ``sd_btp_pkg``
+     - internal types (slot, pointer, superframe table entry)
+
+Time base and superframes
+-------------------------
+
+The time base counts clocks from 0 in the first clock after reset.
+When RUN rises in clock r, the bank of superframe 0 is decided in clock r and the superframe starts at r + 16,384.
+In internal mode every later decision follows the previous one by SF_LEN clocks.
+In external mode a strobe in clock t announces a superframe that starts at t + SF_DELAY, and its bank is decided at that start minus 16,384.
+SF_LEN and SF_DELAY below 16,384 act as 16,384, so at most one superframe is ever decided and not yet started.
+Both are read in the clock where they are used (decision or strobe), so they should only change while RUN is clear, and so should SF_EXT.
+
+A strobe that arrives while an announced superframe has not started is ignored and counted as a plan error.
+A strobe in the start clock itself is accepted.
+
+``o_sf_count`` and ``o_bank`` change in the start clock of a superframe, and ``o_plan_switched`` is high in that clock when the bank changed.
+From the clock after RUN rises until the first superframe starts, ``o_sf_count`` reads 2^24 - 1, which sd_regs uses for STATUS.RUNNING.
+The superframe count restarts from 0 at every rise of RUN.
+
+Plan switch
+-----------
+
+A request sets the pending flag in the next clock and locks the shadow bank.
+A decision flips the bank of its superframe when the flag was set before the decision clock and no flip is already waiting.
+The switch happens at that superframe's start, which clears the flag.
+A request in the clock of the switch, or while one is pending, has no effect.
+While RUN is clear a pending request switches in the next clock, because no superframe is running.
+When RUN is cleared between a decision and its start, the decided flip is dropped and the request stays pending.
+
+Banks and window
+----------------
+
+Software always addresses the shadow bank (the bank that is not active).
+Window words are decoded from the address given by sd_regs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - area
+     - addresses
+     - storage
+     - answer
+   * - carrier settings
+     - 0x800 to 0x9FF, words 6 and 7 reserved
+     - flops, reset 0
+     - one clock after acceptance
+   * - segment table
+     - 0xC00 to 0xC3F
+     - flops, reset 0
+     - one clock after acceptance
+   * - plan entries
+     - 0x2000 to 0x3FFF
+     - RAM, not reset, bits 63:46 not stored
+     - writes one clock, reads three clocks after acceptance
+   * - anything else
+     - 
+     - 
+     - error one clock after acceptance
+
+A request is accepted in a clock where neither a read is outstanding nor the previous answer is being presented, so every access is answered within 3 clocks of its first request clock.
+A write while the switch is pending is answered with ``err`` and changes nothing.
+The window takes the RAM port ahead of the prefetch engine, which then waits one clock.
+Reserved bits read 0.
+Byte strobes are handled by sd_regs.
+
+Prefetch and time conversion
+----------------------------
+
+Each carrier has one pointer (superframe number, bank, entry, entries left) and one slot for the converted entry.
+A pointer in state ``PTR_ADV`` asks the engine for its next entry, and the lowest such carrier is served, one per clock.
+When a carrier's entries of a superframe are exhausted, its pointer moves to its segment in the bank decided for the next superframe as soon as that superframe is decided, so first entries are read 16,384 clocks before the start.
+A disabled carrier's segment is skipped without reading it, and the entries of carrier 8's segment are all counted as plan errors without reading them.
+
+The pipeline has five stages after the RAM request: RAM, decode with the three products, sums, absolute times, checks.
+With P the symbol period (unsigned 16.16), S the start symbol, A the aperture, L the UW length, N the length and t_sf the superframe start, all products and sums are kept with 16 fraction bits and floored once at the end (``x >> 16`` arithmetic).
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - definition
+   * - t_S
+     - t_sf + floor(S P)
+   * - t_open
+     - t_sf + floor(S P - (A + 20) P)
+   * - t_end
+     - t_sf + floor(S P + N P)
+   * - need
+     - floor(2 (A + 20) P + N P + 2 P), clocks from the opening, saturated to 24 bits
+   * - lowered need
+     - floor(N P + 4 P - L P), clocks from the detection, 0 if negative, saturated to 24 bits
+
+An entry is a plan error, and gets no ticket, when its carrier field differs from its segment's carrier, its modulation or its UW table entry's length code is reserved, or its aperture is above 16.
+It is also a plan error when t_S is at or beyond the start of the following superframe.
+Such an entry and all later entries of its carrier in that superframe are counted at once, because entries are stored in time order.
+The start of the following superframe is known at the decision in internal mode and at the strobe in external mode, so a slot is checked when it is written and again by a scan that visits one slot per clock.
+Plan errors are counted in a 16-bit saturating counter and leave as one ``o_plan_error`` pulse per clock.
+
+Tickets and fates
+-----------------
+
+A slot is due in clock t when t_open <= t.
+The lowest due carrier is chosen in clock t - 1 and its ticket is presented in clock t, so tickets come one per clock in carrier order, exactly at t_open when nothing else is due.
+The fate is decided in the presentation clock, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - condition
+   * - plan conflict
+     - t_S below the t_end of the carrier's last opened burst, or the carrier active and its chain settings (NCO frequency, symbol period, symbol increment, roll-off, timing gains) different from those of the last opened burst
+   * - payload rule
+     - N - L < 32
+   * - queue full
+     - ``i_seq_busy`` of the carrier in the presentation clock
+   * - none
+     - the burst opens, ``o_open`` of its lane carries the descriptor and ``cold`` = carrier inactive
+
+Every ticket takes the carrier's next 16-bit sequence number.
+``o_ticket`` and ``o_open`` depend on ``i_seq_busy`` and RUN in the same clock, because the sequencer's busy bit covers every ticket before that clock.
+Clearing RUN suppresses the ticket of that clock and empties every pointer and slot.
+The next entry of a carrier is read only after its ticket, so an entry that opens less than about 8 clocks after the previous one of its carrier (possible only for overlapping entries) gets its ticket late, when it has been converted.
+Plan errors in between cost about 6 clocks each.
+
+Feed and active bits
+--------------------
+
+Every opened burst waits in a per-carrier queue of depth 4 for its note from sd_det.
+The feed-until instant is kept as two counters of clocks left, one for the latest opened burst that has not had its note, one for detected bursts, each counting down to 0.
+
+* An opening loads the first counter with need - 1, or keeps its value if that is larger and an earlier burst still waits for its note.
+* A detection in clock y takes the head of the queue and raises the second counter to its lowered need - 1 if that is larger, so the feed lasts to y + lowered need.
+* A miss takes the head of the queue and leaves both counters.
+* ``o_feed`` is high while the second counter is nonzero, or while the first is nonzero and a burst waits for its note. So feed-until is the latest need of any open burst, and a note never shortens another burst's need.
+
+The active bit rises with an opening and falls in the clock where the feed has ended and no burst of the carrier is in the lane (openings minus misses minus ``i_end``).
+All of these are registered, so a change made by the events of clock t shows from clock t + 1.
+``o_busy`` is the OR of the active bits.
+
+Assertions
+----------
+
+Concurrent assertions check: one superframe at most between decision and start, the start exactly 16,384 clocks after its decision, the active bank changing only at a switch, no window write while locked, every window request answered within 3 clocks, one pipeline entry per carrier, consecutive sequence numbers per carrier, one opening per ticket that is not dropped, the active-bit rise and fall rules, no feed shortening, and the note queue bounds.
+
+Verification
+------------
+
+The testbench ``dv/unit/btp`` drives the window like sd_regs and a lane model that answers every opening with a detection or miss and a burst end.
+Its reference model (``btp_model.svh``) recomputes decisions, banks, entry times, fates, sequence numbers, feed and active bits from the plan it wrote, and the testbench compares every clock: ``o_ticket``, ``o_open`` of both lanes, ``o_feed``, ``o_active``, ``o_busy``, ``o_time``, ``o_sf_count``, ``o_bank``, ``o_switch_pending`` and ``o_plan_switched``.
+The plan error pulses are counted and compared with the model's count at the end.
+Each test prints the enable duty of every carrier (share of clocks with the active bit high).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - status
+   * - btp_plan
+     - random plans on 15 carriers at random rates over 4 superframes, disabled carrier, entries with reserved codes, wrong carrier, aperture above 16, carrier 8, entries beyond the superframe
+     - pass
+   * - btp_queue
+     - as above with random ``i_seq_busy``
+     - pass
+   * - btp_sf_edge
+     - S = 0 with A = 16 at 320 clocks per symbol (opens 11,520 clocks before its superframe), t_S one symbol before the next start, t_S at the next start, six back-to-back bursts with no guard
+     - pass
+   * - btp_feed
+     - review case R1 at 20 clocks per symbol: k at S = 1000 (length 96, A = 16) missed after k + 1 at S = 1096 opened, a detection at the earliest point, a miss reported after the burst's need has passed
+     - pass
+   * - btp_switch
+     - switch requested in superframe 0 with a burst straddling the switch (its ticket and its successor's conflict carry the old and new bank), a request after the decision of superframe 2 that switches at superframe 3, refused writes to the three window areas while pending, readback, write after the switch
+     - pass
+   * - btp_rate_switch
+     - rate and NCO change with the plan switch, an entry with the new settings that opens while the old burst is active (plan conflict), later bursts open cold with the new settings
+     - pass
+   * - btp_ext_strobe
+     - external strobes with varying spacing, an early strobe (plan error), an entry beyond the following start that is only known after prefetch
+     - pass
+   * - btp_reset
+     - reset in the middle of a run, settings and segments back at 0, a fresh run
+     - pass
+   * - btp_stop
+     - RUN cleared in the middle of a superframe, open bursts finish, a new run starts at superframe 0
+     - pass
+
+The tests run with ``make test-<name> BUILD=<dir>``.
+The checker was tried against faults planted in copies of the model (t_open one clock late, need one clock long) and of the RTL (the opening's need one clock long, a slot due one clock late), and each was caught by btp_plan, btp_feed or btp_sf_edge.
+
+Formal
+------
+
+``formal/btp/btp_switch.sby`` proves the plan switch on ``sd_btp`` with a lead of 4 clocks and superframes of 6 clocks, set in the harness.
+The plan RAMs are replaced by ``sd_ram_free.sv``, whose reads return free values, so every entry content is covered.
+The harness assumes that RUN rises once and stays, internal mode, and window requests that hold until answered.
+It checks against its own model of the decisions:
+
+* the active bank and the pending flag equal the model's in every clock,
+* a superframe starts with the bank decided 4 clocks before,
+* a switch lands on the superframe whose decision follows the request,
+* no write succeeds while the switch is pending, so the shadow bank does not change,
+* every ticket carries the bank decided for its superframe.
+
+It is a bounded proof of depth 24, run with ``sby -f btp_switch.sby bmc`` in ``formal/btp`` (about 5 minutes with bitwuzla).
+The cover task (``sby -f btp_switch.sby cover``, depth 22, about 13 minutes) reaches a ticket of bank 0, a ticket of bank 1 after a switch, a switch while running, and a ticket of superframe 1 with another bank than superframe 0.
+The proof covers internal mode only, and it is not in a test list because it runs longer than a minute.

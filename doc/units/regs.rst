@@ -1,0 +1,79 @@
+sd_regs: APB registers and interrupts
+=====================================
+
+sd_regs is the APB4 slave of the block.
+It holds the global registers, the LLR and record ring settings, the UW table, the counters and the interrupt block, and it bridges the shadow windows (carrier settings, segment table, plan bank) to sd_btp.
+The register map, access types and reset values are those of Shelduck-BDM interface, Register map, and ``sw/sd_bdm_regs.h`` lists them for software.
+
+APB transfer
+------------
+
+A transfer starts in the clock where PSEL is high and no transfer is under way, which is the setup phase.
+PREADY, PRDATA and PSLVERR are registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - PREADY
+     - PSLVERR
+   * - register
+     - first access clock (no wait state)
+     - address outside the map
+   * - window read or full write
+     - one clock after sd_btp's answer
+     - ``err`` of sd_btp
+   * - partial write to the plan bank
+     - one clock after the second answer (read, merge the strobed bytes, write)
+     - ``err`` of either answer
+   * - partial write to the settings or segment window
+     - first access clock, nothing written
+     - while SWITCH_PENDING
+   * - reserved UW words, write-only and read-only registers
+     - first access clock
+     - never
+
+With sd_btp answering in 1 to 3 clocks, window accesses take 2 to 4 wait states and partial plan writes 6.
+An access phase whose setup phase fell into reset is also answered, one clock later.
+PREADY is low in reset, and an access whose setup phase is the first clock after reset completes normally.
+Read data is captured at the start of the transfer, and so is the TIME_HI latch of a TIME_LO read, so TIME_LO and TIME_HI belong to one instant.
+
+The window request (``win_req_t``) is raised in the clock after the setup phase and holds its fields until sd_btp acknowledges it.
+It drops in the clock after the acknowledge, or, for the second half of a partial plan write, changes to the write in that clock.
+
+Registers
+---------
+
+* Writable registers keep only their defined fields, and byte strobes select the bytes written.
+  PLAN_SWITCH needs bit 0 and its strobe, and gives a one-clock ``o_switch_req`` in the clock after the write.
+* The counters (CNT_DETECTED, CNT_MISSED, CNT_DROPPED, CNT_PLAN_ERROR, CNT_LATE_CORR, CNT_BUS_ERROR) count ``i_events`` and saturate at 2^32 - 1.
+  Any write clears a counter, whatever its data and strobes, and an event in the clock of the clearing write leaves it at 1.
+* IRQ_STATUS bits are set by their events and cleared by writing 1 with the byte strobe.
+  An event in the clock of the clearing write leaves its bit set.
+  ``o_irq`` is the OR of the status bits masked by IRQ_ENABLE, taken from the registers.
+* STATUS.IDLE, BANK and SWITCH_PENDING are the inputs of the same clock.
+  STATUS.RUNNING is set once sd_btp shows a superframe number other than 2^24 - 1 in a clock after RUN was set, and it is cleared with RUN, so it follows the first superframe start by two clocks.
+* The UW table and the ring registers are flops with reset value 0 and drive ``o_uw_table``, ``o_llr_ring`` and ``o_rec_ring`` directly.
+
+Addresses outside the map are 0x03C, 0x068 to 0x0FF, 0x200 to 0x3FF, 0x500 to 0x7FF, 0xA00 to 0xBFF, 0xC40 to 0x1FFF and 0x4000 upwards.
+
+Assertions
+----------
+
+Concurrent assertions check the APB protocol (access phase after setup, address, direction, data and strobes stable while waiting, PREADY only in an access phase, every access answered within 12 clocks), the window handshake (fields stable until acknowledged, an acknowledge only for a request, an answer within 8 clocks), and that an IRQ status bit only falls by its own clearing write.
+
+Verification
+------------
+
+``dv/unit/regs`` drives APB transfers and stands in for sd_btp with a window responder that answers after 0 to 8 clocks and refuses writes while its lock is set.
+Expected values come from the register list of the interface note, kept in the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - status
+   * - regs_map
+     - reset value of every register, three rounds of random writes with random strobes and readback of every register and output, status inputs, TIME latch, holes in the map with PSLVERR, PLAN_SWITCH pulses, 300 clocks of random events against the counters, every IRQ bit and every counter cleared in the clock of an event, interrupt masking, saturation from a value placed at 2^32 - 3, window reads and writes with wait states, merged partial plan write, dropped partial segment write, refused writes while locked, RUNNING, an access in the first clock after reset, reset during a window access and during a register write, an access phase across the end of reset
+     - pass

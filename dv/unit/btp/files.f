@@ -1,0 +1,5 @@
+-Idv/unit/btp
+rtl/pkg/sd_pkg.sv
+rtl/common/sd_ram_sp.sv
+-f rtl/btp/sd_btp.f
+dv/unit/btp/tb.sv

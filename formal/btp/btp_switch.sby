@@ -1,0 +1,31 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 22
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_frame.sv sd_btp_bank.sv sd_btp_fetch.sv sd_btp_issue.sv sd_btp.sv btp_switch_fv.sv --top btp_switch_fv
+prep -top btp_switch_fv
+flatten
+memory_map
+opt -fast
+opt_clean
+
+[files]
+../../rtl/pkg/sd_pkg.sv
+sd_ram_free.sv
+../../rtl/btp/sd_btp_pkg.sv
+../../rtl/btp/sd_btp_frame.sv
+../../rtl/btp/sd_btp_bank.sv
+../../rtl/btp/sd_btp_fetch.sv
+../../rtl/btp/sd_btp_issue.sv
+../../rtl/btp/sd_btp.sv
+btp_switch_fv.sv
