@@ -128,17 +128,17 @@ Global registers
      - SF_LEN
      - RW
      - 0x10000
-     - superframe length in clocks (internal mode), at least 16,384
+     - superframe length in clocks (internal mode), at least 16,384 (a smaller value acts as 16,384)
    * - 0x010
      - SF_DELAY
      - RW
      - 0x4000
-     - clocks from a strobe to its superframe start (external mode), at least 16,384
+     - clocks from a strobe to its superframe start (external mode), at least 16,384 (a smaller value acts as 16,384)
    * - 0x014
      - SF_COUNT
      - RO
      - 0
-     - [23:0] number of the current superframe
+     - [23:0] number of the current superframe, all ones from RUN until the first superframe starts
    * - 0x018
      - PLAN_SWITCH
      - WO
