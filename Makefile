@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 
 LINT_WAIVERS := dv/lint_waivers.vlt
 
-.PHONY: all lint elab test test-% model clean
+.PHONY: all lint elab test test-% coverage model formal formal-btp formal-dma mutants clean
 
 all: lint elab test
 
@@ -28,6 +28,22 @@ test:
 test-%:
 	bash dv/bin/run_tests $(BUILD) dv/tests.d 1 $*
 
+coverage:
+	SD_COVERAGE=1 bash dv/bin/run_tests $(BUILD)/cov dv/tests.d $(JOBS) || true
+	verilator_coverage --write-info $(BUILD)/cov/merged.info $$(find $(BUILD)/cov/out -name coverage.dat)
+	python3 scripts/coverage_report.py $(BUILD)/cov/merged.info dv/coverage_exclusions.list
+
+formal: formal-btp formal-dma
+
+# Bounded proofs: plan switch to depth 24, record ordering to depth 12.
+formal-btp:
+	mkdir -p $(BUILD)/formal
+	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch btp_switch.sby bmc
+
+formal-dma:
+	mkdir -p $(BUILD)/formal
+	cd formal/dma && sby -f -d $(abspath $(BUILD))/formal/dma_seq seq.sby
+
 model:
 	bash model/run_models $(BUILD)/model
 
@@ -35,8 +51,10 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis and slow-corner timing (outside CI)
+# The whole design takes well over 20 minutes in the flow, so the units are
+# synthesized and timed one by one, in parallel, from one config and SDC.
 SYNTH_BUILD ?= $(BUILD)/synth
-SYNTH_RESULTS = $(SYNTH_BUILD)/orfs/results/ihp-sg13g2/sd_bdm/base
+SYNTH_UNITS = sd_fe sd_chan sd_tune sd_mf sd_det sd_est sd_trk sd_map sd_btp sd_dma sd_regs
 SYNTH_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist \
   RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_2P_64x32_c2 \
   RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist RM_IHPSG13_2P_1024x32_c2_bm_bist
@@ -49,13 +67,9 @@ synth:
 	@for tool in yosys sta python3; do command -v $$tool > /dev/null || { echo "synth: $$tool not found"; exit 1; }; done
 	@test -f "$(FLOW_HOME)/Makefile" || { echo 'synth: FLOW_HOME does not hold the OpenROAD flow'; exit 1; }
 	@for lib in $(SYNTH_SLOW_LIBS); do test -f $$lib || { echo "synth: $$lib missing"; exit 1; }; done
-	mkdir -p $(SYNTH_BUILD)/orfs $(SYNTH_BUILD)/arith
-	TMPDIR=/tmp $(MAKE) -C $(SYNTH_BUILD)/orfs -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS) synth
-	SD_LIBS="$(SYNTH_SLOW_LIBS)" SD_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v SD_OUT=$(SYNTH_BUILD) \
-	  TMPDIR=/tmp yosys -q -l $(SYNTH_BUILD)/stat.log -c syn/stat.tcl
-	SD_LIBS="$(SYNTH_SLOW_LIBS)" SD_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v SD_SDC=syn/constraint.sdc SD_OUT=$(SYNTH_BUILD) \
-	  sta -no_init -exit syn/sta.tcl > $(SYNTH_BUILD)/sta.log
+	mkdir -p $(SYNTH_BUILD)/units $(SYNTH_BUILD)/arith
+	printf '%s\n' $(SYNTH_UNITS) | xargs -P $(JOBS) -I{} bash syn/synth_unit.sh {} $(SYNTH_BUILD)/units "$(SYNTH_SLOW_LIBS)"
 	TMPDIR=/tmp yosys -q -l $(SYNTH_BUILD)/arith/yosys.log -p "script syn/arith.ys; write_json $(SYNTH_BUILD)/arith/sd_bdm.json"
 	python3 syn/arith_paths.py $(SYNTH_BUILD)/arith/sd_bdm.json $(SYNTH_BUILD)/arith_paths.txt
-	python3 syn/report.py $(SYNTH_BUILD)/stat.json $(SYNTH_BUILD) $(SYNTH_BUILD)/arith_paths.txt \
-	  $(SYNTH_BUILD)/summary.txt $(SYNTH_SRAM_LIBS)
+	python3 syn/report.py $(SYNTH_BUILD)/units $(SYNTH_BUILD)/arith_paths.txt $(SYNTH_BUILD)/summary.txt \
+	  $(SYNTH_UNITS) -- $(SYNTH_SRAM_LIBS)

@@ -25,12 +25,12 @@ A test named here that does not pass yet is listed in the README's known issues.
      - Superframe-relative time. A window closing after the superframe count restarts never closes, and an entry at S = 0 opens without fill time.
      - high
      - Free-running 48-bit time, per-carrier symbol period, intervals counted from the opening, openings in the previous superframe, bank decided a fixed lead before the boundary.
-     - btp_plan, btp_sf_edge
+     - btp_plan, btp_sf_edge, top_smoke
    * - R3
      - Drop run not sticky. Queue holds 10 to 13, 14 joins a run, 10 is written, 15 is queued, 16 finds the queue full: a record is lost or 15 overtakes 14.
      - high
      - While a run is pending, every later ticket of the carrier joins it.
-     - model (make model), dma_droprun, formal_dma
+     - make model (seq_msgs_not_sticky shows the counterexample), dma_sticky_run, make formal (dma_seq)
    * - R4
      - Reset in mid-burst with 6 of 16 beats sent: the next record's beats complete the old burst.
      - high
@@ -55,7 +55,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - One threshold per carrier cannot serve UWs with two and four segments.
      - medium
      - Each UW table entry carries its own threshold.
-     - det_stats, top_detect
+     - det_pd, det_fa, top_detect
    * - R9
      - Recursive state never initialized, so a run from unknown state stays unknown.
      - medium
@@ -75,12 +75,12 @@ A test named here that does not pass yet is listed in the README's known issues.
      - A warm opening on a carrier still in use zeroed the tuner NCO phase and cleared the detector's power and history, turning the end of the earlier burst or its detection bad.
      - high
      - Openings are cold or warm. Only a cold opening (carrier inactive) initializes recursive state, and a warm one only queues the descriptor.
-     - tune_warm, det_warm
+     - tune_warm_open, tune_cold_open, det_warm, top_b2b
    * - C2
      - Tuner blocks of 8 * 2^d samples overrun the ping-pong buffer and break the latency bound when one lane mixes d = 0 and d = 4.
      - high
      - Every carrier is served in fixed 8-sample blocks, and its whole state loads and stores within one block time.
-     - tune_mixed
+     - tune_mixed_d0_d4, tune_full_mixed
    * - C3
      - A rate change after prefetch opens the next burst at a time computed from the old rate, and unbanked settings break either the old plan's last bursts or the new plan's first.
      - high
@@ -90,7 +90,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - In external strobe mode an entry at S = 0 at 200 ksym/s must open 6,720 clocks before a strobe that has not arrived.
      - high
      - The strobe is advance notice. The superframe starts SF_DELAY clocks after it, and SF_DELAY is at least the bank lead time.
-     - btp_ext_strobe
+     - btp_ext_strobe (internal mode only in make formal)
    * - C5
      - The ring space of a burst dropped after allocation is never freed, so every later burst of the carrier is dropped for LLR space.
      - high
@@ -100,4 +100,4 @@ A test named here that does not pass yet is listed in the README's known issues.
      - A drop run that spans a plan switch cannot rebuild superframe and entry numbers for its records.
      - medium
      - Drop-run records carry ID_VALID = 0. Software identifies those bursts by sequence number.
-     - dma_droprun
+     - dma_sticky_run

@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_pack.sv" -match "*word_hi*"
 
 // Queue slots are indexed by the low two bits of the sequence number.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_seq.sv" -match "*'seq'*"
+
+// Shared constants that only the testbenches use.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sd_pkg.sv" -match "*SEG_LEN*"

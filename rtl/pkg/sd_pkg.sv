@@ -38,7 +38,6 @@ package sd_pkg;
   // Time plan constants in clocks and symbols
   localparam int unsigned FILL_SYMBOLS = 20;  // F(d), equal for every d
   localparam int unsigned BANK_LEAD = 16384;  // bank decision ahead of a boundary
-  localparam int unsigned SF_LEN_MIN = 16384;
   localparam int unsigned WINDOW_MARGIN = 1;  // symbols either side of S-A..S+A
   localparam int unsigned SEARCH_SAMPLES = 4;
   localparam int unsigned TRK_LOOP_LATENCY = 14;  // readout spacing of one carrier
