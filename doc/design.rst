@@ -73,7 +73,8 @@ Every datapath register loads only when it holds a valid item of an active carri
 
 * **Opening marker.**
   sd_btp sends the opening request (``open_req_t``) to the carrier's lane at t_open.
-  sd_tune sets ``open`` on the first channel sample of that carrier that it takes after the request.
+  sd_tune sets ``open`` on the first channel sample of that carrier whose signal time, given sd_chan's fixed delay, is at or after the opening instant.
+  Samples of a cold carrier before it are not taken.
   The flag travels through every filter's delay line and leaves with the output whose centre tap holds the flagged sample.
   At every interface the flag therefore marks the item whose signal time is the opening instant, within one output sample.
   The descriptor bus of a unit is valid in the clock of its flagged item, together with ``cold``.

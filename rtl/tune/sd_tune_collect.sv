@@ -11,6 +11,7 @@ module sd_tune_collect
     input  logic                           i_open_valid,
     input  logic       [    LANE_CH_W-1:0] i_open_channel,
     input  logic                           i_open_cold,
+    input  logic       [      DECIM_W-1:0] i_open_decim,
     // Ready queue
     input  logic                           i_pop,
     output logic                           o_ready_valid,
@@ -54,6 +55,46 @@ module sd_tune_collect
   logic [LANE_CHANNELS-1:0][1:0] busy_r;  // half holds a block not yet read
   logic [LANE_CHANNELS-1:0][1:0] busy_nxt;
 
+  // ---------------------------------------------------------------------------
+  // MARK TIMING
+  // ---------------------------------------------------------------------------
+  // A request waits until the channel delivers samples of the opening instant.
+  // The samples of a cold carrier before that instant are not taken, so the
+  // marked sample is still the first one of its new state.
+  logic [LANE_CHANNELS-1:0] wait_r;
+  logic [LANE_CHANNELS-1:0] wait_cold_r;
+  logic [LANE_CHANNELS-1:0][MARK_WAIT_W-1:0] wait_count_r;
+  logic [LANE_CHANNELS-1:0] arm;
+  logic [MARK_WAIT_W-1:0] wait_load;
+
+  assign wait_load = MARK_WAIT_W'(int'(CHAN_DELAY) + MARK_OFFSET[i_open_decim]
+      + int'(CHAN_SLOT[i_open_channel]) - 1);
+
+  always_comb begin
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      arm[c] = wait_r[c] && (wait_count_r[c] == MARK_WAIT_W'(1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+      wait_cold_r <= '0;
+      wait_count_r <= '0;
+    end else begin
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        if (i_open_valid && i_open_channel == LANE_CH_W'(c)) begin
+          wait_r[c] <= 1'b1;
+          wait_cold_r[c] <= i_open_cold;
+          wait_count_r[c] <= wait_load;
+        end else if (wait_r[c]) begin
+          wait_count_r[c] <= wait_count_r[c] - 1'b1;
+          if (arm[c]) wait_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   logic take;
   logic [LANE_CH_W-1:0] take_ch;
   logic take_half;
@@ -63,7 +104,7 @@ module sd_tune_collect
   ready_t push_entry;
 
   assign take_ch = i_chan.channel;
-  assign take = i_chan.valid && i_take_en[take_ch];
+  assign take = i_chan.valid && i_take_en[take_ch] && !(wait_r[take_ch] && wait_cold_r[take_ch]);
   assign take_half = wr_half_r[take_ch];
   assign take_index = wr_index_r[take_ch];
   assign take_flag = mark_r[take_ch];
@@ -105,13 +146,15 @@ module sd_tune_collect
       busy_nxt[rd_ch_r][rd_half_r] = 1'b0;
     end
 
-    // A sample in the clock of the request belongs before it. A cold request
+    // A sample in the clock of arming belongs before the mark. A cold request
     // drops the partial block, so the marked sample starts a block.
-    if (i_open_valid) begin
-      mark_nxt[i_open_channel] = 1'b1;
-      mark_cold_nxt[i_open_channel] = i_open_cold;
-      if (i_open_cold) begin
-        wr_index_nxt[i_open_channel] = '0;
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      if (arm[c]) begin
+        mark_nxt[c] = 1'b1;
+        mark_cold_nxt[c] = wait_cold_r[c];
+        if (wait_cold_r[c]) begin
+          wr_index_nxt[c] = '0;
+        end
       end
     end
   end
@@ -257,6 +300,10 @@ module sd_tune_collect
   a_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !busy_r[take_ch][take_half])
   else $error("tune buffer overrun: channel %0d half %0d", take_ch, take_half);
+
+  a_one_request_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_open_valid |-> !wait_r[i_open_channel] && !mark_r[i_open_channel]);
 
   a_ready_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,6 +19,18 @@ package sd_tune_pkg;
   localparam int unsigned OUT_FIFO_DEPTH = 8;
   localparam int unsigned READY_DEPTH = 16;
 
+  // Opening instant to marked sample. A channel sample of slot s reaches the
+  // tuner 121.5 + s clocks after its signal instant (prototype group delay
+  // 95.5, sd_fe and sd_chan pipeline 26), and the request comes in the clock
+  // of the truncated opening time, so the mark waits 122 + s clocks plus a
+  // per-rate offset. The offset centres the error of the halfband cascade,
+  // which moves the mark of a cold opening back by 0, 0, 2, 2 and 10 channel
+  // samples at d = 0 to 4.
+  localparam int unsigned MARK_WAIT_W = 8;
+  localparam int unsigned CHAN_DELAY = 122;
+  localparam int MARK_OFFSET[5] = '{-4, -4, 12, 12, 76};
+  localparam int unsigned CHAN_SLOT[LANE_CHANNELS] = '{0, 4, 2, 6, 1, 5, 3, 7};
+
   // Clock of each event within the block, counted from the dispatch slot
   localparam int unsigned T_NCO_READ = 2;
   localparam int unsigned T_NCO_START = 4;

@@ -57,6 +57,12 @@ module tb;
   longint unsigned mark_taken[LANE_CHANNELS];  // cycle of the marked sample
   bit mark_pending[LANE_CHANNELS];
   int mark_decim[LANE_CHANNELS];
+  // A request marks the first sample taken at or after its arming clock, and
+  // a cold one stops the channel's intake until then.
+  bit mark_waiting[LANE_CHANNELS];
+  longint unsigned mark_arm[LANE_CHANNELS];
+  longint unsigned mark_request[LANE_CHANNELS];
+  open_req_t mark_req[LANE_CHANNELS];
   longint unsigned marker_latency[5];
   int unsigned items_out[LANE_CHANNELS];
 
@@ -82,12 +88,27 @@ module tb;
     chan.data <= source[channel].sample(sample_count[channel]);
     if (rst_n && feed_next[channel] && active_next[channel]) begin
       cplx_t value;
-      if (mark_pending[channel]) begin
-        mark_taken[channel]   = total_cycles;
-        mark_pending[channel] = 1'b0;
+      bit held;
+      held = 1'b0;
+      if (mark_waiting[channel]) begin
+        if (cycle >= mark_arm[channel]) begin
+          mark_waiting[channel] = 1'b0;
+          mark_pending[channel] = 1'b1;
+          $fdisplay(log_fd, "O %0d %0d %0d %0d", mark_req[channel].desc.carrier,
+                    mark_req[channel].cold, decim_of(mark_req[channel].desc.cfg.sym_period),
+                    $signed(mark_req[channel].desc.cfg.nco_freq));
+        end else if (mark_req[channel].cold && cycle > mark_request[channel]) begin
+          held = 1'b1;
+        end
       end
-      value = source[channel].sample(sample_count[channel]);
-      $fdisplay(log_fd, "I %0d %0d %0d", channel, int'(value.re), int'(value.im));
+      if (!held) begin
+        if (mark_pending[channel]) begin
+          mark_taken[channel]   = total_cycles;
+          mark_pending[channel] = 1'b0;
+        end
+        value = source[channel].sample(sample_count[channel]);
+        $fdisplay(log_fd, "I %0d %0d %0d", channel, int'(value.re), int'(value.im));
+      end
     end
     sample_count[channel]++;
 
@@ -95,11 +116,13 @@ module tb;
       open_req_t request;
       request = open_queue.pop_front();
       open <= request;
-      $fdisplay(log_fd, "O %0d %0d %0d %0d", request.desc.carrier, request.cold, decim_of(
-                request.desc.cfg.sym_period), $signed(request.desc.cfg.nco_freq));
       expect_desc[request.desc.carrier[LANE_CH_W-1:0]].push_back(request.desc);
       expect_cold[request.desc.carrier[LANE_CH_W-1:0]].push_back(request.cold);
-      mark_pending[request.desc.carrier[LANE_CH_W-1:0]] = 1'b1;
+      mark_waiting[request.desc.carrier[LANE_CH_W-1:0]] = 1'b1;
+      mark_request[request.desc.carrier[LANE_CH_W-1:0]] = cycle;
+      mark_arm[request.desc.carrier[LANE_CH_W-1:0]] = cycle + mark_delay(
+          request.desc.carrier[LANE_CH_W-1:0], int'(decim_of(request.desc.cfg.sym_period)));
+      mark_req[request.desc.carrier[LANE_CH_W-1:0]] = request;
       mark_decim[request.desc.carrier[LANE_CH_W-1:0]] = int'(decim_of(request.desc.cfg.sym_period));
     end else begin
       open.valid <= 1'b0;
@@ -248,6 +271,17 @@ module tb;
     return (real'($urandom_range(0, 3600)) - 1800.0) * 1.0e3;
   endfunction
 
+  // Clocks from a request to the first clock whose sample carries the opening
+  // instant, from the sd_chan timing: a channel sample leaves 121.5 + slot
+  // clocks after its signal instant, the request comes in the clock of the
+  // truncated opening time, and the halfband cascade moves a cold mark back by
+  // 0, 0, 2, 2 and 10 channel samples, which the rate offset centres.
+  function automatic int mark_delay(input int channel, input int decim);
+    int slot  [8] = '{0, 4, 2, 6, 1, 5, 3, 7};
+    int offset[5] = '{-4, -4, 12, 12, 76};
+    return 122 + offset[decim] + slot[channel];
+  endfunction
+
   function automatic int random_decim();
     return int'($urandom_range(0, 4));
   endfunction
@@ -263,6 +297,7 @@ module tb;
       expect_desc[c].delete();
       expect_cold[c].delete();
       mark_pending[c] = 1'b0;
+      mark_waiting[c] = 1'b0;
     end
     wait_clocks(length);
     cycle = 0;
