@@ -2,43 +2,43 @@
 module sd_bdm
   import sd_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
     // ADC samples, one complex sample per clock
-    input  logic [ADC_W-1:0]      i_adc_i,
-    input  logic [ADC_W-1:0]      i_adc_q,
-    input  logic                  i_sf_strobe,
+    input  logic [       ADC_W-1:0] i_adc_i,
+    input  logic [       ADC_W-1:0] i_adc_q,
+    input  logic                    i_sf_strobe,
     // APB4 slave
-    input  logic                  i_psel,
-    input  logic                  i_penable,
-    input  logic                  i_pwrite,
-    input  logic [APB_ADDR_W-1:0] i_paddr,
-    input  logic [APB_DATA_W-1:0] i_pwdata,
-    input  logic [3:0]            i_pstrb,
-    output logic [APB_DATA_W-1:0] o_prdata,
-    output logic                  o_pready,
-    output logic                  o_pslverr,
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [             3:0] i_pstrb,
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr,
     // AXI4 write master
-    output logic [AXI_ID_W-1:0]   o_awid,
-    output logic [AXI_ADDR_W-1:0] o_awaddr,
-    output logic [7:0]            o_awlen,
-    output logic [2:0]            o_awsize,
-    output logic [1:0]            o_awburst,
-    output logic [3:0]            o_awcache,
-    output logic [2:0]            o_awprot,
-    output logic                  o_awvalid,
-    input  logic                  i_awready,
-    output logic [AXI_DATA_W-1:0] o_wdata,
-    output logic [AXI_STRB_W-1:0] o_wstrb,
-    output logic                  o_wlast,
-    output logic                  o_wvalid,
-    input  logic                  i_wready,
-    input  logic [AXI_ID_W-1:0]   i_bid,
-    input  logic [1:0]            i_bresp,
-    input  logic                  i_bvalid,
-    output logic                  o_bready,
+    output logic [    AXI_ID_W-1:0] o_awid,
+    output logic [  AXI_ADDR_W-1:0] o_awaddr,
+    output logic [             7:0] o_awlen,
+    output logic [             2:0] o_awsize,
+    output logic [             1:0] o_awburst,
+    output logic [             3:0] o_awcache,
+    output logic [             2:0] o_awprot,
+    output logic                    o_awvalid,
+    input  logic                    i_awready,
+    output logic [  AXI_DATA_W-1:0] o_wdata,
+    output logic [  AXI_STRB_W-1:0] o_wstrb,
+    output logic                    o_wlast,
+    output logic                    o_wvalid,
+    input  logic                    i_wready,
+    input  logic [    AXI_ID_W-1:0] i_bid,
+    input  logic [             1:0] i_bresp,
+    input  logic                    i_bvalid,
+    output logic                    o_bready,
     // status
-    output logic                  o_irq,
+    output logic                    o_irq,
     output logic [NUM_CARRIERS-1:0] o_carrier_active
 );
 
@@ -202,6 +202,25 @@ module sd_bdm
       .o_bready       (o_bready)
   );
 
+  // LATE CORRECTIONS
+  // Both lanes can discard a correction in the same clock, while the counter
+  // takes one event per clock, so the surplus is counted in later clocks.
+  localparam int unsigned LATE_W = 2;
+
+  logic [LATE_W-1:0] late_pending_r;
+  logic [  LATE_W:0] late_total;
+
+  assign late_total = (LATE_W + 1)'(late_pending_r) + (LATE_W + 1)'(late_corr[0]) +
+      (LATE_W + 1)'(late_corr[1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_pending_r <= '0;
+    end else if (late_total != '0) begin
+      late_pending_r <= LATE_W'(late_total - 1'b1);
+    end
+  end
+
   // INTERRUPT EVENTS
   always_comb begin
     events = '0;
@@ -212,8 +231,8 @@ module sd_bdm
     events.dropped = dropped;
     events.bus_error = bus_error;
     events.power_ready = fe_power_ready;
-    events.late_correction = |late_corr;
-    events.missed = miss[0].valid | miss[1].valid;
+    events.late_correction = late_total != '0;
+    events.missed = rec_written && !detected && !dropped;
     events.detected = detected;
   end
 
@@ -255,5 +274,17 @@ module sd_bdm
   );
 
   assign o_carrier_active = active;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_late_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_total <= (LATE_W + 1)'(2 ** LATE_W));
+  a_missed_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      detected || dropped |-> rec_written && !(detected && dropped));
+`endif
 
 endmodule
