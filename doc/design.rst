@@ -43,6 +43,7 @@ Plan and apertures
   A carrier's settings (rate, NCO, roll-off, loop gains, window, LLR width) are banked with the plan, because a rate change must take effect for exactly the bursts that were planned with it.
 * The bank of a superframe is decided ``BANK_LEAD`` clocks before its start.
   A switch requested before that instant takes effect at that superframe, and a later one at the following superframe.
+  A switch requested while RUN is clear applies from superframe 0.
   From the request until the switch the shadow bank refuses writes.
 * Entries of a carrier are stored in time order, and a segment table gives each carrier's first entry and count.
   sd_btp prefetches the next entry of each carrier only, so it never searches.

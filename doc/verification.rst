@@ -22,7 +22,7 @@ The top-level testbench (``dv/top``, module ``tb``) wraps ``sd_bdm`` with the pa
    * - signal generator (``signal_gen``)
      - composite 64 Msps input, AWGN, DC offset, 12-bit quantizer
    * - predictor
-     - superframe times, tickets, sequence numbers, identities and allowed outcomes of every record
+     - superframe times, tickets, sequence numbers, identities, plan errors and allowed outcomes of every record
    * - APB driver
      - register accesses, drives on the falling edge and samples PREADY on the rising edge
    * - AXI slave memory
@@ -43,12 +43,15 @@ Time reference
 ^^^^^^^^^^^^^^
 
 RUN is written by APB.
-We take the time base of the clock that completes that write as t_w, and the first superframe start as t_sf(0) = t_w + 1 + 16,384.
-Symbol S of superframe n then starts at t_sf(n) + S * P, where P is SYM_PERIOD in clocks.
-A clock or two of doubt in this choice moves a burst by at most 0.1 symbol at 3.2 Msym/s, which the timing tolerance below covers.
+We take the time base of the clock that completes that write as t_w.
+RUN reads 1 from the next clock, so the first superframe starts at t_sf(0) = t_w + 1 + 16,384.
+Symbol S of superframe n then starts at t_sf(n) + S * P, where P is SYM_PERIOD in clocks, and the aperture opens (A + 20) * P earlier.
+We allow one clock of doubt in this reference in the timing check below and nothing else.
+Latency in the channelizer or anywhere else in the chain is not a tolerance, because the specification places the opening marker at the item whose signal time is the opening instant.
 
 Each test clears RUN in the first 1,024 clocks of a superframe.
 The generator never opens an aperture there, so the set of issued tickets does not depend on the exact clock of the stop.
+``top_quiesce`` clears RUN in mid-plan instead, at an instant with no opening within 256 clocks.
 
 Stimulus
 --------
@@ -59,18 +62,26 @@ Plans
 * Carriers are drawn from 0 to 7 and 9 to 15.
   A rate is a symbol period of 20 to 320 clocks (3.2 Msym/s to 200 ksym/s), either drawn from a list or uniform.
   SYM_PERIOD is the period in 16.16 and SYM_INC is 16 * 2^d / SYM_PERIOD rounded to 0.24, with d from the period.
-* The NCO offset is drawn so that the occupied band, Rs (1 + roll-off) wide, stays within 2.4 MHz of the channel centre.
+* The occupied band, Rs (1 + roll-off) wide, stays within 2.4 MHz of the channel centre, with 5% to spare.
   The model also keeps 0.3 MHz free between the bands of adjacent carriers (0 and 15 are adjacent, 7 and 9 are not), because overlapping carriers are no valid traffic.
+  NCO offsets are drawn upwards in frequency from carrier 9 to carrier 7, each between the bound that its lower neighbour sets and the highest value that still leaves every carrier above it a legal offset.
+  A new rate draw is needed only when the rates themselves cannot be placed.
 * Roll-off, modulation, UW entry (lengths 32, 48, 64 with their own thresholds), aperture 0 to 16 and length are drawn per entry.
-  The UW thresholds put a noise position at one false pass in about 1.3e5 (C/(2P) of 4.75, 5.62 and 7.27 for four, three and two segments).
 * Bursts of a carrier are placed in time order with random gaps, some with no guard at all.
   A chosen share of entries breaks the payload rule or overlaps its predecessor, and a chosen share carries no signal.
 * The first aperture of every carrier opens at least 1,024 clocks after the superframe start.
 * Loop gains are fixed (TIM_KP 6, TIM_KI 12, CAR_KP 4, CAR_KI 9) and the window is 30 degrees, clamped by the block for 8PSK.
   WIN_TRACK and the LLR width are drawn where a test asks for it.
 
+The UW thresholds follow from the false-detection target.
+For noise alone C/(2P) is Gamma(n)/n over n segments, and we program T = 2x / L with x = 5.17, 6.16 and 8.03 for four, three and two segments.
+This gives one false pass in about 5.6e5 noise positions.
+An aperture of 16 symbols has 70 positions, so 2,000 noise-only apertures expect about 0.25 false detections, well inside the limit of 2.
+The expected count must sit that far below the limit, because a run of 2,000 apertures would otherwise fail a correct block by chance.
+
 Programming follows ``interface.rst``: CTRL cleared, SF_LEN, FE_CTRL (DC_SHIFT 12), the UW table, the record ring (64 records), one LLR ring per carrier (32 KB unless the test says otherwise), IRQ_ENABLE, the counters cleared, then all 16 carrier settings, all 16 segment words and the entries of the shadow bank, PLAN_SWITCH and RUN.
 Every carrier's settings and segment word are written, because the RAM-backed windows start unwritten.
+The switch is requested before RUN rises, so the bank decided for superframe 0 is the new one.
 
 Signal
 ^^^^^^
@@ -78,10 +89,16 @@ Signal
 Each burst is its UW followed by random payload bits, mapped with the constellations of ``interface.rst`` and shaped by a root-raised-cosine pulse of the carrier's roll-off (8 symbols each side, unit energy).
 For every burst the model draws:
 
-* the true UW start at S + delta + tau symbols, with delta from -A to A and tau from -0.5 to 0.5, clipped so that the start stays within S - A to S + A;
+* the true UW start at S + x symbols, with x from -A to A (-0.5 to 0.5 for A = 0), or exactly -A or A where a test asks for the aperture edge;
 * a frequency offset within 1% of the symbol rate, a phase, and a gain step of up to 2 dB either way;
 * on carriers that a test marks as strong, 10 dB more power than their neighbours;
 * on request, a phase walk in the payload of 0.17 cycles (61 degrees) in total, more than pi/4.
+
+Two bursts of one carrier are never on air at once, for the same reason as the gap between carriers.
+A burst never starts before the true end of the carrier's previous sent burst.
+When it could come within 4 symbols of that end, it continues the previous burst's symbol grid after a whole number of free symbols, as the next slot of one terminal would, so no intersymbol interference arises between the two.
+Before drawing x, the model looks ahead at the carrier's later entries and caps x so that each of them still fits inside its own aperture.
+A test fails if the model ever has to let two bursts overlap.
 
 A burst's Es/N0 is amplitude^2 * P / N0 with N0 the complex noise power per ADC sample (24 LSB rms by default).
 The carrier sits at c * 4 MHz, or (c - 16) * 4 MHz for c from 9, plus its programmed NCO offset as the 0.32 register value gives it.
@@ -91,7 +108,8 @@ Record prediction
 -----------------
 
 The predictor walks the superframes that a test runs and every entry of the bank in force for each one.
-An entry whose start lies at or past the next superframe start, or whose modulation is reserved, is a plan error and gets no ticket.
+Superframes can be added while a test runs (``top_plan_switch`` adds those of the new bank once the switch is requested), and each carrier's history carries over.
+An entry is a plan error and gets no ticket when its UW start lies at or past the next superframe start, its modulation or UW length is reserved, its aperture exceeds 16, or its carrier differs from its segment's.
 A disabled carrier gets no tickets.
 Every other entry whose aperture opens while RUN is set takes the carrier's next sequence number, and its allowed outcome is:
 
@@ -100,9 +118,9 @@ Every other entry whose aperture opens while RUN is set takes the carrier's next
 
    * - case
      - expected record
-   * - start before the end of the carrier's previous open burst
+   * - start before the end (S + length) of the carrier's previous opened burst
      - dropped, plan conflict
-   * - chain settings differ from the previous burst, opening before that burst's end
+   * - chain settings differ from the previous opened burst while the carrier is active
      - dropped, plan conflict
    * - payload below 32 symbols
      - dropped, payload rule
@@ -110,14 +128,24 @@ Every other entry whose aperture opens while RUN is set takes the carrier's next
      - detected
    * - no signal sent
      - missed
-   * - in ``top_axi_drop``, the carrier behind the AXI hold
-     - detected, or dropped for LLR space or LLR overflow
-   * - in ``top_axi_drop``, the carrier with an injected SLVERR
+   * - in ``top_axi_drop``, burst 1 of carrier 2 (AXI held during its payload)
+     - detected, or dropped for LLR overflow
+   * - in ``top_axi_drop``, burst 2 of carrier 2 (header during the hold)
+     - dropped for LLR space
+   * - in ``top_axi_drop``, other bursts whose payload meets the hold
+     - detected, or dropped for LLR overflow
+   * - in ``top_axi_drop``, carrier 12 without a ring
+     - dropped for LLR space
+   * - in ``top_axi_drop``, carrier 5 with an injected SLVERR
      - detected, or dropped for bus error (exactly one)
    * - in ``top_detect``
      - detected or missed, counted
 
-Tests avoid a changed chain setting whose opening falls after the previous burst's nominal end but before the carrier's enable has fallen, because the model cannot tell when the block's active bit falls.
+The model cannot see the active bits, so it bounds them.
+A carrier is surely active at an opening while its previous opened burst still needs the lane, which lasts at least to the burst's true end plus 3 symbols when it carries signal, and to S + A + L symbols when it does not.
+The carrier is surely inactive once every opened burst's feed need (the opening plus (2F + 2A + 2 + length) * P) lies 8,192 clocks in the past, which covers the readout of a full estimator ring and the filters.
+An opening between the two bounds is cold or warm depending on the block.
+A chain-setting change there has no single expected outcome, so the test fails with a message instead of guessing, and the tests avoid the case.
 
 Checks
 ------
@@ -136,19 +164,21 @@ Records are checked exactly for identity, order and status, and within tolerance
    * - superframe, entry, bank, ID_VALID
      - as predicted, ID_VALID set (drop-run records: ID_VALID 0 and every other field zero but RING_NEXT)
    * - modulation, LLR6, LLR length
-     - for detected records: the entry's modulation and width, and bits-per-symbol * payload LLRs (bytes for 6-bit, half rounded up for 4-bit)
+     - for detected bursts and bursts dropped after detection (reasons 4 to 7): the entry's modulation and width. LLR length bits-per-symbol * payload LLRs for detected bursts (bytes for 6-bit, half rounded up for 4-bit) and 0 for dropped ones
+   * - fields without a detection
+     - for missed bursts and bursts dropped at issue: estimates, metric, modulation, LLR6, LLR length and LLR offset all 0
    * - LLR offset and RING_NEXT
-     - the offset equals the carrier's previous RING_NEXT, RING_NEXT is the offset plus the allocation rounded to 8 bytes modulo the ring size, and RING_NEXT does not move for a record without allocation
-   * - estimates, metric, LLR length on other records
-     - zero for missed records and bursts dropped at issue, LLR length zero for every dropped burst
+     - with an allocation (detected, LLR overflow, bus error, and ring overflow when RING_NEXT moved): the offset equals the carrier's previous RING_NEXT and RING_NEXT is the offset plus the allocation rounded to 8 bytes, modulo the ring size. Without one: RING_NEXT unchanged and the offset 0. A carrier without a ring reports 0 in both
    * - LLRs
      - a negative LLR decides 1, a zero LLR counts as an error
    * - frequency
      - within 5 * sqrt(2) * sigma + 3e-4 cycles per symbol, sigma = sqrt(6 / (Es/N0 * L (L^2 - 1))) / 2 pi
    * - phase
      - after removing one constant per carrier, within 5 * sqrt(2) * sigma + 3 degrees, sigma^2 = (4L - 2) / (L (L + 1)) / (2 Es/N0), on carriers with NCO 0 only
-   * - timing and start offset
-     - timing in (-0.5, 0.5], and start offset / 2 + timing within 0.75 symbol of delta + tau
+   * - timing
+     - in (-0.5, 0.5]
+   * - start offset
+     - see below
    * - amplitude
      - after removing one gain per carrier, within 1 dB + 2 * 20 log10(1 + 5 / sqrt(2 L Es/N0))
    * - Es/N0
@@ -158,16 +188,24 @@ Records are checked exactly for identity, order and status, and within tolerance
    * - bit errors per burst
      - at most 5 * n * BER(Es/N0 - 2 dB) where a test is strict (zero in practice at the SNRs used)
    * - cycle slip
-     - more than an eighth of the second half of a payload wrong fails every test
+     - more than an eighth of the second half of a payload wrong, where BER(Es/N0 - 2 dB) is below 1%, fails every test
+
+The start offset and the timing are checked together, as the specification relates them.
+The record places the UW start at D = round(start offset / 2 - timing) + timing symbols on the on-time grid, which is the only value with D minus the timing whole and the start offset within a half symbol of 2D.
+The model knows the true start x relative to the nominal one.
+After a cold opening the on-time grid lies within half an sd_mf input sample (4 * 2^d / P symbols) of the opening instant, so D must be within that bound of x.
+After a warm opening the grid is wherever the carrier's loop left it, up to a symbol from the opening instant, so D must be within one symbol of x.
+Both bounds add 0.05 + 5 / (2 sqrt(L Es/N0)) symbols for the estimator and one clock for the time reference.
 
 The specification fixes neither the phase reference of the chain nor its gain.
 With NCO 0 the mixing in sd_tune is the identity, so the phase of a carrier differs from the model's by one constant, and we fit it from all of that carrier's bursts.
 With an NCO offset the constant changes at every cold opening by up to a quarter cycle, so we do not check phase there.
 The LLR signs check the phase of every burst to within the decision region anyway.
-The start offset and the timing are checked as a sum, because the on-time grid sits up to half a symbol from the nominal symbol times.
 
 At the end of every test the scoreboard requires all predicted records, the testbench waits for STATUS.IDLE, and the counters CNT_DETECTED, CNT_MISSED and CNT_DROPPED must equal the records seen.
 IRQ_STATUS must show the matching events, o_irq must be high, and a W1C write must clear them.
+Every test also reads SF_COUNT as all ones and STATUS.RUNNING as 0 between RUN and the first superframe.
+Failed checks are counted by kind, and each test ends with a ``SUMMARY`` line giving its verdict, its records by status and its error count.
 
 Port assertions
 ^^^^^^^^^^^^^^^
@@ -186,8 +224,9 @@ The AXI slave memory also checks that WLAST falls on beat AWLEN + 1.
 Tests
 -----
 
-Burst counts are scaled to a few minutes of simulation each.
-The counts below are for the default plusargs and seeds, and ``+frames=N`` scales most tests.
+Every test runs from random initial state (``+verilator+rand+reset+2``, fixed seed), which covers R9 throughout.
+The counts below are for the default plusargs and seed, and ``+frames=N`` scales most tests.
+Each test takes about a minute of wall time or less on one core (``top_detect`` is the longest).
 
 .. list-table::
    :header-rows: 1
@@ -197,7 +236,7 @@ The counts below are for the default plusargs and seeds, and ``+frames=N`` scale
      - review
    * - ``top_smoke``
      - 15 carriers at 1 Msym/s, QPSK, roll-off 0.25, 96 to 320 symbols, half of them back to back, odd carriers 10 dB up, NCO offsets on odd carriers, 30% stalls on AW, W and B, two superframes. Every record and LLR sign, ID, STATUS after reset, PSLVERR outside the map
-     - R1, R9
+     - R1
    * - ``top_reset``
      - reset during a write burst with the memory's channels reset too, an APB read of ID that starts in the first clock after reset, then a clean checked run
      - R4
@@ -206,21 +245,21 @@ The counts below are for the default plusargs and seeds, and ``+frames=N`` scale
      - R4
    * - ``top_miss``
      - a third of the apertures without signal give missed records in order, with payload-rule and overlap drops mixed in
-     - R3 (order)
+     - none (record order)
    * - ``top_axi_drop``
-     - carrier 2 at 3.2 Msym/s 8PSK with an 8 KB ring, AXI held for 40,000 clocks; at least one of its bursts dropped while six slow carriers lose none. One SLVERR on an LLR write of carrier 5 (one bus-error drop) and one DECERR on a record write; CNT_BUS_ERROR is 2
+     - carrier 2 at 3.2 Msym/s 8PSK with four 600 to 700-symbol bursts and a 2 KB ring. AXI held from inside burst 1 until after burst 2's header, so burst 2 must be dropped for LLR space, and burst 3 must be detected in the space that RING_NEXT hands back. Six slow carriers continue, carrier 12 has no ring (LLR space drops), one SLVERR on an LLR write of carrier 5 (one bus-error drop) and one DECERR on a record write. CNT_BUS_ERROR is 2
      - C5
    * - ``top_plan_switch``
-     - plan switch requested for superframe 2 with a 400-symbol burst straddling it (finishes under the old bank), a rate change with a long gap (no drop), a rate change opening under the old burst (plan conflict), PSLVERR while pending, STATUS.BANK and PLAN_SWITCHED, a plan error counted
-     - C3
+     - switch requested after the decision for superframe 1, so it applies at superframe 2, with a 400-symbol burst straddling the boundary (finishes under the old bank), a rate change with a long gap (no drop), a rate change opening under the old burst (plan conflict), PSLVERR while pending, a repeated request without effect, STATUS.BANK and SWITCH_PENDING in each superframe, SF_COUNT, PLAN_SWITCHED. Three plan errors per superframe of the new bank (aperture 17, start past the superframe, foreign carrier in a segment), CNT_PLAN_ERROR exactly 6 and PLAN_ERROR set
+     - C3, R2 (bursts across the boundary)
    * - ``top_b2b``
-     - every burst back to back with no guard, A = 16, 96 symbols, 3.2 and 2 Msym/s
-     - R1, R6
+     - every burst back to back with no guard, A = 16, 96 symbols, 3.2 and 2 Msym/s on all 15 carriers, mostly warm openings
+     - R1, R6, C1
    * - ``top_edge``
-     - every true UW start at S - A or S + A
-     - R2
+     - every true UW start at S - A or S + A, rates of 32 to 320 clocks per symbol, so d = 0, 1, 2 and 4 share a lane
+     - C2
    * - ``top_walk``
-     - QPSK at 16 dB with a 61-degree phase walk over each 512-symbol payload, no slip and no bit error
+     - QPSK at 16 dB with a 61-degree phase walk over each 512-symbol payload, both window modes, no slip and no bit error
      - R5
    * - ``top_ber``
      - target, below
@@ -230,7 +269,7 @@ The counts below are for the default plusargs and seeds, and ``+frames=N`` scale
      - R8
    * - ``top_phase``
      - target, below
-     - R5
+     - none
    * - ``top_power``
      - target, below
      - R10
@@ -254,34 +293,46 @@ The model runs alone in ``dv/model_selftest`` (``make test``, no RTL).
    * - ``model_awgn``
      - QPSK at Eb/N0 4 dB over 38,400 bits within 15% of theory, noise power within 2% of its setting
    * - ``model_predict``
-     - a hand-worked plan: sequence numbers, superframes, entry indices, back to back, overlap, payload rule, no signal, a disabled carrier, a burst running past the superframe end, two plan errors, opening time
+     - a hand-worked plan scheduled one superframe at a time: sequence numbers, superframes, entry indices, back to back, overlap, payload rule, no signal, a disabled carrier, a burst running past the superframe end, eight plan errors of four kinds, opening time, cold openings
+   * - ``model_scoreboard``
+     - ideal records and LLRs encoded per the interface pass, and flipped bits, a wrong sequence number, a wrong RING_NEXT, a UW start two symbols late and missing records are caught
+   * - ``model_plan``
+     - 300 rate and offset draws of four kinds are spectrally clean, and 20 power plans load every carrier to 25% with lengths in range, the payload rule kept, no overlap, no opening in the quiet start and no burst past the superframe
 
 Targets
 -------
 
 Each target prints one line ``FIGURE name value target``.
+The measured column gives the figure of the last run of the named make target on the current RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - target
-     - test and figure
+     - figure and make target
      - how it is measured
+     - measured
    * - uncoded QPSK BER at Eb/N0 7 dB no worse than theory at 6.5 dB (1.40e-3)
-     - ``top_ber``, ``top_ber_qpsk_ebn0_7db``
+     - ``top_ber_qpsk_ebn0_7db``, ``make test-top_ber``
      - 15 carriers at 2 Msym/s, 64-symbol UW and 512-symbol payloads, random phase, fractional timing and offset within 1% of Rs. The odd carriers are measured at Es/N0 10.01 dB while the even ones are 10 dB stronger. Two superframes of 131,072 clocks give about 100,000 measured bits
+     - 1.18e-3
    * - 99% detection at Es/N0 2 dB with a 64-symbol UW, at most 2 false detections in 2,000 noise-only apertures
-     - ``top_detect``, ``top_detect_pd_esn0_2db`` and ``top_detect_false`` (per 2,000)
-     - 96-symbol bursts back to back with A = 16 at 3.2 and 2 Msym/s on all carriers, 60% of the apertures without signal, six superframes. A smaller run than 2,000 noise apertures is scaled and says so in the log
+     - ``top_detect_pd_esn0_2db`` and ``top_detect_false`` (per 2,000), ``make test-top_detect``
+     - 96-symbol bursts back to back with A = 16 at 3.2 and 2 Msym/s on all carriers, 60% of the apertures without signal, nine superframes giving 1,458 bursts and 2,187 noise-only apertures. A run with fewer than 2,000 noise-only apertures fails
+     - 1.000, 0
    * - residual phase error at most 3 degrees RMS on QPSK at Es/N0 10 dB
-     - ``top_phase``, ``top_phase_uw_rms_deg_esn0_10db``
+     - ``top_phase_uw_rms_deg_esn0_10db``, ``make test-top_phase``
      - phase of the UW estimate at the UW centre against the sent phase, after each carrier's constant, NCO 0 on every carrier. Cycle slips and bit errors are counted from the LLR signs
+     - 2.25
    * - active bit on at most 35% of cycles at a 25% plan load
-     - ``top_power``, ``top_power_active_max``
-     - seven carriers with lengths 64 to 4,096 and apertures 0 to 16 loading exactly 25% of one superframe of 262,144 clocks, counted over that superframe. Eight carriers with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, reported without a target
+     - ``top_power_active_max``, ``make test-top_power``
+     - seven carriers at 3.2 Msym/s with lengths drawn from 64 to 4,096 (one burst of each end included) and apertures from 0 to 16 (both ends included), each loading exactly 25% of one superframe of 524,288 clocks. The active cycles of that superframe's bursts, counted until the last active bit falls after the stop, over the superframe's length. Eight carriers at 2 Msym/s with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, reported without a target
+     - 0.262 (64 symbols only: 0.417)
 
 The LLRs of a QPSK burst at 10 dB sit at or near saturation in both widths, so the tracker's own phase error cannot be read from them at the ports.
 ``top_phase`` therefore measures the estimator, which sets the tracker's starting point, and not the tracker's loop jitter.
+The power plan puts the full-range carriers at the highest rate, where the fill time, the window and the pipeline cost the most cycles per symbol.
+Its 64-symbol carriers run at 2 Msym/s, because two adjacent carriers at 3.2 Msym/s cannot keep the 0.3 MHz gap.
 
 Cover points
 ------------
@@ -297,9 +348,12 @@ The scoreboard counts cover points and prints them as ``COVER name count``:
 Not covered at the top level
 ----------------------------
 
-* The external superframe strobe (SF_EXT) is not exercised.
+* The external superframe strobe (SF_EXT) and its plan errors are not exercised.
 * Queue-full drops and drop runs are not forced, because a full record ring would be needed for long enough to fill a queue of four.
-  The record sequencer's rules are left to its own tests.
+  The record sequencer's rules (R3, C6) are left to its own tests.
+* No top-level entry opens in the previous superframe, because the generator keeps the first 1,024 clocks of a superframe free of openings.
 * The REC_RD and LLR_RD races with hardware writes are not targeted.
 * Late timing corrections (CNT_LATE_CORR) and ring overflow in sd_est are not forced.
+* Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
 * Byte strobes on APB writes are not exercised.
+* STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.

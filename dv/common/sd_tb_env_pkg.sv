@@ -447,13 +447,16 @@ package sd_tb_env_pkg;
     est_sample est[$];
     int max_report = 30;
     int cover_hits[string];
+    int failed_checks[string];  // errors per kind of check
 
     function new(predictor pred);
       this.pred = pred;
     endfunction
 
-    function void error(string msg);
+    function void error(string msg, string kind = "other");
       errors++;
+      if (failed_checks.exists(kind)) failed_checks[kind]++;
+      else failed_checks[kind] = 1;
       if (errors <= max_report) $display("ERROR: %s", msg);
     endfunction
 
@@ -488,62 +491,128 @@ package sd_tb_env_pkg;
       return 1.5 + 5.0 * 4.343 * $sqrt(1.0 / b.uw_len);
     endfunction
 
+    // Estimator noise on the timing, and one clock of doubt in the time reference
+    function real timing_tol(tx_burst b);
+      real es = undb(b.esn0_db);
+      return 0.05 + 5.0 / (2.0 * $sqrt(b.uw_len * es)) + 1.0 / b.period;
+    endfunction
+
+    // Half an sd_mf input sample in symbols: the on-time grid's distance from
+    // the opening instant after a cold opening
+    function real grid_tol(tx_burst b);
+      return 4.0 * (2.0 ** decim_of_period(b.cfg.sym_period)) / b.period;
+    endfunction
+
     function int allowed_bit_errors(tx_burst b);
       real ber = theory_ber(b.entry.modulation, b.esn0_db - 2.0);
       return int'($floor(5.0 * ber * b.llr_count()));
     endfunction
 
+    // What was sent in a burst, and the distance in symbols from the true end
+    // of the carrier's previous sent burst and to the true start of its next
+    function string neighbours(tx_burst b);
+      real earlier = 1.0e9;
+      real later = 1.0e9;
+      string mods[3] = '{"pi/2-BPSK", "QPSK", "8PSK"};
+      string opening = "possibly warm";
+      if (b.cold) opening = "cold";
+      foreach (pred.bursts[b.carrier][i]) begin
+        tx_burst o = pred.bursts[b.carrier][i];
+        if (o == null || o == b || !o.present) continue;
+        if (o.t0 < b.t0 && (b.t0 - o.t0 - o.nsym * o.period) / b.period < earlier)
+          earlier = (b.t0 - o.t0 - o.nsym * o.period) / b.period;
+        if (o.t0 > b.t0 && (o.t0 - b.t0 - b.nsym * b.period) / b.period < later)
+          later = (o.t0 - b.t0 - b.nsym * b.period) / b.period;
+      end
+      return $sformatf(
+          "%s, %.1f clocks per symbol, %0d symbols, UW %0d, A %0d, start %.2f, frequency %.4f, %s opening, gaps %s and %s symbols",
+          mods[b.entry.modulation],
+          b.period,
+          b.nsym,
+          b.uw_len,
+          b.entry.aperture,
+          b.delta + b.tau,
+          b.f_off,
+          opening,
+          (earlier > 1.0e8) ? "-" : $sformatf(
+              "%.1f", earlier
+          ),
+          (later > 1.0e8) ? "-" : $sformatf(
+              "%.1f", later
+          )
+      );
+    endfunction
+
     function void check_estimates(rec_item r, tx_burst b);
       real f_true = b.f_off;
-      real combined = r.start_offset / 2.0 + r.timing;
       real offset_true = b.delta + b.tau;
+      // The record places the UW start at D on the on-time grid: the start
+      // offset is within a half symbol of 2D and D minus the timing is whole.
+      real d_grid = $floor(r.start_offset / 2.0 - r.timing + 0.5) + r.timing;
+      real grid = b.cold ? grid_tol(b) : 1.0;
       real snr_true = b.esn0_db;
       real snr_floor = 25.0;
       est_sample e = new();
       if (fabs(r.freq - f_true) > freq_tol(b))
         error($sformatf(
-              "carrier %0d seq %0d: frequency %.5f, sent %.5f, tolerance %.5f cycles/symbol",
+              "carrier %0d seq %0d: frequency %.5f, sent %.5f, tolerance %.5f cycles/symbol (%s)",
               r.carrier,
               r.seq,
               r.freq,
               f_true,
               freq_tol(
                   b
+              ),
+              neighbours(
+                  b
               )
-              ));
+              ), "frequency");
       if (r.timing <= -0.5 - 1.0 / 32768.0 || r.timing > 0.5 + 1.0 / 32768.0)
         error($sformatf(
-              "carrier %0d seq %0d: timing %.4f outside (-0.5, 0.5]", r.carrier, r.seq, r.timing));
-      if (fabs(combined - offset_true) > 0.75)
+              "carrier %0d seq %0d: timing %.4f outside (-0.5, 0.5]", r.carrier, r.seq, r.timing),
+              "timing");
+      if (fabs(d_grid - offset_true) > grid + timing_tol(b))
         error($sformatf(
-              "carrier %0d seq %0d: start offset %0d half symbols and timing %.3f give %.3f, sent %.3f symbols",
+              "carrier %0d seq %0d: start offset %0d half symbols and timing %.3f put the UW start at %.3f symbols, sent at %.3f (%s; tolerance %.3f)",
               r.carrier,
               r.seq,
               r.start_offset,
               r.timing,
-              combined,
-              offset_true
-              ));
+              d_grid,
+              offset_true,
+              neighbours(
+                  b
+              ),
+              grid + timing_tol(
+                  b
+              )
+              ), "start offset");
       if (snr_true > snr_floor) begin
         if (r.snr_db < snr_floor - snr_tol_db(b))
           error($sformatf(
-                "carrier %0d seq %0d: Es/N0 %.2f dB, sent %.2f dB",
+                "carrier %0d seq %0d: Es/N0 %.2f dB, sent %.2f dB (%s)",
                 r.carrier,
                 r.seq,
                 r.snr_db,
-                snr_true
-                ));
+                snr_true,
+                neighbours(
+                    b
+                )
+                ), "Es/N0");
       end else if (fabs(r.snr_db - snr_true) > snr_tol_db(b))
         error($sformatf(
-              "carrier %0d seq %0d: Es/N0 %.2f dB, sent %.2f dB, tolerance %.2f",
+              "carrier %0d seq %0d: Es/N0 %.2f dB, sent %.2f dB, tolerance %.2f (%s)",
               r.carrier,
               r.seq,
               r.snr_db,
               snr_true,
               snr_tol_db(
                   b
+              ),
+              neighbours(
+                  b
               )
-              ));
+              ), "Es/N0");
       if (r.metric + 1.0 / 256.0 < pred.uw_table[b.entry.uw].threshold / 4096.0 * b.uw_len / 2.0)
         error($sformatf(
               "carrier %0d seq %0d: metric %.3f below the threshold's %.3f",
@@ -551,7 +620,7 @@ package sd_tb_env_pkg;
               r.seq,
               r.metric,
               pred.uw_table[b.entry.uw].threshold / 4096.0 * b.uw_len / 2.0
-              ));
+              ), "metric");
       e.carrier = r.carrier;
       e.seq = r.seq;
       e.phase_err = r.phase - b.phase0;
@@ -559,7 +628,8 @@ package sd_tb_env_pkg;
       e.phase_tol = phase_tol_cycles(b);
       e.amp_ratio = (b.amp > 0.0 && r.amplitude > 0) ? real'(r.amplitude) / b.amp : 0.0;
       e.amp_tol_db = amp_tol_db(b);
-      if (r.amplitude == 0) error($sformatf("carrier %0d seq %0d: amplitude 0", r.carrier, r.seq));
+      if (r.amplitude == 0)
+        error($sformatf("carrier %0d seq %0d: amplitude 0", r.carrier, r.seq), "amplitude");
       est.push_back(e);
     endfunction
 
@@ -580,7 +650,7 @@ package sd_tb_env_pkg;
       if (r.llr.size() != n) begin
         error($sformatf(
               "carrier %0d seq %0d: %0d LLRs read, expected %0d", r.carrier, r.seq, r.llr.size(), n
-              ));
+              ), "LLR count");
         return;
       end
       for (int i = 0; i < n; i++) begin
@@ -597,8 +667,11 @@ package sd_tb_env_pkg;
         bits_measured += n;
         errors_measured += errs;
       end
-      // A cycle slip turns most of the rest of the payload wrong
-      if (second_half > n / 8 && n >= 64) begin
+      // A cycle slip turns most of the rest of the payload wrong. It is told
+      // from noise only where the channel alone gives few errors.
+      if (second_half > n / 8 && n >= 64 && theory_ber(
+              b.entry.modulation, b.esn0_db - 2.0
+          ) < 0.01) begin
         slip_bursts++;
         error($sformatf(
               "carrier %0d seq %0d: %0d of %0d bits wrong in the second half, a cycle slip",
@@ -606,10 +679,10 @@ package sd_tb_env_pkg;
               r.seq,
               second_half,
               n - n / 2
-              ));
+              ), "cycle slip");
       end else if (strict_bits && errs > allowed_bit_errors(b))
         error($sformatf(
-              "carrier %0d seq %0d: %0d bit errors in %0d at Es/N0 %.1f dB, at most %0d allowed",
+              "carrier %0d seq %0d: %0d bit errors in %0d at Es/N0 %.1f dB, at most %0d allowed (%s)",
               r.carrier,
               r.seq,
               errs,
@@ -617,8 +690,11 @@ package sd_tb_env_pkg;
               b.esn0_db,
               allowed_bit_errors(
                   b
+              ),
+              neighbours(
+                  b
               )
-              ));
+              ), "bit errors");
     endfunction
 
     function void check(rec_item r);
@@ -629,11 +705,11 @@ package sd_tb_env_pkg;
       if (r.status < 3) n_status[r.status]++;
       n_reason[r.reason]++;
       if (!carrier_valid(c)) begin
-        error($sformatf("record for carrier %0d: %s", c, r.describe()));
+        error($sformatf("record for carrier %0d: %s", c, r.describe()), "order");
         return;
       end
       if (pos[c] >= pred.expected[c].size()) begin
-        error($sformatf("unexpected record %s", r.describe()));
+        error($sformatf("unexpected record %s", r.describe()), "order");
         return;
       end
       x = pred.expected[c][pos[c]];
@@ -641,18 +717,19 @@ package sd_tb_env_pkg;
       // Identity and order
       if (r.seq != x.seq) begin
         error($sformatf(
-              "carrier %0d: record seq %0d, expected %0d (%s)", c, r.seq, x.seq, r.describe()));
+              "carrier %0d: record seq %0d, expected %0d (%s)", c, r.seq, x.seq, r.describe()),
+              "order");
         return;
       end
       bit_of = outcome_bit(r.status, r.reason);
       if (r.status == 1 && r.reason != 0) bit_of = 0;
       if (r.status == 0 && r.reason != 0) bit_of = 0;
       if ((bit_of & x.allowed) == 0)
-        error($sformatf("%s, expected %s", r.describe(), x.describe()));
+        error($sformatf("%s, expected %s", r.describe(), x.describe()), "outcome");
       if (r.status == 2 && r.reason == 3 && !r.id_valid) begin
         // Drop-run record: only sequence, carrier, status, reason and RING_NEXT are set
         if (r.w[0][63:25] != 0 || r.w[1][23:0] != 0 || r.w[1][63:48] != 0 || r.w[2] != 0 || r.w[3] != 0)
-          error($sformatf("drop-run record with fields set: %s", r.describe()));
+          error($sformatf("drop-run record with fields set: %s", r.describe()), "fields");
       end else if (!r.id_valid || r.superframe != x.superframe || r.entry != x.entry || r.bank != x.bank)
         error($sformatf(
               "%s, expected identity sf %0d entry %0d bank %0d",
@@ -660,9 +737,9 @@ package sd_tb_env_pkg;
               x.superframe,
               x.entry,
               x.bank
-              ));
+              ), "identity");
       if (r.reserved != 0)
-        error($sformatf("carrier %0d seq %0d: reserved field %0d", c, r.seq, r.reserved));
+        error($sformatf("carrier %0d seq %0d: reserved field %0d", c, r.seq, r.reserved), "fields");
       if (x.burst != null && x.burst.present) begin
         n_present++;
         if (r.status == 0 || (r.status == 2 && r.reason >= 4)) n_detected_present++;
@@ -675,29 +752,47 @@ package sd_tb_env_pkg;
       sample_cover(r, x);
       if (r.status == 0) begin
         if (x.burst == null) return;
-        if (r.modulation != x.burst.entry.modulation || r.llr6 != x.burst.cfg.llr6)
-          error($sformatf(
-                "%s: modulation %0d LLR6 %0d, expected %0d %0d",
-                r.describe(),
-                r.modulation,
-                r.llr6,
-                x.burst.entry.modulation,
-                x.burst.cfg.llr6
-                ));
+        check_identity_fields(r, x.burst);
         if (r.llr_length != x.burst.llr_bytes())
           error($sformatf(
                 "%s: LLR length %0d, expected %0d", r.describe(), r.llr_length, x.burst.llr_bytes()
-                ));
+                ), "fields");
         if (x.burst.present) begin
           check_llrs(r, x.burst);
           if (check_est) check_estimates(r, x.burst);
         end
       end else if (r.status == 1 || (r.status == 2 && r.reason <= 3)) begin
-        if (r.w[2] != 0 || r.w[3] != 0 || r.llr_length != 0)
+        // No detection: no estimates, metric, modulation, LLR6 or allocation
+        if (r.w[2] != 0 || r.w[3] != 0 || r.llr_length != 0 || r.modulation != 0 || r.llr6 != 0 ||
+            r.llr_offset != 0)
           error($sformatf(
-                "%s: estimates or LLR length set on a burst without detection", r.describe()));
-      end else if (r.llr_length != 0)
-        error($sformatf("%s: dropped burst reports LLRs", r.describe()));
+                "%s: estimates, modulation, LLR6 or LLR fields set on a burst without detection",
+                r.describe()
+                ), "fields");
+      end else begin
+        // Dropped after its detection
+        if (r.llr_length != 0)
+          error($sformatf("%s: dropped burst reports LLRs", r.describe()), "fields");
+        if (r.reason == 4 && r.llr_offset != 0)
+          error($sformatf("%s: LLR offset without an allocation", r.describe()), "fields");
+        if (x.burst != null) begin
+          check_identity_fields(r, x.burst);
+          if (x.burst.present && check_est) check_estimates(r, x.burst);
+        end
+      end
+    endfunction
+
+    // Modulation and LLR width of a burst that was detected
+    function void check_identity_fields(rec_item r, tx_burst b);
+      if (r.modulation != b.entry.modulation || r.llr6 != b.cfg.llr6)
+        error($sformatf(
+              "%s: modulation %0d LLR6 %0d, expected %0d %0d",
+              r.describe(),
+              r.modulation,
+              r.llr6,
+              b.entry.modulation,
+              b.cfg.llr6
+              ), "fields");
     endfunction
 
     function void hit(string name);
@@ -718,7 +813,7 @@ package sd_tb_env_pkg;
       hit($sformatf("detected_llr%0d", b.cfg.llr6 ? 6 : 4));
       if (b.entry.aperture == 0) hit("detected_aperture_0");
       if (b.entry.aperture == 16) hit("detected_aperture_16");
-      if (b.entry.aperture > 0 && (b.delta == b.entry.aperture || b.delta == -b.entry.aperture))
+      if (b.entry.aperture > 0 && fabs(fabs(b.delta + b.tau) - b.entry.aperture) < 1.0e-6)
         hit("detected_aperture_edge");
       if (b.walk_rate != 0.0) hit("detected_phase_walk");
       if (r.seq > 0 && pos[r.carrier] >= 2) begin
@@ -737,34 +832,39 @@ package sd_tb_env_pkg;
       foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
     endfunction
 
-    // LLR allocation follows the carrier's previous record
+    // LLR allocation follows the carrier's previous record. A burst allocates
+    // when its header reaches sd_dma, so every detected burst and every burst
+    // dropped for LLR overflow or bus error has an allocation, none dropped
+    // before or for LLR space has one, and a ring overflow in sd_est may come
+    // before or after the header.
     function void check_ring(rec_item r, exp_record x);
       int c = r.carrier;
       int size = llr_size[c];
+      int bytes = (r.status == 0) ? r.llr_length : (x.burst != null) ? x.burst.llr_bytes() : 0;
+      int step = ((bytes + 7) / 8) * 8;
+      bit with_alloc = r.status == 0 || (r.status == 2 && (r.reason == 5 || r.reason == 7));
+      bit maybe_alloc = r.status == 2 && r.reason == 6;
       int expect_next;
       if (size == 0) begin
-        if (r.ring_next != 0 && alloc_known[c])
-          error($sformatf("%s: RING_NEXT moved on a carrier without a ring", r.describe()));
+        if (r.ring_next != 0 || r.llr_offset != 0)
+          error($sformatf("%s: LLR ring fields set on a carrier without a ring", r.describe()),
+                "ring");
         return;
       end
-      if (r.status == 0) begin
-        int alloc_bytes = ((r.llr_length + 7) / 8) * 8;
+      if (with_alloc || (maybe_alloc && r.ring_next != alloc[c])) begin
         if (alloc_known[c] && r.llr_offset != alloc[c])
-          error($sformatf("%s: LLR offset %0d, expected %0d", r.describe(), r.llr_offset, alloc[c]
-                ));
-        expect_next = (r.llr_offset + alloc_bytes) % size;
+          error($sformatf("%s: LLR offset %0d, expected %0d", r.describe(), r.llr_offset, alloc[c]),
+                "ring");
+        expect_next = (r.llr_offset + step) % size;
         if (r.ring_next != expect_next)
           error($sformatf("%s: RING_NEXT %0d, expected %0d", r.describe(), r.ring_next, expect_next
-                ));
+                ), "ring");
         alloc[c] = r.ring_next;
         alloc_known[c] = 1'b1;
-      end else if (r.status == 2 && r.reason >= 5) begin
-        // Space may have been allocated before the drop
-        alloc[c] = r.ring_next;
       end else if (alloc_known[c] && r.ring_next != alloc[c])
         error($sformatf(
               "%s: RING_NEXT %0d, expected %0d (no allocation)", r.describe(), r.ring_next, alloc[c]
-              ));
+              ), "ring");
     endfunction
 
     // Every predicted record has arrived
@@ -778,7 +878,7 @@ package sd_tb_env_pkg;
                 pred.expected[c].size() - pos[c],
                 pred.expected[c].size(),
                 pred.expected[c][pos[c]].describe()
-                ));
+                ), "missing record");
       end
     endfunction
 
@@ -816,7 +916,7 @@ package sd_tb_env_pkg;
                     est[i].seq,
                     d * 360.0,
                     est[i].phase_tol * 360.0
-                    ));
+                    ), "phase");
           end
           if (est[i].amp_ratio > 0.0 && n_amp > 1 && fabs(
                   db(est[i].amp_ratio) - log_gain
@@ -829,15 +929,19 @@ package sd_tb_env_pkg;
                       est[i].amp_ratio
                   ) - log_gain,
                   est[i].amp_tol_db
-                  ));
+                  ), "amplitude");
         end
       end
     endfunction
 
     function void report();
+      string kinds = "";
       $display("records %0d: detected %0d, missed %0d, dropped %0d; bits %0d, errors %0d",
                n_records, n_status[0], n_status[1], n_status[2], bits_total, bit_errors);
       report_cover();
+      foreach (failed_checks[kind])
+      kinds = {kinds, (kinds == "") ? "" : ", ", $sformatf("%s %0d", kind, failed_checks[kind])};
+      $display("scoreboard checks failed: %s", (kinds == "") ? "none" : kinds);
     endfunction
   endclass
 

@@ -16,6 +16,9 @@ package sd_model_pkg;
   localparam int PULSE_OVS = 256;  // table points per symbol
   localparam int ADC_MAX = 2047;
   localparam int OPEN_QUIET = 1024;  // clocks after a superframe start without openings
+  // Clocks after a burst's last feed need by which its lane has surely
+  // drained: 256 ring symbols read 14 clocks apart, filters and sd_map
+  localparam real LANE_DRAIN = 8192.0;
 
   typedef enum int {
     ST_DETECTED = 0,
@@ -164,10 +167,13 @@ package sd_model_pkg;
     return carrier >= 0 && carrier < 16 && carrier != 8;
   endfunction
 
-  // Detection threshold T (unsigned 4.12) for a UW length, at one false pass in
-  // about 1.3e5 noise positions: C/(2P) >= x with x = 4.75, 5.62, 7.27 for 4, 3, 2 segments
+  // Detection threshold T (unsigned 4.12) for a UW length. For noise alone
+  // C/(2P) is Gamma(n)/n over n segments, and x = 5.17, 6.16, 8.03 for 4, 3, 2
+  // segments gives one false pass in about 5.6e5 positions. An A = 16 window
+  // has 70 positions, so 2,000 noise-only apertures expect about 0.25 false
+  // detections, well inside the limit of 2 that a run of that size must meet.
   function automatic int default_threshold(int uw_len);
-    real x = (uw_len == 64) ? 4.75 : (uw_len == 48) ? 5.62 : 7.27;
+    real x = (uw_len == 64) ? 5.17 : (uw_len == 48) ? 6.16 : 8.03;
     return int'($floor(2.0 * x / uw_len * 4096.0 + 0.5));
   endfunction
 
@@ -492,6 +498,9 @@ package sd_model_pkg;
     real t_s;  // nominal UW start
     real t_open;
     real t_end;  // nominal end, t_s + length * period
+    real need_end;  // latest feed need set at the opening
+    bit cold;  // the carrier is surely inactive at the opening
+    bit collides;  // overlaps another sent burst of its carrier in true time
     bit present;  // signal sent
     int delta;  // whole-symbol start offset, -A..A
     real tau;  // fractional timing, symbols
@@ -783,52 +792,94 @@ package sd_model_pkg;
       this.sf_len = sf_len;
     endfunction
 
-    static function int adjacent_up(int c);
-      if (c == 7) return -1;
-      if (c == 15) return 0;
-      return c + 1;
-    endfunction
-
-    // Rates and NCO offsets of the used carriers, keeping each occupied band
-    // inside its channel and a gap to both neighbours
+    // Rates and NCO offsets of the used carriers. Every occupied band stays
+    // inside its channel and keeps a gap to its neighbours. The offsets are
+    // drawn upwards in frequency, each between the bound set by the carrier
+    // below and the highest value that still leaves every carrier above a
+    // legal offset, so only an infeasible rate draw needs another attempt.
     function void settings(plan_bank b);
+      int order[15] = '{9, 10, 11, 12, 13, 14, 15, 0, 1, 2, 3, 4, 5, 6, 7};
       bit used[16];
+      bit fixed_zero[16];
       foreach (k.carriers[i]) used[k.carriers[i]] = 1'b1;
-      for (int attempt = 0; attempt < 200; attempt++) begin
+      for (int attempt = 0; attempt < 100; attempt++) begin
+        real lo[15];
+        real hi[15];
+        real rise[15];  // least offset rise from the carrier below
+        real top[15];
+        bit linked[15];
+        real below = 0.0;
         bit ok = 1'b1;
+
+        // RATES
         foreach (k.carriers[i]) begin
           int c = k.carriers[i];
           carrier_setting s = b.cfg[c];
           real p;
-          real room;
           s.enable  = 1'b1;
           s.rolloff = (k.rolloff >= 0) ? k.rolloff : irange(0, 2);
           if (k.alternate && k.periods.size() > 0) p = k.periods[c%k.periods.size()];
           else if (k.periods.size() > 0) p = k.periods[irange(0, k.periods.size()-1)];
           else p = urange(20.0, 320.0);
           s.set_period(p);
-          room = BAND_EDGE_HZ - s.half_band_hz();
-          if (room < 0.0) begin
-            s.rolloff = 0;
-            room = BAND_EDGE_HZ - s.half_band_hz();
-          end
-          if (!k.nco_random || (k.nco_zero_even && c % 2 == 0)) s.set_nco_hz(0.0);
-          else s.set_nco_hz(urange(-room, room) * 0.95);
+          if (BAND_EDGE_HZ - s.half_band_hz() < 0.0) s.rolloff = 0;
           s.llr6 = k.llr6_random ? 1'($urandom_range(1, 0)) : k.llr6;
           s.win_track = k.win_track_random ? 1'($urandom_range(1, 0)) : 1'b1;
+          fixed_zero[c] = !k.nco_random || (k.nco_zero_even && c % 2 == 0);
         end
-        foreach (k.carriers[i]) begin
-          int  c = k.carriers[i];
-          int  u = adjacent_up(c);
-          real gap;
-          if (u < 0 || !used[u]) continue;
-          gap = CHANNEL_SPACING_HZ + b.cfg[u].nco_hz() - b.cfg[u].half_band_hz() -
-              b.cfg[c].nco_hz() - b.cfg[c].half_band_hz();
-          if (gap < NEIGHBOUR_GAP_HZ) ok = 1'b0;
+
+        // BOUNDS
+        for (int i = 0; i < 15; i++) begin
+          int  c = order[i];
+          real room = (BAND_EDGE_HZ - b.cfg[c].half_band_hz()) * 0.95;
+          lo[i] = fixed_zero[c] ? 0.0 : -room;
+          hi[i] = fixed_zero[c] ? 0.0 : room;
+          linked[i] = used[c] && i > 0 && used[order[i-1]];
+          rise[i] = linked[i] ? b.cfg[order[i-1]].half_band_hz() + b.cfg[c].half_band_hz() +
+              NEIGHBOUR_GAP_HZ - CHANNEL_SPACING_HZ : -1.0e9;
         end
-        if (ok) return;
+        for (int i = 14; i >= 0; i--) begin
+          top[i] = hi[i];
+          if (i < 14 && linked[i+1] && top[i+1] - rise[i+1] < top[i]) top[i] = top[i+1] - rise[i+1];
+        end
+
+        // OFFSETS
+        for (int i = 0; i < 15 && ok; i++) begin
+          int c = order[i];
+          carrier_setting s = b.cfg[c];
+          real floor_hz = lo[i];
+          if (!used[c]) continue;
+          if (linked[i] && below + rise[i] > floor_hz) floor_hz = below + rise[i];
+          if (floor_hz > top[i] + 1.0) ok = 1'b0;
+          else if (fixed_zero[c]) s.set_nco_hz(0.0);
+          else s.set_nco_hz(urange(floor_hz, (top[i] > floor_hz) ? top[i] : floor_hz));
+          below = s.nco_hz();
+        end
+        if (ok && spectrally_clean(b, used)) return;
       end
       $fatal(1, "plan_gen: no spectrally clean rate assignment");
+    endfunction
+
+    static function int adjacent_up(int c);
+      if (c == 7) return -1;
+      if (c == 15) return 0;
+      return c + 1;
+    endfunction
+
+    // Bands inside their channels and apart from their neighbours, within 1 Hz
+    // for the rounding of the NCO register
+    static function bit spectrally_clean(plan_bank b, bit used[16]);
+      for (int c = 0; c < 16; c++) begin
+        int  u = adjacent_up(c);
+        real gap;
+        if (!used[c]) continue;
+        if (fabs(b.cfg[c].nco_hz()) + b.cfg[c].half_band_hz() > BAND_EDGE_HZ + 1.0) return 1'b0;
+        if (u < 0 || !used[u]) continue;
+        gap = CHANNEL_SPACING_HZ + b.cfg[u].nco_hz() - b.cfg[u].half_band_hz() -
+            b.cfg[c].nco_hz() - b.cfg[c].half_band_hz();
+        if (gap < NEIGHBOUR_GAP_HZ - 1.0) return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     function int pick_len(int uw_len);
@@ -898,6 +949,56 @@ package sd_model_pkg;
       end
     endfunction
 
+    // Entries of one carrier that load an exact share of one superframe, with
+    // lengths drawn from len_min to len_max (the first one given if first_len
+    // is set), apertures from 0 to 16 and random gaps. Every burst ends inside
+    // the superframe.
+    function void loaded(plan_bank b, int c, int len_min, int len_max, real load,
+                         uw_entry uw_table[8], int first_len = 0);
+      real p = b.cfg[c].period();
+      int sf_sym = int'($floor(real'(sf_len) / p));
+      int first = FILL_SYMBOLS + 16 + int'($ceil(real'(OPEN_QUIET) / p)) + 1;
+      int span = sf_sym - first - 4;
+      int busy = int'($floor(load * sf_len / p + 0.5));
+      int lens[$];
+      int total = 0;
+      int idle;
+      int cursor;
+      real weight[$];
+      real weight_sum = 0.0;
+      if (len_min == len_max) busy = (busy / len_min) * len_min;
+      while (total < busy) begin
+        int l = (lens.size() == 0 && first_len > 0) ? first_len : irange(len_min, len_max);
+        if (l > busy - total) l = busy - total;
+        if (l < 64) begin
+          // A short tail joins the previous burst, or takes 64 symbols from it
+          if (lens[$] + l <= 4096) lens[$] += l;
+          else begin
+            lens[$] -= 64 - l;
+            lens.push_back(64);
+          end
+        end else lens.push_back(l);
+        total = 0;
+        foreach (lens[i]) total += lens[i];
+      end
+      idle = span - total;
+      if (idle < 0) $fatal(1, "plan_gen: load %.2f does not fit carrier %0d", load, c);
+      for (int i = 0; i <= lens.size(); i++) begin
+        weight.push_back(urand());
+        weight_sum += weight[i];
+      end
+      cursor = first;
+      foreach (lens[i]) begin
+        plan_entry e = new(c, 0, lens[i], irange(0, 2), 0, irange(0, 16));
+        int uwi = irange(0, 7);
+        while (lens[i] - uw_table[uwi].length() < PAYLOAD_MIN) uwi = irange(0, 7);
+        e.uw = uwi;
+        e.start = cursor + int'($floor(idle * weight[i] / weight_sum));
+        cursor = e.start + e.length;
+        b.add(e);
+      end
+    endfunction
+
     function plan_bank make(uw_entry uw_table[8]);
       plan_bank b = new();
       settings(b);
@@ -940,14 +1041,20 @@ package sd_model_pkg;
     exp_record expected[16][$];
     int next_seq[16];
     int plan_errors;
+    int ambiguous;  // openings whose outcome depends on when an active bit fell
     burst_knobs bk;
     signal_gen sig;
     longint t_stop;  // openings at or after it are not issued
+    int scheduled;  // frames already walked by schedule()
+    tx_burst prev_open[16];  // last opened burst of each carrier
+    tx_burst last_sent[16];  // last burst of each carrier with signal
+    real need_max[16];  // latest feed need of the opened bursts
+    int collisions;  // sent bursts that overlap their predecessor
 
     function new(burst_knobs bk, signal_gen sig);
       this.bk  = bk;
       this.sig = sig;
-      t_stop   = 64'h7fff_ffff_ffff;
+      reset_epoch();
     endfunction
 
     function void reset_epoch();
@@ -955,9 +1062,15 @@ package sd_model_pkg;
       for (int c = 0; c < 16; c++) begin
         bursts[c].delete();
         expected[c].delete();
-        next_seq[c] = 0;
+        next_seq[c]  = 0;
+        prev_open[c] = null;
+        last_sent[c] = null;
+        need_max[c]  = -1.0e30;
       end
       plan_errors = 0;
+      ambiguous = 0;
+      collisions = 0;
+      scheduled = 0;
       t_stop = 64'h7fff_ffff_ffff;
     endfunction
 
@@ -971,18 +1084,47 @@ package sd_model_pkg;
       frames.push_back(f);
     endfunction
 
-    // Draw what is sent in one occurrence
-    function void draw(tx_burst b);
+    // Draw what is sent in one occurrence. The true start lies within the
+    // aperture (half a symbol either way for A = 0) and never before the true
+    // end of the carrier's previous sent burst, because two bursts of one
+    // carrier on air at once are no valid traffic. A burst that could come
+    // within 4 symbols of its predecessor continues that burst's symbol grid
+    // with a whole number of free symbols, as the next slot of one terminal
+    // would, so no intersymbol interference arises between the two. ceiling
+    // is the latest true offset in clocks that leaves the carrier's later
+    // bursts room inside their own apertures.
+    function void draw(tx_burst b, real ceiling = 1.0e30);
       real p = b.period;
-      int  a = b.entry.aperture;
+      int a = b.entry.aperture;
+      real lo = (a > 0) ? -a : -0.5;
+      real hi = (a > 0) ? a : 0.5;
+      real cap = (ceiling / p < hi) ? ceiling / p : hi;
+      tx_burst prev = last_sent[b.carrier];
+      real aligned = -1.0e9;
+      real x;
       real gain;
       b.present = !b.entry.no_signal;
-      if (bk.edge_aperture) b.delta = $urandom_range(1, 0) ? a : -a;
-      else b.delta = irange(-a, a);
-      b.tau = urange(-0.5, 0.5);
-      // Keep the true start inside S - A .. S + A
-      if (b.delta == a && b.tau > 0.0) b.tau = -b.tau;
-      if (b.delta == -a && b.tau < 0.0) b.tau = -b.tau;
+      if (cap < lo) cap = lo;
+      if (prev != null) aligned = (prev.t0 + prev.nsym * prev.period - b.t_s) / p;
+      if (!b.present || aligned < lo - 4.0) begin
+        if (bk.edge_aperture) x = ($urandom_range(1, 0) && hi <= cap) ? hi : lo;
+        else x = urange(lo, cap);
+      end else begin
+        int n_min = (lo - aligned > 0.0) ? int'($ceil(lo - aligned - 1.0e-9)) : 0;
+        int n_max = int'($floor(cap - aligned + 1.0e-9));
+        if (n_min <= n_max && prev.period == p) x = aligned + irange(n_min, n_max);
+        else if (aligned <= cap) x = (aligned > lo) ? aligned : lo;
+        else begin
+          x = cap;
+          b.collides = 1'b1;
+          prev.collides = 1'b1;
+          collisions++;
+        end
+      end
+      b.delta = int'($floor(x + 0.5));
+      if (b.delta > a) b.delta = a;
+      if (b.delta < -a) b.delta = -a;
+      b.tau = x - b.delta;
       b.f_off = urange(-bk.f_off_max, bk.f_off_max);
       b.phase0 = urand();
       b.walk_rate = b.entry.walk ?
@@ -992,22 +1134,77 @@ package sd_model_pkg;
       // Es = amp^2 * period per symbol against N0 = sigma^2 per complex sample
       b.amp = $sqrt(undb(b.esn0_db) * bk.noise_sigma * bk.noise_sigma / p);
       b.build(uw_table[b.entry.uw]);
+      if (b.present) last_sent[b.carrier] = b;
     endfunction
 
-    // Tickets of every superframe, with fates per the design's issue rules
+    // Latest true offset in clocks for a burst ending nominally at t_end, so
+    // that every later sent burst of the carrier can start at or after the
+    // true end of the one before it. The walk follows the bank of each known
+    // superframe and assumes the last one repeats.
+    function real offset_ceiling(int fi, int c, int i, real t_end);
+      real ceiling = 1.0e30;
+      real free_time = 0.0;
+      real last_end = t_end;
+      real sent_end = t_end;
+      int  f = fi;
+      int  j = i + 1;
+      real sf_len = frames[$].t_next - frames[$].t_start;
+      while (f <= frames.size() && free_time < 64.0 * 320.0) begin
+        plan_bank bank = frames[(f<frames.size())?f : frames.size()-1].bank;
+        real t_frame = (f < frames.size()) ? frames[f].t_start : frames[$].t_next;
+        plan_entry e;
+        real p;
+        real t_s;
+        if (j >= bank.per_carrier[c].size() || !bank.cfg[c].enable) begin
+          f++;
+          j = 0;
+          continue;
+        end
+        e = bank.per_carrier[c][j];
+        j++;
+        p   = bank.cfg[c].period();
+        t_s = t_frame + e.start * p;
+        if (t_s >= t_frame + sf_len || e.modulation == 3 || e.aperture > 16 || e.carrier != c)
+          continue;
+        if (t_s < last_end || e.length - uw_table[e.uw].length() < PAYLOAD_MIN) continue;
+        last_end = t_s + e.length * p;
+        if (e.no_signal) continue;
+        free_time += t_s - sent_end;
+        sent_end = last_end;
+        if (((e.aperture > 0) ? e.aperture : 0.5) * p + free_time < ceiling)
+          ceiling = ((e.aperture > 0) ? e.aperture : 0.5) * p + free_time;
+      end
+      return ceiling;
+    endfunction
+
+    // An entry the block refuses at prefetch
+    function bit plan_error(plan_entry e, int c, sf_span f, real t_s);
+      return t_s >= f.t_next || e.modulation == 3 || uw_table[e.uw].len_code == 3 ||
+          e.aperture > 16 || e.carrier != c;
+    endfunction
+
+    // Whether the carrier's active bit is surely high at t because of its
+    // last opened burst. A present burst keeps its need until its detection
+    // (UW end or later) lowers it to at least the burst's true end; a burst
+    // without signal keeps it until its window closes.
+    function bit surely_active(tx_burst prev, real t);
+      if (prev.present) return t < prev.t0 + (prev.entry.length + 3) * prev.period;
+      return t < prev.t_s + (prev.entry.aperture + prev.uw_len) * prev.period;
+    endfunction
+
+    // Tickets of the superframes added since the last call, with fates per
+    // the design's issue rules
     function void schedule(bit build_signal = 1'b1);
-      tx_burst prev_open[16];
-      real all_open[$];
-      int c;
-      foreach (frames[fi]) begin
+      for (int fi = scheduled; fi < frames.size(); fi++) begin
         sf_span f = frames[fi];
-        for (c = 0; c < 16; c++) begin
+        for (int c = 0; c < 16; c++) begin
           carrier_setting s = f.bank.cfg[c];
           if (!s.enable) continue;
           foreach (f.bank.per_carrier[c][i]) begin
             plan_entry e = f.bank.per_carrier[c][i];
             tx_burst b = new();
             exp_record r = new();
+            tx_burst prev = prev_open[c];
             real p = s.period();
             b.carrier = c;
             b.superframe = f.number;
@@ -1020,12 +1217,14 @@ package sd_model_pkg;
             b.t_s = f.t_start + e.start * p;
             b.t_open = b.t_s - (e.aperture + FILL_SYMBOLS) * p;
             b.t_end = b.t_s + e.length * p;
-            if (b.t_s >= f.t_next || e.modulation == 3) begin
+            b.need_end = b.t_open + (2 * FILL_SYMBOLS + 2 * e.aperture + 2 + e.length) * p;
+            if (plan_error(e, c, f, b.t_s)) begin
               plan_errors++;
               continue;
             end
             if (b.t_open >= real'(t_stop)) continue;
             b.seq = next_seq[c]++;
+            b.cold = b.t_open >= need_max[c] + LANE_DRAIN;
             r.carrier = c;
             r.seq = b.seq;
             r.id_valid = 1'b1;
@@ -1034,19 +1233,21 @@ package sd_model_pkg;
             r.bank = f.bank_id;
             r.burst = null;
             r.t_open = b.t_open;
-            if (prev_open[c] != null && b.t_s < prev_open[c].t_end) begin
+            if (prev != null && b.t_s < prev.t_end) begin
               r.allowed = OK_PLAN_CONFLICT;
-              r.note = "overlaps the previous burst";
-            end else if (prev_open[c] != null && !prev_open[c].cfg.same_chain(
-                    s
-                ) && b.t_open < prev_open[c].t_end) begin
+              r.note = "starts before the end of the previous opened burst";
+            end else if (prev != null && !prev.cfg.same_chain(s) && !b.cold) begin
+              if (!surely_active(prev, b.t_open)) begin
+                ambiguous++;
+                r.note = "chain settings change while the carrier may be active";
+              end else r.note = "chain settings change while the carrier is active";
               r.allowed = OK_PLAN_CONFLICT;
-              r.note = "chain settings change while active";
             end else if (e.length - b.uw_len < PAYLOAD_MIN) begin
               r.allowed = OK_PAYLOAD_RULE;
             end else begin
               prev_open[c] = b;
-              draw(b);
+              if (b.need_end > need_max[c]) need_max[c] = b.need_end;
+              draw(b, offset_ceiling(fi, c, i, b.t_end));
               r.burst = b;
               r.check_estimates = b.present;
               r.allowed = b.present ? OK_DETECTED : OK_MISSED;
@@ -1057,11 +1258,12 @@ package sd_model_pkg;
           end
         end
       end
+      scheduled = frames.size();
     endfunction
 
-    // Latest opening before t and earliest after, over the whole schedule
-    function longint quiet_stop(real after);
-      real best = 1.0e30;
+    // Opening instants of every entry of the known superframes
+    function void openings(output real t[$]);
+      t.delete();
       foreach (frames[fi]) begin
         sf_span f = frames[fi];
         for (int c = 0; c < 16; c++) begin
@@ -1069,12 +1271,37 @@ package sd_model_pkg;
           foreach (f.bank.per_carrier[c][i]) begin
             plan_entry e = f.bank.per_carrier[c][i];
             real p = f.bank.cfg[c].period();
-            real t = f.t_start + (e.start - e.aperture - FILL_SYMBOLS) * p;
-            if (t > after && t < best) best = t;
+            t.push_back(f.t_start + (e.start - e.aperture - FILL_SYMBOLS) * p);
           end
         end
       end
+    endfunction
+
+    // Earliest opening after a time
+    function longint quiet_stop(real after);
+      real t[$];
+      real best = 1.0e30;
+      openings(t);
+      foreach (t[i]) if (t[i] > after && t[i] < best) best = t[i];
       return longint'($floor(best));
+    endfunction
+
+    // First instant from a time on with no opening within guard clocks of it
+    function longint quiet_instant(real after, real guard);
+      real t[$];
+      real at = after;
+      bit moved = 1'b1;
+      openings(t);
+      while (moved) begin
+        moved = 1'b0;
+        foreach (t[i]) begin
+          if (fabs(t[i] - at) <= guard) begin
+            at = t[i] + guard + 1.0;
+            moved = 1'b1;
+          end
+        end
+      end
+      return longint'($ceil(at));
     endfunction
 
     function int total_expected();

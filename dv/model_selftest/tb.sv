@@ -257,6 +257,81 @@ module tb;
     if (fabs(noise / (24.0 * 24.0 + 1.0 / 6.0) - 1.0) > 0.02) fail("noise power off");
   endtask
 
+  // PLAN GENERATOR
+  // Rate draws always find legal NCO offsets, and loaded plans hit their load
+  task automatic check_plans();
+    uw_entry uw[8];
+    int drawn = 0;
+    for (int u = 0; u < 8; u++) uw[u] = new(u % 3);
+    for (int trial = 0; trial < 300; trial++) begin
+      plan_knobs k = new();
+      plan_bank bank = new();
+      plan_gen gen;
+      bit used[16];
+      for (int c = 0; c < 16; c++) if (c != 8) k.carriers.push_back(c);
+      case (trial % 4)
+        0: begin
+          k.periods   = '{20.0, 32.0};
+          k.alternate = 1'b1;
+          k.rolloff   = 0;
+        end
+        1: k.nco_zero_even = 1'b1;
+        2: k.periods = '{32.0, 64.0, 128.0, 320.0};
+        default: ;
+      endcase
+      gen = new(k, 65536);
+      gen.settings(bank);
+      foreach (k.carriers[i]) used[k.carriers[i]] = 1'b1;
+      if (!plan_gen::spectrally_clean(bank, used)) fail($sformatf("plan %0d not clean", trial));
+      for (int c = 0; c < 16; c++) begin
+        int unsigned w[6];
+        if (!used[c]) continue;
+        if (k.nco_zero_even && c % 2 == 0 && bank.cfg[c].nco_freq != 0)
+          fail($sformatf("plan %0d: carrier %0d NCO not zero", trial, c));
+        bank.cfg[c].words(w);
+        if (w[2] < (20 << 16) || w[2] > (320 << 16))
+          fail($sformatf("plan %0d: carrier %0d period %0d", trial, c, w[2]));
+      end
+      drawn++;
+    end
+    // 25% loaded carriers over the full length range and at 64 symbols
+    for (int trial = 0; trial < 20; trial++) begin
+      plan_knobs k = new();
+      plan_bank  bank = new();
+      plan_gen   gen;
+      k.carriers = '{0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15};
+      k.periods = '{20.0, 32.0};
+      k.alternate = 1'b1;
+      k.rolloff = 0;
+      gen = new(k, 524288);
+      gen.settings(bank);
+      foreach (k.carriers[i]) begin
+        int  c = k.carriers[i];
+        real sum = 0.0;
+        int  end_prev = 0;
+        if (c % 2 == 0) gen.loaded(bank, c, 64, 4096, 0.25, uw, (i == 0) ? 4096 : 0);
+        else gen.loaded(bank, c, 64, 64, 0.25, uw);
+        foreach (bank.per_carrier[c][j]) begin
+          plan_entry e = bank.per_carrier[c][j];
+          real p = bank.cfg[c].period();
+          sum += e.length * p;
+          if (e.length < 64 || e.length > 4096 || (c % 2 == 1 && e.length != 64))
+            fail($sformatf("carrier %0d length %0d", c, e.length));
+          if (e.length - uw[e.uw].length() < PAYLOAD_MIN) fail("payload rule broken");
+          if (e.start < end_prev) fail($sformatf("carrier %0d entries overlap", c));
+          if ((e.start - e.aperture - FILL_SYMBOLS) * p < OPEN_QUIET)
+            fail($sformatf("carrier %0d opens in the quiet start", c));
+          if ((e.start + e.length) * p > 524288.0) fail("burst past the superframe end");
+          end_prev = e.start + e.length;
+        end
+        if (fabs(sum / 524288.0 - 0.25) > 0.0002)
+          fail($sformatf("carrier %0d load %.5f", c, sum / 524288.0));
+      end
+      bank.build();
+    end
+    $display("plan generator: %0d rate and offset draws clean, loaded plans at 25%%", drawn);
+  endtask
+
   // RECORD PREDICTION
   task automatic check_prediction();
     burst_knobs bk = new();
@@ -296,16 +371,24 @@ module tb;
       bank.add(e);
       e = new(9, 3280, 64, 2, 0, 0);  // starts after the superframe end
       bank.add(e);
+      e = new(2, 900, 128, 1, 0, 17);  // aperture above 16
+      bank.add(e);
+      e = new(2, 950, 128, 3, 0, 2);  // reserved modulation
+      bank.add(e);
+      e = new(6, 980, 128, 1, 0, 2);  // carrier differs from its segment's
+      bank.per_carrier[2].push_back(e);
     end
     bank.build();
+    // Frames added one at a time continue the carriers' histories
     pred.add_frame(0, 17384.0, 65536, bank, 1);
+    pred.schedule(1'b0);
     pred.add_frame(1, 17384.0 + 65536.0, 65536, bank, 1);
     pred.schedule(1'b0);
     // carrier, seq, superframe, entry, outcome
     exp_c = '{2, 2, 2, 2, 2, 9, 2, 2, 2, 2, 2, 9};
     exp_seq = '{0, 1, 2, 3, 4, 0, 5, 6, 7, 8, 9, 1};
     exp_sf = '{0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1};
-    exp_entry = '{0, 1, 2, 3, 4, 6, 0, 1, 2, 3, 4, 6};
+    exp_entry = '{0, 1, 2, 3, 4, 9, 0, 1, 2, 3, 4, 9};
     exp_ok = '{
         OK_DETECTED,
         OK_DETECTED,
@@ -346,7 +429,10 @@ module tb;
            pred.expected[9].size(),
            pred.expected[5].size()
            ));
-    if (pred.plan_errors != 2) fail($sformatf("%0d plan errors, expected 2", pred.plan_errors));
+    if (pred.plan_errors != 8) fail($sformatf("%0d plan errors, expected 8", pred.plan_errors));
+    if (!pred.bursts[2][0].cold || pred.bursts[2][1].cold || !pred.bursts[9][0].cold)
+      fail("cold openings");
+    if (pred.ambiguous != 0) fail("ambiguous openings in a plan without setting changes");
     if (pred.bursts[2][0].t_open != 17384.0 + 76.0 * 64.0) fail("opening time of the first burst");
     if (pred.quiet_stop(0.0) != longint'(17384 + 76 * 64)) fail("quiet_stop");
     $display("record prediction checked: %0d tickets", pred.total_expected());
@@ -361,7 +447,7 @@ module tb;
 
   task automatic write_ideal(axi_slave mem, rec_monitor mon, exp_record x, int slot,
                              ref int alloc[16], input int flip_bits, input int seq_offset,
-                             input int next_offset);
+                             input int next_offset, input int start_shift = 0);
     bit [63:0] w[4];
     int status;
     int reason = 0;
@@ -407,7 +493,7 @@ module tb;
           field(int'($floor(b.tau * 32768.0 + 0.5)), 16, 32) |
           field(int'($floor(b.amp * 3.7 + 0.5)), 16, 48);
       w[3] = field(int'($floor(b.esn0_db * 256.0 + 0.5)), 16, 0) | field(16'hff00, 16, 16) |
-          field(2 * b.delta, 16, 32);
+          field(int'($floor(2.0 * (b.delta + b.tau) + 0.5)) + start_shift, 16, 32);
     end
     for (int i = 0; i < 4; i++) mem.mem[(mon.rec_base+32*slot+8*i)>>3] = w[i];
     alloc[c] = next;
@@ -482,13 +568,14 @@ module tb;
     foreach (pred.expected[1][i]) begin
       exp_record x = pred.expected[1][i];
       if (x.allowed != OK_DETECTED) continue;
-      for (int kind = 0; kind < 3; kind++) begin
+      // Flipped bits, wrong sequence, wrong RING_NEXT, UW start two symbols late
+      for (int kind = 0; kind < 4; kind++) begin
         rec_item r;
         sb.pos[1] = i;
         alloc[1] = sb.alloc[1];
         errors_before = sb.errors;
         write_ideal(mem, mon, x, 0, alloc, (kind == 0) ? 40 : 0, (kind == 1) ? 1 : 0,
-                    (kind == 2) ? 8 : 0);
+                    (kind == 2) ? 8 : 0, (kind == 3) ? 4 : 0);
         r = mon.fetch(0);
         sb.check(r);
         if (sb.errors == errors_before)
@@ -510,6 +597,7 @@ module tb;
     if (test_name == "all" || test_name == "noiseless") check_noiseless();
     if (test_name == "all" || test_name == "awgn") check_awgn();
     if (test_name == "all" || test_name == "predict") check_prediction();
+    if (test_name == "all" || test_name == "plan") check_plans();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

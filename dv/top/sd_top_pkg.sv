@@ -154,9 +154,11 @@ package sd_top_pkg;
       if (slverr) error("CTRL write refused");
     endtask
 
-    // Superframes 0 .. frames-1 under one bank, RUN set now
+    // Superframes 0 .. frames-1 under one bank, RUN set now. The switch is
+    // requested before the decision for superframe 0, so it applies there.
     task automatic start_plan(plan_bank b, int frames);
       longint t_done;
+      int unsigned v;
       write_bank(b);
       request_switch();
       set_run(1'b1, t_done);
@@ -168,7 +170,12 @@ package sd_top_pkg;
         pred.add_frame(n, t_start, sf_len, b, shadow_bank);
       end
       shadow_bank ^= 1;
+      pred.schedule();
       mon.enabled = 1'b1;
+      apb.rd(REG_SF_COUNT, v);
+      if (v != 32'h00ff_ffff) error($sformatf("SF_COUNT 0x%0x before the first superframe", v));
+      apb.rd(REG_STATUS, v);
+      if (v[3]) error("STATUS.RUNNING set before the first superframe");
     endtask
 
     function longint t_sf(int n);
@@ -255,13 +262,20 @@ package sd_top_pkg;
       return errors == 0 && apb.errors == 0 && mem.errors == 0 && sb.errors == 0;
     endfunction
 
-    function void summary();
+    function void summary(string name);
+      if (pred.ambiguous > 0)
+        error($sformatf("%0d openings whose outcome the model cannot decide", pred.ambiguous));
+      if (pred.collisions > 0)
+        error($sformatf("%0d sent bursts overlap their predecessor on air", pred.collisions));
       sb.report();
       $display(
           "AXI: %0d bursts, %0d beats, at most %0d outstanding, %0d errors injected; APB at most %0d wait states",
           mem.bursts, mem.beats, mem.max_outstanding, mem.injected, apb.max_wait);
       $display("errors: env %0d, APB %0d, AXI %0d, scoreboard %0d; ADC clipped %0d samples",
                errors, apb.errors, mem.errors, sb.errors, sig.clipped);
+      $display("SUMMARY top_%s %s: %0d records (%0d detected, %0d missed, %0d dropped), %0d errors",
+               name, passed() ? "passed" : "failed", sb.n_records, sb.n_status[0], sb.n_status[1],
+               sb.n_status[2], errors + apb.errors + mem.errors + sb.errors);
     endfunction
   endclass
 
@@ -301,7 +315,6 @@ package sd_top_pkg;
       int x;
       env.program_common();
       env.start_plan(b, n_frames);
-      env.pred.schedule();
       $display("plan: %0d entries, %0d tickets expected over %0d superframes", b.entries.size(),
                env.pred.total_expected(), n_frames);
       env.stop_at_frame(n_frames);
@@ -381,6 +394,7 @@ package sd_top_pkg;
         "edge": begin
           k.periods = '{32.0, 64.0, 128.0, 320.0};
           k.ap_min = 1;
+          k.b2b_percent = 0;
           env.bk.edge_aperture = 1'b1;
         end
         "walk": begin
@@ -417,7 +431,6 @@ package sd_top_pkg;
       b = g.make(env.uw);
       env.program_common();
       env.start_plan(b, 2);
-      env.pred.schedule();
       // Wait for a write burst in flight
       env.wait_time(env.t_sf(0) + env.sf_len / 2);
       while (!(env.mem.outstanding > 0 && env.axi.wvalid === 1'b1 && env.axi.wlast !== 1'b1) && waited < 200000) begin
@@ -440,6 +453,8 @@ package sd_top_pkg;
       int m;
       int x;
       int unsigned v;
+      longint t_clear;
+      longint t_done;
       k.periods = '{32.0, 64.0};
       k.len_min = 128;
       k.len_max = 512;
@@ -452,19 +467,17 @@ package sd_top_pkg;
       b = g.make(env.uw);
       env.program_common();
       env.start_plan(b, 2);
-      env.pred.schedule();
-      // Clear RUN in the middle of the second superframe
-      env.wait_time(env.t_sf(1) + env.sf_len / 2);
-      begin
-        longint t_done;
-        env.set_run(1'b0, t_done);
-        env.pred.t_stop = t_done;
-        // Tickets issued after the stop are not expected
-        env.sb.pred = env.pred;
-        for (int c = 0; c < 16; c++) begin
-          while (env.pred.expected[c].size() > 0 && env.pred.expected[c][$].t_open >= real'(t_done))
-          void'(env.pred.expected[c].pop_back());
-        end
+      // Clear RUN in mid-plan, at an instant with no opening within 256 clocks,
+      // so the set of issued tickets does not depend on the exact clock
+      t_clear = env.pred.quiet_instant(real'(env.t_sf(1) + env.sf_len / 2), 256.0);
+      env.wait_time(t_clear - 4);
+      env.set_run(1'b0, t_done);
+      if (t_done < t_clear - 200 || t_done > t_clear + 200)
+        env.error($sformatf("RUN cleared at %0d, planned at %0d", t_done, t_clear));
+      env.pred.t_stop = t_done + 1;
+      for (int c = 0; c < 16; c++) begin
+        while (env.pred.expected[c].size() > 0 && env.pred.expected[c][$].t_open > real'(t_done))
+        void'(env.pred.expected[c].pop_back());
       end
       env.wait_idle();
       env.apb.rd(REG_STATUS, v);
@@ -473,90 +486,107 @@ package sd_top_pkg;
       env.sb.final_check(1'b1);
       env.record_counts(0, d, m, x);
       env.check_counters(d, m, x);
-      $display("quiesced at %0d after %0d records; block reset alone", env.top.now, env.mon.seen);
+      $display("RUN cleared at %0d, quiesced at %0d after %0d records; block reset alone", t_done,
+               env.top.now, env.mon.seen);
       env.reset(4, 1'b0, 1'b1);
       plain_run(k, (frames > 0) ? frames : 1);
     endtask
 
-    // A long AXI hold drops bursts of one fast carrier while slow carriers continue
+    // An AXI hold forces an LLR-space drop on a fast carrier with a small ring
+    // while the other carriers continue. The hold keeps the record of burst 1
+    // from being written, so software cannot free its space, and the header of
+    // burst 2 arrives while burst 1 still holds more than the ring can spare.
     task automatic axi_drop();
-      plan_knobs k = new();
-      plan_gen g;
+      plan_knobs ks = new();
+      plan_gen gs;
       plan_bank b;
       int fast = 2;
       int errored = 5;
+      int no_ring = 12;
+      int fast_start[4] = '{300, 3600, 4300, 5400};
+      int fast_len[4] = '{700, 700, 700, 600};
       int d;
       int m;
       int x;
-      int drops = 0;
+      int space_drops = 0;
+      int overflow_fast = 0;
+      int slow_drops = 0;
       int bus_drops = 0;
-      k.carriers = '{fast};
-      k.periods = '{20.0};
-      k.modulation = 2;
-      k.len_min = 1024;
-      k.len_max = 2048;
-      k.max_bursts = 6;
-      k.b2b_percent = 50;
-      k.load = 0.8;
-      k.llr6 = 1'b1;
-      env.sf_len = 262144;
-      env.llr_ring_size[fast] = 8192;
+      int no_ring_drops = 0;
+      real t_hold_from;
+      real t_hold_until;
+      env.sf_len = 131072;
+      env.llr_ring_size[fast] = 2048;
+      env.llr_ring_size[no_ring] = 0;
       env.mem.aw_stall = 10;
       env.mem.w_stall = 10;
       env.mem.b_stall = 10;
       env.reset(8, 1'b1);
-      g = new(k, env.sf_len);
-      b = g.make(env.uw);
-      // Slow carriers on the other channels
-      begin
-        plan_knobs ks = new();
-        plan_gen   gs;
-        plan_bank  bs;
-        ks.carriers = '{0, 5, 6, 9, 12, 14};
-        ks.periods = '{160.0, 320.0};
-        ks.len_min = 64;
-        ks.len_max = 160;
-        ks.max_bursts = 4;
-        ks.load = 0.2;
-        gs = new(ks, env.sf_len);
-        bs = gs.make(env.uw);
-        foreach (ks.carriers[i]) begin
-          int c = ks.carriers[i];
-          b.cfg[c] = bs.cfg[c];
-          foreach (bs.per_carrier[c][j]) b.add(bs.per_carrier[c][j]);
-        end
-        b.build();
-      end
+
+      // SLOW CARRIERS
+      ks.carriers = '{0, 5, 6, 9, 12, 14};
+      ks.periods = '{160.0, 320.0};
+      ks.len_min = 64;
+      ks.len_max = 160;
+      ks.max_bursts = 4;
+      ks.load = 0.2;
+      gs = new(ks, env.sf_len);
+      b = gs.make(env.uw);
+
+      // FAST CARRIER, 3.2 MSYM/S 8PSK, 64-SYMBOL UW
+      b.cfg[fast].enable = 1'b1;
+      b.cfg[fast].set_period(20.0);
+      b.cfg[fast].rolloff = 0;
+      b.cfg[fast].set_nco_hz(0.0);
+      b.cfg[fast].llr6 = 1'b1;
+      foreach (fast_start[i]) b.add(mk(fast, fast_start[i], fast_len[i], 2, 2, 4));
+      b.build();
       env.program_common();
       env.start_plan(b, 1);
-      env.pred.schedule();
-      // Outcomes that the hold and the injected errors allow
-      foreach (env.pred.expected[fast][i]) begin
-        if (env.pred.expected[fast][i].allowed == OK_DETECTED)
-          env.pred.expected[fast][i].allowed = OK_DETECTED | OK_LLR_SPACE | OK_LLR_OVERFLOW;
-      end
-      foreach (env.pred.expected[errored][i]) begin
-        if (env.pred.expected[errored][i].allowed == OK_DETECTED)
-          env.pred.expected[errored][i].allowed = OK_DETECTED | OK_BUS_ERROR;
+
+      // The hold runs from inside burst 1 until well after burst 2's header
+      t_hold_from = env.t_sf(0) + (fast_start[1] + 200) * 20.0;
+      t_hold_until = env.t_sf(0) + (fast_start[2] + 64 + 8 + 4) * 20.0 + 6000.0;
+      env.mem.hold_from = longint'(t_hold_from);
+      env.mem.hold_until = longint'(t_hold_until);
+
+      // Outcomes that the hold, the missing ring and the injected errors allow
+      env.pred.expected[fast][1].allowed = OK_DETECTED | OK_LLR_OVERFLOW;
+      env.pred.expected[fast][2].allowed = OK_LLR_SPACE;
+      for (int c = 0; c < 16; c++) begin
+        foreach (env.pred.expected[c][i]) begin
+          exp_record r = env.pred.expected[c][i];
+          if (c == fast || r.allowed != OK_DETECTED) continue;
+          if (c == no_ring) r.allowed = OK_LLR_SPACE;
+          else if (c == errored) r.allowed = OK_DETECTED | OK_BUS_ERROR;
+          // Staging is not specified, so a burst whose LLRs meet the hold may overflow it
+          if (c != no_ring && r.burst.t_s < t_hold_until && r.burst.t_end + 4096.0 > t_hold_from)
+            r.allowed |= OK_LLR_OVERFLOW;
+        end
       end
       env.mem.err_addr.push_back(LLR_BASE_ADDR + errored * LLR_STRIDE + 8);
       env.mem.err_resp.push_back(2'b10);
       env.mem.err_addr.push_back(REC_BASE_ADDR + 32 * 3 + 8);
       env.mem.err_resp.push_back(2'b11);
-      env.mem.hold_from  = env.t_sf(0) + env.sf_len / 4;
-      env.mem.hold_until = env.mem.hold_from + 40000;
       env.stop_at_frame(1);
       env.wait_idle();
       env.sb.final_check(1'b1);
       foreach (env.mon.items[i]) begin
-        if (env.mon.items[i].carrier == fast && env.mon.items[i].status == 2) drops++;
-        if (env.mon.items[i].carrier == errored && env.mon.items[i].status == 2 && env.mon.items[i].reason == 7)
-          bus_drops++;
+        rec_item r = env.mon.items[i];
+        if (r.status != 2) continue;
+        if (r.carrier == fast && r.reason == 4) space_drops++;
+        if (r.carrier == fast && r.reason == 5) overflow_fast++;
+        if (r.carrier == errored && r.reason == 7) bus_drops++;
+        if (r.carrier == no_ring && r.reason == 4) no_ring_drops++;
+        if (r.carrier != fast && r.reason == 5) slow_drops++;
       end
       $display(
-          "carrier %0d: %0d bursts dropped by the hold; carrier %0d: %0d dropped for bus error",
-          fast, drops, errored, bus_drops);
-      if (drops == 0) env.error("the AXI hold dropped no burst");
+          "AXI hold %0d clocks: carrier %0d dropped %0d for LLR space and %0d for LLR overflow; other carriers %0d for LLR overflow",
+          longint'(t_hold_until - t_hold_from), fast, space_drops, overflow_fast, slow_drops);
+      $display(
+          "carrier %0d: %0d dropped for bus error; carrier %0d without a ring: %0d for LLR space",
+          errored, bus_drops, no_ring, no_ring_drops);
+      if (space_drops != 1) env.error("the AXI hold did not force exactly one LLR-space drop");
       if (bus_drops != 1)
         env.error($sformatf("%0d bursts dropped for bus error, expected 1", bus_drops));
       if (env.mem.injected != 2)
@@ -565,7 +595,7 @@ package sd_top_pkg;
       env.check_counters(d, m, x, 2);
     endtask
 
-    // Plan switch with a burst straddling it and rate changes
+    // Plan switch with a burst straddling it, rate changes and plan errors
     task automatic plan_switch();
       plan_knobs k = all_carriers();
       plan_gen g;
@@ -577,7 +607,6 @@ package sd_top_pkg;
       int hand[3] = '{3, 10, 5};
       int unsigned v;
       bit slverr;
-      longint t_done;
       int d;
       int m;
       int x;
@@ -604,6 +633,7 @@ package sd_top_pkg;
         a.cfg[c].enable = 1'b1;
         a.cfg[c].set_period(64.0);
         a.cfg[c].rolloff = 1;
+        a.cfg[c].set_nco_hz(0.0);
         b.cfg[c] = a.cfg[c].copy();
       end
       b.cfg[rate_gap].set_period(32.0);
@@ -617,13 +647,26 @@ package sd_top_pkg;
       a.add(mk(rate_conflict, 900, 200, 1, 2, 4));  // ends 76 symbols into the next superframe
       b.add(mk(rate_conflict, 160, 128, 1, 2, 8));  // opens while the old burst runs
       b.add(mk(rate_conflict, 900, 256, 0, 2, 8));
-      // An entry past the end of the superframe is a plan error
-      b.add(mk(rate_gap, 2100, 64, 1, 1, 0));
+      // Plan errors, each after an entry that opens, so a superframe after
+      // the stop reaches none of them
+      b.add(mk(rate_gap, 900, 64, 1, 1, 17));  // aperture above 16
+      b.add(mk(rate_gap, 2100, 64, 1, 1, 0));  // starts after the superframe end
+      b.per_carrier[rate_conflict].push_back(mk(6, 1500, 128, 1, 2, 4));  // foreign carrier
       a.build();
       b.build();
       env.program_common();
       env.start_plan(a, 2);
-      // Second plan: written during superframe 0, switch requested for superframe 2
+
+      // Second plan written during superframe 0, switch requested after the
+      // bank of superframe 1 was decided, so it takes effect at superframe 2
+      env.wait_time(env.t_sf(0) + 64);
+      env.apb.rd(REG_SF_COUNT, v);
+      if (v != 0) env.error($sformatf("SF_COUNT %0d in superframe 0", v));
+      env.apb.rd(REG_STATUS, v);
+      if (!v[3] || v[2] || v[1] == env.shadow_bank)
+        env.error(
+            $sformatf(
+            "STATUS 0x%0x in superframe 0, expected RUNNING and bank %0d", v, env.shadow_bank ^ 1));
       env.wait_time(env.t_sf(0) + 4096);
       env.write_bank(b);
       env.wait_time(env.t_sf(1) - BANK_LEAD + 2048);
@@ -632,23 +675,39 @@ package sd_top_pkg;
       if (!v[2]) env.error("STATUS.SWITCH_PENDING not set after the request");
       env.apb.write(REG_SEGMENT + 4 * straddle, 0, slverr);
       if (!slverr) env.error("shadow write while a switch is pending without PSLVERR");
+      // A second request while one is pending has no effect
+      env.request_switch();
       for (int n = 2; n < 4; n++) begin
         real t_start = real'(env.t_sf(n));
         env.pred.add_frame(n, t_start, env.sf_len, b, env.shadow_bank);
       end
       env.frames_planned = 4;
       env.pred.schedule();
+      env.wait_time(env.t_sf(1) + 64);
+      env.apb.rd(REG_STATUS, v);
+      if (!v[2] || v[1] == env.shadow_bank)
+        env.error($sformatf("STATUS 0x%0x in superframe 1, switch pending for superframe 2", v));
       env.wait_time(env.t_sf(2) + 64);
       env.apb.rd(REG_STATUS, v);
       if (v[2] || v[1] != env.shadow_bank) env.error($sformatf("STATUS 0x%0x after the switch", v));
-      env.shadow_bank ^= 1;
+      env.apb.rd(REG_SF_COUNT, v);
+      if (v != 2) env.error($sformatf("SF_COUNT %0d in superframe 2", v));
       env.apb.rd(REG_IRQ_STATUS, v);
       if (!v[IRQ_PLAN_SWITCHED]) env.error("IRQ_STATUS.PLAN_SWITCHED not set");
+      env.wait_time(env.t_sf(3) + 64);
+      env.apb.rd(REG_STATUS, v);
+      if (v[2] || v[1] != env.shadow_bank)
+        env.error($sformatf("STATUS 0x%0x in superframe 3 after a repeated request", v));
+      env.shadow_bank ^= 1;
       env.stop_at_frame(4);
       env.wait_idle();
       env.sb.final_check(1'b1);
+      env.apb.rd(REG_IRQ_STATUS, v);
+      if (!v[IRQ_PLAN_ERROR]) env.error("IRQ_STATUS.PLAN_ERROR not set");
       env.apb.rd(REG_CNT_PLAN_ERROR, v);
-      if (v < 1) env.error("plan error not counted");
+      $display("plan errors: %0d counted, %0d expected", v, env.pred.plan_errors);
+      if (v != env.pred.plan_errors)
+        env.error($sformatf("CNT_PLAN_ERROR %0d, expected %0d", v, env.pred.plan_errors));
       env.record_counts(0, d, m, x);
       env.check_counters(d, m, x);
     endtask
@@ -710,10 +769,9 @@ package sd_top_pkg;
       begin
         plan_gen g = new(k, env.sf_len);
         plan_bank b = g.make(env.uw);
-        int n_frames = (frames > 0) ? frames : 6;
+        int n_frames = (frames > 0) ? frames : 9;
         env.program_common();
         env.start_plan(b, n_frames);
-        env.pred.schedule();
         // Signal or noise decides the outcome statistically here
         for (int c = 0; c < 16; c++) begin
           foreach (env.pred.expected[c][i]) begin
@@ -739,7 +797,7 @@ package sd_top_pkg;
         env.error($sformatf("%0d false detections in %0d apertures", env.sb.n_false, env.sb.n_noise
                   ));
       if (env.sb.n_noise < 2000)
-        $display("NOTE: %0d noise-only apertures, scaled from 2000", env.sb.n_noise);
+        env.error($sformatf("only %0d noise-only apertures, 2,000 needed", env.sb.n_noise));
     endtask
 
     task automatic phase();
@@ -802,13 +860,14 @@ package sd_top_pkg;
     task automatic power();
       plan_knobs k = new();
       plan_bank b = new();
+      plan_gen g;
       int full[$] = '{0, 2, 4, 6, 10, 12, 14};
       int short_only[$] = '{1, 3, 5, 7, 9, 11, 13, 15};
       real worst_full = 0.0;
       real worst_short = 0.0;
       real mean_full = 0.0;
       real mean_short = 0.0;
-      env.sf_len = (frames > 0) ? frames * 65536 : 262144;
+      env.sf_len = (frames > 0) ? frames * 65536 : 524288;
       env.sb.strict_bits = 1'b0;
       env.bk.esn0_db = 14.0;
       env.bk.strong_mask = 0;
@@ -816,31 +875,49 @@ package sd_top_pkg;
       k.periods = '{20.0, 32.0};
       k.alternate = 1'b1;
       k.rolloff = 0;
-      begin
-        plan_gen g = new(k, env.sf_len);
-        g.settings(b);
-      end
-      foreach (full[i]) loaded_entries(b, full[i], 64, 4096);
-      foreach (short_only[i]) loaded_entries(b, short_only[i], 64, 64);
+      g = new(k, env.sf_len);
+      g.settings(b);
+      // Both ends of the length and aperture ranges appear
+      foreach (full[i])
+        g.loaded(b, full[i], 64, 4096, 0.25, env.uw, (i == 0) ? 4096 : (i == 1) ? 64 : 0);
+      b.per_carrier[full[0]][0].aperture = 16;
+      b.per_carrier[full[1]][0].aperture = 0;
+      foreach (short_only[i]) g.loaded(b, short_only[i], 64, 64, 0.25, env.uw);
       b.build();
       env.reset(8, 1'b1);
       env.program_common();
       env.start_plan(b, 1);
-      env.pred.schedule();
+      $display("plan: %0d entries, %0d tickets over one superframe of %0d clocks",
+               b.entries.size(), env.pred.total_expected(), env.sf_len);
+      // Active cycles of the superframe's bursts, up to the last fall of an
+      // active bit after the stop, against the superframe's length
       env.wait_time(env.t_sf(0));
       env.counting = 1'b1;
-      env.wait_time(env.t_sf(1));
-      env.counting = 1'b0;
       env.stop_at_frame(1);
+      while (env.top.carrier_active !== '0 && env.top.now < env.t_sf(
+          1
+      ) + env.sf_len / 4)
+        @(posedge env.top.clk);
+      env.counting = 1'b0;
+      if (env.top.carrier_active !== '0)
+        env.error("active bits still high a quarter superframe after the stop");
       env.wait_idle();
       env.sb.final_check(1'b1);
       for (int c = 0; c < 16; c++) begin
-        real f = real'(env.active_cycles[c]) / env.window_cycles;
+        real f = real'(env.active_cycles[c]) / env.sf_len;
         bit  is_full = 1'b0;
+        int  shortest = 4096;
+        int  longest = 0;
         foreach (full[i]) if (full[i] == c) is_full = 1'b1;
         if (c == 8) continue;
-        $display("carrier %0d: active %.2f%% of %0d cycles, load %.2f%%", c, 100.0 * f,
-                 env.window_cycles, 100.0 * load_of(b, c));
+        foreach (b.per_carrier[c][i]) begin
+          if (b.per_carrier[c][i].length < shortest) shortest = b.per_carrier[c][i].length;
+          if (b.per_carrier[c][i].length > longest) longest = b.per_carrier[c][i].length;
+        end
+        $display(
+            "carrier %0d: %.2f Msym/s, %0d bursts of %0d to %0d symbols, load %.2f%%, active %0d cycles, %.2f%% of the superframe",
+            c, b.cfg[c].rs_hz() / 1.0e6, b.per_carrier[c].size(), shortest, longest,
+            100.0 * load_of(b, c), env.active_cycles[c], 100.0 * f);
         if (is_full) begin
           if (f > worst_full) worst_full = f;
           mean_full += f / full.size();
@@ -861,43 +938,6 @@ package sd_top_pkg;
       real sum = 0.0;
       foreach (b.per_carrier[c][i]) sum += b.per_carrier[c][i].length * b.cfg[c].period();
       return sum / env.sf_len;
-    endfunction
-
-    // Entries of exactly 25% carrier time, lengths and apertures over their ranges
-    function void loaded_entries(plan_bank b, int c, int len_min, int len_max);
-      real p = b.cfg[c].period();
-      int sf_sym = int'($floor(env.sf_len / p));
-      int first = FILL_SYMBOLS + 16 + int'($ceil(real'(OPEN_QUIET) / p)) + 1;
-      int span = sf_sym - first - 4;
-      int busy = int'($floor(0.25 * env.sf_len / p + 0.5));
-      int lens[$];
-      int total = 0;
-      int idle;
-      int cursor = first;
-      while (total < busy) begin
-        int l = irange(len_min, len_max);
-        if (busy - total < l) l = busy - total;
-        if (l < 64) begin
-          // Fold a short tail into the previous burst where it fits
-          if (lens.size() > 0 && lens[$] + l <= 4096) lens[$] += l;
-          else lens.push_back(64);
-          total = busy;
-          break;
-        end
-        lens.push_back(l);
-        total += l;
-      end
-      idle = span - total;
-      foreach (lens[i]) begin
-        plan_entry e = new(c, 0, lens[i], irange(0, 2), 0, irange(0, 16));
-        int gap = (i == 0) ? 0 : idle / lens.size();
-        int uwi = irange(0, 7);
-        while (lens[i] - env.uw[uwi].length() < PAYLOAD_MIN) uwi = irange(0, 7);
-        e.uw = uwi;
-        e.start = cursor + gap;
-        cursor = e.start + e.length;
-        b.add(e);
-      end
     endfunction
 
     task automatic run();

@@ -105,7 +105,7 @@ module tb;
     tests = new(env, name);
     env.start();
     tests.run();
-    env.summary();
+    env.summary(name);
     if (env.passed()) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
