@@ -57,7 +57,11 @@ The header's phase is that phase minus f (L - 1) / 2, and ``phase_payload`` adds
 The magnitude of the rotated sum, divided by sqrt(2) L and the CORDIC gain squared (one constant per L), is the amplitude.
 It is raised by 1 + (8 pi f)^2 (1 - 1/64) / 6 for the loss inside the 8-symbol blocks, which is 2 % at 1% frequency offset.
 Blocks of 8 rather than 16 symbols keep that correction small, because an error in it enters the noise estimate multiplied by the SNR.
-The noise is N0 L = sum abs(z)^2 - L a^2, and Es/N0 and the LLR scale follow in the log domain:
+The noise is taken from the block sums after a first-order derotation inside each block.
+Besides the block sum D_j, each block keeps the moment M_j = sum (2 (k mod 8) - 7) z conj(u), and the derotated sum is D'_j = D_j - j (w/2) M_j with the estimated frequency w in radians per symbol.
+The energy left after removing sum abs(D'_j)^2 / (16 g^2), with 1/g^2 = 1 - 2x + 4.75 x^2 (x the block-loss term above), is (L - L/8) N0, so a constant log2(8/7) is added to the noise before the log-domain steps.
+Subtracting L a^2 from the UW energy instead left the signal-by-noise cross term along the phase ramp inside a block, which at 25 dB and 1% frequency offset reached half the noise term.
+Es/N0 and the LLR scale follow in the log domain:
 
 * snr_db = 10 log10(2) (log2(a^2) + log2(L) - log2(N0 L)),
 * log2(llr_mant 2^-llr_exp) = 1 + log2(a) - log2(N0) - log2(q), with q = 0.25 for 6-bit and 1 for 4-bit LLRs,

@@ -231,6 +231,8 @@ module sd_est_calc
   ring_sym_t ar_hist_r;
   acc_t [SUBS-1:0] ar_seg_re_r;
   acc_t [SUBS-1:0] ar_seg_im_r;
+  acc_t [SUBS-1:0] ar_mom_re_r;
+  acc_t [SUBS-1:0] ar_mom_im_r;
   logic [POW_W-1:0] ar_pow_r;
 
   assign a_start = tr_valid_r && !a_busy_r;
@@ -348,6 +350,10 @@ module sd_est_calc
   logic [32:0] sq_sum_r;
   acc_t [SUBS-1:0] seg_re_r;
   acc_t [SUBS-1:0] seg_im_r;
+  acc_t weighted_re_r;
+  acc_t weighted_im_r;
+  acc_t [SUBS-1:0] mom_re_r;  // sums of (2 (k mod 8) - 7) z conj(u)
+  acc_t [SUBS-1:0] mom_im_r;
   logic [POW_W-1:0] pow_r;
   logic [1:0] uw_point;
 
@@ -382,14 +388,24 @@ module sd_est_calc
       sq_sum_r <= sq_re_r + sq_im_r;
       acc_k_r[1] <= acc_k_r[0];
     end
+    if (acc_valid_r[0]) begin
+      acc_t weight;
+      weight = ACC_W'(signed'({1'b0, acc_k_r[0][2:0], 1'b0}) - 5'sd7);
+      weighted_re_r <= weight * d_re_r;
+      weighted_im_r <= weight * d_im_r;
+    end
     if (acc_valid_r[1]) begin
       pow_r <= pow_r + POW_W'(sq_sum_r);
+      mom_re_r[acc_k_r[1][5:3]] <= mom_re_r[acc_k_r[1][5:3]] + weighted_re_r;
+      mom_im_r[acc_k_r[1][5:3]] <= mom_im_r[acc_k_r[1][5:3]] + weighted_im_r;
       acc_k_r[2] <= acc_k_r[1];
     end
     if (a_start) begin
       for (int j = 0; j < SUBS; j++) begin
         seg_re_r[j] <= '0;
         seg_im_r[j] <= '0;
+        mom_re_r[j] <= '0;
+        mom_im_r[j] <= '0;
       end
       pow_r <= '0;
     end
@@ -406,6 +422,8 @@ module sd_est_calc
       ar_hist_r <= a_hist_r;
       ar_seg_re_r <= seg_re_r;
       ar_seg_im_r <= seg_im_r;
+      ar_mom_re_r <= mom_re_r;
+      ar_mom_im_r <= mom_im_r;
       ar_pow_r <= pow_r;
     end
   end
@@ -427,6 +445,8 @@ module sd_est_calc
       .i_len         (ar_len_r),
       .i_seg_re      (ar_seg_re_r),
       .i_seg_im      (ar_seg_im_r),
+      .i_mom_re      (ar_mom_re_r),
+      .i_mom_im      (ar_mom_im_r),
       .i_pow         (ar_pow_r),
       .i_tau         (ar_tau_r),
       .i_start_offset(ar_start_off_r),

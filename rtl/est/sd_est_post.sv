@@ -13,6 +13,8 @@ module sd_est_post
     input  logic        [          6:0] i_len,
     input  acc_t        [ EST_SUBS-1:0] i_seg_re,
     input  acc_t        [ EST_SUBS-1:0] i_seg_im,
+    input  acc_t        [ EST_SUBS-1:0] i_mom_re,
+    input  acc_t        [ EST_SUBS-1:0] i_mom_im,
     input  logic        [    POW_W-1:0] i_pow,
     input  logic signed [         15:0] i_tau,
     input  logic signed [         15:0] i_start_offset,
@@ -33,6 +35,12 @@ module sd_est_post
   localparam int unsigned SUBS = EST_SUBS;
   localparam int unsigned WIDE_W = 54;
   localparam int unsigned LOG_W = 14;
+  localparam int unsigned BLOCK_SQ_W = 44;
+  localparam int unsigned ENERGY_W = 44;
+  localparam int unsigned GAIN_SQ_W = 18;
+  localparam int unsigned LOG_DOF = 49;  // log2(8/7), 6.8
+  localparam int unsigned OMEGA_PI_W = 22;
+  localparam int unsigned CROSS_W = ACC_W + OMEGA_PI_W;
 
   typedef logic signed [CORDIC_W-1:0] cdata_t;
   typedef logic signed [ANGLE_W-1:0] angle_t;
@@ -85,6 +93,8 @@ module sd_est_post
   logic signed [ACC_W:0] seg16_re_r[MAX_SEGS + 1];
   logic signed [ACC_W:0] seg16_im_r[MAX_SEGS + 1];
   acc_t [SUBS-1:0] p_seg_im_r;
+  acc_t [SUBS-1:0] p_mom_re_r;
+  acc_t [SUBS-1:0] p_mom_im_r;
   logic [POW_W-1:0] p_pow_r;
 
   logic signed [XPROD_W-1:0] xm_rr_r, xm_ii_r, xm_ir_r, xm_ri_r;
@@ -115,7 +125,19 @@ module sd_est_post
   logic [40:0] amp_gain_r;
   logic [23:0] amp_c_r;  // 20.4
   logic [47:0] amp_sq_r;  // 40.8
-  wide_t noise_r;  // L N0, 8 fraction bits
+  wide_t noise_r;  // (L - L/8) N0, 8 fraction bits
+  logic [4:0] blk_valid_r;
+  logic signed [OMEGA_PI_W-1:0] omega_pi_r;  // pi omega, omega / 2 = omega_pi 2^-22 rad/symbol
+  logic signed [CROSS_W-1:0] blk_cross_re_r, blk_cross_im_r;
+  acc_t blk_sum_re_r, blk_sum_im_r;
+  logic signed [ACC_W:0] blk_derot_re_r, blk_derot_im_r;
+  logic [ACC_W:0] blk_mag_re_r, blk_mag_im_r;
+  logic [BLOCK_SQ_W-1:0] blk_sq_re_r, blk_sq_im_r;
+  logic [ENERGY_W-1:0] blk_sq_r;
+  logic [ENERGY_W-1:0] blk_energy_r;  // sum of abs(D'_j)^2
+  logic [31:0] gain_dev_sq_r;
+  logic [GAIN_SQ_W-1:0] gain_sq_r;  // 1.16
+  logic [ENERGY_W+GAIN_SQ_W-1:0] coherent_r;  // energy over g^2, 16 fraction bits
   logic [LOG_W-1:0] log_amp_r, log_noise_r, log_peak_r, log_power_r;
   logic signed [LOG_W+2:0] snr_log_r, llr_log_r, metric_log_r;
   logic signed [15:0] snr_r;
@@ -165,10 +187,12 @@ module sd_est_post
       p_state_r <= P_IDLE;
       pr_valid_r <= 1'b0;
       xp_valid_r <= '0;
+      blk_valid_r <= '0;
       cordic_valid_r <= 1'b0;
       log_issue_r <= '0;
     end else begin
       xp_valid_r <= {xp_valid_r[0], p_state_r == P_XPROD && p_count_r < 3'd3};
+      blk_valid_r <= {blk_valid_r[3:0], p_state_r == P_ROT && rot_count_r < 4'd8};
       cordic_valid_r <= p_state_r == P_XLOAD || p_state_r == P_TLOAD ||
           (p_state_r == P_ROT && rot_count_r < 4'd8);
       log_issue_r <= p_state_r == P_LOG ? log_issue_r + 1'b1 : '0;
@@ -214,6 +238,8 @@ module sd_est_post
           p_len_r <= i_len;
           p_seg_re_r <= i_seg_re;
           p_seg_im_r <= i_seg_im;
+          p_mom_re_r <= i_mom_re;
+          p_mom_im_r <= i_mom_im;
           p_pow_r <= i_pow;
           p_count_r <= '0;
           x_re_r <= '0;
@@ -243,7 +269,10 @@ module sd_est_post
         rot_count_r <= '0;
       end
       P_XWAIT: begin
-        if (cordic_out_valid) omega_r <= cordic_out_angle;
+        if (cordic_out_valid) begin
+          omega_r <= cordic_out_angle;
+          omega_pi_r <= OMEGA_PI_W'((36'(cordic_out_angle) * 36'sd51472) >>> 14);
+        end
         t_re_r <= '0;
         t_im_r <= '0;
       end
@@ -272,6 +301,14 @@ module sd_est_post
         if (rot_count_r == 4'd1) begin
           sinc_gain_r <= 17'(65536 + ((44'(omega_sq_r) * 44'd1658) >> 28));
         end
+        // 1 / g^2 = 1 - 2x + 4.75 x^2 for the derotated blocks, x = sinc_gain - 1
+        if (rot_count_r == 4'd2) begin
+          gain_dev_sq_r <= 32'(sinc_gain_r[15:0]) * 32'(sinc_gain_r[15:0]);
+        end
+        if (rot_count_r == 4'd3) begin
+          gain_sq_r <= GAIN_SQ_W'(18'(65536) - (18'(sinc_gain_r[15:0]) << 1) +
+                                  18'((40'(gain_dev_sq_r) * 40'd152) >> 21));
+        end
       end
       P_RWAIT: begin
         if (cordic_out_valid) begin
@@ -297,7 +334,10 @@ module sd_est_post
           mag_r <= cordic_out_x;
         end
       end
-      P_AMP1:  amp_prod_r <= 40'(unsigned'(mag_r) * amp_scale(p_len_r));
+      P_AMP1: begin
+        amp_prod_r <= 40'(unsigned'(mag_r) * amp_scale(p_len_r));
+        coherent_r <= (ENERGY_W + GAIN_SQ_W)'(blk_energy_r) * (ENERGY_W + GAIN_SQ_W)'(gain_sq_r);
+      end
       P_AMP2: begin
         logic [5:0] total;
         total = seg_shift_r + t_shift_r;
@@ -312,21 +352,20 @@ module sd_est_post
         amp_sq_r <= amp_c_r * amp_c_r;
       end
       P_LOG: begin
+        // The noise is taken from the block energies rather than from L a^2,
+        // because an amplitude error enters L a^2 multiplied by the SNR.
         if (log_issue_r == 3'd0) begin
-          logic [WIDE_W-1:0] scaled;
-          scaled = p_len_r == 7'd48 ? (WIDE_W'(amp_sq_r) << 5) + (WIDE_W'(amp_sq_r) << 4) :
-              WIDE_W'(amp_sq_r) << (p_len_r == 7'd32 ? 5 : 6);
-          noise_r <= (WIDE_W'(p_pow_r) << 8) - scaled;
+          noise_r <= (WIDE_W'(p_pow_r) << 8) - WIDE_W'(coherent_r >> 12);
         end
       end
       P_SCALE: begin
         logic signed [LOG_W+2:0] ratio;
         ratio = signed'((LOG_W + 3)'(log_amp_r)) + signed'((LOG_W + 3)'(log_length(p_len_r))) -
-            signed'((LOG_W + 3)'(log_noise_r));
+            signed'((LOG_W + 3)'(log_noise_r)) - (LOG_W + 3)'(LOG_DOF);
         snr_log_r <= ratio;
         llr_log_r <= signed'((LOG_W + 3)'(log_amp_r >> 1)) + signed'((LOG_W + 3)'(log_length(
             p_len_r
-        ))) + (LOG_W + 3)'(5 * 256) - signed'((LOG_W + 3)'(log_noise_r)) +
+        ))) + (LOG_W + 3)'(5 * 256 - LOG_DOF) - signed'((LOG_W + 3)'(log_noise_r)) +
             (p_entry.desc.cfg.llr6 ? (LOG_W + 3)'(512) : '0);
         metric_log_r <= signed'((LOG_W + 3)'(log_peak_r)) - signed'((LOG_W + 3)'(log_power_r)) +
             (LOG_W + 3)'(7 * 256);
@@ -404,6 +443,39 @@ module sd_est_post
     if (xp_valid_r[1]) begin
       x_re_r <= x_re_r + WIDE_W'(xs_re_r);
       x_im_r <= x_im_r + WIDE_W'(xs_im_r);
+    end
+
+    // COHERENT ENERGY OF THE BLOCKS
+    // Each block is derotated to first order with its moment sum M_j, as
+    // D'_j = D_j - j (omega / 2) M_j. Without it the signal-noise cross term
+    // inside a block grows with f sqrt(Es/N0) and swamps the noise at 20 dB.
+    if (p_state_r == P_ROT && rot_count_r < 4'd8) begin
+      logic signed [CROSS_W-1:0] factor;
+      factor = CROSS_W'(omega_pi_r);
+      blk_cross_re_r <= CROSS_W'(p_mom_im_r[rot_count_r[2:0]]) * factor;
+      blk_cross_im_r <= CROSS_W'(p_mom_re_r[rot_count_r[2:0]]) * factor;
+      blk_sum_re_r   <= p_seg_re_r[rot_count_r[2:0]];
+      blk_sum_im_r   <= p_seg_im_r[rot_count_r[2:0]];
+    end
+    if (blk_valid_r[0]) begin
+      blk_derot_re_r <= (ACC_W + 1)'(blk_sum_re_r) + (ACC_W + 1)'(blk_cross_re_r >>> 22);
+      blk_derot_im_r <= (ACC_W + 1)'(blk_sum_im_r) - (ACC_W + 1)'(blk_cross_im_r >>> 22);
+    end
+    if (blk_valid_r[1]) begin
+      blk_mag_re_r <= blk_derot_re_r < 0 ? (ACC_W + 1)'(-blk_derot_re_r) : (ACC_W + 1)'(blk_derot_re_r);
+      blk_mag_im_r <= blk_derot_im_r < 0 ? (ACC_W + 1)'(-blk_derot_im_r) : (ACC_W + 1)'(blk_derot_im_r);
+    end
+    if (blk_valid_r[2]) begin
+      blk_sq_re_r <= BLOCK_SQ_W'(blk_mag_re_r) * BLOCK_SQ_W'(blk_mag_re_r);
+      blk_sq_im_r <= BLOCK_SQ_W'(blk_mag_im_r) * BLOCK_SQ_W'(blk_mag_im_r);
+    end
+    if (blk_valid_r[3]) begin
+      blk_sq_r <= ENERGY_W'(blk_sq_re_r) + ENERGY_W'(blk_sq_im_r);
+    end
+    if (p_start) begin
+      blk_energy_r <= '0;
+    end else if (blk_valid_r[4]) begin
+      blk_energy_r <= blk_energy_r + blk_sq_r;
     end
   end
 
