@@ -205,6 +205,12 @@ Each test prints the enable duty of every carrier (share of clocks with the acti
    * - btp_stop
      - RUN cleared in the middle of a superframe, open bursts finish, a new run starts at superframe 0
      - pass
+   * - btp_window
+     - plan reads followed at once by segment, settings and plan accesses, and a write read back
+     - pass
+   * - btp_feed_rate
+     - an idle carrier with a stale longer need, then a shorter-need burst after a rate-changing switch whose miss comes after its need
+     - pass
 
 The tests run with ``make test-<name> BUILD=<dir>``.
 The checker was tried against faults planted in copies of the model (t_open one clock late, need one clock long) and of the RTL (the opening's need one clock long, a slot due one clock late), and each was caught by btp_plan, btp_feed or btp_sf_edge.

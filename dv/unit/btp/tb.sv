@@ -839,6 +839,72 @@ module tb;
     drain();
   endtask
 
+  // Plan reads followed at once by other accesses. A plan read takes three
+  // clocks, so the access after it checks that no request was taken meanwhile.
+  task automatic scenario_window();
+    plan_line_t lines[$];
+    logic [31:0] low[4];
+    logic [31:0] high[4];
+    sf_len = 20000;
+    write_cfg(7, 1, period_of(40.0), 32'h0123_4567, 16'h2345);
+    for (int i = 0; i < 4; i++) begin
+      lines.push_back('{carrier: 7, start: 20 + 100 * i, length: 64 + i, modulation: i % 3,
+                      uw: i, aperture: 3 * i});
+      low[i]  = {8'(63 + i), 20'(20 + 100 * i), 4'd7};
+      high[i] = {18'd0, 5'(3 * i), 3'(i), 2'(i % 3), 4'd0};
+    end
+    write_plan(lines, 900);
+    win_expect(16'h2000 + 16'(8 * 900), low[0]);
+    win_expect(16'h0C00 + 16'(4 * 7), {11'd0, 11'd4, 10'd900});
+    win_expect(16'h2004 + 16'(8 * 901), high[1]);
+    win_expect(16'h0800 + 16'(32 * 7) + 16'h4, 32'h0123_4567);
+    win_expect(16'h2000 + 16'(8 * 902), low[2]);
+    win_write(16'h0800 + 16'(32 * 7) + 16'h14, 32'h0000_0abc);
+    win_expect(16'h2004 + 16'(8 * 903), high[3]);
+    win_expect(16'h2000 + 16'(8 * 903), low[3]);
+    win_expect(16'h2004 + 16'(8 * 900), high[0]);
+    win_expect(16'h0800 + 16'(32 * 7) + 16'h14, 32'h0000_0abc);
+    win_wait();
+    pulse_switch();
+    clocks(4);
+    run_superframes(1);
+    @(negedge clk);
+    run = 1'b0;
+    drain();
+  endtask
+
+  // A burst at 320 clocks per symbol is missed, the carrier goes idle with
+  // that burst's need still running, and after a plan switch a burst at 20
+  // clocks per symbol opens cold with a shorter need. Its miss comes after
+  // its own need, so the feed must end at that need and not the old one.
+  task automatic scenario_feed_rate();
+    plan_line_t lines[$];
+    sf_len = 30000;
+    write_cfg(11, 1, period_of(320.0), 32'h0400_0000, 16'h1234);
+    lines.push_back('{carrier: 11, start: 40, length: 64, modulation: 1, uw: 0, aperture: 16
+                    });
+    write_plan(lines, 0);
+    pulse_switch();
+    clocks(4);
+    lines.delete();
+    write_cfg(11, 1, period_of(20.0), 32'h0500_0000, 16'h1234);
+    lines.push_back('{carrier: 11, start: 500, length: 64, modulation: 1, uw: 0, aperture: 0
+                    });
+    write_plan(lines, 600);
+    force_miss_seq[11] = 0;
+    late_miss_seq[11]  = 1;
+    win_wait();
+    run = 1'b1;
+    while (sf_count != 0) @(negedge clk);
+    clocks(100);
+    pulse_switch();
+    while (sf_count != 2) @(negedge clk);
+    @(negedge clk);
+    run = 1'b0;
+    drain();
+    if (switch_tickets_old == 0 || switch_tickets_new == 0) fail("switch did not change banks");
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -868,6 +934,8 @@ module tb;
       "ext": scenario_ext();
       "reset": scenario_reset();
       "stop": scenario_stop();
+      "window": scenario_window();
+      "feed_rate": scenario_feed_rate();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     clocks(10);
