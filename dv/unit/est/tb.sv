@@ -54,6 +54,7 @@ module tb;
   int uw_late_burst;  // burst index on carrier 0 detected after its UW was overwritten
   longint watchdog_cycles;
   longint reset_at;
+  bit vertex_ties;  // detection metrics moved onto a rounding tie of the vertex divider
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -216,6 +217,7 @@ module tb;
       b = plan[c][k];
       if (b.placed && !b.detected && n == b.detect_at) begin
         detect(cars[c], b);
+        if (vertex_ties) make_tie(b);
         det_queue.push_back(b);
         det_ready.push_back(cycle + 2 + ($urandom % 4));
       end
@@ -284,6 +286,89 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // TIMING MODEL
+  // ---------------------------------------------------------------------------
+  int vertex_offset[129];  // 1.15 symbols for a vertex of index/256 half symbols
+  int vertex_checked;
+
+  // expected metric of a random UW at roll-off 0.25, segments of 16
+  function automatic real uw_metric(real x);
+    real total, g;
+    g = raised_cosine(x, 0.25);
+    total = g * g;
+    for (int d = -12; d <= 12; d++) begin
+      if (d == 0) continue;
+      g = raised_cosine(real'(d) + x, 0.25);
+      total += g * g / 16.0;
+    end
+    return total;
+  endfunction
+
+  // inverse of the parabola's offset, sampled at 4001 true offsets up to a quarter symbol
+  function automatic void make_vertex_table();
+    real truth[4001], para[4001];
+    for (int i = 0; i <= 4000; i++) begin
+      real ce, cp, cl;
+      truth[i] = 0.25 * real'(i) / 4000.0;
+      ce = uw_metric(truth[i] + 0.5);
+      cp = uw_metric(truth[i]);
+      cl = uw_metric(truth[i] - 0.5);
+      para[i] = (cl - ce) / (2.0 * (2.0 * cp - ce - cl)) / 2.0;
+    end
+    for (int k = 0; k <= 128; k++) begin
+      real want, value;
+      want  = real'(k) / 512.0;
+      value = truth[4000];
+      for (int i = 0; i < 4000; i++) begin
+        if (want >= para[i] && want <= para[i+1]) begin
+          value = truth[i] + (truth[i+1] - truth[i]) * (want - para[i]) / (para[i+1] - para[i]);
+          break;
+        end
+      end
+      vertex_offset[k] = int'($floor(value * 32768.0 + 0.5));
+    end
+  endfunction
+
+  // Moves the late (or early) metric and the peak so that |Cl - Ce| / (2 Cp - Ce - Cl) is
+  // exactly q/256 with q odd, which is the rounding tie between two table entries.
+  function automatic void make_tie(burst_c b);
+    longint ce, cp, cl, r, d, q, r_tie;
+    ce = b.metric_early;
+    cp = b.metric_peak;
+    cl = b.metric_late;
+    r = cl >= ce ? cl - ce : ce - cl;
+    d = 2 * cp - ce - cl;
+    if (d <= 0) return;
+    q = (256 * r) / d;
+    if (q % 2 == 0) q++;
+    if (q > 255) q = 255;
+    r_tie = ((r + q) / (2 * q)) * 2 * q;
+    if (r_tie == 0) r_tie = 2 * q;
+    if (cl >= ce) cl = ce + r_tie;
+    else ce = cl + r_tie;
+    cp = (256 * r_tie / q + ce + cl) / 2;
+    b.metric_early = ce;
+    b.metric_peak  = cp;
+    b.metric_late  = cl;
+  endfunction
+
+  // step of the correction from the detection metrics, vertex rounded to the nearest table entry
+  function automatic int expected_step(burst_c b);
+    longint ce, cp, cl, r, d;
+    int index, position;
+    ce = b.metric_early;
+    cp = b.metric_peak;
+    cl = b.metric_late;
+    r = cl > ce ? cl - ce : ce - cl;
+    d = 2 * cp - ce - cl;
+    if (2 * cp <= ce + cl || r >= d) index = 128;
+    else index = int'((256 * r + d) / (2 * d));
+    position = (b.peak_mid ? 16384 : 0) + (cl > ce ? vertex_offset[index] : -vertex_offset[index]);
+    if (position > 16384) position -= 32768;
+    return position;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // SCOREBOARD
   // ---------------------------------------------------------------------------
   function automatic burst_c find_burst(int c, int seq);
@@ -314,6 +399,24 @@ module tb;
     step = real'(tcorr.step) / 32768.0;
     if (step - b.tau > 0.1 || step - b.tau < -0.1) begin
       fail($sformatf("carrier %0d ticket %0d step %.4f, timing %.4f", c, b.seq, step, b.tau));
+    end
+    if (vertex_ties) begin
+      int want;
+      want = expected_step(b);
+      vertex_checked++;
+      // one LSB for the rounding of the table
+      if (int'(tcorr.step) - want > 1 || int'(tcorr.step) - want < -1) begin
+        fail($sformatf(
+             "carrier %0d ticket %0d step %0d, expected %0d from metrics %0d %0d %0d",
+             c,
+             b.seq,
+             tcorr.step,
+             want,
+             b.metric_early,
+             b.metric_peak,
+             b.metric_late
+             ));
+      end
     end
 
     // timing-loop stand-in
@@ -635,6 +738,13 @@ module tb;
       handoff_waits++;
   end
 
+  // overwritten carrier waiting while the read port goes to a handoff or a UW read
+  int drop_collisions;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_readout.cand_drop != '0 && (dut.u_readout.handoff || dut.u_readout.o_uw_grant))
+      drop_collisions++;
+  end
+
   always @(posedge clk) begin
     if (trace && dut.u_calc.u_post.p_state_r == dut.u_calc.u_post.P_DONE && !dut.u_calc.u_post.pr_valid_r)
       $display(
@@ -694,6 +804,7 @@ module tb;
     aligned = 1'b0;
     discard_all = 1'b0;
     uw_late_burst = -1;
+    vertex_ties = 1'b0;
     watchdog_cycles = 3_000_000;
     reset_at = -1;
     for (int c = 0; c < LANE; c++) begin
@@ -741,6 +852,29 @@ module tb;
         bursts_per_carrier = 6;
         esn0_db = 20.0;
       end
+      // every vertex exactly halfway between two table entries
+      "vertex": begin
+        vertex_ties = 1'b1;
+        bursts_per_carrier = 4;
+        esn0_db = 20.0;
+      end
+      // payload overruns on four carriers while the other four keep the estimator busy
+      "overrun_mix": begin
+        for (int c = 0; c < 4; c++) begin
+          period[c] = 8;
+          late_symbols[c] = 180;
+        end
+        for (int c = 4; c < LANE; c++) period[c] = 40;
+        // the timing-loop stand-in drops every correction, so a grid step never lands
+        // between the placement of a burst and its UW
+        discard_all = 1'b1;
+        payload_min = 120;
+        payload_max = 200;
+        guard_min = 8;
+        guard_max = 16;
+        bursts_per_carrier = 8;
+        esn0_db = 20.0;
+      end
       "reset": begin
         bursts_per_carrier = 6;
         reset_at = 9000;
@@ -774,6 +908,7 @@ module tb;
     end
     active = '0;
 
+    if (vertex_ties) make_vertex_table();
     repeat (5) @(posedge clk);
     start_traffic();
     for (int c = 0; c < LANE; c++) active[c] = cars[c] != null;
@@ -870,6 +1005,17 @@ module tb;
                  handoff_waits);
         if (handoff_waits == 0) fail("no estimate waited for the readout of its carrier");
         if (dropped_bursts != 0) fail("burst dropped in the backlog test");
+      end
+      "vertex": begin
+        $display("VERTEX %0d corrections checked against the timing model", vertex_checked);
+        if (vertex_checked != planned_bursts) fail("not every burst gave a checked correction");
+      end
+      "overrun_mix": begin
+        $display("OVERRUN_MIX dropped inside the payload %0d, drops waiting behind a handoff or UW read %0d",
+                 dropped_in_payload, drop_collisions);
+        if (drop_collisions == 0) fail("no overwritten carrier waited behind a handoff or a UW read");
+        for (int c = 4; c < LANE; c++)
+        foreach (plan[c][k]) if (plan[c][k].dropped) fail($sformatf("carrier %0d dropped", c));
       end
       "overflow": begin
         $display("OVERFLOW dropped at the first item %0d, inside the payload %0d",
