@@ -119,6 +119,7 @@ It writes inputs and outputs to files in the simulation directory.
 ``dv/unit/chan/check.py`` computes y_k[n] from the definition above in double precision with the committed coefficients, clips it to the output range, and requires at least 60 dB SQNR in every channel whose reference power is at least 60 dB above the output rounding noise (1/6 LSB^2).
 A weaker channel cannot show 60 dB through a 16-bit output, so it is held to an error of at most 1 LSB rms instead.
 For the stopband stimulus it also measures, from the hardware output, the rejection of the tone in every channel whose centre is at least 5.6 MHz away.
+For the bias stimulus (Gaussian noise, chan_bias) it checks the mean error of every channel and rail, which must stay within 1/32 LSB plus five standard errors, because a rounding fault inside the FFT leaves a steady offset that the SQNR check lets through.
 
 The figures below were measured by ``make test`` (tests chan_*).
 

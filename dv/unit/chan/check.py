@@ -26,6 +26,11 @@ MAX_RIPPLE_DB = 0.01  # the requirement asks for a flat passband without a figur
 ROUNDING_POWER = 1.0 / 6.0
 SIGNAL_POWER = ROUNDING_POWER * 10 ** (MIN_SQNR_DB / 10)
 MAX_WEAK_ERROR_RMS = 1.0
+# Every rounding in the chain is half up, and the output rounding of four
+# fraction bits leaves +1/32 LSB of mean offset. The bias segment allows that
+# plus five standard errors of the measured mean.
+ROUNDING_OFFSET = 1.0 / 32.0
+OFFSET_SIGMAS = 5.0
 
 
 def load_coefficients():
@@ -111,7 +116,33 @@ def check_segment(directory, name, h):
             print(f"  {k:7d}   {dbfs:11.1f}   {'weak':>7}   {rms:13.3f}   {verdict}")
             if rms > MAX_WEAK_ERROR_RMS:
                 failures.append(f"{name}: weak channel {k} error {rms:.3f} LSB rms")
+    if name.startswith("bias"):
+        failures += mean_offset(name, hardware, reference, frame_ids)
     return failures, x, results
+
+
+def mean_offset(name, hardware, reference, frame_ids):
+    """Mean error per channel and rail against the rounding offset."""
+    failures = []
+    print(f"{name}: mean error per rail over {len(frame_ids)} frames")
+    print("  channel   mean re LSB   mean im LSB   limit LSB")
+    for k in range(CHANNELS):
+        if k == UNUSED:
+            continue
+        error = hardware[k] - reference[k]
+        if np.isnan(error).any():
+            continue
+        for rail, values in (("re", error.real), ("im", error.imag)):
+            limit = ROUNDING_OFFSET + OFFSET_SIGMAS * np.std(values) / np.sqrt(len(values))
+            mean = np.mean(values)
+            if rail == "re":
+                line = f"  {k:7d}   {mean:+11.4f}"
+            else:
+                line += f"   {mean:+11.4f}   {limit:9.4f}"
+            if abs(mean) > limit:
+                failures.append(f"{name}: channel {k} mean {rail} error {mean:+.4f} LSB")
+        print(line)
+    return failures
 
 
 def stopband_rejection(name, x, results):

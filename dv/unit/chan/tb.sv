@@ -116,6 +116,10 @@ module tb;
         stim.add_tone(30.0, 4000.0);
       end
       "noise": stim.noise_rms = 6000.0;
+      "bias": begin
+        stim.noise_rms = 3000.0;
+        stim.samples   = 4800;
+      end
       "full_scale": stim.add_tone(channel_mhz(5) + 1.0, 32767.0);
       "saturate": begin
         stim.square_amplitude = 32767.0;
