@@ -14,7 +14,8 @@ all: lint elab test
 
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) --top-module $(TOP)
-	slang --top $(TOP) -f $(RTL_F) -Wextra --error-limit=50
+	@# Width casts that stop a context from widening a modulo difference are kept on purpose.
+	slang --top $(TOP) -f $(RTL_F) -Wextra -Wno-useless-cast -Werror --error-limit=50
 
 elab:
 	mkdir -p $(BUILD)/elab

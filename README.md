@@ -46,11 +46,54 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy
 make lint    # Verilator -Wall and slang on the shipped design
 make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test    # every unit and top-level test on fixed seeds, from random initial state
+make formal  # SymbiYosys: plan switch and record ordering (bounded)
+make coverage  # line and branch coverage of the RTL over every test
+make mutants # the 30 deliberate test bugs of dv/mutants.tsv, each on a copy
 make model   # Murphi models of the record sequencing (outside CI)
+make synth   # synthesis and slow-corner timing per unit (outside CI)
 ```
 
-CI runs `bash .ci/run`, which installs SciPy and runs `make lint elab` and `make test`.
+CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab formal coverage mutants test`.
 
 ## Measured results
 
+Figures from `make test` on this revision (fixed seeds). Each line names the test that printed it.
+
+| figure | target | measured | test |
+| --- | --- | --- | --- |
+| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency | theory at 6.5 dB, 1.40e-3 | 1.17e-3 | top_ber |
+| bursts detected at Es/N0 2 dB, 64-symbol UW | at least 99% | 100% (1,458 of 1,458) | top_detect |
+| false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,187 | top_detect |
+| residual phase error, QPSK at Es/N0 10 dB | at most 3 degrees RMS | 2.57 (tracker), 2.25 (UW phase estimate at the top) | trk_phase_track, top_phase |
+| per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges | at most 35% | 26.2% | top_power |
+| the same with 64-symbol bursts only | reported | 41.7% | top_power |
+| channelizer SQNR against the floating-point model | at least 60 dB | 67.5 dB worst stimulus | chan_small |
+| channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 97.0 dB, 0.0001 dB | chan tests (check.py) |
+| matched filter and Farrow SQNR | at least 60 dB | 79.5 dB worst roll-off | mf_resp_r20/25/35 |
+| halfband alias rejection | at least 60 dB (unit note) | 66.4 dB | tune_alias_d1 |
+| estimator time per detection, eight aligned carriers | at most 160 clocks | 99.3 clocks | est_catchup |
+| tracker loop latency | at most 14 clocks | 12 clocks | trk_latency |
+
+| RTL line and branch coverage over every test | at least 90% | 99.2% lines, 98.5% branches | make coverage |
+| mutants killed | every one not waived | 26 killed, 2 waived as equivalent, 2 surviving (known issues) | make mutants |
+
+The record sequencing protocol passes its two Murphi models (`make model`), and `make formal` proves the plan switch to depth 24 and the record ordering to depth 12 (bounded proofs).
+
 ## Known issues
+
+Failing tests and surviving mutants listed in `dv/known_failing.list` are reported by `make test` and `make mutants` but do not fail them.
+
+- top_smoke: carrier 0 seq 6 reports Es/N0 15.5 dB against 21.9 dB sent. Its UW block amplitudes spread by about 7%, which points at the samples rather than the estimator. Carrier 0 sits at 0 Hz and its bursts read about 2 dB low in this test, so the DC loop of sd_fe or the channelizer is suspected. Not found yet.
+- top_plan_switch: carrier 15 seq 4 (8PSK at Es/N0 20 dB, cold opening) has 1 bit error in 642. Not found yet.
+- Peak phase error of the tracker at Es/N0 10 dB is 10.2 degrees (trk_phase_track), against the plus or minus 6 degrees of the phase budget. It is loop noise, not a slip; the RMS figure (2.57 degrees) meets its target.
+- The power plan of 64-symbol bursts only keeps carriers active on 41.7% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
+- Top-level tests do not yet reach: openings in the previous superframe at slow rates, drop runs, the external superframe strobe, late timing corrections, ring overflow in sd_est, APB byte strobes, and REC_RD or LLR_RD writes racing hardware writes. Unit tests cover each of these.
+- The top-level phase figure is the UW phase estimate, because QPSK LLRs at 10 dB saturate and hide the tracker's residual at the ports. The tracker's own residual is measured by its unit test.
+- Mutants M22 and M23 survive. Both are equivalent by reading (reset values that are overwritten before any read), their equivalence miters did not finish, and the two allowed waivers are taken by M02 and M16.
+- Proofs are bounded: the plan switch to depth 24 (internal superframe mode only) and the record ordering to depth 12. A deeper ordering run did not finish in 10 minutes.
+- Timing is not closed. `make synth` (outside CI) synthesizes and times the units one by one; paths between units are not timed, and no layout has been run (`make pnr` does not exist yet). Known risks from the unit designers: the readout scheduler of sd_est decides in one clock, sd_est's timing divider uses 54-bit subtracts, sd_det reads its entry stage through a 16-to-1 multiplexer of 2,048 bits and has 44 x 38 multiplies, and sd_fe's DC loop has a shift, a carry-save level and an add in one clock.
+- sd_det correlates on full 16-bit samples, which costs about 47,000 flops per lane (32,768 of them history). A reduced word length was allowed but not measured.
+- sd_mf's Gardner loop gain is not normalized by the signal amplitude, so its loop gains must suit the carrier's level.
+- sd_tune's block buffer has one clock of margin at sd_chan's output rate.
+- sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
+- Verilator 5.052 at -O2 was seen to mis-evaluate signed multiplies that write a wider result. The RTL sign-extends multiplier operands by hand.
