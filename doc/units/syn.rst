@@ -1,20 +1,25 @@
 Synthesis
 =========
 
-``make synth`` synthesizes the whole design (top ``sd_bdm``) with the stock OpenROAD flow and times the netlist with OpenSTA at the slow corner (1.08 V, 125 C).
+``make synth`` synthesizes the units with the stock OpenROAD flow and times each netlist with OpenSTA at the slow corner (1.08 V, 125 C).
 It runs outside CI and writes everything under ``build/synth``.
 The flow reads the RTL through Yosys's slang frontend with ``SYNTHESIS`` defined, so the RAM wrappers build on the IHP SRAM macros and the assertion blocks drop out.
-The configuration is ``syn/config.mk`` with the constraints in ``syn/constraint.sdc``, and the same pair is meant for the layout run.
+The configuration is ``syn/config.mk`` with the constraints in ``syn/constraint.sdc``, and the same pair is meant for the layout run (``SD_TOP`` picks the top, ``sd_bdm`` by default).
+
+The whole design did not finish synthesis in 20 minutes on this machine, because the flow maps the modules with ABC one after another.
+``make synth`` therefore runs the eleven units one by one from the same config and SDC, in parallel (``syn/synth_unit.sh``).
+Each unit is timed on its own, with the port delays of the SDC standing in for its neighbours, so paths between units and the glue in ``sd_bdm`` and ``sd_lane`` are not timed.
+A lane unit is synthesized once and stands for both lanes.
 
 Flow
 ----
 
-Synthesis keeps the hierarchy (``SYNTH_HIERARCHICAL = 1``), so cells and area can be counted per unit.
+Synthesis keeps the hierarchy (``SYNTH_HIERARCHICAL = 1``), so a run of ``sd_bdm`` can still be broken down per module.
 Yosys runs with ``-noabc -nofsm`` for its generic passes and maps to the SG13G2 cells with ABC at the end, as the flow does.
 FSM extraction runs once, in the first hierarchical pass.
 A second run of it in Yosys 0.69 leaves flops with unconnected outputs in ``sd_est_post`` and then crashes ``opt_clean``, so the second pass is given ``-nofsm``.
 
-The flow refuses memories over ``SYNTH_MEMORY_MAX_BITS``.
+The flow refuses memories over ``SYNTH_MEMORY_MAX_BITS``, 4,096 bits by default.
 We raise it to 32,768 bits because the correlator history in ``sd_det`` (8 x 4,096 bits per lane) is read in parallel and is flops by design.
 
 Static timing reads the standard cells and the macros at the slow corner and uses ideal clocks and no wire load, because nothing is placed yet.

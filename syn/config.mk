@@ -1,0 +1,54 @@
+# OpenROAD flow configuration for sd_bdm on IHP SG13G2.
+SD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# SD_TOP selects a unit for a unit-by-unit run.
+SD_TOP ?= sd_bdm
+export DESIGN_NAME = $(SD_TOP)
+export DESIGN_NICKNAME = $(SD_TOP)
+export PLATFORM = ihp-sg13g2
+
+# SOURCES
+SD_FILES := $(shell $(SD_ROOT)/syn/flist.sh rtl/sd_bdm.f || echo FLIST_FAILED)
+ifneq ($(filter FLIST_FAILED,$(SD_FILES)),)
+  $(error syn/config.mk: rtl/sd_bdm.f could not be expanded)
+endif
+export VERILOG_FILES = $(SD_FILES)
+export SDC_FILE = $(SD_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+# Hierarchy is kept so that cells and area can be reported per unit. FSM
+# extraction is left to the first, hierarchical pass, because a second run
+# of it in Yosys 0.69 leaves flops with unconnected outputs (sd_est_post)
+# and then crashes in opt_clean.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc -nofsm
+export SYNTH_HIERARCHICAL = 1
+
+# The correlator history in sd_det (8 x 4096 bits per lane) is read in
+# parallel, so it is built from flops by design and is over the flow's
+# default limit of 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
+# SRAM MACROS
+# Every macro that the RAM wrappers can map to.
+SD_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SD_MACROS = \
+  RM_IHPSG13_1P_64x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_2P_64x32_c2 \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach m,$(SD_MACROS),$(SD_SRAM)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(SD_MACROS),$(SD_SRAM)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SD_MACROS),$(SD_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SD_MACROS),$(SD_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(SD_MACROS),$(SD_SRAM)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+
+# CORNERS
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
