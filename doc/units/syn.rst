@@ -110,3 +110,161 @@ A multiply counts once unless one operand is a constant with at most two bits se
 An add or subtract counts once when its result is 32 bits or wider after width reduction.
 A sum of three terms counts as two adds here, although Yosys may build it as a carry-save stage and one adder.
 Every chain that counts two or more is listed in ``build/synth/arith_paths.txt``.
+
+Results
+-------
+
+The figures below were measured by ``make synth`` (units run one by one, slow corner, 15.625 ns). The RTL of several units changed while it ran, so a unit's row is for the sources at the time its run started.
+Cells and area are for one instance, so the lane units (``sd_tune`` to ``sd_map``) appear twice in the chip.
+Area is standard-cell area only, and the macro column gives the Liberty area of the unit's SRAM macros.
+
+.. list-table:: Cells, area and slack per unit (``make synth``)
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flops
+     - cell area (um2)
+     - macros (um2)
+     - worst setup slack (ns)
+     - failing endpoints
+   * - sd_fe
+     - 9,430
+     - 505
+     - 116,438
+     - 0
+     - 8.99
+     - 0
+   * - sd_chan
+     - 316,212
+     - 11,880
+     - 3,383,199
+     - 0
+     - -31.56
+     - 2,460
+   * - sd_tune
+     - 73,726
+     - 8,651
+     - 1,109,978
+     - 16 (841,934)
+     - 6.86
+     - 0
+   * - sd_mf
+     - 351,022
+     - 18,934
+     - 4,579,614
+     - 0
+     - 2.79
+     - 0
+   * - sd_det
+     - 654,442
+     - 48,517
+     - 7,773,856
+     - 0
+     - -333.03
+     - 44,247
+   * - sd_est
+     - 223,719
+     - 13,194
+     - 2,965,862
+     - 2 (527,892)
+     - 0.55
+     - 0
+   * - sd_trk
+     - 104,762
+     - 4,675
+     - 1,292,771
+     - 0
+     - 2.56
+     - 0
+   * - sd_map
+     - 33,847
+     - 3,554
+     - 494,061
+     - 0
+     - 5.80
+     - 0
+   * - sd_btp
+     - 188,604
+     - 17,330
+     - 2,514,234
+     - 2 (527,892)
+     - -55.81
+     - 358
+   * - sd_dma
+     - 166,844
+     - 22,535
+     - 2,732,490
+     - 10 (875,375)
+     - 3.14
+     - 0
+   * - sd_regs
+     - 16,126
+     - 2,905
+     - 287,863
+     - 0
+     - 9.08
+     - 0
+
+The three failing units fail on unbuffered nets of very high fanout, which the netlist has before placement.
+The delay of such a net comes from extrapolated Liberty tables, so the slack is not a measure of logic depth, and their timing is open until a buffered netlist is timed.
+
+.. list-table:: Worst path of the failing units (``make synth``)
+   :header-rows: 1
+
+   * - unit
+     - start, end
+     - slack (ns)
+     - net that dominates
+   * - sd_det
+     - ``i_item[68]`` to ``u_hist/o_window[686]``
+     - -333.03
+     - ``i_item[68]``, fanout 16,433 (92.8 ns), then 2,079
+   * - sd_btp
+     - ``u_fetch/c5[0]`` to ``u_fetch/errors_r[14]``
+     - -55.81
+     - ``u_fetch/c5[0]`` and ``c5[1]``, fanout 1,228 each (49.4 ns)
+   * - sd_chan
+     - ``u_poly/o_valid`` to ``u_mac/product_r[0][351]``
+     - -31.56
+     - ``u_poly/o_valid``, fanout 2,091 (34.2 ns), ``u_mac/valid_r[0]`` 1,172
+
+The eight other units meet setup with the same unbuffered netlist.
+The tightest are ``sd_est`` (0.55 ns, ``u_calc/u_post/p_count_r[0]`` to ``xm_ii_r[49]``), ``sd_trk`` (2.56 ns, to ``s10_tan_re_r[37]``) and ``sd_mf`` (2.79 ns).
+Hold at the slow corner fails by up to 0.96 ns, mostly on flops that drive an output port directly, where the SDC asks for 0.3 ns of hold beyond the 0.3 ns uncertainty.
+Hold is a layout figure (fast corner, propagated clocks) and is not judged here.
+Paths between units, paths from ``i_rst_n``, the whole design in one run and the fast corner were not timed.
+
+The word-level check found 17 chains through two counts or more.
+Most are sums of three terms of 32 bits or more in one expression, which may synthesize to one carry-save stage and one adder.
+
+.. list-table:: Arithmetic chains over budget (``make synth``, lane 0 shown)
+   :header-rows: 1
+
+   * - unit
+     - source line
+     - chain
+   * - sd_fe
+     - sd_fe.sv:92
+     - three 32-bit adds in the DC loop recursion (count 3)
+   * - sd_det
+     - sd_det_corr.sv:167-168, sd_det_power.sv:62
+     - two adds of 43 to 44 bits, an add and a subtract of 38 bits
+   * - sd_est
+     - sd_est_calc.sv:152
+     - two subtracts of 46 to 47 bits
+   * - sd_mf
+     - sd_mf_loop.sv:399-400
+     - 53-bit multiply then 54-bit add
+   * - sd_trk
+     - sd_trk.sv:242-243, sd_trk.sv:604
+     - three-term sums of 33 bits, two 32-bit adds into ``theta_r``
+   * - sd_tune
+     - sd_tune_mix.sv:263-266
+     - three-term sums of 33 bits
+   * - sd_btp
+     - sd_btp_fetch.sv:195-196, sd_btp_frame.sv:59 and 210
+     - adds of 46 to 47 bits, two 32-bit subtracts
+   * - sd_chan
+     - sd_chan_fft_stage.sv:179-180
+     - three-term sums of 33 to 34 bits after the twiddle products

@@ -34,8 +34,9 @@ The block is hand-written SystemVerilog for IHP SG13G2 on one 64 MHz clock.
 | dv/ | unit testbenches (`dv/unit`), reference model (`dv/model`), top-level testbench (`dv/top`), test lists (`dv/tests.d`) |
 | doc/ | specification (`design.rst`, `interface.rst`), design review, verification plan, unit notes |
 | sw/ | C register header `sd_bdm_regs.h` |
-| syn/ | elaboration and synthesis scripts |
+| syn/ | elaboration, synthesis and timing scripts, config and SDC |
 | model/ | Murphi models of the record sequencing protocol |
+| formal/ | SymbiYosys harnesses of the plan switch and the record ordering |
 | scripts/ | mutant draw and run |
 
 ## Use
@@ -91,7 +92,7 @@ Failing tests and surviving mutants listed in `dv/known_failing.list` are report
 - The top-level phase figure is the UW phase estimate, because QPSK LLRs at 10 dB saturate and hide the tracker's residual at the ports. The tracker's own residual is measured by its unit test.
 - Mutants M22 and M23 survive. Both are equivalent by reading (reset values that are overwritten before any read), their equivalence miters did not finish, and the two allowed waivers are taken by M02 and M16.
 - Proofs are bounded: the plan switch to depth 24 (internal superframe mode only) and the record ordering to depth 12. A deeper ordering run did not finish in 10 minutes.
-- Timing is not closed. `make synth` (outside CI) synthesizes and times the units one by one; paths between units are not timed, and no layout has been run (`make pnr` does not exist yet). Known risks from the unit designers: the readout scheduler of sd_est decides in one clock, sd_est's timing divider uses 54-bit subtracts, sd_det reads its entry stage through a 16-to-1 multiplexer of 2,048 bits and has 44 x 38 multiplies, and sd_fe's DC loop has a shift, a carry-save level and an add in one clock.
+- Timing is not closed. `make synth` (outside CI) synthesizes and times the units one by one at the slow corner; paths between units are not timed, and no layout has been run (`make pnr` does not exist yet). Eight units meet 15.625 ns before placement. sd_det (-333 ns), sd_btp (-55.8 ns) and sd_chan (-31.6 ns) fail, each dominated by an unbuffered net with a fanout of 1,228 to 16,433, so a buffered netlist still has to be timed (doc/units/syn.rst). The whole design did not finish synthesis in 50 minutes on this machine. Known risks from the unit designers: the readout scheduler of sd_est decides in one clock, sd_est's timing divider uses 54-bit subtracts, sd_det reads its entry stage through a 16-to-1 multiplexer of 2,048 bits and has 44 x 38 multiplies, and sd_fe's DC loop has a shift, a carry-save level and an add in one clock.
 - sd_det correlates on full 16-bit samples, which costs about 47,000 flops per lane (32,768 of them history). A reduced word length was allowed but not measured.
 - sd_mf's Gardner loop gain is not normalized by the signal amplitude, so its loop gains must suit the carrier's level.
 - sd_tune's block buffer has one clock of margin at sd_chan's output rate.
