@@ -1,5 +1,6 @@
 -f rtl/sd_bdm.f
 +incdir+dv/common
++incdir+dv/top
 dv/model/sd_model_pkg.sv
 dv/common/sd_tb_ifs.sv
 dv/common/sd_tb_env_pkg.sv

@@ -940,7 +940,7 @@ package sd_top_pkg;
       return sum / env.sf_len;
     endfunction
 
-    task automatic run();
+    virtual task automatic run();
       case (name)
         "smoke": smoke();
         "reset": reset_test();
@@ -959,4 +959,7 @@ package sd_top_pkg;
       endcase
     endtask
   endclass
+
+  `include "sd_top_lane_tests.svh"
+  `include "sd_top_feature_tests.svh"
 endpackage

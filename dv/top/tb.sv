@@ -14,7 +14,7 @@ module tb;
   sd_tb_axi_if axi_if (.clk(clk));
 
   top_env   env;
-  top_tests tests;
+  feature_tests tests;
   longint   max_cycles;
   longint   cycles;
 
