@@ -284,7 +284,7 @@ module sd_mf
   assign done.valid = out_valid_r[FARROW_LATENCY-1];
   assign done.ch = out_meta.carrier[LANE_CH_W-1:0];
   assign done.mid = out_meta.mid;
-  assign done.update = out_meta.update;
+  assign done.kind = out_meta.kind;
   assign done.epoch = out_meta.epoch;
   assign done.data = o_item.data;
 

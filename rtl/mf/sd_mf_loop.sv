@@ -19,18 +19,42 @@ module sd_mf_loop
 
   localparam phase_t ONE = phase_t'(1) <<< POS_FRAC;
   localparam int unsigned STEP_SHIFT = POS_FRAC + 1 - 15;  // symbols 1.15 to half symbols 2.24
+  localparam int unsigned STEP_INC_W = SYM_INC_W + 2;
   localparam int unsigned PROD_W = 2 * SAMPLE_W + 1;
   localparam int unsigned V_W = INTEG_W - V_SHIFT;
-  localparam int unsigned KICK_SHIFT = 2;  // proportional path, gain 2^-(kp+2) into half symbols
   localparam logic signed [TED_W-1:0] INTEG_MAX = TED_W'((64'd1 <<< (INTEG_W - 1)) - 1);
   localparam logic signed [TED_W-1:0] INTEG_MIN = -(TED_W'(1) <<< (INTEG_W - 1));
   localparam phase_t INC_MAX = ONE - 1;
   localparam phase_t INC_MIN = phase_t'(1);
+  localparam int unsigned LEVEL_COUNT_W = LEVEL_LOG2 + 1;
+  localparam logic [LEVEL_COUNT_W-1:0] LEVEL_LAST = LEVEL_COUNT_W'((1 << LEVEL_LOG2) - 1);
+
+  // Normalized error e * 2^27 / P is formed as (e * r) << 20 >> exponent, where
+  // r = 2^7 / mantissa. Shift amounts add the gain shifts to the exponent.
+  localparam int unsigned SCALED_W = TED_W + NORM_W;
+  localparam int unsigned NORM_LIFT = 20;
+  localparam int unsigned WIDE_W = SCALED_W + NORM_LIFT;
+  localparam int unsigned AMOUNT_W = 6;
+  localparam int unsigned KICK_SHIFT = 2;  // proportional path, gain 2^-(kp+2) into half symbols
+  localparam logic [AMOUNT_W-1:0] LEVEL_AMOUNT = AMOUNT_W'(NORM_LIFT + LEVEL_LOG2);
+  localparam int unsigned GAIN_W = 32;
+
+  // Interpolation offset over / sym_inc from the low bits of both
+  localparam int unsigned OFS_W = SYM_INC_W;
+  localparam int unsigned OFS_PROD_W = OFS_W + RECIP_W;
+  localparam int unsigned OFS_DROP = POS_FRAC + RECIP_FRAC - FRAC_W;
 
   typedef logic signed [SAMPLE_W:0] diff_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [TED_W-1:0] ted_t;
   typedef logic signed [INTEG_W-1:0] integ_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [GAIN_W-1:0] gain_t;
+  typedef logic signed [STEP_INC_W-1:0] step_inc_t;
+  typedef logic [AMOUNT_W-1:0] amount_t;
+  typedef logic [LEVEL_EXP_W-1:0] level_exp_t;
+  typedef logic [LEVEL_MANT_W-1:0] level_mant_t;
 
   // ---------------------------------------------------------------------------
   // PER-CARRIER STATE
@@ -43,13 +67,17 @@ module sd_mf_loop
   mark_state_t mark_r[LANE_CHANNELS];
   logic mark_cold_r[LANE_CHANNELS];
   epoch_t epoch_r[LANE_CHANNELS];
+  logic [LEVEL_COUNT_W-1:0] level_count_r[LANE_CHANNELS];
+  logic level_ready_r[LANE_CHANNELS];
   // datapath
   pos_t pos_r[LANE_CHANNELS];
   logic [SYM_INC_W-1:0] inc_r[LANE_CHANNELS];  // nominal rate plus integrator
   logic [SYM_INC_W-1:0] kick_inc_r[LANE_CHANNELS];  // rate plus pending phase kick
   logic kick_pend_r[LANE_CHANNELS];
-  phase_t step_inc_r[LANE_CHANNELS];  // nominal rate minus the pending step
-  integ_t integ_r[LANE_CHANNELS];
+  step_inc_t step_inc_r[LANE_CHANNELS];  // nominal rate minus the pending step
+  integ_t integ_r[LANE_CHANNELS];  // level sum until the first update
+  level_exp_t level_exp_r[LANE_CHANNELS];
+  level_mant_t level_mant_r[LANE_CHANNELS];
   seq_t ticket_r[LANE_CHANNELS];
   sym_num_t end_r[LANE_CHANNELS];
   mf_cplx_t hist_r[LANE_CHANNELS][FARROW_TAPS-1];
@@ -77,9 +105,13 @@ module sd_mf_loop
   pos_t pos_new;
   logic seam;
   logic past_end;
-  logic go_track;
+  logic loop_on;
+  logic measuring;
+  logic measure;
+  logic measure_last;
   logic go_hold;
   logic update;
+  ted_kind_t kind;
   logic attach;
   mark_state_t mark_new;
 
@@ -91,7 +123,7 @@ module sd_mf_loop
 
   assign pos = phase_t'(pos_r[ch]);
   assign sum_nominal = pos + (kick_pend_r[ch] ? phase_t'(kick_inc_r[ch]) : phase_t'(inc_r[ch]));
-  assign sum_step = pos + step_inc_r[ch];
+  assign sum_step = pos + phase_t'(step_inc_r[ch]);
   assign use_step = state_r[ch] == LOOP_PEND && next_on_r[ch];
   assign event_step = use_step && (sum_nominal >= ONE || sum_step >= ONE);
   assign sum = event_step ? sum_step : sum_nominal;
@@ -103,9 +135,23 @@ module sd_mf_loop
   assign on_time = next_on_r[ch];
   assign seam = fire && on_time && (event_step || state_r[ch] == LOOP_DUE);
   assign past_end = sym_after(next_sym_r[ch], end_r[ch]);
-  assign go_track = seam;
-  assign go_hold = fire && on_time && state_r[ch] == LOOP_TRACK && past_end;
-  assign update = fire && on_time && state_r[ch] == LOOP_TRACK && !past_end;
+
+  // The seam item opens the level measurement. Updates start once the
+  // normalizer is written, so the first one never reads a stale level.
+  assign loop_on = state_r[ch] == LOOP_LEVEL || state_r[ch] == LOOP_TRACK;
+  assign measuring = state_r[ch] == LOOP_LEVEL && !level_count_r[ch][LEVEL_LOG2];
+  assign measure = fire && on_time && !past_end && (seam || measuring);
+  assign measure_last = measure && (seam ? '0 : level_count_r[ch]) == LEVEL_LAST;
+  assign update = fire && on_time && !past_end
+      && (state_r[ch] == LOOP_TRACK || (state_r[ch] == LOOP_LEVEL && level_ready_r[ch]));
+  assign go_hold = fire && on_time && loop_on && past_end;
+
+  always_comb begin
+    kind = TED_NONE;
+    if (measure_last) kind = TED_LEVEL_LAST;
+    else if (measure) kind = TED_LEVEL;
+    else if (update) kind = (state_r[ch] == LOOP_LEVEL) ? TED_FIRST : TED_UPDATE;
+  end
 
   // Opening flag goes on the first strobe at or after the flagged sample
   always_comb begin
@@ -170,94 +216,153 @@ module sd_mf_loop
   // ---------------------------------------------------------------------------
   // LOOP FILTER PIPELINE
   // ---------------------------------------------------------------------------
-  logic ted_valid_r[6];
-  lane_ch_t ted_ch_r[6];
-  epoch_t ted_epoch_r[6];
-  diff_t diff_re_r;
-  diff_t diff_im_r;
+  // Stage s holds the item of ted_valid_r[s]: 0 products, 1 error, 2 scale,
+  // 3 gain shifts, 4 integrator, 5 rate or normalizer, 6 phase kick
+  localparam int unsigned STAGES = 7;
+
+  logic ted_valid_r[STAGES];
+  lane_ch_t ted_ch_r[STAGES];
+  epoch_t ted_epoch_r[STAGES];
+  ted_kind_t ted_kind_r[STAGES];
+  lane_ch_t done_ch;
+  logic done_take;
+  logic done_level;
+  diff_t op_re_r;
+  diff_t op_im_r;
   sample_t mid_re_r;
   sample_t mid_im_r;
   prod_t prod_re_r;
   prod_t prod_im_r;
   ted_t ted_r;
-  ted_t prop_r[3];
-  ted_t integ_step_r;
+  scaled_t scaled_r;
+  amount_t kp_amount_r;
+  amount_t ki_amount_r;
+  gain_t prop_r[3];
+  gain_t integ_step_r;
   integ_t integ_new_r;
+  logic [NORM_W-1:0] norm;
+  amount_t kp_amount;
+  amount_t ki_amount;
+  wide_t wide;
+  wide_t prop_wide;
+  wide_t step_wide;
+  ted_t integ_base;
   ted_t integ_sum;
   phase_t inc_sum;
   phase_t kick_sum;
   logic [SYM_INC_W-1:0] inc_new;
   logic [SYM_INC_W-1:0] kick_new;
   logic [SYM_INC_W-1:0] kick_base;
+  level_exp_t level_exp;
+  level_mant_t level_mant;
   logic integ_write;
   logic inc_write;
+  logic level_write;
   logic kick_write;
   logic kick_taken;
-  lane_ch_t done_ch;
 
   assign done_ch = i_done.ch;
+  assign done_take = i_done.valid && !i_done.mid && i_done.kind != TED_NONE;
+  assign done_level = i_done.kind == TED_LEVEL || i_done.kind == TED_LEVEL_LAST;
 
-  // Gardner error Re{mid * conj(on - previous on)}, positive when sampling late
+  function automatic logic is_update(input ted_kind_t k);
+    return k == TED_UPDATE || k == TED_FIRST;
+  endfunction
+
+  function automatic gain_t saturate(input wide_t x);
+    logic [WIDE_W-GAIN_W:0] top;
+    top = x[WIDE_W-1:GAIN_W-1];
+    if (top == '0 || top == '1) return GAIN_W'(x);
+    return x[WIDE_W-1] ? {1'b1, {(GAIN_W - 1) {1'b0}}} : {1'b0, {(GAIN_W - 1) {1'b1}}};
+  endfunction
+
+  // Gardner error Re{mid * conj(on - previous on)}, positive when sampling
+  // late, or |on|^2 for the level
   always_ff @(posedge i_clk) begin
-    if (i_done.valid && !i_done.mid && i_done.update) begin
-      diff_re_r <= diff_t'(i_done.data.re) - diff_t'(prev_on_r[done_ch].re);
-      diff_im_r <= diff_t'(i_done.data.im) - diff_t'(prev_on_r[done_ch].im);
-      mid_re_r <= mid_r[done_ch].re;
-      mid_im_r <= mid_r[done_ch].im;
+    if (done_take) begin
+      if (done_level) begin
+        op_re_r  <= diff_t'(i_done.data.re);
+        op_im_r  <= diff_t'(i_done.data.im);
+        mid_re_r <= i_done.data.re;
+        mid_im_r <= i_done.data.im;
+      end else begin
+        op_re_r  <= diff_t'(i_done.data.re) - diff_t'(prev_on_r[done_ch].re);
+        op_im_r  <= diff_t'(i_done.data.im) - diff_t'(prev_on_r[done_ch].im);
+        mid_re_r <= mid_r[done_ch].re;
+        mid_im_r <= mid_r[done_ch].im;
+      end
       ted_ch_r[0] <= done_ch;
       ted_epoch_r[0] <= i_done.epoch;
+      ted_kind_r[0] <= i_done.kind;
     end
     if (ted_valid_r[0]) begin
-      prod_re_r <= PROD_W'(mid_re_r * diff_re_r);
-      prod_im_r <= PROD_W'(mid_im_r * diff_im_r);
-      ted_ch_r[1] <= ted_ch_r[0];
-      ted_epoch_r[1] <= ted_epoch_r[0];
+      prod_re_r <= prod_t'(mid_re_r) * prod_t'(op_re_r);
+      prod_im_r <= prod_t'(mid_im_r) * prod_t'(op_im_r);
     end
-    if (ted_valid_r[1]) begin
-      ted_r <= TED_W'(prod_re_r) + TED_W'(prod_im_r);
-      ted_ch_r[2] <= ted_ch_r[1];
-      ted_epoch_r[2] <= ted_epoch_r[1];
-    end
+    if (ted_valid_r[1]) ted_r <= ted_t'(prod_re_r) + ted_t'(prod_im_r);
     if (ted_valid_r[2]) begin
-      prop_r[0] <= ted_r >>> (5'(i_kp_shift[ted_ch_r[2]]) + 5'(KICK_SHIFT));
-      integ_step_r <= ted_r >>> i_ki_shift[ted_ch_r[2]];
-      ted_ch_r[3] <= ted_ch_r[2];
-      ted_epoch_r[3] <= ted_epoch_r[2];
+      scaled_r <= scaled_t'(ted_r) * scaled_t'({1'b0, norm});
+      kp_amount_r <= kp_amount;
+      ki_amount_r <= ki_amount;
     end
     if (ted_valid_r[3]) begin
-      integ_new_r <= INTEG_W'(integ_sum);
-      prop_r[1] <= prop_r[0];
-      ted_ch_r[4] <= ted_ch_r[3];
-      ted_epoch_r[4] <= ted_epoch_r[3];
+      prop_r[0] <= saturate(prop_wide);
+      integ_step_r <= saturate(step_wide);
     end
     if (ted_valid_r[4]) begin
-      prop_r[2] <= prop_r[1];
-      ted_ch_r[5] <= ted_ch_r[4];
-      ted_epoch_r[5] <= ted_epoch_r[4];
+      integ_new_r <= INTEG_W'(integ_sum);
+      prop_r[1] <= prop_r[0];
+    end
+    if (ted_valid_r[5]) prop_r[2] <= prop_r[1];
+    for (int s = 1; s < STAGES; s++) begin
+      if (ted_valid_r[s-1]) begin
+        ted_ch_r[s] <= ted_ch_r[s-1];
+        ted_epoch_r[s] <= ted_epoch_r[s-1];
+        ted_kind_r[s] <= ted_kind_r[s-1];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < 6; s++) ted_valid_r[s] <= 1'b0;
+      for (int s = 0; s < STAGES; s++) ted_valid_r[s] <= 1'b0;
     end else begin
-      ted_valid_r[0] <= i_done.valid && !i_done.mid && i_done.update;
-      for (int s = 1; s < 6; s++) ted_valid_r[s] <= ted_valid_r[s-1];
+      ted_valid_r[0] <= done_take;
+      for (int s = 1; s < STAGES; s++) ted_valid_r[s] <= ted_valid_r[s-1];
     end
   end
+
+  // Scale by the burst's level. A level item passes as |y|^2 / 2^LEVEL_LOG2.
+  always_comb begin
+    if (is_update(ted_kind_r[2])) begin
+      norm = norm_recip(level_mant_r[ted_ch_r[2]]);
+      kp_amount = AMOUNT_W'(level_exp_r[ted_ch_r[2]]) + AMOUNT_W'(i_kp_shift[ted_ch_r[2]])
+          + AMOUNT_W'(KICK_SHIFT);
+      ki_amount = AMOUNT_W'(level_exp_r[ted_ch_r[2]]) + AMOUNT_W'(i_ki_shift[ted_ch_r[2]]);
+    end else begin
+      norm = NORM_W'(1);
+      kp_amount = LEVEL_AMOUNT;
+      ki_amount = LEVEL_AMOUNT;
+    end
+  end
+
+  assign wide = wide_t'(scaled_r) <<< NORM_LIFT;
+  assign prop_wide = wide >>> kp_amount_r;
+  assign step_wide = wide >>> ki_amount_r;
 
   // Integrator sets the rate. The proportional path is a one-off phase kick,
   // added to the rate of the carrier's next sample, because a held rate would
   // be overwritten by the next update before the carrier's next block arrives.
-  assign kick_taken = running && ch == ted_ch_r[5] && kick_pend_r[ch];
-  assign kick_base = (kick_pend_r[ted_ch_r[5]] && !kick_taken) ? kick_inc_r[ted_ch_r[5]]
-      : inc_r[ted_ch_r[5]];
+  assign kick_taken = running && ch == ted_ch_r[6] && kick_pend_r[ch];
+  assign kick_base = (kick_pend_r[ted_ch_r[6]] && !kick_taken) ? kick_inc_r[ted_ch_r[6]]
+      : inc_r[ted_ch_r[6]];
 
   always_comb begin
-    integ_sum = TED_W'(integ_r[ted_ch_r[3]]) + integ_step_r;
+    integ_base = (ted_kind_r[4] == TED_FIRST) ? '0 : ted_t'(integ_r[ted_ch_r[4]]);
+    integ_sum  = integ_base + ted_t'(integ_step_r);
     if (integ_sum > INTEG_MAX) integ_sum = INTEG_MAX;
     else if (integ_sum < INTEG_MIN) integ_sum = INTEG_MIN;
-    inc_sum = phase_t'(i_sym_inc[ted_ch_r[4]]) + phase_t'(V_W'(integ_new_r >>> V_SHIFT));
+    inc_sum = phase_t'(i_sym_inc[ted_ch_r[5]]) + phase_t'(V_W'(integ_new_r >>> V_SHIFT));
     if (inc_sum > INC_MAX) inc_sum = INC_MAX;
     else if (inc_sum < INC_MIN) inc_sum = INC_MIN;
     inc_new  = SYM_INC_W'(inc_sum);
@@ -267,12 +372,31 @@ module sd_mf_loop
     kick_new = SYM_INC_W'(kick_sum);
   end
 
-  assign integ_write = ted_valid_r[3] && ted_epoch_r[3] == epoch_r[ted_ch_r[3]]
-      && state_r[ted_ch_r[3]] == LOOP_TRACK;
-  assign inc_write = ted_valid_r[4] && ted_epoch_r[4] == epoch_r[ted_ch_r[4]]
-      && state_r[ted_ch_r[4]] == LOOP_TRACK;
-  assign kick_write = ted_valid_r[5] && ted_epoch_r[5] == epoch_r[ted_ch_r[5]]
-      && state_r[ted_ch_r[5]] == LOOP_TRACK;
+  // Level sum to exponent and mantissa, by a leading-one search
+  always_comb begin
+    logic [INTEG_W-1:0] norm_sum;
+    norm_sum = integ_new_r;
+    level_exp[4] = norm_sum[31:16] != '0;
+    if (!level_exp[4]) norm_sum = norm_sum << 16;
+    level_exp[3] = norm_sum[31:24] != '0;
+    if (!level_exp[3]) norm_sum = norm_sum << 8;
+    level_exp[2] = norm_sum[31:28] != '0;
+    if (!level_exp[2]) norm_sum = norm_sum << 4;
+    level_exp[1] = norm_sum[31:30] != '0;
+    if (!level_exp[1]) norm_sum = norm_sum << 2;
+    level_exp[0] = norm_sum[31];
+    if (!level_exp[0]) norm_sum = norm_sum << 1;
+    level_mant = norm_sum[30-:LEVEL_MANT_W];
+  end
+
+  assign integ_write = ted_valid_r[4] && ted_epoch_r[4] == epoch_r[ted_ch_r[4]]
+      && ted_kind_r[4] != TED_NONE;
+  assign inc_write = ted_valid_r[5] && ted_epoch_r[5] == epoch_r[ted_ch_r[5]]
+      && is_update(ted_kind_r[5]);
+  assign level_write = ted_valid_r[5] && ted_epoch_r[5] == epoch_r[ted_ch_r[5]]
+      && ted_kind_r[5] == TED_LEVEL_LAST;
+  assign kick_write = ted_valid_r[6] && ted_epoch_r[6] == epoch_r[ted_ch_r[6]]
+      && is_update(ted_kind_r[6]);
 
   // ---------------------------------------------------------------------------
   // STATE UPDATE
@@ -287,6 +411,7 @@ module sd_mf_loop
         mark_r[c] <= MARK_IDLE;
         mark_cold_r[c] <= 1'b0;
         epoch_r[c] <= '0;
+        level_count_r[c] <= '0;
       end
     end else begin
       if (cold_start) begin
@@ -300,15 +425,29 @@ module sd_mf_loop
           next_on_r[ch] <= !on_time;
           if (on_time) next_sym_r[ch] <= next_sym_r[ch] + 1'b1;
         end
-        if (event_step) state_r[ch] <= strobe ? LOOP_TRACK : LOOP_DUE;
-        else if (go_track) state_r[ch] <= LOOP_TRACK;
+        if (event_step && !strobe) state_r[ch] <= LOOP_DUE;
         else if (go_hold) state_r[ch] <= LOOP_HOLD;
+        else if (seam) state_r[ch] <= LOOP_LEVEL;
+        else if (update) state_r[ch] <= LOOP_TRACK;
+        if (seam) level_count_r[ch] <= LEVEL_COUNT_W'(1);
+        else if (measure) level_count_r[ch] <= level_count_r[ch] + 1'b1;
         mark_r[ch] <= warm_flag ? MARK_NEXT : mark_new;
         if (warm_flag) mark_cold_r[ch] <= 1'b0;
       end
       if (accept) state_r[corr_ch] <= LOOP_PEND;
       for (int c = 0; c < LANE_CHANNELS; c++) begin
         if (restart[c]) epoch_r[c] <= epoch_r[c] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < LANE_CHANNELS; c++) level_ready_r[c] <= 1'b0;
+    end else begin
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        if (restart[c]) level_ready_r[c] <= 1'b0;
+        else if (level_write && ted_ch_r[5] == lane_ch_t'(c)) level_ready_r[c] <= 1'b1;
       end
     end
   end
@@ -324,7 +463,12 @@ module sd_mf_loop
     if (accept) begin
       ticket_r[corr_ch] <= tcorr_r.ticket;
       end_r[corr_ch] <= tcorr_r.payload_end;
-      step_inc_r[corr_ch] <= phase_t'(i_sym_inc[corr_ch]) - (phase_t'(tcorr_r.step) <<< STEP_SHIFT);
+      step_inc_r[corr_ch] <= step_inc_t'(i_sym_inc[corr_ch])
+          - (step_inc_t'(tcorr_r.step) <<< STEP_SHIFT);
+    end
+    if (level_write) begin
+      level_exp_r[ted_ch_r[5]]  <= level_exp;
+      level_mant_r[ted_ch_r[5]] <= level_mant;
     end
   end
 
@@ -335,9 +479,9 @@ module sd_mf_loop
         integ_r[c] <= '0;
         inc_r[c]   <= i_sym_inc[c];
       end else begin
-        if (integ_write && ted_ch_r[3] == lane_ch_t'(c)) integ_r[c] <= INTEG_W'(integ_sum);
-        if (inc_write && ted_ch_r[4] == lane_ch_t'(c)) inc_r[c] <= inc_new;
-        if (kick_write && ted_ch_r[5] == lane_ch_t'(c)) kick_inc_r[c] <= kick_new;
+        if (integ_write && ted_ch_r[4] == lane_ch_t'(c)) integ_r[c] <= INTEG_W'(integ_sum);
+        if (inc_write && ted_ch_r[5] == lane_ch_t'(c)) inc_r[c] <= inc_new;
+        if (kick_write && ted_ch_r[6] == lane_ch_t'(c)) kick_inc_r[c] <= kick_new;
       end
     end
   end
@@ -348,7 +492,7 @@ module sd_mf_loop
     end else begin
       for (int c = 0; c < LANE_CHANNELS; c++) begin
         if (restart[c]) kick_pend_r[c] <= 1'b0;
-        else if (kick_write && ted_ch_r[5] == lane_ch_t'(c)) kick_pend_r[c] <= 1'b1;
+        else if (kick_write && ted_ch_r[6] == lane_ch_t'(c)) kick_pend_r[c] <= 1'b1;
         else if (running && ch == lane_ch_t'(c)) kick_pend_r[c] <= 1'b0;
       end
     end
@@ -368,9 +512,9 @@ module sd_mf_loop
   logic nco_valid_r;
   strobe_meta_t nco_meta_r;
   mf_cplx_t [FARROW_TAPS-1:0] nco_taps_r;
-  phase_t nco_over_r;
-  logic [2*PHASE_W-1:0] frac_full;
-  logic [2*PHASE_W-1:0] frac_round;
+  logic [OFS_W-1:0] nco_over_r;
+  logic nco_far_r;
+  logic [OFS_PROD_W-1:0] frac_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) nco_valid_r <= 1'b0;
@@ -386,19 +530,18 @@ module sd_mf_loop
       nco_meta_r.cold <= attach && mark_cold_r[ch];
       nco_meta_r.seam <= seam;
       nco_meta_r.ticket <= seam ? ticket_r[ch] : '0;
-      nco_meta_r.update <= update;
+      nco_meta_r.kind <= kind;
       nco_meta_r.epoch <= epoch_r[ch];
       nco_taps_r[0] <= i_fir.data;
       for (int k = 1; k < FARROW_TAPS; k++) nco_taps_r[k] <= hist_r[ch][k-1];
-      nco_over_r <= over;
+      nco_over_r <= OFS_W'(over);
+      nco_far_r <= over[PHASE_W-1:OFS_W] != '0;
     end
   end
 
-  // Offset behind y[n-1] is over / increment. An instant before y[n-2] lies
-  // in the past, so it is clamped and the strobe leaves at once.
-  assign frac_full = (2 * PHASE_W)'(nco_over_r) * (2 * PHASE_W)'(i_recip[nco_meta_r.carrier[LANE_CH_W-1:0]]);
-  assign frac_round = (frac_full + (1 << (POS_FRAC + RECIP_FRAC - FRAC_W - 1)))
-      >> (POS_FRAC + RECIP_FRAC - FRAC_W);
+  // Offset behind y[n-1] is over / increment, truncated. An instant before
+  // y[n-2] lies in the past, so it is clamped and the strobe leaves at once.
+  assign frac_full = OFS_PROD_W'(nco_over_r) * OFS_PROD_W'(i_recip[nco_meta_r.carrier[LANE_CH_W-1:0]]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_strobe.valid <= 1'b0;
@@ -409,7 +552,8 @@ module sd_mf_loop
     if (nco_valid_r) begin
       o_strobe.meta <= nco_meta_r;
       o_strobe.taps <= nco_taps_r;
-      o_strobe.frac <= (frac_round >= (1 << FRAC_W)) ? '1 : FRAC_W'(frac_round);
+      if (nco_far_r || frac_full[OFS_PROD_W-1:OFS_DROP+FRAC_W] != '0) o_strobe.frac <= '1;
+      else o_strobe.frac <= frac_full[OFS_DROP+:FRAC_W];
     end
   end
 
@@ -442,8 +586,19 @@ module sd_mf_loop
       next_sym_r[ch], end_r[ch]
   ));
 
+  // updates only after the level, levels only before the first update
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    integ_write |-> state_r[ted_ch_r[3]] == LOOP_TRACK);
+    inc_write |-> state_r[ted_ch_r[5]] == LOOP_TRACK && level_ready_r[ted_ch_r[5]]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    integ_write && !is_update(ted_kind_r[4]) |-> state_r[ted_ch_r[4]] == LOOP_LEVEL);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    update |-> !measure && !(state_r[ch] == LOOP_LEVEL && !level_count_r[ch][LEVEL_LOG2]));
+
+  // the level sum of 2^LEVEL_LOG2 items of at most 2^31 / 2^LEVEL_LOG2 stays positive
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    integ_write && !is_update(ted_kind_r[4]) |-> !integ_sum[TED_W-1] && integ_sum <= INTEG_MAX);
 
   // seam only once per ticket
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -455,6 +610,9 @@ module sd_mf_loop
 
   // at most one strobe per sample needs an increment below one half symbol
   assert property (@(posedge i_clk) disable iff (!i_rst_n) running |-> sum < (ONE <<< 2));
+
+  // an on-time strobe is never negative past the half symbol
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire |-> !over[PHASE_W-1]);
 `endif
 
 endmodule

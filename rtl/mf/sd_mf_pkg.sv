@@ -31,6 +31,11 @@ package sd_mf_pkg;
   localparam int unsigned V_SHIFT = 4;  // loop output LSB is 2^-28 half symbols per sample
   localparam int unsigned EPOCH_W = 2;
 
+  localparam int unsigned LEVEL_LOG2 = 5;  // on-time samples in the level measurement
+  localparam int unsigned LEVEL_EXP_W = 5;
+  localparam int unsigned LEVEL_MANT_W = 4;
+  localparam int unsigned NORM_W = 8;  // 2^7 / mantissa, unsigned
+
   // ---------------------------------------------------------------------------
   // TYPES
   // ---------------------------------------------------------------------------
@@ -50,12 +55,22 @@ package sd_mf_pkg;
     mf_sample_t im;
   } mf_cplx_t;
 
-  typedef enum logic [1:0] {
-    LOOP_HOLD  = 2'd0,  // nominal rate, no updates
-    LOOP_PEND  = 2'd1,  // correction waits for the next on-time strobe
-    LOOP_DUE   = 2'd2,  // step applied, seam strobe still to come
-    LOOP_TRACK = 2'd3
+  typedef enum logic [2:0] {
+    LOOP_HOLD  = 3'd0,  // nominal rate, no updates
+    LOOP_PEND  = 3'd1,  // correction waits for the next on-time strobe
+    LOOP_DUE   = 3'd2,  // step applied, seam strobe still to come
+    LOOP_LEVEL = 3'd3,  // burst level measured, no updates
+    LOOP_TRACK = 3'd4
   } loop_state_t;
+
+  // What an on-time item does in the loop filter
+  typedef enum logic [2:0] {
+    TED_NONE       = 3'd0,
+    TED_LEVEL      = 3'd1,  // |y|^2 added to the level sum
+    TED_LEVEL_LAST = 3'd2,  // last one, the sum becomes the normalizer
+    TED_UPDATE     = 3'd3,
+    TED_FIRST      = 3'd4   // first update, the integrator starts from zero
+  } ted_kind_t;
 
   typedef enum logic [1:0] {
     MARK_IDLE = 2'd0,
@@ -80,7 +95,7 @@ package sd_mf_pkg;
     logic cold;
     logic seam;
     seq_t ticket;
-    logic update;  // on-time item feeds the loop filter
+    ted_kind_t kind;
     epoch_t epoch;
   } strobe_meta_t;
 
@@ -97,7 +112,7 @@ package sd_mf_pkg;
     logic valid;
     lane_ch_t ch;
     logic mid;
-    logic update;
+    ted_kind_t kind;
     epoch_t epoch;
     cplx_t data;
   } done_item_t;
@@ -125,6 +140,28 @@ package sd_mf_pkg;
     else bin = BIN_W'(rate_top - FIRST);
     roll = (rolloff == ROLLOFF_RSVD) ? 2'(ROLLOFF_35) : rolloff;
     return {roll, bin};
+  endfunction
+
+  // 2^7 / m for the level mantissa m = 1.i (four fraction bits), at the centre of each step
+  function automatic logic [NORM_W-1:0] norm_recip(input logic [LEVEL_MANT_W-1:0] mant);
+    case (mant)
+      4'd0: return 8'd124;
+      4'd1: return 8'd117;
+      4'd2: return 8'd111;
+      4'd3: return 8'd105;
+      4'd4: return 8'd100;
+      4'd5: return 8'd95;
+      4'd6: return 8'd91;
+      4'd7: return 8'd87;
+      4'd8: return 8'd84;
+      4'd9: return 8'd80;
+      4'd10: return 8'd77;
+      4'd11: return 8'd74;
+      4'd12: return 8'd72;
+      4'd13: return 8'd69;
+      4'd14: return 8'd67;
+      default: return 8'd65;
+    endcase
   endfunction
 
 endpackage
