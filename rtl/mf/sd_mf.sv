@@ -24,6 +24,7 @@ module sd_mf
   logic take;
   logic open_take;
   coef_sel_t open_sel;
+  coef_sel_t carrier_sel;
 
   assign in_ch = i_item.carrier[LANE_CH_W-1:0];
   assign take = i_item.valid && i_active[in_ch];
@@ -33,38 +34,29 @@ module sd_mf
   // ---------------------------------------------------------------------------
   // CARRIER SETTINGS
   // ---------------------------------------------------------------------------
-  logic [LANE_CHANNELS-1:0][SYM_INC_W-1:0] sym_inc_r;
-  shift_t [LANE_CHANNELS-1:0] kp_r;
-  shift_t [LANE_CHANNELS-1:0] ki_r;
-  recip_t [LANE_CHANNELS-1:0] recip_r;
-  coef_sel_t sel_r[LANE_CHANNELS];
+  // The descriptor of the carrier's latest opening also holds its settings.
   burst_desc_t desc_r[LANE_CHANNELS];
-  logic recip_valid;
-  lane_ch_t recip_ch;
-  recip_t recip;
+  logic [LANE_CHANNELS-1:0][SYM_INC_W-1:0] sym_inc;
+  logic [LANE_CHANNELS-1:0][PERIOD_W-1:0] sym_period;
+  shift_t [LANE_CHANNELS-1:0] kp_shift;
+  shift_t [LANE_CHANNELS-1:0] ki_shift;
 
   always_ff @(posedge i_clk) begin
-    if (open_take) begin
-      sym_inc_r[in_ch] <= i_desc.cfg.sym_inc;
-      kp_r[in_ch] <= i_desc.cfg.tim_kp_shift;
-      ki_r[in_ch] <= i_desc.cfg.tim_ki_shift;
-      sel_r[in_ch] <= open_sel;
-      desc_r[in_ch] <= i_desc;
-    end
-    if (recip_valid) recip_r[recip_ch] <= recip;
+    if (open_take) desc_r[in_ch] <= i_desc;
   end
 
-  sd_mf_recip u_recip (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (open_take),
-      .i_ch     (in_ch),
-      .i_sym_inc(i_desc.cfg.sym_inc),
-      .i_bin    (open_sel[BIN_W-1:0]),
-      .o_valid  (recip_valid),
-      .o_ch     (recip_ch),
-      .o_recip  (recip)
+  assign carrier_sel = coef_select(
+      desc_r[in_ch].cfg.rolloff, desc_r[in_ch].cfg.sym_inc[SYM_INC_W-1:BIN_SHIFT]
   );
+
+  always_comb begin
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      sym_inc[c] = desc_r[c].cfg.sym_inc;
+      sym_period[c] = desc_r[c].cfg.sym_period;
+      kp_shift[c] = desc_r[c].cfg.tim_kp_shift;
+      ki_shift[c] = desc_r[c].cfg.tim_ki_shift;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // OPENING MARKER
@@ -127,7 +119,7 @@ module sd_mf
       in_ch_r <= in_ch;
       in_data_r <= i_item.data;
       in_flush_r <= i_item.open && i_item.cold;
-      in_sel_r <= i_item.open ? open_sel : sel_r[in_ch];
+      in_sel_r <= i_item.open ? open_sel : carrier_sel;
       in_meta_r.carrier <= i_item.carrier;
       in_meta_r.flag <= centre;
       in_meta_r.cold <= mark_cold_r[in_ch];
@@ -196,10 +188,10 @@ module sd_mf
       .i_rst_n    (i_rst_n),
       .i_fir      (fir_item),
       .i_active   (i_active),
-      .i_sym_inc  (sym_inc_r),
-      .i_recip    (recip_r),
-      .i_kp_shift (kp_r),
-      .i_ki_shift (ki_r),
+      .i_sym_inc  (sym_inc),
+      .i_period   (sym_period),
+      .i_kp_shift (kp_shift),
+      .i_ki_shift (ki_shift),
       .i_tcorr    (i_tcorr),
       .i_done     (done),
       .o_strobe   (strobe),

@@ -12,10 +12,10 @@ module sd_mf_farrow
     output sample_t                      o_sample
 );
 
-  // Work in units of 2^-8 output LSB. Taps arrive with 2 fraction bits.
-  localparam int unsigned WORK_FRAC = 8;
+  // Work in units of 2^-4 output LSB. Taps arrive with 2 fraction bits.
+  localparam int unsigned WORK_FRAC = 4;
   localparam int unsigned SUM_W = MF_W + 5;
-  localparam int unsigned V_W = 28;
+  localparam int unsigned V_W = 24;
   localparam int unsigned SIXTH_PROD_W = SUM_W + 19;
   localparam int unsigned MU_PROD_W = V_W + FRAC_W + 1;
   localparam int unsigned SIXTH_FRAC = 18;

@@ -8,7 +8,7 @@ module sd_mf_loop
     input  fir_item_t                                     i_fir,
     input  logic       [LANE_CHANNELS-1:0]                i_active,
     input  logic       [LANE_CHANNELS-1:0][SYM_INC_W-1:0] i_sym_inc,
-    input  recip_t     [LANE_CHANNELS-1:0]                i_recip,
+    input  logic       [LANE_CHANNELS-1:0][ PERIOD_W-1:0] i_period,
     input  shift_t     [LANE_CHANNELS-1:0]                i_kp_shift,
     input  shift_t     [LANE_CHANNELS-1:0]                i_ki_shift,
     input  tcorr_t                                        i_tcorr,
@@ -311,7 +311,7 @@ module sd_mf_loop
     end
     if (ted_valid_r[4]) begin
       integ_new_r <= INTEG_W'(integ_sum);
-      prop_r[1] <= prop_r[0];
+      prop_r[1]   <= prop_r[0];
     end
     if (ted_valid_r[5]) prop_r[2] <= prop_r[1];
     for (int s = 1; s < STAGES; s++) begin
@@ -391,12 +391,14 @@ module sd_mf_loop
 
   assign integ_write = ted_valid_r[4] && ted_epoch_r[4] == epoch_r[ted_ch_r[4]]
       && ted_kind_r[4] != TED_NONE;
-  assign inc_write = ted_valid_r[5] && ted_epoch_r[5] == epoch_r[ted_ch_r[5]]
-      && is_update(ted_kind_r[5]);
+  assign inc_write = ted_valid_r[5] && ted_epoch_r[5] == epoch_r[ted_ch_r[5]] && is_update(
+      ted_kind_r[5]
+  );
   assign level_write = ted_valid_r[5] && ted_epoch_r[5] == epoch_r[ted_ch_r[5]]
       && ted_kind_r[5] == TED_LEVEL_LAST;
-  assign kick_write = ted_valid_r[6] && ted_epoch_r[6] == epoch_r[ted_ch_r[6]]
-      && is_update(ted_kind_r[6]);
+  assign kick_write = ted_valid_r[6] && ted_epoch_r[6] == epoch_r[ted_ch_r[6]] && is_update(
+      ted_kind_r[6]
+  );
 
   // ---------------------------------------------------------------------------
   // STATE UPDATE
@@ -514,7 +516,16 @@ module sd_mf_loop
   mf_cplx_t [FARROW_TAPS-1:0] nco_taps_r;
   logic [OFS_W-1:0] nco_over_r;
   logic nco_far_r;
-  logic [OFS_PROD_W-1:0] frac_full;
+  recip_t nco_recip_r;
+  logic [OFS_PROD_W-OFS_DROP-1:0] frac_top;
+
+  // 1 / sym_inc is the symbol period over 16 * 2^d clocks, because the
+  // settings of a carrier are consistent (within 2^-20 of the increment)
+  function automatic recip_t recip_of(input logic [PERIOD_W-1:0] period);
+    logic [PERIOD_W+1:0] scaled;
+    scaled = {period, 2'b00} >> decim_of(period);
+    return (scaled[PERIOD_W+1:RECIP_W] != '0) ? '1 : RECIP_W'(scaled);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) nco_valid_r <= 1'b0;
@@ -534,14 +545,16 @@ module sd_mf_loop
       nco_meta_r.epoch <= epoch_r[ch];
       nco_taps_r[0] <= i_fir.data;
       for (int k = 1; k < FARROW_TAPS; k++) nco_taps_r[k] <= hist_r[ch][k-1];
-      nco_over_r <= OFS_W'(over);
-      nco_far_r <= over[PHASE_W-1:OFS_W] != '0;
+      nco_over_r  <= OFS_W'(over);
+      nco_far_r   <= over[PHASE_W-1:OFS_W] != '0;
+      nco_recip_r <= recip_of(i_period[ch]);
     end
   end
 
   // Offset behind y[n-1] is over / increment, truncated. An instant before
   // y[n-2] lies in the past, so it is clamped and the strobe leaves at once.
-  assign frac_full = OFS_PROD_W'(nco_over_r) * OFS_PROD_W'(i_recip[nco_meta_r.carrier[LANE_CH_W-1:0]]);
+  assign frac_top = (OFS_PROD_W - OFS_DROP)'((OFS_PROD_W'(nco_over_r) * OFS_PROD_W'(nco_recip_r))
+      >> OFS_DROP);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_strobe.valid <= 1'b0;
@@ -552,8 +565,8 @@ module sd_mf_loop
     if (nco_valid_r) begin
       o_strobe.meta <= nco_meta_r;
       o_strobe.taps <= nco_taps_r;
-      if (nco_far_r || frac_full[OFS_PROD_W-1:OFS_DROP+FRAC_W] != '0) o_strobe.frac <= '1;
-      else o_strobe.frac <= frac_full[OFS_DROP+:FRAC_W];
+      if (nco_far_r || frac_top[OFS_PROD_W-OFS_DROP-1:FRAC_W] != '0) o_strobe.frac <= '1;
+      else o_strobe.frac <= frac_top[FRAC_W-1:0];
     end
   end
 
@@ -590,15 +603,17 @@ module sd_mf_loop
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     inc_write |-> state_r[ted_ch_r[5]] == LOOP_TRACK && level_ready_r[ted_ch_r[5]]);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    integ_write && !is_update(ted_kind_r[4]) |-> state_r[ted_ch_r[4]] == LOOP_LEVEL);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) integ_write && !is_update(
+      ted_kind_r[4]
+  ) |-> state_r[ted_ch_r[4]] == LOOP_LEVEL);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     update |-> !measure && !(state_r[ch] == LOOP_LEVEL && !level_count_r[ch][LEVEL_LOG2]));
 
   // the level sum of 2^LEVEL_LOG2 items of at most 2^31 / 2^LEVEL_LOG2 stays positive
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    integ_write && !is_update(ted_kind_r[4]) |-> !integ_sum[TED_W-1] && integ_sum <= INTEG_MAX);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) integ_write && !is_update(
+      ted_kind_r[4]
+  ) |-> !integ_sum[TED_W-1] && integ_sum <= INTEG_MAX);
 
   // seam only once per ticket
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
