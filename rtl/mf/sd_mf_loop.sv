@@ -29,10 +29,10 @@ module sd_mf_loop
   localparam int unsigned LEVEL_COUNT_W = LEVEL_LOG2 + 1;
   localparam logic [LEVEL_COUNT_W-1:0] LEVEL_LAST = LEVEL_COUNT_W'((1 << LEVEL_LOG2) - 1);
 
-  // Normalized error e * 2^27 / P is formed as (e * r) << 20 >> exponent, where
+  // Normalized error e * 2^23 / P is formed as (e * r) << 16 >> exponent, where
   // r = 2^7 / mantissa. Shift amounts add the gain shifts to the exponent.
   localparam int unsigned SCALED_W = TED_W + NORM_W;
-  localparam int unsigned NORM_LIFT = 20;
+  localparam int unsigned NORM_LIFT = 16;
   localparam int unsigned WIDE_W = SCALED_W + NORM_LIFT;
   localparam int unsigned AMOUNT_W = 6;
   localparam int unsigned KICK_SHIFT = 2;  // proportional path, gain 2^-(kp+2) into half symbols

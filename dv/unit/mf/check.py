@@ -23,6 +23,11 @@ WINDOW_SYMBOLS = 200
 MAX_RMS_TIMING = 0.02  # symbols
 MAX_MEAN_TIMING = 0.02
 MAX_PEAK_TIMING = 0.06
+# Level scenario: the loop gain is fitted on the step response after the level
+# measurement and compared with the small-signal gain of the ideal loop.
+LEVEL_SYMBOLS = 32
+MAX_GAIN_SPREAD = 2.0  # largest over smallest gain at one rate
+MAX_GAIN_ERROR = 0.3  # fitted gain against the model, relative
 
 
 def rrc(t, beta):
@@ -68,6 +73,25 @@ def wrap(x):
     return x - np.floor(x + 0.5)
 
 
+def raised_cosine(t, beta):
+    t = np.asarray(t, dtype=float)
+    den = 1.0 - (2.0 * beta * t)**2
+    edge = np.abs(den) < 1e-9
+    safe = np.where(edge, 1.0, den)
+    return np.where(edge, math.pi / 4 * np.sinc(1 / (2 * beta)), np.sinc(t) * np.cos(math.pi * beta * t) / safe)
+
+
+def gardner_slope(beta):
+    """d E[e] / d tau / E|y|^2 at tau = 0 for QPSK through the whole raised-cosine response."""
+    n = np.arange(-60, 61)
+
+    def mean_error(tau):
+        return np.sum(raised_cosine(tau - 0.5 - n, beta) * (raised_cosine(tau - n, beta) - raised_cosine(tau - 1 - n, beta)))
+
+    d = 1e-4
+    return (mean_error(d) - mean_error(-d)) / (2 * d)
+
+
 class Carrier:
     def __init__(self, fields):
         self.phase, self.ch, self.carrier, self.sym_inc, self.rolloff = map(int, fields[:5])
@@ -75,6 +99,7 @@ class Carrier:
         self.kp, self.ki, self.sent = map(int, fields[6:9])
         self.bursts = []
         self.sps = 2.0 * SYM_INC_ONE / self.sym_inc
+        self.sps_tx = float(fields[9])  # transmit symbol period
         self.half = SYM_INC_ONE / self.sym_inc  # samples per half symbol
 
 
@@ -118,6 +143,7 @@ def main():
     folder = pathlib.Path(sys.argv[1])
     scenario, carriers, inputs, outputs, instants = load(folder)
     failures = []
+    gains = {}
 
     # Tap time-scale error over the whole table
     worst = 0.0
@@ -181,6 +207,18 @@ def main():
             failures.append(f"carrier {key}: tap time-scale error {100 * scale:.2f}%")
 
         failures += check_timing(key, c, sel_out, t_hw, frac)
+        if scenario == "level":
+            gain = loop_gain(key, c, sel_out, t_hw, failures)
+            if gain is not None:
+                gains.setdefault((c.rolloff, c.sym_inc), []).append((c.amp, gain))
+
+    for (rolloff, sym_inc), found in sorted(gains.items()):
+        values = [g for _, g in found]
+        spread = max(values) / min(values)
+        print(f"loop gain at roll-off {ROLLOFF[rolloff]:.2f}, sym_inc {sym_inc}: spread {spread:.3f} over "
+              f"{len(values)} levels (limit {MAX_GAIN_SPREAD})")
+        if len(values) < 3 or spread > MAX_GAIN_SPREAD:
+            failures.append(f"loop gain spread {spread:.3f} at roll-off {ROLLOFF[rolloff]:.2f}")
 
     if failures:
         for f in failures:
@@ -239,20 +277,20 @@ def check_timing(key, c, out, t_hw, frac):
         track = np.flatnonzero((mid == 0) & (np.arange(len(out)) > s)
                                & ((sym - b.seam_sym) % 65536 >= SETTLE_SYMBOLS)
                                & ((end - sym) % 65536 < WINDOW_SYMBOLS)
-                               & (t_hw > b.sym_from + 10 * c.sps) & (t_hw < b.sym_to - 10 * c.sps))
+                               & (t_hw > b.sym_from + 10 * c.sps_tx) & (t_hw < b.sym_to - 10 * c.sps_tx))
         # error of the held grid, from the on-time strobe ahead of the seam
         before = np.flatnonzero((mid[:s] == 0))
         if not len(before):
             failures.append(f"carrier {key}: no on-time strobe ahead of the seam")
             continue
-        initial = wrap((t_hw[before[-1]] + c.sps - b.base) / c.sps)
+        initial = wrap((t_hw[before[-1]] + c.sps - b.base) / c.sps_tx)
         if not np.any((mid == 0) & ((sym - end) % 65536 == 0)):
             print(f"   ticket {b.ticket:5d}: payload end not reached (reset), tracking not judged")
             continue
         if len(track) < 40:
             failures.append(f"carrier {key}: only {len(track)} tracked symbols for ticket {b.ticket}")
             continue
-        err = wrap((t_hw[track] - b.base) / c.sps)
+        err = wrap((t_hw[track] - b.base) / c.sps_tx)
         rms = math.sqrt(np.mean(err**2))
         mean = np.mean(err)
         peak = np.abs(err).max()
@@ -275,6 +313,59 @@ def check_timing(key, c, out, t_hw, frac):
                 if bad > 2 * GRID_TOL:
                     failures.append(f"carrier {key}: rate after payload end off by {bad:.2e} samples")
     return failures
+
+
+def loop_gain(key, c, out, t_hw, failures):
+    """Fitted proportional gain of the tracked burst, no slip up to its payload end."""
+    mid = out[:, 2]
+    sym = out[:, 3].astype(np.int64)
+    b = c.bursts[0]
+    seams = np.flatnonzero(out[:, 6] == 1)
+    if len(seams) != 1:
+        failures.append(f"carrier {key}: {len(seams)} seams in the level scenario")
+        return None
+    s = seams[0]
+    after = (sym - b.seam_sym) % 65536
+    on = np.flatnonzero((mid == 0) & (np.arange(len(out)) >= s) & (((b.payload_end - sym) % 65536) < 32768))
+    position = (t_hw[on] - b.base) / c.sps_tx
+    err = wrap(position)
+    # symbol index against the item count, constant without a slip
+    index = np.round(position).astype(np.int64) - after[on]
+    slips = np.count_nonzero(index != index[0])
+    if slips:
+        failures.append(f"carrier {key}: {slips} on-time items off their symbol after a slip")
+
+    # Step response against the ideal loop of the same gains (proportional kick
+    # g sin(2 pi e) / (2 pi) per symbol, integrator of the rate, one symbol of
+    # delay), the gain scale alpha fitted by a search on a log grid
+    slope = gardner_slope(ROLLOFF[c.rolloff])
+    kick = slope * 2.0**-(c.kp + 4)
+    integ = slope * c.sps * 2.0**-(c.ki + 6)
+    drift = 1.0 - c.sps / c.sps_tx  # symbols per symbol that a slower transmitter loses
+    start = LEVEL_SYMBOLS + 1
+    window = on[(after[on] >= start) & (after[on] < start + int(5.0 / kick))]
+    e = wrap((t_hw[window] - b.base) / c.sps_tx)
+    alpha = np.exp(np.linspace(math.log(0.1), math.log(10.0), 400))
+    model = np.empty((len(e), len(alpha)))
+    level = np.full(len(alpha), e[0])
+    rate = np.zeros(len(alpha))
+    pending = np.zeros(len(alpha))
+    for k in range(len(e)):
+        model[k] = level
+        x = np.sin(2 * math.pi * level) / (2 * math.pi)
+        level = level - drift - pending - rate
+        rate = rate + alpha * integ * x
+        pending = alpha * kick * x
+    cost = np.mean((model - e[:, None])**2, axis=0)
+    gain = alpha[np.argmin(cost)]
+    fit_rms = math.sqrt(cost.min())
+    tail = err[-200:]
+    print(f"   level {20 * math.log10(c.amp / 2000.0):+6.1f} dB: step left {e[0]:+.4f} sym, gain "
+          f"{gain:.3f} of the model (fit rms {fit_rms:.4f} over {len(e)} symbols), tail mean "
+          f"{np.mean(tail):+.4f} rms {math.sqrt(np.mean(tail**2)):.4f}, {len(on)} symbols, {slips} off")
+    if abs(gain - 1.0) > MAX_GAIN_ERROR:
+        failures.append(f"carrier {key}: loop gain {gain:.3f} of the model")
+    return gain
 
 
 if __name__ == "__main__":

@@ -166,6 +166,22 @@ module tb;
         plans[4] = single(4, 4.4, ROLLOFF_35, 6000.0, -0.15, 500, 84, 0.05, 0, 350);
         plans[5] = single(5, 2.6, ROLLOFF_20, 6000.0, 0.4, 500, 84, 0.0, 1, 350);
       end
+      "level": begin
+        // three levels 10 dB apart at two rates, transmit clock 100 ppm off the plan
+        real levels[3] = '{200.0 * $sqrt(10.0), 2000.0, 2000.0 * $sqrt(10.0)};
+        for (int i = 0; i < 3; i++) begin
+          plans[i] = single(i, 2.6, ROLLOFF_20, levels[i], $urandom_range(0, 1000) / 1000.0 - 0.5,
+                            4200, 84, 0.12, 0, 4050);
+          plans[i].sps_tx = plans[i].sps * 1.0001;
+          plans[i].kp = 4;
+          plans[i].ki = 13;
+          plans[4+i] = single(4 + i, 4.4, ROLLOFF_35, levels[i],
+                              $urandom_range(0, 1000) / 1000.0 - 0.5, 4200, 84, -0.12, 0, 4050);
+          plans[4+i].sps_tx = plans[4+i].sps * 0.9999;
+          plans[4+i].kp = 4;
+          plans[4+i].ki = 13;
+        end
+      end
       "two_rates": begin
         plans[2] = single(2, 2.6, ROLLOFF_25, 6000.0, 0.2, 800, 88, 0.06, 0, 600);
         plans[5] = single(5, 4.7, ROLLOFF_35, 6000.0, -0.4, 800, 88, -0.06, 0, 600);
@@ -296,7 +312,7 @@ module tb;
     real step;
     p = plans[ch];
     b = p.bursts[index];
-    d = (last_on_inst[ch] - b.base) / p.sps;
+    d = (last_on_inst[ch] - b.base) / p.sps_tx;
     r = d - $floor(d + 0.5);
     step = -r + b.corr_error;
     if (step > 0.5) step = 0.5;
@@ -498,9 +514,9 @@ module tb;
   function automatic void final_checks();
     foreach (plans[c]) begin
       if (plans[c] == null) continue;
-      $fdisplay(fd_plan, "carrier %0d %0d %0d %0d %0d %.3f %0d %0d %0d", phase, c,
+      $fdisplay(fd_plan, "carrier %0d %0d %0d %0d %0d %.3f %0d %0d %0d %.12f", phase, c,
                 int'(plans[c].carrier), plans[c].sym_inc, int'(plans[c].rolloff), plans[c].amp,
-                plans[c].kp, plans[c].ki, plans[c].sent);
+                plans[c].kp, plans[c].ki, plans[c].sent, plans[c].sps_tx);
       foreach (plans[c].bursts[i]) begin
         burst_plan b;
         b = plans[c].bursts[i];

@@ -77,6 +77,7 @@ package tb_mf_pkg;
     int unsigned sym_inc;
     int unsigned sym_period;  // consistent with sym_inc for a random decimation
     real sps;
+    real sps_tx;  // transmit symbol period in input samples
     rolloff_t rolloff;
     real beta;
     real amp;
@@ -99,11 +100,12 @@ package tb_mf_pkg;
       this.sym_inc = $rtoi(33554432.0 / sps_wanted + 0.5);
       this.sps = 33554432.0 / real'(sym_inc);
       this.sym_period = $rtoi(8.0 * real'(1 << $urandom_range(0, 3)) * sps * 65536.0 + 0.5);
+      this.sps_tx = sps;
       this.rolloff = rolloff;
       this.beta = beta_of(rolloff);
       this.amp = amp;
-      this.kp = 5;
-      this.ki = 15;
+      this.kp = 2;
+      this.ki = 12;
       this.sent = 0;
       this.block_left = 0;
       this.reach_first = 0;
@@ -155,11 +157,11 @@ package tb_mf_pkg;
         int k0;
         int k1;
         make_desc(bursts[i]);
-        k0 = $rtoi($floor((bursts[i].sym_from - bursts[i].base) / sps)) + 1;
-        k1 = $rtoi($floor((bursts[i].sym_to - bursts[i].base) / sps));
+        k0 = $rtoi($floor((bursts[i].sym_from - bursts[i].base) / sps_tx)) + 1;
+        k1 = $rtoi($floor((bursts[i].sym_to - bursts[i].base) / sps_tx));
         for (int k = k0; k <= k1; k++) begin
           real t;
-          t = bursts[i].base + real'(k) * sps;
+          t = bursts[i].base + real'(k) * sps_tx;
           if (t >= bursts[i].sym_from && t < bursts[i].sym_to) begin
             sym_time.push_back(t);
             sym_re.push_back($urandom_range(0, 1) ? amp : -amp);
@@ -177,13 +179,13 @@ package tb_mf_pkg;
       cplx_t out;
       acc_re = 0.0;
       acc_im = 0.0;
-      reach  = real'(SPAN) * sps;
+      reach  = real'(SPAN) * sps_tx;
       while (reach_first < sym_time.size() && sym_time[reach_first] < real'(n) - reach) begin
         reach_first++;
       end
       for (int k = reach_first; k < sym_time.size() && sym_time[k] <= real'(n) + reach; k++) begin
         real g;
-        g = rrc((real'(n) - sym_time[k]) / sps, beta);
+        g = rrc((real'(n) - sym_time[k]) / sps_tx, beta);
         acc_re += sym_re[k] * g;
         acc_im += sym_im[k] * g;
       end
