@@ -17,6 +17,9 @@ module sd_mf_loop
     output logic                                          o_late_corr
 );
 
+  typedef logic [LEVEL_EXP_W-1:0] level_exp_t;
+  typedef logic [LEVEL_MANT_W-1:0] level_mant_t;
+
   localparam phase_t ONE = phase_t'(1) <<< POS_FRAC;
   localparam int unsigned STEP_SHIFT = POS_FRAC + 1 - 15;  // symbols 1.15 to half symbols 2.24
   localparam int unsigned STEP_INC_W = SYM_INC_W + 2;
@@ -30,14 +33,13 @@ module sd_mf_loop
   localparam logic [LEVEL_COUNT_W-1:0] LEVEL_LAST = LEVEL_COUNT_W'((1 << LEVEL_LOG2) - 1);
 
   // Normalized error e * 2^23 / P is formed as (e * r) << 16 >> exponent, where
-  // r = 2^7 / mantissa. Shift amounts add the gain shifts to the exponent.
+  // r = 2^7 / mantissa, and saturates at |e / P| = 16.
   localparam int unsigned SCALED_W = TED_W + NORM_W;
   localparam int unsigned NORM_LIFT = 16;
   localparam int unsigned WIDE_W = SCALED_W + NORM_LIFT;
-  localparam int unsigned AMOUNT_W = 6;
+  localparam int unsigned NORM_ERR_W = 28;
   localparam int unsigned KICK_SHIFT = 2;  // proportional path, gain 2^-(kp+2) into half symbols
-  localparam logic [AMOUNT_W-1:0] LEVEL_AMOUNT = AMOUNT_W'(NORM_LIFT + LEVEL_LOG2);
-  localparam int unsigned GAIN_W = 32;
+  localparam level_exp_t LEVEL_AMOUNT = level_exp_t'(NORM_LIFT + LEVEL_LOG2);
 
   // Interpolation offset over / sym_inc from the low bits of both
   localparam int unsigned OFS_W = SYM_INC_W;
@@ -50,11 +52,9 @@ module sd_mf_loop
   typedef logic signed [INTEG_W-1:0] integ_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
-  typedef logic signed [GAIN_W-1:0] gain_t;
+  typedef logic signed [NORM_ERR_W-1:0] norm_err_t;
   typedef logic signed [STEP_INC_W-1:0] step_inc_t;
-  typedef logic [AMOUNT_W-1:0] amount_t;
-  typedef logic [LEVEL_EXP_W-1:0] level_exp_t;
-  typedef logic [LEVEL_MANT_W-1:0] level_mant_t;
+  typedef logic [4:0] gain_shift_t;
 
   // ---------------------------------------------------------------------------
   // PER-CARRIER STATE
@@ -235,17 +235,17 @@ module sd_mf_loop
   prod_t prod_im_r;
   ted_t ted_r;
   scaled_t scaled_r;
-  amount_t kp_amount_r;
-  amount_t ki_amount_r;
-  gain_t prop_r[3];
-  gain_t integ_step_r;
+  level_exp_t exp_amount_r;
+  gain_shift_t kp_amount_r[2];
+  gain_shift_t ki_amount_r[2];
+  norm_err_t norm_err_r;
+  norm_err_t prop_r[2];
   integ_t integ_new_r;
   logic [NORM_W-1:0] norm;
-  amount_t kp_amount;
-  amount_t ki_amount;
-  wide_t wide;
-  wide_t prop_wide;
-  wide_t step_wide;
+  level_exp_t exp_amount;
+  gain_shift_t kp_amount;
+  gain_shift_t ki_amount;
+  wide_t norm_wide;
   ted_t integ_base;
   ted_t integ_sum;
   phase_t inc_sum;
@@ -269,11 +269,11 @@ module sd_mf_loop
     return k == TED_UPDATE || k == TED_FIRST;
   endfunction
 
-  function automatic gain_t saturate(input wide_t x);
-    logic [WIDE_W-GAIN_W:0] top;
-    top = x[WIDE_W-1:GAIN_W-1];
-    if (top == '0 || top == '1) return GAIN_W'(x);
-    return x[WIDE_W-1] ? {1'b1, {(GAIN_W - 1) {1'b0}}} : {1'b0, {(GAIN_W - 1) {1'b1}}};
+  function automatic norm_err_t saturate(input wide_t x);
+    logic [WIDE_W-NORM_ERR_W:0] top;
+    top = x[WIDE_W-1:NORM_ERR_W-1];
+    if (top == '0 || top == '1) return NORM_ERR_W'(x);
+    return x[WIDE_W-1] ? {1'b1, {(NORM_ERR_W - 1) {1'b0}}} : {1'b0, {(NORM_ERR_W - 1) {1'b1}}};
   endfunction
 
   // Gardner error Re{mid * conj(on - previous on)}, positive when sampling
@@ -302,18 +302,20 @@ module sd_mf_loop
     if (ted_valid_r[1]) ted_r <= ted_t'(prod_re_r) + ted_t'(prod_im_r);
     if (ted_valid_r[2]) begin
       scaled_r <= scaled_t'(ted_r) * scaled_t'({1'b0, norm});
-      kp_amount_r <= kp_amount;
-      ki_amount_r <= ki_amount;
+      exp_amount_r <= exp_amount;
+      kp_amount_r[0] <= kp_amount;
+      ki_amount_r[0] <= ki_amount;
     end
     if (ted_valid_r[3]) begin
-      prop_r[0] <= saturate(prop_wide);
-      integ_step_r <= saturate(step_wide);
+      norm_err_r <= saturate(norm_wide);
+      kp_amount_r[1] <= kp_amount_r[0];
+      ki_amount_r[1] <= ki_amount_r[0];
     end
     if (ted_valid_r[4]) begin
       integ_new_r <= INTEG_W'(integ_sum);
-      prop_r[1]   <= prop_r[0];
+      prop_r[0]   <= norm_err_r >>> kp_amount_r[1];
     end
-    if (ted_valid_r[5]) prop_r[2] <= prop_r[1];
+    if (ted_valid_r[5]) prop_r[1] <= prop_r[0];
     for (int s = 1; s < STAGES; s++) begin
       if (ted_valid_r[s-1]) begin
         ted_ch_r[s] <= ted_ch_r[s-1];
@@ -336,19 +338,17 @@ module sd_mf_loop
   always_comb begin
     if (is_update(ted_kind_r[2])) begin
       norm = norm_recip(level_mant_r[ted_ch_r[2]]);
-      kp_amount = AMOUNT_W'(level_exp_r[ted_ch_r[2]]) + AMOUNT_W'(i_kp_shift[ted_ch_r[2]])
-          + AMOUNT_W'(KICK_SHIFT);
-      ki_amount = AMOUNT_W'(level_exp_r[ted_ch_r[2]]) + AMOUNT_W'(i_ki_shift[ted_ch_r[2]]);
+      exp_amount = level_exp_r[ted_ch_r[2]];
+      ki_amount = gain_shift_t'(i_ki_shift[ted_ch_r[2]]);
     end else begin
       norm = NORM_W'(1);
-      kp_amount = LEVEL_AMOUNT;
-      ki_amount = LEVEL_AMOUNT;
+      exp_amount = LEVEL_AMOUNT;
+      ki_amount = '0;
     end
+    kp_amount = gain_shift_t'(i_kp_shift[ted_ch_r[2]]) + gain_shift_t'(KICK_SHIFT);
   end
 
-  assign wide = wide_t'(scaled_r) <<< NORM_LIFT;
-  assign prop_wide = wide >>> kp_amount_r;
-  assign step_wide = wide >>> ki_amount_r;
+  assign norm_wide = (wide_t'(scaled_r) <<< NORM_LIFT) >>> exp_amount_r;
 
   // Integrator sets the rate. The proportional path is a one-off phase kick,
   // added to the rate of the carrier's next sample, because a held rate would
@@ -359,14 +359,14 @@ module sd_mf_loop
 
   always_comb begin
     integ_base = (ted_kind_r[4] == TED_FIRST) ? '0 : ted_t'(integ_r[ted_ch_r[4]]);
-    integ_sum  = integ_base + ted_t'(integ_step_r);
+    integ_sum  = integ_base + ted_t'(norm_err_t'(norm_err_r >>> ki_amount_r[1]));
     if (integ_sum > INTEG_MAX) integ_sum = INTEG_MAX;
     else if (integ_sum < INTEG_MIN) integ_sum = INTEG_MIN;
     inc_sum = phase_t'(i_sym_inc[ted_ch_r[5]]) + phase_t'(V_W'(integ_new_r >>> V_SHIFT));
     if (inc_sum > INC_MAX) inc_sum = INC_MAX;
     else if (inc_sum < INC_MIN) inc_sum = INC_MIN;
     inc_new  = SYM_INC_W'(inc_sum);
-    kick_sum = phase_t'(kick_base) + phase_t'(prop_r[2]);
+    kick_sum = phase_t'(kick_base) + phase_t'(prop_r[1]);
     if (kick_sum > INC_MAX) kick_sum = INC_MAX;
     else if (kick_sum < INC_MIN) kick_sum = INC_MIN;
     kick_new = SYM_INC_W'(kick_sum);
