@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 
 LINT_WAIVERS := dv/lint_waivers.vlt
 
-.PHONY: all lint elab test test-% coverage model formal formal-btp formal-dma mutants clean
+.PHONY: all lint elab test test-% coverage model formal formal-btp formal-dma formal-mf mutants clean
 
 all: lint elab test
 
@@ -35,7 +35,7 @@ coverage:
 	@# a shortfall listed in dv/known_failing.list is reported but does not fail the target
 	python3 scripts/coverage_report.py $(BUILD)/cov/merged.info dv/coverage_exclusions.list || grep -q '^coverage ' dv/known_failing.list
 
-formal: formal-btp formal-dma
+formal: formal-btp formal-dma formal-mf
 
 # Bounded proofs: plan switch to depth 24, record ordering to depth 12.
 formal-btp:
@@ -45,6 +45,15 @@ formal-btp:
 formal-dma:
 	mkdir -p $(BUILD)/formal
 	cd formal/dma && sby -f -d $(abspath $(BUILD))/formal/dma_seq seq.sby
+
+# Mutant M22 equivalent to sd_mf_loop by induction (unbounded). The mutant is
+# applied to a copy in the build folder; an undecided proof fails.
+formal-mf:
+	mkdir -p $(BUILD)/formal/mf_m22
+	python3 formal/mf/mutant_copy.py dv/mutants.tsv M22 sd_mf_loop _m22 $(BUILD)/formal/mf_m22/sd_mf_loop_m22.sv
+	sed -e 's|@ROOT@|$(CURDIR)|' -e 's|@GATE@|$(abspath $(BUILD))/formal/mf_m22/sd_mf_loop_m22.sv|' \
+	  formal/mf/m22.sby > $(BUILD)/formal/mf_m22/m22.sby
+	cd $(BUILD)/formal/mf_m22 && sby -f -d run m22.sby
 
 mutants:
 	bash scripts/run_mutants $(BUILD)/mutants
