@@ -157,8 +157,8 @@ Global registers
    * - 0x024
      - FE_CTRL
      - RW
-     - 0x0000_0C08
-     - [3:0] DC_SHIFT, [4] DC_FREEZE, [12:8] POWER_LOG2
+     - 0x0000_0C15
+     - [4:0] DC_SHIFT, [5] DC_FREEZE, [12:8] POWER_LOG2
    * - 0x028
      - FE_POWER
      - RO

@@ -79,7 +79,8 @@ This gives one false pass in about 5.6e5 noise positions.
 An aperture of 16 symbols has 70 positions, so 2,000 noise-only apertures expect about 0.25 false detections, well inside the limit of 2.
 The expected count must sit that far below the limit, because a run of 2,000 apertures would otherwise fail a correct block by chance.
 
-Programming follows ``interface.rst``: CTRL cleared, SF_LEN, FE_CTRL (DC_SHIFT 12), the UW table, the record ring (64 records), one LLR ring per carrier (32 KB unless the test says otherwise), IRQ_ENABLE, the counters cleared, then all 16 carrier settings, all 16 segment words and the entries of the shadow bank, PLAN_SWITCH and RUN.
+Programming follows ``interface.rst``: CTRL cleared, SF_LEN, the UW table, the record ring (64 records), one LLR ring per carrier (32 KB unless the test says otherwise), IRQ_ENABLE, the counters cleared, then all 16 carrier settings, all 16 segment words and the entries of the shadow bank, PLAN_SWITCH and RUN.
+FE_CTRL is left at its reset value.
 Every carrier's settings and segment word are written, because the RAM-backed windows start unwritten.
 The switch is requested before RUN rises, so the bank decided for superframe 0 is the new one.
 

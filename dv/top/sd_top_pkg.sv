@@ -102,7 +102,6 @@ package sd_top_pkg;
       int unsigned w[5];
       apb.wr(REG_CTRL, 0);
       apb.wr(REG_SF_LEN, sf_len);
-      apb.wr(REG_FE_CTRL, 32'h0000_0c0c);
       for (int u = 0; u < 8; u++) begin
         uw[u].words(w);
         for (int i = 0; i < 5; i++) apb.wr(REG_UW + 32 * u + 4 * i, w[i]);

@@ -18,9 +18,17 @@ module sd_fe
   localparam int unsigned ADC_SHIFT = SAMPLE_W - ADC_W;  // ADC bits at the top of the sample
   localparam int unsigned DC_FRAC = 16;
   localparam int unsigned DC_W = SAMPLE_W + DC_FRAC;
+  localparam int unsigned DIFF_W = DC_W + 1;
   localparam int unsigned ROUNDED_W = SAMPLE_W + 1;
-  localparam int unsigned SHIFT_W = 4;
-  localparam int unsigned SHIFT_MIN = 4;
+  localparam int unsigned BLOCK_LOG2 = 8;  // samples per loop update
+  localparam int unsigned BLOCK_SUM_W = ADC_W + BLOCK_LOG2;
+  localparam int unsigned SUM_SHIFT = DC_W - BLOCK_SUM_W;  // block sum to the estimate's scale
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned SHIFT_MIN = BLOCK_LOG2;
+  localparam int unsigned SHIFT_MAX = 24;
+  localparam int unsigned GEAR_MAX = SHIFT_MAX - SHIFT_MIN;
+  localparam int unsigned GEAR_W = $clog2(GEAR_MAX + 1);
+  localparam int unsigned DWELL_W = GEAR_MAX;
   localparam int unsigned LOG2_W = 5;
   localparam int unsigned LOG2_MIN = 4;
   localparam int unsigned LOG2_MAX = 20;
@@ -30,6 +38,8 @@ module sd_fe
   localparam int unsigned MEAN_W = 32;
 
   typedef logic signed [DC_W-1:0] dc_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [BLOCK_SUM_W-1:0] block_sum_t;
   typedef logic signed [ROUNDED_W-1:0] rounded_t;
 
   localparam rounded_t SAMPLE_MAX = rounded_t'((1 << (SAMPLE_W - 1)) - 1);
@@ -39,7 +49,7 @@ module sd_fe
   // Settings are taken with the ADC sample, so a change applies from the
   // sample presented in the same clock.
   logic in_valid_r;
-  sample_t in_sample_r[RAILS];
+  adc_t in_adc_r[RAILS];
   logic [SHIFT_W-1:0] shift_r;
   logic freeze_r;
   logic [LOG2_W-1:0] log2_r;
@@ -47,12 +57,18 @@ module sd_fe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
-      shift_r <= SHIFT_W'(SHIFT_MIN);
+      shift_r <= SHIFT_W'(SHIFT_MAX);
       freeze_r <= 1'b0;
       log2_r <= LOG2_W'(LOG2_MIN);
     end else begin
       in_valid_r <= 1'b1;
-      shift_r <= (i_cfg.dc_shift < SHIFT_W'(SHIFT_MIN)) ? SHIFT_W'(SHIFT_MIN) : i_cfg.dc_shift;
+      if (i_cfg.dc_shift < SHIFT_W'(SHIFT_MIN)) begin
+        shift_r <= SHIFT_W'(SHIFT_MIN);
+      end else if (i_cfg.dc_shift > SHIFT_W'(SHIFT_MAX)) begin
+        shift_r <= SHIFT_W'(SHIFT_MAX);
+      end else begin
+        shift_r <= i_cfg.dc_shift;
+      end
       freeze_r <= i_cfg.dc_freeze;
       if (i_cfg.power_log2 < LOG2_W'(LOG2_MIN)) begin
         log2_r <= LOG2_W'(LOG2_MIN);
@@ -65,50 +81,129 @@ module sd_fe
   end
 
   always_ff @(posedge i_clk) begin
-    in_sample_r[0] <= {i_adc_i, {ADC_SHIFT{1'b0}}};
-    in_sample_r[1] <= {i_adc_q, {ADC_SHIFT{1'b0}}};
+    in_adc_r[0] <= i_adc_i;
+    in_adc_r[1] <= i_adc_q;
   end
 
-  // DC LOOP
-  // dc += (x*2^16 - dc) >>> s is computed as dc + ~(dc >>> s) + x*2^(16-s)
-  // plus one when the s bits shifted out of dc are zero. The x term is exact,
-  // so this equals the floor of the difference and leaves one carry-propagate
-  // add in the loop.
-  dc_t dc_r[RAILS];
-  dc_t dc_nxt[RAILS];
-  rounded_t dc_rounded_r[RAILS];
-  sample_t delayed_r[RAILS];
-  logic delayed_valid_r;
-  logic [LOG2_W-1:0] delayed_log2_r;
+  // BLOCK SUMS
+  // The loop is updated once per block of 2^BLOCK_LOG2 samples with the
+  // block's sum, so each step below needs a single add.
+  logic [BLOCK_LOG2-1:0] block_count_r;
+  block_sum_t accumulator_r[RAILS];
+  block_sum_t accumulator_nxt[RAILS];
+  block_sum_t block_sum_r[RAILS];
+  logic block_valid_r;
+  logic [GEAR_W-1:0] block_target_r;
 
   always_comb begin
     for (int r = 0; r < RAILS; r++) begin
-      dc_t  input_term;
-      dc_t  decay_term;
-      logic exact;
-      input_term = dc_t'(in_sample_r[r]) <<< (DC_FRAC - int'(shift_r));
-      decay_term = ~(dc_r[r] >>> shift_r);
-      exact = (dc_r[r] & ((dc_t'(1) <<< shift_r) - dc_t'(1))) == '0;
-      dc_nxt[r] = dc_r[r] + decay_term + input_term + dc_t'(exact);
+      accumulator_nxt[r] = ((block_count_r == '0) ? '0 : accumulator_r[r])
+          + BLOCK_SUM_W'(in_adc_r[r]);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_count_r  <= '0;
+      block_valid_r  <= 1'b0;
+      block_target_r <= '0;
+    end else begin
+      block_valid_r <= 1'b0;
+      if (in_valid_r) begin
+        block_count_r <= block_count_r + 1'b1;
+        if (block_count_r == '1 && !freeze_r) begin
+          block_valid_r  <= 1'b1;
+          block_target_r <= GEAR_W'(shift_r - SHIFT_W'(SHIFT_MIN));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_valid_r) begin
+      accumulator_r <= accumulator_nxt;
+      if (block_count_r == '1) begin
+        block_sum_r <= accumulator_nxt;
+      end
+    end
+  end
+
+  // DC LOOP
+  // dc += floor((sum * 2^SUM_SHIFT - dc) / 2^gear), one add per clock. The
+  // gear starts at 0 after reset, so the first block's mean is taken whole,
+  // and climbs by one after 2^gear updates until it reaches DC_SHIFT minus
+  // BLOCK_LOG2. A lower setting takes effect at the next update.
+  dc_t dc_r[RAILS];
+  diff_t difference_r[RAILS];
+  logic difference_valid_r;
+  logic [GEAR_W-1:0] gear_r;
+  logic [GEAR_W-1:0] step_gear_r;
+  logic [GEAR_W-1:0] step_target_r;
+  logic [DWELL_W-1:0] dwell_r;
+  logic dwell_done;
+
+  always_ff @(posedge i_clk) begin
+    if (block_valid_r) begin
+      for (int r = 0; r < RAILS; r++) begin
+        difference_r[r] <= (diff_t'(block_sum_r[r]) <<< SUM_SHIFT) - diff_t'(dc_r[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      difference_valid_r <= 1'b0;
+      step_gear_r <= '0;
+      step_target_r <= '0;
+    end else begin
+      difference_valid_r <= block_valid_r;
+      if (block_valid_r) begin
+        step_gear_r   <= (gear_r < block_target_r) ? gear_r : block_target_r;
+        step_target_r <= block_target_r;
+      end
+    end
+  end
+
+  assign dwell_done = dwell_r == DWELL_W'((64'd1 << gear_r) - 64'd1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int r = 0; r < RAILS; r++) begin
         dc_r[r] <= '0;
       end
-    end else if (in_valid_r && !freeze_r) begin
-      dc_r <= dc_nxt;
+      gear_r  <= '0;
+      dwell_r <= '0;
+    end else if (difference_valid_r) begin
+      for (int r = 0; r < RAILS; r++) begin
+        dc_r[r] <= dc_r[r] + DC_W'(difference_r[r] >>> step_gear_r);
+      end
+      if (gear_r >= step_target_r) begin
+        gear_r  <= step_target_r;
+        dwell_r <= '0;
+      end else if (dwell_done) begin
+        gear_r  <= gear_r + 1'b1;
+        dwell_r <= '0;
+      end else begin
+        dwell_r <= dwell_r + 1'b1;
+      end
     end
   end
 
-  // The output uses the estimate from before this sample's update.
+  // CORRECTION
+  // The estimate is split into its floor and its half bit, so the rounded
+  // subtraction below is one add with a carry in.
+  sample_t dc_floor_r[RAILS];
+  logic dc_half_r[RAILS];
+  sample_t delayed_r[RAILS];
+  logic delayed_valid_r;
+  logic [LOG2_W-1:0] delayed_log2_r;
+
   always_ff @(posedge i_clk) begin
     if (in_valid_r) begin
       for (int r = 0; r < RAILS; r++) begin
-        dc_rounded_r[r] <= rounded_t'(dc_r[r] >>> DC_FRAC) + rounded_t'(dc_r[r][DC_FRAC-1]);
-        delayed_r[r] <= in_sample_r[r];
+        dc_floor_r[r] <= dc_r[r][DC_W-1-:SAMPLE_W];
+        dc_half_r[r]  <= dc_r[r][DC_FRAC-1];
+        delayed_r[r]  <= {in_adc_r[r], {ADC_SHIFT{1'b0}}};
       end
       delayed_log2_r <= log2_r;
     end
@@ -120,7 +215,7 @@ module sd_fe
 
   always_comb begin
     for (int r = 0; r < RAILS; r++) begin
-      difference[r] = rounded_t'(delayed_r[r]) - dc_rounded_r[r];
+      difference[r] = rounded_t'(delayed_r[r]) - rounded_t'(dc_floor_r[r]) - rounded_t'({1'b0, dc_half_r[r]});
       if (difference[r] > SAMPLE_MAX) begin
         corrected[r] = SAMPLE_MAX[SAMPLE_W-1:0];
       end else if (difference[r] < SAMPLE_MIN) begin
@@ -148,13 +243,13 @@ module sd_fe
     end
   end
 
-  // The reported estimate is the one after the sample on o_data.
+  // The reported estimate is the one that corrected the sample on o_data.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_dc <= '0;
     end else if (delayed_valid_r) begin
-      o_dc.re <= dc_r[0][DC_W-1-:SAMPLE_W];
-      o_dc.im <= dc_r[1][DC_W-1-:SAMPLE_W];
+      o_dc.re <= dc_floor_r[0];
+      o_dc.im <= dc_floor_r[1];
     end
   end
 
@@ -251,6 +346,13 @@ module sd_fe
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  a_gear_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gear_r <= GEAR_W'(GEAR_MAX));
+  a_dwell_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (64'(dwell_r) >> gear_r) == 0);
+  a_update_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_valid_r |=> !block_valid_r ##1 !block_valid_r);
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid && !o_power_ready);
   a_valid_stays :

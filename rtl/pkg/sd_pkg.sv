@@ -140,7 +140,7 @@ package sd_pkg;
   } uw_entry_t;
 
   typedef struct packed {
-    logic [3:0] dc_shift;
+    logic [4:0] dc_shift;  // loop time constant of 2^s samples, s = 8..24
     logic dc_freeze;
     logic [4:0] power_log2;  // window of 2^k samples, k = 4..20
   } fe_cfg_t;

@@ -153,7 +153,7 @@ module sd_regs
             ADDR_TIME_LO: reg_rdata = i_time[31:0];
             ADDR_TIME_HI: reg_rdata = {16'd0, time_hi_r};
             ADDR_FE_CTRL: begin
-              reg_rdata = {19'd0, fe_cfg_r.power_log2, 3'd0, fe_cfg_r.dc_freeze, fe_cfg_r.dc_shift};
+              reg_rdata = {19'd0, fe_cfg_r.power_log2, 2'd0, fe_cfg_r.dc_freeze, fe_cfg_r.dc_shift};
             end
             ADDR_FE_POWER: reg_rdata = i_fe_power;
             ADDR_FE_DC: reg_rdata = {i_fe_dc.im, i_fe_dc.re};
@@ -317,7 +317,7 @@ module sd_regs
       sf_len_r <= 32'h0001_0000;
       sf_delay_r <= 32'h0000_4000;
       switch_req_r <= 1'b0;
-      fe_cfg_r <= '{dc_shift: 4'd8, dc_freeze: 1'b0, power_log2: 5'd12};
+      fe_cfg_r <= '{dc_shift: 5'd21, dc_freeze: 1'b0, power_log2: 5'd12};
       irq_enable_r <= '0;
       time_hi_r <= '0;
       rec_ring_r <= '0;
@@ -343,8 +343,8 @@ module sd_regs
               ADDR_PLAN_SWITCH: switch_req_r <= i_pwdata[0] && i_pstrb[0];
               ADDR_FE_CTRL: begin
                 if (i_pstrb[0]) begin
-                  fe_cfg_r.dc_shift  <= i_pwdata[3:0];
-                  fe_cfg_r.dc_freeze <= i_pwdata[4];
+                  fe_cfg_r.dc_shift  <= i_pwdata[4:0];
+                  fe_cfg_r.dc_freeze <= i_pwdata[5];
                 end
                 if (i_pstrb[1]) begin
                   fe_cfg_r.power_log2 <= i_pwdata[12:8];

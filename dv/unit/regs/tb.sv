@@ -244,7 +244,7 @@ module tb;
     map.push_back('{16'h00C, ACC_RW, 32'h0001_0000, 32'hFFFF_FFFF});
     map.push_back('{16'h010, ACC_RW, 32'h0000_4000, 32'hFFFF_FFFF});
     map.push_back('{16'h018, ACC_WO, 32'h0, 32'h0});
-    map.push_back('{16'h024, ACC_RW, 32'h0000_0C08, 32'h0000_1F1F});
+    map.push_back('{16'h024, ACC_RW, 32'h0000_0C15, 32'h0000_1F3F});
     map.push_back('{16'h034, ACC_RW, 32'h0, 32'h0000_03FF});
     map.push_back('{16'h040, ACC_RW, 32'h0, 32'hFFFF_FFFF});
     map.push_back('{16'h044, ACC_RW, 32'h0, 32'h0000_FFFF});
@@ -272,7 +272,7 @@ module tb;
     if (run !== shadow[16'h004][0] || sf_ext !== shadow[16'h004][1]) fail("CTRL outputs");
     if (sf_len !== shadow[16'h00C]) fail("SF_LEN output");
     if (sf_delay !== shadow[16'h010]) fail("SF_DELAY output");
-    if (fe_cfg.dc_shift !== shadow[16'h024][3:0] || fe_cfg.dc_freeze !== shadow[16'h024][4] ||
+    if (fe_cfg.dc_shift !== shadow[16'h024][4:0] || fe_cfg.dc_freeze !== shadow[16'h024][5] ||
         fe_cfg.power_log2 !== shadow[16'h024][12:8])
       fail("FE_CTRL output");
     if (rec_ring.base !== shadow[16'h040] || rec_ring.size !== shadow[16'h044][15:0] ||
