@@ -141,14 +141,15 @@ Special cases
   The last samples of a burst (at most 7) therefore leave only when the carrier is fed again, and a cold opening drops them.
 * **Reset.** Control state is reset and every block in flight is lost.
   Each carrier's first block after reset starts from zero state and zero phase, with d = 0 and zero frequency unless a cold opening came first, so no unwritten RAM is read.
-* **Input rate.** A half must be read before its channel writes it again, and an assertion checks this.
-  With the sd_chan cadence a channel writes a half again 72 clocks after completing it, and the worst dispatch order frees the half after 71 clocks (also the largest figure seen in the tests), so the margin is one clock.
+* **Input rate.** Each word of a half must be read before its channel writes it again, and an assertion checks this word by word.
+  With the sd_chan cadence a channel writes word k of a half again 72 + 8k clocks after completing the half.
+  The worst dispatch order reads word k 64 + k clocks after completion (the half is free after 71 clocks, also the largest figure seen in the tests), so the margin is 8 clocks at word 0 and grows by 7 clocks per word.
   A faster or burstier input would overrun the buffer.
 
 Assertions
 ----------
 
-* No sample is written into a busy half, the ready and output queues never overflow, and a read only starts on a completed block.
+* No sample is written into a word of a busy half that its read has not yet passed, the ready and output queues never overflow, and a read only starts on a completed block.
 * The mixer meets each sample with its own sin and cos.
 * Every stage receives inputs only while it owns a block, loads land inside the slot, a store never hits the word being read, and a line-only stage issues before its next odd input.
 * At most one engine request per clock, and items of a carrier leave in block and index order.

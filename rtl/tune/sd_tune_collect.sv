@@ -296,9 +296,11 @@ module sd_tune_collect
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // A half is never written while its block is unread
+  // A word of a half is never written before its block's read has passed it
   a_no_overrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !busy_r[take_ch][take_half])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> !busy_r[take_ch][take_half] || (rd_active_r && rd_ch_r == take_ch
+      && rd_half_r == take_half && rd_index_r > take_index))
   else $error("tune buffer overrun: channel %0d half %0d", take_ch, take_half);
 
   a_one_request_waiting :

@@ -20,6 +20,7 @@ module sd_tune_mix
   localparam int unsigned PROD_W = SAMPLE_W + HB_W;
   localparam int unsigned TAYLOR_W = SIN_W + 1 + 18;
   localparam int unsigned MIX_SHIFT = 15;  // 2^-16 LSB products to 2^-1 LSB
+  localparam int unsigned HALVES_W = HB_W + 1;
 
   typedef logic [NCO_W-1:0] phase_t;
   typedef logic signed [HB_W-1:0] trig_t;  // signed 1.16
@@ -260,10 +261,15 @@ module sd_tune_mix
   hb_t mix_im;
   hb_entry_t entry_f_r;
 
-  assign mix_re = HB_W'(({rc_e_r[PROD_W-1], rc_e_r} + {is_e_r[PROD_W-1], is_e_r}
-      + (PROD_W + 1)'(1 << (MIX_SHIFT - 1))) >> MIX_SHIFT);
-  assign mix_im = HB_W'(({ic_e_r[PROD_W-1], ic_e_r} - {rs_e_r[PROD_W-1], rs_e_r}
-      + (PROD_W + 1)'(1 << (MIX_SHIFT - 1))) >> MIX_SHIFT);
+  // Round half up as one add and a narrow increment: adding 1 to the sum
+  // in units of half an output LSB and dropping that bit is the same.
+  logic [HALVES_W-1:0] sum_re;  // half output LSBs
+  logic [HALVES_W-1:0] sum_im;
+
+  assign sum_re = HALVES_W'(({rc_e_r[PROD_W-1], rc_e_r} + {is_e_r[PROD_W-1], is_e_r}) >> (MIX_SHIFT - 1));
+  assign sum_im = HALVES_W'(({ic_e_r[PROD_W-1], ic_e_r} - {rs_e_r[PROD_W-1], rs_e_r}) >> (MIX_SHIFT - 1));
+  assign mix_re = HB_W'((sum_re + HALVES_W'(1)) >> 1);
+  assign mix_im = HB_W'((sum_im + HALVES_W'(1)) >> 1);
 
   always_ff @(posedge i_clk) begin
     if (tag_e_r.valid) begin
