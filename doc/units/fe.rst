@@ -99,7 +99,7 @@ Settings are registered with the ADC sample, so a change of ``i_cfg`` applies fr
 The ADC sample of the first clock after reset (time base 0) leaves on ``o_data`` in clock 3, and ``o_valid`` stays high from then until the next reset.
 During reset ``o_valid`` and ``o_power_ready`` are low.
 Reset clears the estimate, the gear, the block count, the window count and the running sum, and an update in flight is lost.
-The control state (valid bits, settings, estimate, gear, dwell and block counts, window count, running sum, ``o_power``) is reset, and the sample, block sum and difference registers are not.
+The control state (valid bits, settings, estimate, gear, dwell and block counts, window count, running sum, ``o_power``) is reset, and the sample, accumulator and difference registers are not.
 
 Verification
 ------------

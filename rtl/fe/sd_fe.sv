@@ -87,11 +87,12 @@ module sd_fe
 
   // BLOCK SUMS
   // The loop is updated once per block of 2^BLOCK_LOG2 samples with the
-  // block's sum, so each step below needs a single add.
+  // block's sum, so each step below needs a single add. The accumulator
+  // still holds the sum in the clock after the block's last sample, where
+  // the next block starts from zero.
   logic [BLOCK_LOG2-1:0] block_count_r;
   block_sum_t accumulator_r[RAILS];
   block_sum_t accumulator_nxt[RAILS];
-  block_sum_t block_sum_r[RAILS];
   logic block_valid_r;
   logic [GEAR_W-1:0] block_target_r;
 
@@ -122,9 +123,6 @@ module sd_fe
   always_ff @(posedge i_clk) begin
     if (in_valid_r) begin
       accumulator_r <= accumulator_nxt;
-      if (block_count_r == '1) begin
-        block_sum_r <= accumulator_nxt;
-      end
     end
   end
 
@@ -145,7 +143,7 @@ module sd_fe
   always_ff @(posedge i_clk) begin
     if (block_valid_r) begin
       for (int r = 0; r < RAILS; r++) begin
-        difference_r[r] <= (diff_t'(block_sum_r[r]) <<< SUM_SHIFT) - diff_t'(dc_r[r]);
+        difference_r[r] <= (diff_t'(accumulator_r[r]) <<< SUM_SHIFT) - diff_t'(dc_r[r]);
       end
     end
   end
