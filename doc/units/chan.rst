@@ -39,7 +39,15 @@ The pairs leave in bit-reversed order with channel k on the upper path and k + 8
 
 Every register of the datapath loads only with a valid item, and the delay lines of the chains and the commutators advance per item, not per clock.
 A gap in i_valid therefore holds items in place and the output follows in item time.
-The only state that is reset is the frame phase, the frame parity, a fill count and the valid and tag bits, because the rest are pure delay lines.
+The only state that is reset is the frame phase, the frame parity, a fill count and the valid, enable and tag bits, because the rest are pure delay lines.
+
+The enables are registered in copies, each driving a bounded group of at most 144 flops.
+Each chain has six copies of its load enable (four taps each), every tap has its own copy of the select and of the output enable, and the MAC passes one valid copy per tap down its adder tree, halving the copies at each level.
+The MAC hands four valid copies to the FFT, and each FFT stage passes them on with one copy per rail and path (lower and upper, real and imaginary).
+Every copy is its own instance of ``sd_chan_copy``, because Yosys merges identical flops inside a module.
+``make synth`` keeps the hierarchy, so the copies stay apart.
+All copies of a signal load in the same clock, so the latency is the same for every consumer.
+The twiddle sums are rounded by adding one to the sum in units of half an LSB and dropping that bit, which keeps one add per stage and gives the same result as adding the rounding constant.
 
 Pipeline
 --------
@@ -87,9 +95,9 @@ Fixed-point formats
    * - input x
      - signed 16 bits per rail
    * - prototype h
-     - signed 18 bits, 20 fraction bits, sum exactly 2^20
+     - signed 16 bits, 18 fraction bits, sum exactly 2^18
    * - product and branch sum
-     - 34 and 38 bits, 20 fraction bits, never rounded
+     - 32 and 36 bits, 18 fraction bits, never rounded
    * - branch output v
      - signed 18 bits, 4 fraction bits, round half up
    * - twiddles
@@ -108,8 +116,10 @@ Prototype
 
 The prototype is a 192-tap Parks-McClellan design with a passband to 2.4 MHz and a stopband from 5.6 MHz (64 MHz sample rate, stopband weight 30), normalized to a DC gain of one.
 Everything from 5.6 MHz up aliases onto the passband at the 8 Msps output.
-``rtl/chan/gen_chan_coeffs.py`` designs it, quantizes it to 18 bits, places the rounding residue on the two centre taps, checks ripple, rejection and branch gain, and writes ``rtl/chan/sd_chan_coeffs_pkg.sv`` with the twiddle table.
-The unquantized design reaches about 165 dB of rejection, so the figure below is set by the 18-bit coefficients.
+``rtl/chan/gen_chan_coeffs.py`` designs it, quantizes it to 16 bits, places the rounding residue on the two centre taps, checks ripple, rejection and branch gain, and writes ``rtl/chan/sd_chan_coeffs_pkg.sv`` with the twiddle table.
+The unquantized design reaches about 165 dB of rejection, so the figure below is set by the 16-bit coefficients.
+We use 16 bits because they leave 6 dB of margin on the 80 dB target (17 bits give 92.3 dB and 18 bits 97.0 dB), and the 48 products are the largest part of the unit.
+The 13 outermost taps at each end quantize to zero, so the products of taps 0 and 23 of every chain are constant zero and synthesis removes them.
 
 Verification
 ------------
@@ -133,49 +143,49 @@ The figures below were measured by ``make test`` (tests chan_*).
    * - chan_tones
      - one tone per used channel, random offset within 2 MHz, -24 dBFS each
      - 15
-     - 73.5
+     - 73.4
    * - chan_edges_up
      - one tone per used channel at +2.4 MHz
      - 15
-     - 73.2
+     - 72.4
    * - chan_edges_down
      - one tone per used channel at -2.4 MHz
      - 15
-     - 73.4
+     - 74.8
    * - chan_nyquist
      - tones at 32 MHz (-4 dBFS) and 30 MHz
      - 2
-     - 84.3
+     - 85.5
    * - chan_noise
      - complex Gaussian noise, 6000 rms per rail
      - 15
-     - 76.5
+     - 76.4
    * - chan_full_scale
      - full-scale tone at 21 MHz
      - 2
-     - 96.7
+     - 93.9
    * - chan_saturate
      - full-scale complex square wave at 12.5 MHz, output saturates
      - 15
-     - 76.6
+     - 76.4
    * - chan_small
      - one tone per used channel, -30 dBFS each
      - 15
-     - 67.5
+     - 67.3
    * - chan_stopband
      - tone at 13.6 MHz, -0.8 dBFS
      - 2
-     - 93.7
+     - 92.5
    * - chan_gaps
      - as chan_tones with 30% of clocks idle
      - 15
-     - 73.5
+     - 73.4
    * - chan_reset
      - as chan_tones with a reset after input 1203
      - 15 per segment
-     - 73.2
+     - 73.1
 
-In every test the channels below the 60 dB level stayed within 0.40 LSB rms of the reference.
+In every test the channels below the 60 dB level stayed within 0.67 LSB rms of the reference.
 
 .. list-table::
    :header-rows: 1
@@ -185,15 +195,15 @@ In every test the channels below the 60 dB level stayed within 0.40 LSB rms of t
      - measured
    * - passband ripple to 2.4 MHz, committed coefficients
      - flat (checked against 0.01 dB)
-     - 0.0001 dB peak to peak
+     - 0.00035 dB peak to peak
    * - alias rejection from 5.6 MHz, committed coefficients
      - 80 dB
-     - 97.0 dB
+     - 86.0 dB
    * - stopband rejection at the hardware output (chan_stopband, worst channel)
      - 80 dB
-     - 96.5 dB
+     - 87.5 dB
 
-In the stopband test, 11 of the 13 channels that lie 5.6 MHz or more from the tone gave an all-zero output, so only a bound (100.3 dB, set by the output LSB) is known for them.
-The measured 96.5 dB comes from channel 1 and is close to the rounding floor as well.
+In the stopband test, 4 of the 13 channels that lie 5.6 MHz or more from the tone gave an all-zero output, so only a bound (100.3 dB, set by the output LSB) is known for them.
+The measured 87.5 dB comes from channel 14, and the other channels lie between 88.8 and 99.5 dB.
 
 The small-signal case shows the limit of the 16-bit output: a tone at -30 dBFS gives about 68 dB, and one below about -38 dBFS cannot reach 60 dB, whatever the internal precision.

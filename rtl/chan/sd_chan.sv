@@ -18,11 +18,11 @@ module sd_chan
   localparam logic signed [ROUNDED_W-1:0] SAMPLE_MIN = -ROUNDED_W'(1 << (SAMPLE_W - 1));
 
   // POLYPHASE FILTER
-  logic tap_valid;
+  logic [CHAIN_TAPS-1:0] tap_valid;
   tag_t tap_tag;
   cplx_t [CHAIN_TAPS-1:0] tap_data;
   coef_t [CHAIN_TAPS-1:0] tap_coef;
-  logic branch_valid;
+  logic [VALID_COPIES-1:0] branch_valid;
   tag_t branch_tag;
   branch_t branch_low;
   branch_t branch_high;
@@ -54,7 +54,7 @@ module sd_chan
   // FFT
   // Stage s pairs items 8 / 2^s apart. Only the first two stages need a
   // multiplier, the third rotates by -j and the last by nothing.
-  logic [STAGES:0] stage_valid;
+  logic [VALID_COPIES-1:0] stage_valid[STAGES+1];
   tag_t stage_tag[STAGES+1];
   logic signed [FFT_OUT_W-1:0] stage_upper_re[STAGES+1];
   logic signed [FFT_OUT_W-1:0] stage_upper_im[STAGES+1];
@@ -131,7 +131,7 @@ module sd_chan
   logic fft_valid;
   logic [LANE_CH_W-1:0] fft_channel;
 
-  assign fft_valid   = stage_valid[STAGES] && stage_tag[STAGES].ok;
+  assign fft_valid   = stage_valid[STAGES][0] && stage_tag[STAGES].ok;
   assign fft_channel = {<<{stage_tag[STAGES].phase}};
 
   always_ff @(posedge i_clk) begin

@@ -10,24 +10,31 @@ module sd_chan_fft_stage
     parameter bit USE_SWAP = 1'b0,
     localparam int unsigned OUT_W = IN_W + 1
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_valid,
-    input  tag_t                    i_tag,
-    input  logic signed [ IN_W-1:0] i_upper_re,
-    input  logic signed [ IN_W-1:0] i_upper_im,
-    input  logic signed [ IN_W-1:0] i_lower_re,
-    input  logic signed [ IN_W-1:0] i_lower_im,
-    output logic                    o_valid,
-    output tag_t                    o_tag,
-    output logic signed [OUT_W-1:0] o_upper_re,
-    output logic signed [OUT_W-1:0] o_upper_im,
-    output logic signed [OUT_W-1:0] o_lower_re,
-    output logic signed [OUT_W-1:0] o_lower_im
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic        [VALID_COPIES-1:0] i_valid,     // copies for the four rails
+    input  tag_t                           i_tag,
+    input  logic signed [        IN_W-1:0] i_upper_re,
+    input  logic signed [        IN_W-1:0] i_upper_im,
+    input  logic signed [        IN_W-1:0] i_lower_re,
+    input  logic signed [        IN_W-1:0] i_lower_im,
+    output logic        [VALID_COPIES-1:0] o_valid,
+    output tag_t                           o_tag,
+    output logic signed [       OUT_W-1:0] o_upper_re,
+    output logic signed [       OUT_W-1:0] o_upper_im,
+    output logic signed [       OUT_W-1:0] o_lower_re,
+    output logic signed [       OUT_W-1:0] o_lower_im
 );
 
   localparam int unsigned ROTATION_W = OUT_W + TWIDDLE_W + 1;
-  localparam logic signed [ROTATION_W-1:0] ROUND = ROTATION_W'(1) <<< (TWIDDLE_FRAC - 1);
+  localparam int unsigned HALVES_W = ROTATION_W - TWIDDLE_FRAC + 1;
+
+  // Valid copy c loads the registers of one rail and path, so each copy
+  // drives about a quarter of the stage.
+  localparam int unsigned LOWER_RE = 0;
+  localparam int unsigned LOWER_IM = 1;
+  localparam int unsigned UPPER_RE = 2;
+  localparam int unsigned UPPER_IM = 3;
 
   logic signed [IN_W-1:0] upper_re;
   logic signed [IN_W-1:0] upper_im;
@@ -52,15 +59,27 @@ module sd_chan_fft_stage
     assign crossed = i_tag.phase[CROSS_BIT];
 
     always_ff @(posedge i_clk) begin
-      if (i_valid) begin
+      if (i_valid[LOWER_RE]) begin
         lower_re_r[0] <= i_lower_re;
-        lower_im_r[0] <= i_lower_im;
-        upper_re_r[0] <= crossed ? lower_re_r[DELAY-1] : i_upper_re;
-        upper_im_r[0] <= crossed ? lower_im_r[DELAY-1] : i_upper_im;
         for (int k = 1; k < DELAY; k++) begin
           lower_re_r[k] <= lower_re_r[k-1];
+        end
+      end
+      if (i_valid[LOWER_IM]) begin
+        lower_im_r[0] <= i_lower_im;
+        for (int k = 1; k < DELAY; k++) begin
           lower_im_r[k] <= lower_im_r[k-1];
+        end
+      end
+      if (i_valid[UPPER_RE]) begin
+        upper_re_r[0] <= crossed ? lower_re_r[DELAY-1] : i_upper_re;
+        for (int k = 1; k < DELAY; k++) begin
           upper_re_r[k] <= upper_re_r[k-1];
+        end
+      end
+      if (i_valid[UPPER_IM]) begin
+        upper_im_r[0] <= crossed ? lower_im_r[DELAY-1] : i_upper_im;
+        for (int k = 1; k < DELAY; k++) begin
           upper_im_r[k] <= upper_im_r[k-1];
         end
       end
@@ -73,7 +92,7 @@ module sd_chan_fft_stage
         for (int k = 0; k < DELAY; k++) begin
           tag_r[k] <= '0;
         end
-      end else if (i_valid) begin
+      end else if (i_valid[LOWER_RE]) begin
         tag_r[0] <= i_tag;
         for (int k = 1; k < DELAY; k++) begin
           tag_r[k] <= tag_r[k-1];
@@ -99,7 +118,7 @@ module sd_chan_fft_stage
   logic signed [OUT_W-1:0] sum_im_r;
   logic signed [OUT_W-1:0] diff_re_r;
   logic signed [OUT_W-1:0] diff_im_r;
-  logic butterfly_valid_r;
+  logic [VALID_COPIES-1:0] butterfly_valid_r;
   tag_t butterfly_tag_r;
   logic negate;
   logic rotate;
@@ -110,17 +129,27 @@ module sd_chan_fft_stage
   assign rotate = (TWIDDLE == TWIDDLE_MINUS_J) && pair_tag.phase[0];
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
+    if (i_valid[UPPER_RE]) begin
       sum_re_r <= OUT_W'(upper_re) + OUT_W'(lower_re);
+    end
+    if (i_valid[UPPER_IM]) begin
       sum_im_r <= OUT_W'(upper_im) + OUT_W'(lower_im);
+    end
+    if (i_valid[LOWER_RE]) begin
       if (rotate) begin
         diff_re_r <= OUT_W'(upper_im) - OUT_W'(lower_im);
-        diff_im_r <= OUT_W'(lower_re) - OUT_W'(upper_re);
       end else if (negate) begin
         diff_re_r <= OUT_W'(lower_re) - OUT_W'(upper_re);
-        diff_im_r <= OUT_W'(lower_im) - OUT_W'(upper_im);
       end else begin
         diff_re_r <= OUT_W'(upper_re) - OUT_W'(lower_re);
+      end
+    end
+    if (i_valid[LOWER_IM]) begin
+      if (rotate) begin
+        diff_im_r <= OUT_W'(lower_re) - OUT_W'(upper_re);
+      end else if (negate) begin
+        diff_im_r <= OUT_W'(lower_im) - OUT_W'(upper_im);
+      end else begin
         diff_im_r <= OUT_W'(upper_im) - OUT_W'(lower_im);
       end
     end
@@ -128,11 +157,11 @@ module sd_chan_fft_stage
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      butterfly_valid_r <= 1'b0;
+      butterfly_valid_r <= '0;
       butterfly_tag_r   <= '0;
     end else begin
       butterfly_valid_r <= i_valid;
-      if (i_valid) begin
+      if (i_valid[LOWER_RE]) begin
         butterfly_tag_r <= pair_tag;
       end
     end
@@ -148,72 +177,93 @@ module sd_chan_fft_stage
     logic signed [ROTATION_W-1:0] product_ir_r;
     logic signed [OUT_W-1:0] sum_re_d_r;
     logic signed [OUT_W-1:0] sum_im_d_r;
-    logic signed [ROTATION_W-1:0] rotated_re;
-    logic signed [ROTATION_W-1:0] rotated_im;
-    logic [1:0] valid_r;
+    logic signed [HALVES_W-1:0] rotated_re;  // half output LSBs
+    logic signed [HALVES_W-1:0] rotated_im;
+    logic signed [HALVES_W-1:0] rounded_re;
+    logic signed [HALVES_W-1:0] rounded_im;
+    logic [VALID_COPIES-1:0] product_valid_r;
+    logic [VALID_COPIES-1:0] sum_valid_r;
     tag_t tag_r[2];
 
     // TWIDDLE SELECT
     assign twiddle_index = PHASE_W'(int'(pair_tag.phase) * STEP);
 
     always_ff @(posedge i_clk) begin
-      if (i_valid) begin
+      if (i_valid[UPPER_RE]) begin
         twiddle_re_r <= TWIDDLE_RE[twiddle_index];
+      end
+      if (i_valid[UPPER_IM]) begin
         twiddle_im_r <= TWIDDLE_IM[twiddle_index];
       end
     end
 
     // PRODUCTS
     always_ff @(posedge i_clk) begin
-      if (butterfly_valid_r) begin
+      if (butterfly_valid_r[LOWER_RE]) begin
         product_rr_r <= ROTATION_W'(diff_re_r * twiddle_re_r);
-        product_ii_r <= ROTATION_W'(diff_im_r * twiddle_im_r);
         product_ri_r <= ROTATION_W'(diff_re_r * twiddle_im_r);
+      end
+      if (butterfly_valid_r[LOWER_IM]) begin
+        product_ii_r <= ROTATION_W'(diff_im_r * twiddle_im_r);
         product_ir_r <= ROTATION_W'(diff_im_r * twiddle_re_r);
-        sum_re_d_r   <= sum_re_r;
-        sum_im_d_r   <= sum_im_r;
+      end
+      if (butterfly_valid_r[UPPER_RE]) begin
+        sum_re_d_r <= sum_re_r;
+      end
+      if (butterfly_valid_r[UPPER_IM]) begin
+        sum_im_d_r <= sum_im_r;
       end
     end
 
     // SUMS
-    assign rotated_re = product_rr_r - product_ii_r + ROUND;
-    assign rotated_im = product_ri_r + product_ir_r + ROUND;
+    // Round half up as one add and a narrow increment: adding 1 to the sum
+    // in units of half an output LSB and dropping that bit is the same.
+    assign rotated_re = HALVES_W'((product_rr_r - product_ii_r) >>> (TWIDDLE_FRAC - 1));
+    assign rotated_im = HALVES_W'((product_ri_r + product_ir_r) >>> (TWIDDLE_FRAC - 1));
+    assign rounded_re = rotated_re + HALVES_W'(1);
+    assign rounded_im = rotated_im + HALVES_W'(1);
 
     always_ff @(posedge i_clk) begin
-      if (valid_r[0]) begin
+      if (product_valid_r[UPPER_RE]) begin
         o_upper_re <= sum_re_d_r;
+      end
+      if (product_valid_r[UPPER_IM]) begin
         o_upper_im <= sum_im_d_r;
-        o_lower_re <= rotated_re[TWIDDLE_FRAC+:OUT_W];
-        o_lower_im <= rotated_im[TWIDDLE_FRAC+:OUT_W];
+      end
+      if (product_valid_r[LOWER_RE]) begin
+        o_lower_re <= rounded_re[1+:OUT_W];
+      end
+      if (product_valid_r[LOWER_IM]) begin
+        o_lower_im <= rounded_im[1+:OUT_W];
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        valid_r  <= '0;
+        product_valid_r <= '0;
+        sum_valid_r <= '0;
         tag_r[0] <= '0;
         tag_r[1] <= '0;
       end else begin
-        valid_r <= {valid_r[0], butterfly_valid_r};
-        if (butterfly_valid_r) begin
+        product_valid_r <= butterfly_valid_r;
+        sum_valid_r <= product_valid_r;
+        if (butterfly_valid_r[LOWER_RE]) begin
           tag_r[0] <= butterfly_tag_r;
         end
-        if (valid_r[0]) begin
+        if (product_valid_r[LOWER_RE]) begin
           tag_r[1] <= tag_r[0];
         end
       end
     end
 
-    assign o_valid = valid_r[1];
+    assign o_valid = sum_valid_r;
     assign o_tag   = tag_r[1];
 
 `ifndef SYNTHESIS
     a_rotated_fits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[0] |-> ((rotated_re >>> (TWIDDLE_FRAC + OUT_W - 1)) == 0
-        || (rotated_re >>> (TWIDDLE_FRAC + OUT_W - 1)) == -1)
-        && ((rotated_im >>> (TWIDDLE_FRAC + OUT_W - 1)) == 0
-        || (rotated_im >>> (TWIDDLE_FRAC + OUT_W - 1)) == -1));
+        product_valid_r[LOWER_RE] |-> ((rounded_re >>> OUT_W) == 0 || (rounded_re >>> OUT_W) == -1)
+        && ((rounded_im >>> OUT_W) == 0 || (rounded_im >>> OUT_W) == -1));
 `endif
   end else begin : g_plain
     assign o_valid = butterfly_valid_r;
@@ -229,11 +279,14 @@ module sd_chan_fft_stage
   // Every pair leaves the commutator DELAY items behind the input.
   a_pair_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && pair_tag.ok |-> pair_tag.phase == i_tag.phase - PHASE_W'(DELAY));
+      i_valid[LOWER_RE] && pair_tag.ok |-> pair_tag.phase == i_tag.phase - PHASE_W'(DELAY));
   a_pair_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && pair_tag.ok |-> i_tag.ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[LOWER_RE] && pair_tag.ok |-> i_tag.ok);
+  a_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid == {VALID_COPIES{i_valid[0]}} && butterfly_valid_r == {VALID_COPIES{butterfly_valid_r[0]}});
   a_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |=> !butterfly_valid_r);
+  assert property (@(posedge i_clk) !i_rst_n |=> butterfly_valid_r == '0);
 `endif
 
 endmodule

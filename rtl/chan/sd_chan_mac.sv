@@ -4,16 +4,16 @@ module sd_chan_mac
   import sd_chan_coeffs_pkg::*;
   import sd_chan_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_valid,
-    input  tag_t                     i_tag,
-    input  cplx_t   [CHAIN_TAPS-1:0] i_data,
-    input  coef_t   [CHAIN_TAPS-1:0] i_coef,
-    output logic                     o_valid,
-    output tag_t                     o_tag,
-    output branch_t                  o_low,    // branch p, even taps
-    output branch_t                  o_high    // branch p + 8, odd taps
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic    [  CHAIN_TAPS-1:0] i_valid,  // one copy per tap
+    input  tag_t                       i_tag,
+    input  cplx_t   [  CHAIN_TAPS-1:0] i_data,
+    input  coef_t   [  CHAIN_TAPS-1:0] i_coef,
+    output logic    [VALID_COPIES-1:0] o_valid,  // copies for the FFT rails
+    output tag_t                       o_tag,
+    output branch_t                    o_low,    // branch p, even taps
+    output branch_t                    o_high    // branch p + 8, odd taps
 );
 
   localparam int unsigned GROUPS = 2;
@@ -29,6 +29,14 @@ module sd_chan_mac
   logic [STAGES-1:0] valid_r;
   tag_t tag_r[STAGES];
 
+  // Each register group below loads with its own copy of the valid, passed
+  // down the tree one copy per group, so no valid reaches more than two
+  // products.
+  logic [GROUPS-1:0][LEVEL1-1:0] level1_load_r;
+  logic [GROUPS-1:0][LEVEL2-1:0] level2_load_r;
+  logic [GROUPS-1:0] level3_load_r;
+  logic [GROUPS-1:0] output_load_r;
+
   sum_t product_r[GROUPS][RAILS][TERMS];
   sum_t level1_r[GROUPS][RAILS][LEVEL1];
   sum_t level2_r[GROUPS][RAILS][LEVEL2];
@@ -43,8 +51,8 @@ module sd_chan_mac
         tag_r[s] <= '0;
       end
     end else begin
-      valid_r <= {valid_r[STAGES-2:0], i_valid};
-      if (i_valid) begin
+      valid_r <= {valid_r[STAGES-2:0], i_valid[0]};
+      if (i_valid[0]) begin
         tag_r[0] <= i_tag;
       end
       for (int s = 1; s < STAGES; s++) begin
@@ -55,11 +63,31 @@ module sd_chan_mac
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level1_load_r <= '0;
+      level2_load_r <= '0;
+      level3_load_r <= '0;
+      output_load_r <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int k = 0; k < LEVEL1; k++) begin
+          level1_load_r[g][k] <= i_valid[GROUPS*2*k+g];
+        end
+        for (int k = 0; k < LEVEL2; k++) begin
+          level2_load_r[g][k] <= level1_load_r[g][2*k];
+        end
+        level3_load_r[g] <= level2_load_r[g][0];
+        output_load_r[g] <= level3_load_r[g];
+      end
+    end
+  end
+
   // PRODUCTS
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        for (int k = 0; k < TERMS; k++) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int k = 0; k < TERMS; k++) begin
+        if (i_valid[GROUPS*k+g]) begin
           product_r[g][0][k] <= BRANCH_SUM_W'(i_data[GROUPS*k+g].re * i_coef[GROUPS*k+g]);
           product_r[g][1][k] <= BRANCH_SUM_W'(i_data[GROUPS*k+g].im * i_coef[GROUPS*k+g]);
         end
@@ -72,17 +100,17 @@ module sd_chan_mac
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int r = 0; r < RAILS; r++) begin
-        if (valid_r[0]) begin
-          for (int k = 0; k < LEVEL1; k++) begin
+        for (int k = 0; k < LEVEL1; k++) begin
+          if (level1_load_r[g][k]) begin
             level1_r[g][r][k] <= product_r[g][r][2*k] + product_r[g][r][2*k+1];
           end
         end
-        if (valid_r[1]) begin
-          for (int k = 0; k < LEVEL2; k++) begin
+        for (int k = 0; k < LEVEL2; k++) begin
+          if (level2_load_r[g][k]) begin
             level2_r[g][r][k] <= level1_r[g][r][2*k] + level1_r[g][r][2*k+1];
           end
         end
-        if (valid_r[2]) begin
+        if (level3_load_r[g]) begin
           level3_r[g][r][0] <= level2_r[g][r][0] + level2_r[g][r][1];
           level3_r[g][r][1] <= level2_r[g][r][2] + ROUND;
         end
@@ -100,19 +128,34 @@ module sd_chan_mac
 
   // BRANCH OUTPUTS
   always_ff @(posedge i_clk) begin
-    if (valid_r[3]) begin
-      o_low.re  <= total[0][0][BRANCH_SHIFT+:BRANCH_W];
-      o_low.im  <= total[0][1][BRANCH_SHIFT+:BRANCH_W];
+    if (output_load_r[0]) begin
+      o_low.re <= total[0][0][BRANCH_SHIFT+:BRANCH_W];
+      o_low.im <= total[0][1][BRANCH_SHIFT+:BRANCH_W];
+    end
+    if (output_load_r[1]) begin
       o_high.re <= total[1][0][BRANCH_SHIFT+:BRANCH_W];
       o_high.im <= total[1][1][BRANCH_SHIFT+:BRANCH_W];
     end
   end
 
-  assign o_valid = valid_r[4];
-  assign o_tag   = tag_r[4];
+  for (genvar c = 0; c < VALID_COPIES; c++) begin : g_out_valid
+    sd_chan_copy u_copy (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_data (valid_r[3]),
+        .o_data (o_valid[c])
+    );
+  end
+
+  assign o_tag = tag_r[4];
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  a_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid == {CHAIN_TAPS{i_valid[0]}} && level1_load_r == {(GROUPS * LEVEL1) {valid_r[0]}}
+      && level2_load_r == {(GROUPS * LEVEL2) {valid_r[1]}} && level3_load_r == {GROUPS{valid_r[2]}}
+      && output_load_r == {GROUPS{valid_r[3]}} && o_valid == {VALID_COPIES{valid_r[4]}});
   // The generator bounds every branch gain, so the dropped top bits are copies of the sign.
   for (genvar g = 0; g < GROUPS; g++) begin : g_range
     for (genvar r = 0; r < RAILS; r++) begin : g_rail

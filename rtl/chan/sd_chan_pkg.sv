@@ -9,6 +9,7 @@ package sd_chan_pkg;
   localparam int unsigned CHAIN_TAPS = TAPS / DECIMATION;  // 24 taps read per item
   localparam int unsigned PHASE_W = $clog2(DECIMATION);
   localparam int unsigned FILL_FRAMES = TAPS / DECIMATION;  // frame 24 is the first one fully written
+  localparam int unsigned VALID_COPIES = 4;  // FFT valid copies, one per rail and path
 
   // FORMATS
   localparam int unsigned PRODUCT_W = SAMPLE_W + COEF_W;

@@ -8,13 +8,15 @@ module sd_chan_poly
     input  logic                   i_rst_n,
     input  logic                   i_valid,
     input  cplx_t                  i_data,
-    output logic                   o_valid,
+    output logic  [CHAIN_TAPS-1:0] o_valid,  // one copy per tap
     output tag_t                   o_tag,
     output cplx_t [CHAIN_TAPS-1:0] o_data,
     output coef_t [CHAIN_TAPS-1:0] o_coef
 );
 
   localparam int unsigned FRAMES_W = $clog2(FILL_FRAMES + 1);
+  localparam int unsigned GROUP_TAPS = 4;  // chain taps per load enable copy
+  localparam int unsigned GROUPS = (CHAIN_TAPS + GROUP_TAPS - 1) / GROUP_TAPS;
 
   // FRAME COUNTERS
   logic [PHASE_W-1:0] phase_r;
@@ -60,23 +62,64 @@ module sd_chan_poly
     end
   end
 
+  // ENABLE AND SELECT COPIES
+  // Every chain load enable, tap select and output enable would otherwise
+  // reach hundreds of flops, so each is registered in copies that drive one
+  // group of taps.
+  logic [PHASE_W-1:0] chain_sel;
+  logic [PHASE_W-1:0] next_sel;
+  logic [DECIMATION-1:0][GROUPS-1:0] chain_load;
+  logic [CHAIN_TAPS-1:0][PHASE_W-1:0] tap_sel;
+  logic [CHAIN_TAPS-1:0] tap_load;
+
+  assign chain_sel = PHASE_W'(0) - in_phase_r;
+  assign next_sel  = PHASE_W'(0) - phase_r;
+
+  for (genvar p = 0; p < DECIMATION; p++) begin : g_load
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      sd_chan_copy u_copy (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_data (i_valid && next_sel == PHASE_W'(p)),
+          .o_data (chain_load[p][g])
+      );
+    end
+  end
+
+  for (genvar j = 0; j < CHAIN_TAPS; j++) begin : g_tap_copy
+    sd_chan_copy #(
+        .WIDTH(PHASE_W)
+    ) u_sel (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_data (next_sel),
+        .o_data (tap_sel[j])
+    );
+
+    sd_chan_copy u_load (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_data (i_valid),
+        .o_data (tap_load[j])
+    );
+  end
+
   // BRANCH CHAINS
   // Chain p holds x[8n - p - 8j] for tap j. The item of phase t is read from
   // chain -t mod 8 in the same clock that shifts it into that chain, so chain 0
   // takes its newest tap straight from the input register.
-  logic [PHASE_W-1:0] chain_sel;
   cplx_t tap_view[DECIMATION][CHAIN_TAPS];
-
-  assign chain_sel = PHASE_W'(0) - in_phase_r;
 
   for (genvar p = 0; p < DECIMATION; p++) begin : g_chain
     localparam int unsigned LENGTH = (p == 0) ? CHAIN_TAPS - 1 : CHAIN_TAPS;
     cplx_t chain_r[LENGTH];
 
     always_ff @(posedge i_clk) begin
-      if (in_valid_r && chain_sel == PHASE_W'(p)) begin
+      if (chain_load[p][0]) begin
         chain_r[0] <= in_data_r;
-        for (int j = 1; j < LENGTH; j++) begin
+      end
+      for (int j = 1; j < LENGTH; j++) begin
+        if (chain_load[p][j/GROUP_TAPS]) begin
           chain_r[j] <= chain_r[j-1];
         end
       end
@@ -96,10 +139,10 @@ module sd_chan_poly
   // TAP SELECTION
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_valid <= 1'b0;
+      o_valid <= '0;
       o_tag   <= '0;
     end else begin
-      o_valid <= in_valid_r;
+      o_valid <= tap_load;
       if (in_valid_r) begin
         o_tag.phase <= in_phase_r;
         o_tag.ok <= in_ok_r;
@@ -109,10 +152,10 @@ module sd_chan_poly
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
-      for (int j = 0; j < CHAIN_TAPS; j++) begin
-        o_data[j] <= tap_view[chain_sel][j];
-        o_coef[j] <= COEF[DECIMATION*j+int'(chain_sel)];
+    for (int j = 0; j < CHAIN_TAPS; j++) begin
+      if (tap_load[j]) begin
+        o_data[j] <= tap_view[tap_sel[j]][j];
+        o_coef[j] <= COEF[DECIMATION*j+int'(tap_sel[j])];
       end
     end
   end
@@ -125,7 +168,16 @@ module sd_chan_poly
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_valid_r && in_ok_r |-> frames_r == FRAMES_W'(FILL_FRAMES));
   a_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
+  assert property (@(posedge i_clk) !i_rst_n |=> o_valid == '0);
+  a_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tap_load == {CHAIN_TAPS{in_valid_r}} && o_valid == {CHAIN_TAPS{o_valid[0]}}
+      && (!in_valid_r || tap_sel == {CHAIN_TAPS{chain_sel}}));
+  for (genvar p = 0; p < DECIMATION; p++) begin : g_load_check
+    a_load_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chain_load[p] == {GROUPS{in_valid_r && chain_sel == PHASE_W'(p)}});
+  end
 `endif
 
 endmodule
