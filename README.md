@@ -69,7 +69,7 @@ Figures from `make test` on this revision (fixed seeds). Each line names the tes
 | per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges | at most 35% | 26.2% | top_power |
 | the same with 64-symbol bursts only | reported | 41.7% | top_power |
 | channelizer SQNR against the floating-point model | at least 60 dB | 67.5 dB worst stimulus | chan_small |
-| channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 97.0 dB, 0.0001 dB | chan tests (check.py) |
+| channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | chan tests (check.py) |
 | matched filter and Farrow SQNR | at least 60 dB | 79.5 dB worst roll-off | mf_resp_r20/25/35 |
 | halfband alias rejection | at least 60 dB (unit note) | 66.4 dB | tune_alias_d1 |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 99.3 clocks | est_catchup |
