@@ -44,9 +44,13 @@ The only state that is reset is the frame phase, the frame parity, a fill count 
 The enables are registered in copies, each driving a bounded group of at most 144 flops.
 Each chain has six copies of its load enable (four taps each), every tap has its own copy of the select and of the output enable, and the MAC passes one valid copy per tap down its adder tree, halving the copies at each level.
 The MAC hands four valid copies to the FFT, and each FFT stage passes them on with one copy per rail and path (lower and upper, real and imaginary).
+All copies of a signal load in the same clock, so the latency is the same for every consumer.
 Every copy is its own instance of ``sd_chan_copy``, because Yosys merges identical flops inside a module.
 ``make synth`` keeps the hierarchy, so the copies stay apart.
-All copies of a signal load in the same clock, so the latency is the same for every consumer.
+
+The chains stay in flops.
+All 24 taps of a chain are read in the same clock, so a RAM would need one read port per tap: 24 two-port 64 x 32 macros, 1.26 mm2 by their Liberty area, against about 0.41 mm2 for the 6,144 chain flops and their enable multiplexers.
+
 The twiddle sums are rounded by adding one to the sum in units of half an LSB and dropping that bit, which keeps one add per stage and gives the same result as adding the rounding constant.
 
 Pipeline
