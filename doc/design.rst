@@ -111,7 +111,7 @@ Every datapath register loads only when it holds a valid item of an active carri
   The first pass starts a search over that position and the next four (both phases), and the largest C/P wins, compared by cross-multiplication.
   On a tie the earlier position wins.
 * **Detection and miss.**
-  A detection reports the peak's symbol number and phase, the S_j, the metric C at the peak and at the positions just before and after it, and P at the peak (``detection_t``).
+  A detection reports the burst's opening symbol s0, the peak's symbol number and phase, the S_j, the metric C at the peak and at the positions just before and after it, and P at the peak (``detection_t``).
   If the window closes without a pass, a miss is reported.
   After either, the carrier's next queued descriptor takes over.
   One descriptor can wait per carrier while a window is open.

@@ -30,7 +30,7 @@ Ports
      - items of an inactive carrier are ignored
    * - o_det
      - ``detection_t``
-     - detection with the burst's descriptor
+     - detection with the burst's descriptor and its opening symbol s0 (``open_sym``)
    * - o_miss
      - ``outcome_t``
      - status missed, reason none

@@ -16,7 +16,7 @@ A read drives both macros, with the address of the other macro moved on by one w
 * Writes never wait. A read is issued only in a clock without a write, which leaves at least 0.6 read clocks per clock at the lane's peak of 0.4 symbols per clock.
 * A read of symbol n is allowed when the carrier's last written symbol w satisfies w - n >= 0 (w - n >= 1 if n + 1 is needed), and n is overwritten when w - n >= 256, both modulo 2^16.
 * The seam store keeps, per carrier and per ticket parity, the last seam item (ticket and symbol number), so the seam of the next burst can arrive while the previous one is still read out.
-* The symbol numbers of the last two opening markers of each carrier are kept. A detection takes the later one when its peak lies at or after s0 + F + L - 1 - M of that opening, and the earlier one otherwise, because the next burst's marker can arrive while a window is still open.
+* The start offset is counted from the opening symbol s0 that the detection carries (``open_sym``). Opening markers on the lane stream are not used, because the markers of later bursts of the carrier can pass before a detection arrives.
 
 Estimator
 ---------

@@ -377,6 +377,7 @@ module sd_det
       det_r.valid <= t_done;
     end
     if (t_done) begin
+      det_r.open_sym <= t_head.s0;
       det_r.peak_sym <= best_sym_r[t_channel];
       det_r.peak_mid <= best_mid_r[t_channel];
       det_r.seg_re <= best_seg_re_r[t_channel];

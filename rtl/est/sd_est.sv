@@ -48,23 +48,15 @@ module sd_est
   // ---------------------------------------------------------------------------
   cplx_t on_time_r[LANE_CHANNELS];  // on-time sample waiting for its mid sample
   sym_num_t [LANE_CHANNELS-1:0] wsym_r;  // last symbol written
-  sym_num_t open_last_r[LANE_CHANNELS];
-  sym_num_t open_prev_r[LANE_CHANNELS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < LANE_CHANNELS; c++) begin
         wsym_r[c] <= '1;
-        open_last_r[c] <= '0;
-        open_prev_r[c] <= '0;
       end
     end else if (item_valid_r) begin
       if (item_r.mid) begin
         wsym_r[item_ch] <= item_r.sym;
-      end
-      if (item_r.open) begin
-        open_prev_r[item_ch] <= open_last_r[item_ch];
-        open_last_r[item_ch] <= item_r.sym;
       end
     end
   end
@@ -78,16 +70,7 @@ module sd_est
   // ---------------------------------------------------------------------------
   // DETECTIONS
   // ---------------------------------------------------------------------------
-  // The opening of the next burst may already have passed when a detection
-  // arrives, so the opening whose window can hold the peak is chosen.
-  logic [LANE_CH_W-1:0] det_ch;
-  sym_num_t det_window_start;
   det_entry_t det_entry;
-
-  assign det_ch = i_det.desc.carrier[LANE_CH_W-1:0];
-  assign det_window_start = open_last_r[det_ch] + sym_num_t'(FILL_SYMBOLS) + sym_num_t'(uw_symbols(
-      i_det.desc.uw_length
-  )) - sym_num_t'(1 + WINDOW_MARGIN);
 
   always_comb begin
     det_entry.peak_sym = i_det.peak_sym;
@@ -97,8 +80,7 @@ module sd_est
     det_entry.metric_late = i_det.metric_late;
     det_entry.power = i_det.power;
     det_entry.desc = i_det.desc;
-    det_entry.open_sym = $signed(i_det.peak_sym - det_window_start) >= 0 ? open_last_r[det_ch] :
-        open_prev_r[det_ch];
+    det_entry.open_sym = i_det.open_sym;
   end
 
   // ---------------------------------------------------------------------------
@@ -223,9 +205,11 @@ module sd_est
       .o_hdr         (o_hdr)
   );
 
-  // The segment sums, the cold flag and the high symbol bits are not needed here.
+  // The segment sums, the opening flags and the high symbol bits are not needed here.
   logic unused_inputs;
-  assign unused_inputs = ^{i_det.seg_re, i_det.seg_im, item_r.valid, item_r.cold, rd_sym[SYM_W-1:8]};
+  assign unused_inputs = ^{
+    i_det.seg_re, i_det.seg_im, item_r.valid, item_r.open, item_r.cold, rd_sym[SYM_W-1:8]
+  };
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -258,7 +242,8 @@ module sd_est
     );
 
   a_detection_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_det.valid |-> i_active[det_ch])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_det.valid |-> i_active[i_det.desc.carrier[LANE_CH_W-1:0]])
   else $error("detection of an inactive carrier");
 
   a_correction_per_detection :

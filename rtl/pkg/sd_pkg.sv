@@ -242,6 +242,7 @@ package sd_pkg;
   // Detection from sd_det to sd_est.
   typedef struct packed {
     logic valid;
+    sym_num_t open_sym;  // s0, symbol number of the burst's opening marker
     sym_num_t peak_sym;  // symbol number of the last UW symbol at the peak
     logic peak_mid;
     logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_re;

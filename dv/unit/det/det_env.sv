@@ -51,6 +51,8 @@ class det_env;
   int fa_total;
   int fa_count;
   int intent_checked;
+  int latest_open[LANE_CHANNELS];  // symbol of the carrier's last opening
+  int earlier_open;  // detections of a burst whose opening was not the latest
   bit verbose;
 
   function new(virtual det_if vif);
@@ -233,6 +235,7 @@ class det_env;
         // every position ties, so the first armed one wins
         t.pos_true = (2 * (base_sym[c] + s0[k]) + det_model::window_first(uw_length)) % POS_MOD;
       end
+      t.open_sym = (base_sym[c] + s0[k]) % 65536;
       t.present = b[k].present;
       t.outcome = b[k].outcome;
       t.stats = b[k].stats;
@@ -545,6 +548,16 @@ class det_env;
       return;
     end
     truth[k].outcomes++;
+    if (dut.detected && int'(dut.det.open_sym) != truth[k].open_sym)
+      error($sformatf(
+            "carrier %0d seq %0d: opening symbol %0d, burst opened at %0d",
+            dut.carrier,
+            dut.seq,
+            dut.det.open_sym,
+            truth[k].open_sym
+            ));
+    if (dut.detected && int'(dut.det.open_sym) != latest_open[int'(dut.carrier[LANE_CH_W-1:0])])
+      earlier_open++;
     begin
       int peak = (2 * int'(dut.det.peak_sym) + int'(dut.det.peak_mid)) % POS_MOD;
       int distance = (peak - truth[k].pos_true + POS_MOD + POS_MOD / 2) % POS_MOD - POS_MOD / 2;
@@ -592,6 +605,7 @@ class det_env;
     if (vif.item.valid && vif.active[vif.item.carrier[LANE_CH_W-1:0]]) begin
       c = int'(vif.item.carrier[LANE_CH_W-1:0]);
       if (vif.item.open) begin
+        latest_open[c] = int'(vif.item.sym);
         if (outstanding[c] > 0) warm_in_window++;
         outstanding[c]++;
       end
@@ -772,7 +786,9 @@ class det_env;
     $display("worst event latency %0d clocks, longest run of events in consecutive clocks %0d",
              max_latency, max_event_run);
     $display("warm openings while the previous burst was open: %0d", warm_in_window);
+    $display("detections of a burst whose opening was not the carrier's latest: %0d", earlier_open);
     if (mode == "warm" && warm_in_window == 0) error("no warm opening inside a window");
+    if (mode == "warm" && earlier_open == 0) error("no detection behind a later opening");
     if (mode == "aligned" && max_event_run < LANE_CHANNELS) error("eight outcomes did not meet");
     if (mode == "reset" && !reset_done) error("reset not reached");
     if (mode == "pd") begin

@@ -86,6 +86,7 @@ class det_model;
       metric_t m = metrics[c][peak];
       int position = 2 * head.s0 + peak;
       ev.det.valid = 1'b1;
+      ev.det.open_sym = sym_num_t'(head.s0);
       ev.det.peak_sym = sym_num_t'(position >> 1);
       ev.det.peak_mid = position[0];
       for (int j = 0; j < MAX_SEGS; j++) begin

@@ -49,6 +49,7 @@ package det_tb_pkg;
 
   typedef struct {
     int pos_true;
+    int open_sym;
     bit present;
     expect_t outcome;
     stats_t stats;

@@ -55,6 +55,7 @@ module tb;
   longint watchdog_cycles;
   longint reset_at;
   bit vertex_ties;  // detection metrics moved onto a rounding tie of the vertex divider
+  bit late_edge;  // 32-symbol UW at A = 16 on the late edge of its window
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -78,6 +79,7 @@ module tb;
   int seam_bursts;
   longint group_first_det[int];
   longint group_last_first[int];
+  int behind_later_open;  // detections sent after a later opening of their carrier
 
   stat_c st_timing, st_freq, st_phase, st_phase_pl, st_amp, st_snr, st_metric, st_llr;
 
@@ -116,6 +118,11 @@ module tb;
       b.uw_index = 0;
       b.aperture = 0;
       offset = 0;
+      b.tau = uniform_in(-0.4, 0.4);
+    end else if (late_edge) begin
+      b.uw_index = 3 * int'($urandom % 3);
+      b.aperture = 16;
+      offset = 16;
       b.tau = uniform_in(-0.4, 0.4);
     end else begin
       b.uw_index = $urandom % UW_ENTRIES;
@@ -261,8 +268,16 @@ module tb;
       detection_t d;
       b = det_queue.pop_front();
       void'(det_ready.pop_front());
+      foreach (plan[b.carrier][k]) begin
+        if (plan[b.carrier][k].open_sym > b.open_sym &&
+            plan[b.carrier][k].open_sym < cars[b.carrier].next_sym) begin
+          behind_later_open++;
+          break;
+        end
+      end
       d = '0;
       d.valid = 1'b1;
+      d.open_sym = sym_num_t'(b.open_sym);
       d.peak_sym = sym_num_t'(b.peak_sym);
       d.peak_mid = b.peak_mid;
       for (int j = 0; j < MAX_SEGS; j++) begin
@@ -805,6 +820,7 @@ module tb;
     discard_all = 1'b0;
     uw_late_burst = -1;
     vertex_ties = 1'b0;
+    late_edge = 1'b0;
     watchdog_cycles = 3_000_000;
     reset_at = -1;
     for (int c = 0; c < LANE; c++) begin
@@ -873,6 +889,18 @@ module tb;
         guard_min = 8;
         guard_max = 16;
         bursts_per_carrier = 8;
+        esn0_db = 20.0;
+      end
+      // 64-symbol bursts back to back, detected after the openings of later bursts
+      "opening": begin
+        late_edge = 1'b1;
+        carriers_used = 4;
+        payload_min = 32;
+        payload_max = 32;
+        guard_min = 0;
+        guard_max = 0;
+        bursts_per_carrier = 8;
+        for (int c = 0; c < LANE; c++) late_symbols[c] = 40 + 30 * c;
         esn0_db = 20.0;
       end
       "reset": begin
@@ -1023,6 +1051,11 @@ module tb;
         if (dropped_at_first == 0 || dropped_in_payload == 0)
           fail("expected both a lost UW and a payload overrun");
         foreach (plan[1][k]) if (plan[1][k].dropped) fail("carrier 1 dropped");
+      end
+      "opening": begin
+        $display("OPENING detections sent after a later opening of their carrier: %0d",
+                 behind_later_open);
+        if (behind_later_open == 0) fail("no detection behind a later opening");
       end
       default: ;
     endcase
