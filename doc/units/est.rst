@@ -120,6 +120,9 @@ The latency from the ring request to ``o_sym`` is 10 clocks.
 If the next symbol of a carrier has been overwritten, the readout issues one item with ``dropped`` and ``last`` set and frees the carrier.
 If the UW was overwritten before the estimator read it, the handoff issues that item with ``first`` and the header.
 
+The next handoff waits until the previous first item has left, so two first items on ``o_sym`` are at least 11 clocks apart.
+sd_trk and sd_map keep headers in two-entry FIFOs and need at least 3.
+
 Assertions
 ----------
 
@@ -130,7 +133,7 @@ Assertions
 * two symbols of one carrier leave at least 14 clocks apart,
 * at most one ring request per clock,
 * a first item only outside a burst of its carrier and every other item inside one,
-* the header is not replaced before its first symbol has left,
+* the header is not replaced before its first symbol has left, and first items leave at least 11 clocks apart,
 * the seam of a later burst never replaces the seam of a burst still in readout,
 * ring writes of a carrier come in symbol order.
 

@@ -4,6 +4,10 @@ sd_map demapper
 sd_map turns each derotated symbol into max-log LLRs, scales them by the burst's ``llr_mant`` and ``llr_exp`` and saturates them to 6 or 4 bits.
 It is a seven-stage pipeline with one symbol per clock and no stall.
 The modulation, width and scale of a carrier are taken from the header with the first symbol and held per carrier, and each item carries them down the pipeline.
+The header itself waits in a two-entry FIFO beside the pipeline, and a first item carries only the entry's index.
+The output register ``o_hdr`` loads the entry when the item reaches M7, so it changes in the same clocks as ``o_llr`` with ``first``.
+Two entries hold every header in flight when first items arrive at least 3 clocks apart, which sd_est guarantees through sd_trk.
+Assertions check the spacing, that the FIFO never overflows or underflows, and that the entry read is the one named by the item's tag.
 
 Metrics
 -------
@@ -44,7 +48,7 @@ Rounding is done as floor(P 2^-(e+7)), saturated to 8 bits, then plus one and ha
    * - M6
      - Lambda times llr_mant, 44 bits
    * - M7
-     - shift, round, saturate, pack; o_llr, o_hdr and o_end registered
+     - shift, round, saturate, pack; o_llr, o_hdr (from the header FIFO) and o_end registered
 
 The metric error is below 0.0094 sample LSB (truncation of s and d and the coefficient), so an LLR can differ from the exact rounding only when the scaled value lies within 0.0094 llr_mant 2^-llr_exp of a half-integer.
 
@@ -55,7 +59,8 @@ LLR slots above the count are zero, and 4-bit LLRs are sign-extended to 6 bits.
 Verification
 ------------
 
-The testbench (``dv/unit/map``) computes each LLR from the definition, by searching all labelled points of the constellation in real arithmetic, and demands an exact match except on a rounding edge as above.
+The testbench (``dv/unit/map``) sends first items at least 3 clocks apart and other items of any carrier in any clock.
+It computes each LLR from the definition, by searching all labelled points of the constellation in real arithmetic, and demands an exact match except on a rounding edge as above.
 
 .. list-table::
    :header-rows: 1

@@ -42,10 +42,12 @@ Stages are numbered by the clock edge after arrival.
      - NCO read, table indices of theta (plus the BPSK quarter turns) and delta, rounded to 10 bits
    * - S2
      - quarter-wave table (257 entries, 32767 full scale, ``gen_trk_sine.py``)
-   * - S3, S4
-     - derotation products and sums, rounded to 18 bits
+   * - S3
+     - derotation products
+   * - S4
+     - derotation sums, kept with one bit below the 18-bit LSB
    * - S5
-     - output register, saturated to 16 bits; slicer products
+     - rounding to 18 bits; output register, saturated to 16 bits; slicer products
    * - S6
      - decision k (point at k pi/4)
    * - S7
@@ -57,11 +59,22 @@ Stages are numbered by the clock edge after arrival.
    * - S10
      - tan(m) Re w
    * - S11
-     - window compare, rejected errors zeroed
+     - window compare, rejected errors zeroed, phase step nu + 2^-kp e + 2^-ki e (nu alone when rejected)
    * - edge 12
-     - per-carrier theta, nu and delta written
+     - per-carrier theta, nu and delta written, one add each
 
 The output latency is 5 clocks and the loop latency is 12 clocks, within the 14 clocks that separate two symbols of one carrier.
+Rounding at S5 rather than at S4 gives the same values, because (floor(x / 2^14) + 1) / 2 rounded down equals (x + 2^14) / 2^15 rounded down.
+The phase step reads nu of the carrier at S10, which is safe because the carrier's previous symbol wrote it at least two clocks earlier.
+
+Headers
+-------
+
+The header is not carried down the pipeline.
+A first item writes it into a two-entry FIFO beside the pipeline and carries the entry's index in its tag, and the output register ``o_hdr`` loads it from there when the item reaches S5.
+``o_hdr`` therefore changes in the same clocks as before, and it is valid with ``first`` on the output.
+Two entries are enough when first items arrive at least 3 clocks apart, which sd_est guarantees (it hands out one header at a time, 11 clocks or more apart).
+An assertion checks the spacing, and others check that the FIFO never overflows or underflows and that the popped entry is the one named by the item's tag.
 
 Formats
 -------
@@ -96,13 +109,15 @@ Assertions
 * no update is applied outside the window, and a rejected symbol applies no correction,
 * tan(m) is within the clamp of the burst's modulation,
 * every data symbol reaches S11 exactly 11 clocks after its arrival and nothing else does, and no item of a carrier arrives while its previous one is still in the loop,
-* stream rules: items only for active carriers, first only outside a burst, dropped only with last, the header's carrier equals the item's.
+* stream rules: items only for active carriers, first only outside a burst, dropped only with last, the header's carrier equals the item's, first items at least 3 clocks apart,
+* header FIFO: no overflow, no underflow, the tag of the leaving first item equals the read pointer.
 
 Verification
 ------------
 
 The testbench (``dv/unit/trk``) drives bursts through a real-valued model of the loop above and compares the derotation of every symbol with the model.
 It also compares every window decision at S11 with the model, except those within 0.5 degrees of the window edge.
+It sends first items at least 3 clocks apart, as sd_est does, and any other item of any carrier in any clock.
 In the window test outliers are placed against the model's own reference, 1.5 to 2.5 degrees outside or 1.5 degrees inside the edge.
 QPSK bursts of the phase tests run at Es/N0 10 dB with kp = 5, ki = 10 and m = 30 degrees, with phase errors of up to 7.2 degrees and frequency errors of up to 4e-4 cycles per symbol in the header.
 

@@ -387,6 +387,18 @@ module sd_est_readout
       ticket_r[i_seam_carrier] == i_seam_ticket)
   else $error("seam of a later burst overwrites the seam of a burst in readout");
 
+  // sd_trk and sd_map rely on this spacing for their header FIFOs
+  logic [9:0] recent_first_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) recent_first_r <= '0;
+    else recent_first_r <= {recent_first_r[8:0], o_sym.valid && o_sym.first};
+  end
+
+  a_first_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sym.valid && o_sym.first |-> recent_first_r == '0)
+  else $error("first items closer than 11 clocks");
+
   a_header_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) handoff |-> !hdr_pending_r)
   else $error("header overwritten previous its first symbol left");

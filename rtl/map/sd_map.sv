@@ -24,6 +24,9 @@ module sd_map
   localparam int unsigned ROUND_W = 8;  // LLR with one extra bit before rounding
   localparam int unsigned STAGES = 7;
   localparam int unsigned BITS_MAX = 3;
+  localparam int unsigned HDR_DEPTH = 2;  // headers between input and output
+  localparam int unsigned HDR_PTR_W = $clog2(HDR_DEPTH);
+  localparam int unsigned FIRST_GAP = 3;  // clocks between two first items, at least
 
   typedef logic signed [DIAG_PROD_W-1:0] diag_prod_t;
   typedef logic signed [SOFT_W-1:0] metric_t;
@@ -41,6 +44,7 @@ module sd_map
     logic llr6;
     logic [MANT_W-1:0] mant;
     logic [EXP_W-1:0] exponent;
+    logic [HDR_PTR_W-1:0] hdr_slot;
   } tag_t;
 
   function automatic metric_t max_of(input metric_t a, input metric_t b);
@@ -83,6 +87,7 @@ module sd_map
   // ---------------------------------------------------------------------------
   logic [LANE_CH_W-1:0] in_channel;
   tag_t in_tag;
+  logic [HDR_PTR_W-1:0] hdr_wr_r;
   mod_t mod_r[LANE_CHANNELS];
   logic [LANE_CHANNELS-1:0] llr6_r;
   logic [MANT_W-1:0] mant_r[LANE_CHANNELS];
@@ -95,6 +100,7 @@ module sd_map
     in_tag.first = i_sym.first;
     in_tag.last = i_sym.last;
     in_tag.dropped = i_sym.dropped;
+    in_tag.hdr_slot = hdr_wr_r;
     if (i_sym.first) begin
       in_tag.modulation = i_hdr.desc.modulation;
       in_tag.llr6 = i_hdr.desc.cfg.llr6;
@@ -120,9 +126,18 @@ module sd_map
   // ---------------------------------------------------------------------------
   // TAGS AND HEADERS
   // ---------------------------------------------------------------------------
+  // The header waits in a FIFO beside the pipeline, and the item carries its slot.
   logic [STAGES-1:0] valid_r;
   tag_t tag_r[STAGES-1];
-  burst_hdr_t hdr_r[STAGES];
+  burst_hdr_t hdr_mem_r[HDR_DEPTH];
+  logic [HDR_PTR_W-1:0] hdr_rd_r;
+  logic [HDR_PTR_W:0] hdr_count_r;
+  logic hdr_push;
+  logic hdr_pop;
+  burst_hdr_t out_hdr_r;
+
+  assign hdr_push = i_sym.valid && i_sym.first;
+  assign hdr_pop  = valid_r[STAGES-2] && tag_r[STAGES-2].first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= '0;
@@ -131,13 +146,26 @@ module sd_map
 
   always_ff @(posedge i_clk) begin
     if (i_sym.valid) tag_r[0] <= in_tag;
-    if (i_sym.valid && i_sym.first) hdr_r[0] <= i_hdr;
     for (int s = 1; s < STAGES - 1; s++) begin
       if (valid_r[s-1]) tag_r[s] <= tag_r[s-1];
     end
-    for (int s = 1; s < STAGES; s++) begin
-      if (valid_r[s-1] && tag_r[s-1].first) hdr_r[s] <= hdr_r[s-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_wr_r <= '0;
+      hdr_rd_r <= '0;
+      hdr_count_r <= '0;
+    end else begin
+      if (hdr_push) hdr_wr_r <= hdr_wr_r + 1'b1;
+      if (hdr_pop) hdr_rd_r <= hdr_rd_r + 1'b1;
+      hdr_count_r <= hdr_count_r + (HDR_PTR_W + 1)'(hdr_push) - (HDR_PTR_W + 1)'(hdr_pop);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_push) hdr_mem_r[hdr_wr_r] <= i_hdr;
+    if (hdr_pop) out_hdr_r <= hdr_mem_r[tag_r[STAGES-2].hdr_slot];
   end
 
   // ---------------------------------------------------------------------------
@@ -307,11 +335,11 @@ module sd_map
   end
 
   assign o_llr = llr_r;
-  assign o_hdr = hdr_r[STAGES-1];
+  assign o_hdr = out_hdr_r;
   assign o_end = end_r;
 
   logic unused;
-  assign unused = ^{i_sym.index, valid_r[STAGES-1], out_tag.mant};
+  assign unused = ^{i_sym.index, valid_r[STAGES-1], out_tag.mant, out_tag.hdr_slot};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -358,6 +386,31 @@ module sd_map
   a_end_with_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_end.valid == (o_llr.valid && o_llr.last) && (!o_end.valid || o_end.carrier == o_llr.carrier));
+
+  // Header FIFO
+  logic [FIRST_GAP-2:0] recent_first_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) recent_first_r <= '0;
+    else recent_first_r <= {recent_first_r[FIRST_GAP-3:0], hdr_push};
+  end
+
+  a_first_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_push |-> recent_first_r == '0);
+
+  a_hdr_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_push |-> hdr_count_r < (HDR_PTR_W + 1)'(HDR_DEPTH) || hdr_pop);
+
+  a_hdr_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_pop |-> hdr_count_r != '0);
+
+  a_hdr_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_pop |-> tag_r[STAGES-2].hdr_slot == hdr_rd_r);
+
+  a_hdr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_count_r <= (HDR_PTR_W + 1)'(HDR_DEPTH) && hdr_wr_r == hdr_rd_r + HDR_PTR_W'(hdr_count_r));
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym.valid |-> ##(STAGES) o_llr.valid);

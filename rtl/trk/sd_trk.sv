@@ -29,6 +29,9 @@ module sd_trk
   localparam int unsigned TAN_FRAC = 14;
   localparam int unsigned SLICE_PROD_W = ROT_W + 17;
   localparam int unsigned LOOP_LATENCY = 12;  // arrival to the state the next symbol reads
+  localparam int unsigned HDR_DEPTH = 2;  // headers between input and output
+  localparam int unsigned HDR_PTR_W = $clog2(HDR_DEPTH);
+  localparam int unsigned FIRST_GAP = 3;  // clocks between two first items, at least
 
   localparam logic signed [PHASE_W-1:0] ERR_LIMIT = 32'sd1 <<< 30;  // a quarter cycle
   localparam logic [WIN_TAN_W-1:0] TAN_MAX_QPSK = 16'd16383;  // below tan(45 deg)
@@ -58,6 +61,7 @@ module sd_trk
     logic [LEN_M1_W-1:0] index;
     logic update;  // data symbol that advances the loop
     mod_t modulation;
+    logic [HDR_PTR_W-1:0] hdr_slot;
   } tag_t;
 
   function automatic idx_t phase_index(input phase_t phase);
@@ -126,6 +130,11 @@ module sd_trk
     endcase
   end
 
+  // Header FIFO pointers, advanced below
+  logic [HDR_PTR_W-1:0] hdr_wr_r;
+  logic [HDR_PTR_W-1:0] hdr_rd_r;
+  logic [HDR_PTR_W:0] hdr_count_r;
+
   // ---------------------------------------------------------------------------
   // S1: PHASE INDICES
   // ---------------------------------------------------------------------------
@@ -149,6 +158,7 @@ module sd_trk
       s1_tag_r.index <= i_sym.index;
       s1_tag_r.update <= !i_sym.dropped && (i_sym.first || open_r[in_channel]);
       s1_tag_r.modulation <= in_mod;
+      s1_tag_r.hdr_slot <= hdr_wr_r;
       s1_data_r <= i_sym.data;
       s1_theta_idx_r <= phase_index(in_theta) + in_quarter;
       s1_offset_idx_r <= phase_index(in_offset);
@@ -228,19 +238,25 @@ module sd_trk
     end
   end
 
-  localparam logic signed [ROT_PROD_W:0] ROT_ROUND = (ROT_PROD_W + 1)'(1) <<< (TRIG_FRAC - 1);
+  // S4 keeps one extra LSB and S5 rounds it, so that each stage has a single
+  // wide add. (x + 1) >> 1 of the half-LSB value equals the sum rounded at S4.
+  typedef logic signed [ROT_W:0] half_t;
 
   logic signed [ROT_PROD_W:0] rot_re_sum;
   logic signed [ROT_PROD_W:0] rot_im_sum;
   logic s4_valid_r;
   tag_t s4_tag_r;
-  rot_t s4_re_r;
-  rot_t s4_im_r;
+  half_t s4_re_half_r;
+  half_t s4_im_half_r;
+  rot_t s4_re;
+  rot_t s4_im;
   trig_t s4_offset_cos_r;
   trig_t s4_offset_sin_r;
 
-  assign rot_re_sum = s3_re_cos_r + s3_im_sin_r + ROT_ROUND;
-  assign rot_im_sum = s3_im_cos_r - s3_re_sin_r + ROT_ROUND;
+  assign rot_re_sum = s3_re_cos_r + s3_im_sin_r;
+  assign rot_im_sum = s3_im_cos_r - s3_re_sin_r;
+  assign s4_re = rot_t'((s4_re_half_r + half_t'(1)) >>> 1);
+  assign s4_im = rot_t'((s4_im_half_r + half_t'(1)) >>> 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s4_valid_r <= 1'b0;
@@ -250,8 +266,8 @@ module sd_trk
   always_ff @(posedge i_clk) begin
     if (s3_valid_r) begin
       s4_tag_r <= s3_tag_r;
-      s4_re_r <= rot_t'(rot_re_sum >>> TRIG_FRAC);
-      s4_im_r <= rot_t'(rot_im_sum >>> TRIG_FRAC);
+      s4_re_half_r <= half_t'(rot_re_sum >>> (TRIG_FRAC - 1));
+      s4_im_half_r <= half_t'(rot_im_sum >>> (TRIG_FRAC - 1));
       s4_offset_cos_r <= s3_offset_cos_r;
       s4_offset_sin_r <= s3_offset_sin_r;
     end
@@ -260,16 +276,31 @@ module sd_trk
   // ---------------------------------------------------------------------------
   // OUTPUT
   // ---------------------------------------------------------------------------
-  burst_hdr_t hdr_r[4];
+  // The header waits in a FIFO beside the pipeline, and the item carries its slot.
+  burst_hdr_t hdr_mem_r[HDR_DEPTH];
+  logic hdr_push;
+  logic hdr_pop;
   sym_item_t sym_r;
   burst_hdr_t out_hdr_r;
 
+  assign hdr_push = in_start;
+  assign hdr_pop  = s4_valid_r && s4_tag_r.first;
+
   always_ff @(posedge i_clk) begin
-    if (in_start) hdr_r[0] <= i_hdr;
-    if (s1_valid_r && s1_tag_r.first) hdr_r[1] <= hdr_r[0];
-    if (s2_valid_r && s2_tag_r.first) hdr_r[2] <= hdr_r[1];
-    if (s3_valid_r && s3_tag_r.first) hdr_r[3] <= hdr_r[2];
-    if (s4_valid_r && s4_tag_r.first) out_hdr_r <= hdr_r[3];
+    if (!i_rst_n) begin
+      hdr_wr_r <= '0;
+      hdr_rd_r <= '0;
+      hdr_count_r <= '0;
+    end else begin
+      if (hdr_push) hdr_wr_r <= hdr_wr_r + 1'b1;
+      if (hdr_pop) hdr_rd_r <= hdr_rd_r + 1'b1;
+      hdr_count_r <= hdr_count_r + (HDR_PTR_W + 1)'(hdr_push) - (HDR_PTR_W + 1)'(hdr_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_push) hdr_mem_r[hdr_wr_r] <= i_hdr;
+    if (hdr_pop) out_hdr_r <= hdr_mem_r[s4_tag_r.hdr_slot];
   end
 
   always_ff @(posedge i_clk) begin
@@ -284,8 +315,8 @@ module sd_trk
       sym_r.last <= s4_tag_r.last;
       sym_r.dropped <= s4_tag_r.dropped;
       sym_r.index <= s4_tag_r.index;
-      sym_r.data.re <= saturate_sample(s4_re_r);
-      sym_r.data.im <= saturate_sample(s4_im_r);
+      sym_r.data.re <= saturate_sample(s4_re);
+      sym_r.data.im <= saturate_sample(s4_im);
     end
   end
 
@@ -314,9 +345,9 @@ module sd_trk
   logic signed [ROT_W:0] diag_sum;
 
   assign loop_in  = s4_valid_r && s4_tag_r.update;
-  assign diag_sum = (ROT_W + 1)'(s4_re_r) + (ROT_W + 1)'(s4_im_r);
-  assign abs_re   = s4_re_r[ROT_W-1] ? ROT_W'(-s4_re_r) : ROT_W'(s4_re_r);
-  assign abs_im   = s4_im_r[ROT_W-1] ? ROT_W'(-s4_im_r) : ROT_W'(s4_im_r);
+  assign diag_sum = (ROT_W + 1)'(s4_re) + (ROT_W + 1)'(s4_im);
+  assign abs_re   = s4_re[ROT_W-1] ? ROT_W'(-s4_re) : ROT_W'(s4_re);
+  assign abs_im   = s4_im[ROT_W-1] ? ROT_W'(-s4_im) : ROT_W'(s4_im);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s5_valid_r <= 1'b0;
@@ -327,8 +358,8 @@ module sd_trk
     if (loop_in) begin
       s5_channel_r <= s4_tag_r.carrier[LANE_CH_W-1:0];
       s5_mod_r <= s4_tag_r.modulation;
-      s5_re_r <= s4_re_r;
-      s5_im_r <= s4_im_r;
+      s5_re_r <= s4_re;
+      s5_im_r <= s4_im;
       s5_abs_re_r <= abs_re;
       s5_abs_im_r <= abs_im;
       s5_tan_re_r <= abs_re * TAN_SLICE;
@@ -539,15 +570,20 @@ module sd_trk
   // S11: WINDOW TEST
   // ---------------------------------------------------------------------------
   // |Im w| <= tan(m) Re w
+  // The phase step nu + Kp e + Ki e is formed here beside the compare, so the
+  // state update is one add. nu of this carrier is final, because its
+  // previous symbol updated it at least two clocks ago.
   logic in_window;
+  freq_t step_accept;
   logic s11_valid_r;
   channel_t s11_channel_r;
   logic s11_accept_r;
   freq_t s11_kp_error_r;
   freq_t s11_ki_error_r;
-  freq_t s11_sum_error_r;
+  freq_t s11_step_r;
 
   assign in_window = $signed({3'b0, s10_abs_im_r, {TAN_FRAC{1'b0}}}) <= s10_tan_re_r;
+  assign step_accept = freq_r[s10_channel_r] + s10_sum_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s11_valid_r <= 1'b0;
@@ -560,7 +596,7 @@ module sd_trk
       s11_accept_r <= in_window;
       s11_kp_error_r <= in_window ? s10_kp_error_r : '0;
       s11_ki_error_r <= in_window ? s10_ki_error_r : '0;
-      s11_sum_error_r <= in_window ? s10_sum_error_r : '0;
+      s11_step_r <= in_window ? step_accept : freq_r[s10_channel_r];
     end
   end
 
@@ -601,7 +637,7 @@ module sd_trk
         track_r[c] <= i_hdr.desc.cfg.win_track;
         tan_r[c] <= hdr_tan;
       end else if (s11_valid_r && s11_channel_r == channel_t'(c)) begin
-        theta_r[c]  <= theta_r[c] + phase_t'(freq_r[c]) + phase_t'(s11_sum_error_r);
+        theta_r[c]  <= theta_r[c] + phase_t'(s11_step_r);
         freq_r[c]   <= freq_r[c] + s11_ki_error_r;
         offset_r[c] <= track_r[c] ? '0 : offset_r[c] + phase_t'(s11_kp_error_r);
       end
@@ -711,7 +747,31 @@ module sd_trk
   a_reject_holds_loop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s11_valid_r && !s11_accept_r
-    |-> s11_kp_error_r == '0 && s11_ki_error_r == '0 && s11_sum_error_r == '0);
+    |-> s11_kp_error_r == '0 && s11_ki_error_r == '0 && s11_step_r == freq_r[s11_channel_r]);
+
+  // Header FIFO
+  logic [FIRST_GAP-2:0] recent_first_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) recent_first_r <= '0;
+    else recent_first_r <= {recent_first_r[FIRST_GAP-3:0], in_start};
+  end
+
+  a_first_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_start |-> recent_first_r == '0);
+
+  a_hdr_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_push |-> hdr_count_r < (HDR_PTR_W + 1)'(HDR_DEPTH) || hdr_pop);
+
+  a_hdr_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_pop |-> hdr_count_r != '0);
+
+  a_hdr_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_pop |-> s4_tag_r.hdr_slot == hdr_rd_r);
+
+  a_hdr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_count_r <= (HDR_PTR_W + 1)'(HDR_DEPTH) && hdr_wr_r == hdr_rd_r + HDR_PTR_W'(hdr_count_r));
 
   logic window_clamped;
   always_comb begin

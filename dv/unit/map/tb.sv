@@ -4,6 +4,7 @@ module tb;
 
   localparam real PI = 3.14159265358979323846;
   localparam int unsigned LATENCY = 7;
+  localparam int unsigned FIRST_GAP = 3;  // clocks between first items, as sd_est keeps them
   localparam real METRIC_ERROR = 0.0094;  // bound of the design's max-log error, sample LSBs
 
   // ---------------------------------------------------------------------------
@@ -130,6 +131,7 @@ module tb;
   bit open_burst[LANE_CHANNELS];
   expect_t queue[$];
   longint cycle = 0;
+  longint last_first = -100;
   int errors = 0;
   int checked_items = 0;
   int checked_llrs = 0;
@@ -268,17 +270,21 @@ module tb;
     sym_item_t item;
     int candidates[$];
     item = '0;
-    for (int c = 0; c < LANE_CHANNELS; c++) candidates.push_back(c);
-    if ($urandom_range(99, 0) < send_percent) begin
+    // a new burst waits until the last first item is FIRST_GAP clocks old
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      if (open_burst[c] || cycle - last_first >= FIRST_GAP) candidates.push_back(c);
+    end
+    if (candidates.size() != 0 && $urandom_range(99, 0) < send_percent) begin
       int c;
       int label;
       burst_t b;
-      c = candidates[$urandom_range(LANE_CHANNELS-1, 0)];
+      c = candidates[$urandom_range(candidates.size()-1, 0)];
       if (!open_burst[c]) new_burst(c);
       b = bursts[c];
       item.valid = 1'b1;
       item.carrier = carrier_t'(base_carrier + c);
       item.first = (b.position == 0);
+      if (item.first) last_first = cycle;
       item.dropped = (b.position == b.drop_at);
       item.last = item.dropped || (b.position == b.count - 1);
       item.index = 12'(64 + b.position);

@@ -5,6 +5,7 @@ module tb;
 
   localparam int unsigned OUT_LATENCY = 5;
   localparam int unsigned LOOP_SPACING = 14;
+  localparam int unsigned FIRST_GAP = 3;  // clocks between first items, as sd_est keeps them
   localparam real AMBIGUOUS_DEG = 0.5;
 
   // ---------------------------------------------------------------------------
@@ -48,6 +49,7 @@ module tb;
   int outstanding[LANE_CHANNELS];
 
   longint cycle = 0;
+  longint last_first = -100;
   int errors = 0;
   int checked = 0;
   int accept_checked = 0;
@@ -104,7 +106,10 @@ module tb;
         current[c]   = pending[c].pop_front();
         next_item[c] = 0;
       end
-      if (current[c] != null && ready_at[c] <= cycle) candidates.push_back(c);
+      if (current[c] != null && ready_at[c] <= cycle
+          && (next_item[c] != 0 || cycle - last_first >= FIRST_GAP)) begin
+        candidates.push_back(c);
+      end
       active[c] <= (current[c] != null) || (outstanding[c] != 0) || (pending[c].size() != 0);
     end
     if (candidates.size() != 0 && $urandom_range(99, 0) < send_percent) begin
@@ -118,6 +123,7 @@ module tb;
       item.valid = 1'b1;
       item.carrier = carrier_t'(b.carrier);
       item.first = (i == 0);
+      if (item.first) last_first = cycle;
       item.last = (i == b.items() - 1);
       item.dropped = (i == b.drop_at);
       item.index = 12'(b.index_of(i));
