@@ -52,7 +52,9 @@ Record sequencer
 The sequencer keeps, per carrier, the head sequence number, the queue count (0 to 4) and the drop-run count (16 bits).
 A ticket's slot is its sequence number modulo 4.
 Slot state (free, open, done), status, reason and two flags (header seen, space allocated) are flops.
-The plan identity of a queued ticket sits in a 64 x 35 RAM, and estimates and allocations in two 32-entry RAMs per lane.
+The plan identity of a queued ticket sits in a 64 x 35 RAM, and estimates and allocations in two RAMs per lane (32 entries of 115 and 64 bits).
+Each table is written once per burst and read once per record, so it is declared with 64 words, the depth of the smallest 2P macro, and sits in SRAM (four and two 64 x 32 macros) rather than in flops.
+The upper half of each macro is not used.
 
 .. list-table::
    :header-rows: 1

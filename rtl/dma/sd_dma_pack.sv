@@ -35,6 +35,11 @@ module sd_dma_pack
 
   localparam int unsigned WIN_W = 2 * AXI_DATA_W;
 
+  // The entry tables hold 32 words. They are declared with 64, the depth of the
+  // smallest macro, so that they sit in SRAM rather than in 5,700 flops per lane.
+  localparam int unsigned TAB_WORDS = 64;
+  localparam int unsigned TAB_PAD_W = $clog2(TAB_WORDS) - TAB_ADDR_W;
+
   // ---------------------------------------------------------------------------
   // STAGE 1: ITEM AND PAYLOAD LENGTH
   // ---------------------------------------------------------------------------
@@ -83,16 +88,16 @@ module sd_dma_pack
   end
 
   sd_ram_tp #(
-      .WORDS(LANE_CHANNELS * TICKET_QUEUE_DEPTH),
+      .WORDS(TAB_WORDS),
       .WIDTH($bits(est_entry_t))
   ) u_est_ram (
       .i_clk  (i_clk),
       .i_wen  (hdr_in),
-      .i_waddr({i_llr.carrier[LANE_CAR_W-1:0], i_hdr.desc.seq[SLOT_W-1:0]}),
+      .i_waddr({TAB_PAD_W'(0), i_llr.carrier[LANE_CAR_W-1:0], i_hdr.desc.seq[SLOT_W-1:0]}),
       .i_wdata(est_wdata),
       .i_wmask({$bits(est_entry_t) {1'b1}}),
       .i_ren  (i_tab_rd),
-      .i_raddr(i_tab_addr),
+      .i_raddr({TAB_PAD_W'(0), i_tab_addr}),
       .o_rdata(o_est)
   );
 
@@ -248,16 +253,16 @@ module sd_dma_pack
   end
 
   sd_ram_tp #(
-      .WORDS(LANE_CHANNELS * TICKET_QUEUE_DEPTH),
+      .WORDS(TAB_WORDS),
       .WIDTH($bits(alloc_entry_t))
   ) u_alloc_ram (
       .i_clk  (i_clk),
       .i_wen  (alloc_now),
-      .i_waddr({s4_index, s4_seq_r[SLOT_W-1:0]}),
+      .i_waddr({TAB_PAD_W'(0), s4_index, s4_seq_r[SLOT_W-1:0]}),
       .i_wdata(alloc_wdata),
       .i_wmask({$bits(alloc_entry_t) {1'b1}}),
       .i_ren  (i_tab_rd),
-      .i_raddr(i_tab_addr),
+      .i_raddr({TAB_PAD_W'(0), i_tab_addr}),
       .o_rdata(o_alloc)
   );
 

@@ -25,7 +25,7 @@ module sd_est_calc
   import sd_est_lut::*;
 
   localparam int unsigned SUBS = EST_SUBS;
-  localparam int unsigned WIDE_W = 54;  // divider operands
+  localparam int unsigned WIDE_W = METRIC_W + 2;  // divider operands, 2 Cp and twice the remainder
   localparam logic signed [16:0] HALF_SYMBOL = 17'sd16384;
 
   // ---------------------------------------------------------------------------
@@ -65,6 +65,7 @@ module sd_est_calc
   logic [DET_PTR_W-1:0] t_slot_r;
   logic [WIDE_W-1:0] div_rem_r;
   logic [WIDE_W-1:0] div_den_r;
+  logic [WIDE_W-1:0] side_sum_r;  // Ce + Cl
   logic [7:0] div_quot_r;
   logic [3:0] div_count_r;
   logic div_clamp_r;
@@ -134,28 +135,35 @@ module sd_est_calc
     end
   end
 
-  // Parabola vertex |Cl - Ce| / (2 (2 Cp - Ce - Cl)) in half symbols, eight quotient bits
+  // Parabola vertex |Cl - Ce| / (2 (2 Cp - Ce - Cl)) in half symbols, eight quotient bits.
+  // Ce + Cl is added when the entry is taken, and the second half of the clamp
+  // test runs beside the first quotient step, so every clock has one wide add.
+  // The quotient is used only without the clamp, where the remainder stays
+  // below the denominator and twice it fits in WIDE_W bits.
+  det_entry_t next_entry;
+  assign next_entry = queue_r[timing_ptr_r[DET_PTR_W-1:0]];
+
   always_ff @(posedge i_clk) begin
     case (t_state_r)
       T_IDLE: begin
         if (timing_ptr_r != wr_ptr_r && !tr_valid_r) begin
           div_count_r <= '0;
           div_quot_r  <= '0;
+          side_sum_r  <= WIDE_W'(next_entry.metric_early) + WIDE_W'(next_entry.metric_late);
         end
       end
       T_DIVIDE: begin
         if (div_count_r == 4'd0) begin
-          logic [WIDE_W-1:0] early, peak, late, den;
+          logic [WIDE_W-1:0] early, peak, late;
           early = WIDE_W'(t_entry.metric_early);
           peak  = WIDE_W'(t_entry.metric_peak);
           late  = WIDE_W'(t_entry.metric_late);
-          den   = (peak << 1) - early - late;
           vertex_late_r <= late > early;
           div_rem_r <= late > early ? late - early : early - late;
-          div_den_r <= den;
-          div_clamp_r <= (peak << 1) <= early + late ||
-              (late > early ? late - early : early - late) >= den;
+          div_den_r <= (peak << 1) - side_sum_r;
+          div_clamp_r <= (peak << 1) <= side_sum_r;
         end else begin
+          if (div_count_r == 4'd1 && div_rem_r >= div_den_r) div_clamp_r <= 1'b1;
           if (div_twice >= div_den_r) begin
             div_rem_r  <= div_twice - div_den_r;
             div_quot_r <= {div_quot_r[6:0], 1'b1};

@@ -425,16 +425,22 @@ module sd_est_post
     end
 
     // segment cross products D(j+1) conj(D(j))
+    // The sums shift down by one per product, so the multipliers take fixed
+    // registers and no index mux sits in front of them.
     if (p_state_r == P_XPROD && p_count_r < 3'd3) begin
       logic signed [ACC_W:0] ar, ai, br, bi;
-      ar = seg16_re_r[p_count_r+1'b1];
-      ai = seg16_im_r[p_count_r+1'b1];
-      br = seg16_re_r[p_count_r];
-      bi = seg16_im_r[p_count_r];
+      ar = seg16_re_r[1];
+      ai = seg16_im_r[1];
+      br = seg16_re_r[0];
+      bi = seg16_im_r[0];
       xm_rr_r <= XPROD_W'(ar * br);
       xm_ii_r <= XPROD_W'(ai * bi);
       xm_ir_r <= XPROD_W'(ai * br);
       xm_ri_r <= XPROD_W'(ar * bi);
+      for (int j = 0; j < MAX_SEGS; j++) begin
+        seg16_re_r[j] <= seg16_re_r[j+1];
+        seg16_im_r[j] <= seg16_im_r[j+1];
+      end
     end
     if (xp_valid_r[0]) begin
       xs_re_r <= (XPROD_W + 1)'(xm_rr_r) + (XPROD_W + 1)'(xm_ii_r);
