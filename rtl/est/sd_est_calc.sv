@@ -140,8 +140,10 @@ module sd_est_calc
   // test runs beside the first quotient step, so every clock has one wide add.
   // The quotient is used only without the clamp, where the remainder stays
   // below the denominator and twice it fits in WIDE_W bits.
-  det_entry_t next_entry;
-  assign next_entry = queue_r[timing_ptr_r[DET_PTR_W-1:0]];
+  logic [METRIC_W-1:0] next_early;
+  logic [METRIC_W-1:0] next_late;
+  assign next_early = queue_r[timing_ptr_r[DET_PTR_W-1:0]].metric_early;
+  assign next_late  = queue_r[timing_ptr_r[DET_PTR_W-1:0]].metric_late;
 
   always_ff @(posedge i_clk) begin
     case (t_state_r)
@@ -149,7 +151,7 @@ module sd_est_calc
         if (timing_ptr_r != wr_ptr_r && !tr_valid_r) begin
           div_count_r <= '0;
           div_quot_r  <= '0;
-          side_sum_r  <= WIDE_W'(next_entry.metric_early) + WIDE_W'(next_entry.metric_late);
+          side_sum_r  <= WIDE_W'(next_early) + WIDE_W'(next_late);
         end
       end
       T_DIVIDE: begin
