@@ -123,6 +123,42 @@ module sd_det
   logic [STAGES:1] valid_r;
   det_ctrl_t ctrl_r[1:STAGES];
   logic [STAGES:1] compute;
+  cplx_t data_r1;
+
+  // History enables are decoded here and kept once per group of 16 samples,
+  // so no single flop drives the whole history.
+  logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] load_r;
+  logic [GROUPS-1:0][LANE_CHANNELS-1:0] clear_r;
+  logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] select_r;
+  logic [GROUPS-1:0] capture_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r <= '0;
+      capture_r <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int c = 0; c < LANE_CHANNELS; c++) begin
+          for (int p = 0; p < PHASES; p++) begin
+            load_r[g][c][p] <= in_accept && in_channel == LANE_CH_W'(c) &&
+                (in_ctrl.cold || i_item.mid == p[0]);
+          end
+        end
+        capture_r[g] <= in_accept && in_ctrl.compute;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        clear_r[g][c] <= in_ctrl.cold && in_channel == LANE_CH_W'(c);
+        for (int p = 0; p < PHASES; p++) begin
+          select_r[g][c][p] <= !in_ctrl.cold && in_channel == LANE_CH_W'(c) && i_item.mid == p[0];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -135,6 +171,7 @@ module sd_det
   always_ff @(posedge i_clk) begin
     if (in_accept) begin
       ctrl_r[1] <= in_ctrl;
+      data_r1   <= i_item.data;
     end
     for (int k = 2; k <= STAGES; k++) begin
       if (valid_r[k-1]) begin
@@ -150,35 +187,46 @@ module sd_det
   end
 
   // ---------------------------------------------------------------------------
-  // HISTORY, POWER AND CORRELATION
+  // SCALE, HISTORY, POWER AND CORRELATION
   // ---------------------------------------------------------------------------
-  cplx_t [UW_MAX_LEN-1:0] window_s1;
-  cplx_t sample_s1;
-  cplx_t [LENGTHS-1:0] leaving_s1;
+  det_cplx_t sample_s1;
+  det_cplx_t [UW_MAX_LEN-1:0] window_s2;
+  det_cplx_t sample_s2;
+  det_cplx_t [LENGTHS-1:0] leaving_s2;
   logic [POWER_W-1:0] power_s4;
   logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_re_s4;
   logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_im_s4;
   logic [METRIC_W-1:0] metric_s7;
 
+  sd_det_scale u_scale (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (valid_r[1]),
+      .i_channel(ctrl_r[1].channel),
+      .i_cold   (ctrl_r[1].cold),
+      .i_data   (data_r1),
+      .o_sample (sample_s1)
+  );
+
   sd_det_hist u_hist (
       .i_clk    (i_clk),
-      .i_load   (in_accept),
-      .i_cold   (in_ctrl.cold),
-      .i_capture(in_accept && in_ctrl.compute),
-      .i_channel(in_channel),
-      .i_mid    (i_item.mid),
-      .i_data   (i_item.data),
-      .o_window (window_s1),
-      .o_sample (sample_s1),
-      .o_leaving(leaving_s1)
+      .i_load   (load_r),
+      .i_clear  (clear_r),
+      .i_select (select_r),
+      .i_capture(capture_r),
+      .i_valid  (valid_r[1]),
+      .i_mid    (ctrl_r[1].mid),
+      .i_sample (sample_s1),
+      .o_window (window_s2),
+      .o_sample (sample_s2),
+      .o_leaving(leaving_s2)
   );
 
   sd_det_power u_power (
       .i_clk       (i_clk),
-      .i_s1_valid  (valid_r[1]),
-      .i_s1_sample (sample_s1),
-      .i_s1_leaving(leaving_s1),
       .i_s2_valid  (valid_r[2]),
+      .i_s2_sample (sample_s2),
+      .i_s2_leaving(leaving_s2),
       .i_s3_valid  (valid_r[3]),
       .i_s3_compute(ctrl_r[3].compute),
       .i_s3_channel(ctrl_r[3].channel),
@@ -190,11 +238,11 @@ module sd_det
 
   sd_det_corr u_corr (
       .i_clk        (i_clk),
-      .i_compute    (compute[6:1]),
+      .i_compute    (compute[6:2]),
       .i_uw_table   (i_uw_table),
-      .i_s1_window  (window_s1),
-      .i_s1_uw_index(ctrl_r[1].uw_index),
-      .i_s1_length  (ctrl_r[1].length),
+      .i_s2_window  (window_s2),
+      .i_s2_uw_index(ctrl_r[2].uw_index),
+      .i_s2_length  (ctrl_r[2].length),
       .i_s3_length  (ctrl_r[3].length),
       .o_s4_seg_re  (seg_re_s4),
       .o_s4_seg_im  (seg_im_s4),
@@ -236,6 +284,9 @@ module sd_det
   end
 
   // THRESHOLD SCALE
+  localparam int unsigned PASS_W = (THRESH_PROD_W > METRIC_W + THRESH_FRAC) ? THRESH_PROD_W :
+      METRIC_W + THRESH_FRAC;
+
   // C >= T * L * P with T in 4.12 and L = 16 * segments is 256 * C >= T * segments * P.
   always_ff @(posedge i_clk) begin
     if (compute[6]) begin
@@ -308,8 +359,7 @@ module sd_det
       t_offset <= POSITION_W'(t_head.last);
   assign t_closed = t_after && t_offset >= POSITION_W'(t_head.last);
   assign t_pass = compute[STAGES] &&
-      {metric_s8, THRESH_FRAC'(0)} >= thresh_prod_s8[METRIC_W+THRESH_FRAC-1:0] &&
-      thresh_prod_s8[THRESH_PROD_W-1:METRIC_W+THRESH_FRAC] == '0;
+      PASS_W'({metric_s8, THRESH_FRAC'(0)}) >= PASS_W'(thresh_prod_s8);
   assign t_searching = search_r[t_channel];
   assign t_count = search_count_r[t_channel] + 1'b1;
   assign t_greater = forward_r ? new_by_prev_s8 > prev_by_new_s8 : new_by_best_s8 > best_by_new_s8;

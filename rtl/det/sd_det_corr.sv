@@ -4,25 +4,22 @@ module sd_det_corr
   import sd_det_pkg::*;
 (
     input  logic                                    i_clk,
-    input  logic        [           6:1]            i_compute,      // compute item in stage k
+    input  logic        [           6:2]            i_compute,      // compute item in stage k
     input  uw_entry_t   [UW_ENTRIES-1:0]            i_uw_table,
-    input  cplx_t       [UW_MAX_LEN-1:0]            i_s1_window,
-    input  logic        [  UW_IDX_W-1:0]            i_s1_uw_index,
-    input  uw_len_t                                 i_s1_length,
+    input  det_cplx_t   [UW_MAX_LEN-1:0]            i_s2_window,
+    input  logic        [  UW_IDX_W-1:0]            i_s2_uw_index,
+    input  uw_len_t                                 i_s2_length,
     input  uw_len_t                                 i_s3_length,
     output logic signed [  MAX_SEGS-1:0][SEG_W-1:0] o_s4_seg_re,    // S_j, first UW segment at 0
     output logic signed [  MAX_SEGS-1:0][SEG_W-1:0] o_s4_seg_im,
     output logic        [  METRIC_W-1:0]            o_s7_metric
 );
 
-  localparam int unsigned PAIRS = UW_MAX_LEN / 2;
   localparam int unsigned OCTETS = UW_MAX_LEN / 8;
 
-  logic [2*UW_MAX_LEN-1:0] uw_symbols_s1;
+  logic [2*UW_MAX_LEN-1:0] uw_symbols_s2;
   logic signed [TERM_W-1:0] term_re[UW_MAX_LEN];
   logic signed [TERM_W-1:0] term_im[UW_MAX_LEN];
-  logic signed [PAIR_W-1:0] pair_re_s2[PAIRS];
-  logic signed [PAIR_W-1:0] pair_im_s2[PAIRS];
   logic signed [OCTET_W-1:0] octet_re_s3[OCTETS];
   logic signed [OCTET_W-1:0] octet_im_s3[OCTETS];
   logic signed [SEG_W-1:0] age_re[MAX_SEGS];
@@ -37,7 +34,7 @@ module sd_det_corr
     return SEG_SQUARE_W'(wide * wide);
   endfunction
 
-  assign uw_symbols_s1 = i_uw_table[i_s1_uw_index].symbols;
+  assign uw_symbols_s2 = i_uw_table[i_s2_uw_index].symbols;
 
   // TERMS
   // The sample of age a meets UW symbol L-1-a, and ages from L on carry no weight.
@@ -56,22 +53,22 @@ module sd_det_corr
     logic signed [TERM_W-1:0] vy;
 
     always_comb begin
-      case (i_s1_length)
+      case (i_s2_length)
         UW_LEN_32: begin
-          point  = uw_symbols_s1[2*IDX32+:2];
+          point  = uw_symbols_s2[2*IDX32+:2];
           weight = (a < 32);
         end
         UW_LEN_48: begin
-          point  = uw_symbols_s1[2*IDX48+:2];
+          point  = uw_symbols_s2[2*IDX48+:2];
           weight = (a < 48);
         end
         default: begin
-          point  = uw_symbols_s1[2*IDX64+:2];
+          point  = uw_symbols_s2[2*IDX64+:2];
           weight = 1'b1;
         end
       endcase
-      x = TERM_W'(i_s1_window[a].re);
-      y = TERM_W'(i_s1_window[a].im);
+      x = TERM_W'(i_s2_window[a].re);
+      y = TERM_W'(i_s2_window[a].im);
       ux = point[0] ? -x : x;
       uy = point[0] ? -y : y;
       vx = point[1] ? -x : x;
@@ -81,24 +78,21 @@ module sd_det_corr
     end
   end
 
-  // PAIRS
-  always_ff @(posedge i_clk) begin
-    if (i_compute[1]) begin
-      for (int q = 0; q < PAIRS; q++) begin
-        pair_re_s2[q] <= PAIR_W'(term_re[2*q]) + PAIR_W'(term_re[2*q+1]);
-        pair_im_s2[q] <= PAIR_W'(term_im[2*q]) + PAIR_W'(term_im[2*q+1]);
-      end
-    end
-  end
-
   // OCTETS
+  // The terms are short, so the eight-term sums fit one stage.
   always_ff @(posedge i_clk) begin
     if (i_compute[2]) begin
       for (int m = 0; m < OCTETS; m++) begin
-        octet_re_s3[m] <= (OCTET_W'(pair_re_s2[4*m]) + OCTET_W'(pair_re_s2[4*m+1])) +
-            (OCTET_W'(pair_re_s2[4*m+2]) + OCTET_W'(pair_re_s2[4*m+3]));
-        octet_im_s3[m] <= (OCTET_W'(pair_im_s2[4*m]) + OCTET_W'(pair_im_s2[4*m+1])) +
-            (OCTET_W'(pair_im_s2[4*m+2]) + OCTET_W'(pair_im_s2[4*m+3]));
+        logic signed [PAIR_W-1:0] pair_re[4];
+        logic signed [PAIR_W-1:0] pair_im[4];
+        for (int q = 0; q < 4; q++) begin
+          pair_re[q] = PAIR_W'(term_re[8*m+2*q]) + PAIR_W'(term_re[8*m+2*q+1]);
+          pair_im[q] = PAIR_W'(term_im[8*m+2*q]) + PAIR_W'(term_im[8*m+2*q+1]);
+        end
+        octet_re_s3[m] <= (OCTET_W'(pair_re[0]) + OCTET_W'(pair_re[1])) +
+            (OCTET_W'(pair_re[2]) + OCTET_W'(pair_re[3]));
+        octet_im_s3[m] <= (OCTET_W'(pair_im[0]) + OCTET_W'(pair_im[1])) +
+            (OCTET_W'(pair_im[2]) + OCTET_W'(pair_im[3]));
       end
     end
   end

@@ -3,60 +3,77 @@ module sd_det_hist
   import sd_pkg::*;
   import sd_det_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_load,     // accepted item
-    input  logic                   i_cold,     // cold opening on this item
-    input  logic                   i_capture,  // item is correlated
-    input  logic  [ LANE_CH_W-1:0] i_channel,
-    input  logic                   i_mid,
-    input  cplx_t                  i_data,
-    output cplx_t [UW_MAX_LEN-1:0] o_window,   // age 0 is the newest sample
-    output cplx_t                  o_sample,
-    output cplx_t [   LENGTHS-1:0] o_leaving   // samples leaving the 32, 48, 64 sums
+    input logic i_clk,
+    input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_load,  // shift, per group
+    input logic [GROUPS-1:0][LANE_CHANNELS-1:0] i_clear,  // cold opening
+    input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_select,  // row read, zero when cold
+    input logic [GROUPS-1:0] i_capture,  // item is correlated
+    input logic i_valid,
+    input logic i_mid,
+    input det_cplx_t i_sample,
+    output det_cplx_t [UW_MAX_LEN-1:0] o_window,  // age 0 is the newest
+    output det_cplx_t o_sample,
+    output det_cplx_t [LENGTHS-1:0] o_leaving  // leaving the 32, 48, 64 sums
 );
 
-  // The 64-sample power sum also needs the sample that leaves the window.
   localparam int unsigned DEPTH = UW_MAX_LEN;
 
   // Packed, so synthesis keeps the correlator windows in flops rather than a memory.
-  cplx_t [LANE_CHANNELS-1:0][PHASES-1:0][DEPTH-1:0] history;
-  cplx_t [UW_MAX_LEN-1:0] window;
-  cplx_t [LENGTHS-1:0] leaving;
+  det_cplx_t [LANE_CHANNELS-1:0][PHASES-1:0][DEPTH-1:0] history;
+  det_cplx_t [UW_MAX_LEN-1:0] window;
+  det_cplx_t [LENGTHS-1:0] leaving;
+
+  // Row of the item's carrier and phase, by one-hot AND-OR
+  function automatic det_cplx_t row_read(input int age,
+                                         input logic [LANE_CHANNELS-1:0][PHASES-1:0] select);
+    det_cplx_t value;
+    value = '0;
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      for (int p = 0; p < PHASES; p++) begin
+        value = value | (select[c][p] ? history[c][p][age] : '0);
+      end
+    end
+    return value;
+  endfunction
 
   // WINDOW READ
-  // A cold opening clears both phases, so the window behind its own sample is zero.
   always_comb begin
-    window[0] = i_data;
+    window[0] = i_sample;
     for (int k = 1; k < UW_MAX_LEN; k++) begin
-      window[k] = i_cold ? '0 : history[i_channel][i_mid][k-1];
+      window[k] = row_read(k - 1, i_select[(k-1)/SEG_LEN]);
     end
-    leaving[0] = i_cold ? '0 : history[i_channel][i_mid][31];
-    leaving[1] = i_cold ? '0 : history[i_channel][i_mid][47];
-    leaving[2] = i_cold ? '0 : history[i_channel][i_mid][63];
+    leaving[0] = row_read(31, i_select[31/SEG_LEN]);
+    leaving[1] = row_read(47, i_select[47/SEG_LEN]);
+    leaving[2] = row_read(63, i_select[63/SEG_LEN]);
   end
 
   // HISTORY
+  // A cold opening clears both phases, and its own sample enters its phase.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < LANE_CHANNELS; c++) begin
       for (int p = 0; p < PHASES; p++) begin
-        if (i_load && i_channel == LANE_CH_W'(c) && (i_cold || i_mid == p[0])) begin
-          history[c][p][0] <= (i_mid == p[0]) ? i_data : '0;
-          for (int k = 1; k < DEPTH; k++) begin
-            history[c][p][k] <= i_cold ? '0 : history[c][p][k-1];
+        if (i_load[0][c][p]) begin
+          history[c][p][0] <= (i_mid == p[0]) ? i_sample : '0;
+        end
+        for (int k = 1; k < DEPTH; k++) begin
+          if (i_load[k/SEG_LEN][c][p]) begin
+            history[c][p][k] <= i_clear[k/SEG_LEN][c] ? '0 : history[c][p][k-1];
           end
         end
       end
     end
   end
 
-  // STAGE 1
+  // STAGE 2
   always_ff @(posedge i_clk) begin
-    if (i_load) begin
-      o_sample  <= i_data;
+    if (i_valid) begin
+      o_sample  <= i_sample;
       o_leaving <= leaving;
     end
-    if (i_capture) begin
-      o_window <= window;
+    for (int k = 0; k < UW_MAX_LEN; k++) begin
+      if (i_capture[k/SEG_LEN]) begin
+        o_window[k] <= window[k];
+      end
     end
   end
 

@@ -9,17 +9,36 @@ package sd_det_pkg;
   localparam int unsigned BOUND_W = 8;  // window bounds in half symbols from 2*s0
   localparam int unsigned PHASES = 2;
   localparam int unsigned LENGTHS = 3;  // running power sums over 32, 48 and 64 samples
-  localparam int unsigned TERM_W = SAMPLE_W + 2;  // r * conj(u) per rail
+  localparam int unsigned GROUPS = UW_MAX_LEN / SEG_LEN;  // history enables, one copy per group
+  localparam int unsigned TERM_W = DET_SAMPLE_W + 1;  // r * conj(u) per rail
   localparam int unsigned PAIR_W = TERM_W + 1;
   localparam int unsigned OCTET_W = PAIR_W + 2;
-  localparam int unsigned SQUARE_W = 2 * SAMPLE_W;  // |r|^2
-  localparam int unsigned SEG_SQUARE_W = 2 * SEG_W - 3;  // S_re^2, at most 2^40
+  localparam int unsigned SQUARE_W = 2 * DET_SAMPLE_W - 2;  // r_re^2 with symmetric saturation
+  localparam int unsigned MAG_W = SQUARE_W + 1;  // |r|^2
+  localparam int unsigned SEG_SQUARE_W = 2 * SEG_W - 2;  // S_re^2
   localparam int unsigned SEG_MAG_W = SEG_SQUARE_W + 1;
   localparam int unsigned TN_W = THRESH_W + 2;  // T times segment count
   localparam int unsigned THRESH_PROD_W = TN_W + POWER_W;
   localparam int unsigned CROSS_W = METRIC_W + POWER_W;
   localparam int unsigned SEARCH_COUNT_W = 3;
   localparam int unsigned THRESH_FRAC = 8;  // 4.12 threshold times L/16 segments
+
+  // Carrier scale
+  localparam int unsigned SCALE_W = 4;  // right shift from the 16-bit sample to the detector word
+  localparam int unsigned LEVEL_W = SAMPLE_W + 5;  // sum of |re| + |im| over the measured items
+  localparam int unsigned ITEM_COUNT_W = 6;
+  localparam int unsigned SCALE_FIRST = 18;  // first measured item after a cold opening
+  localparam int unsigned SCALE_ITEMS = 16;
+  localparam int unsigned SCALE_READY = 36;  // first item taken at the new scale
+  localparam int unsigned SCALE_OFFSET = 6;  // puts the noise rms at 2.5 to 5 LSB
+  localparam int signed DET_SAMPLE_MAX = 2 ** (DET_SAMPLE_W - 1) - 1;
+
+  typedef logic signed [DET_SAMPLE_W-1:0] det_sample_t;
+
+  typedef struct packed {
+    det_sample_t re;
+    det_sample_t im;
+  } det_cplx_t;
 
   // ---------------------------------------------------------------------------
   // RECORDS

@@ -3,51 +3,43 @@ module sd_det_power
   import sd_pkg::*;
   import sd_det_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_s1_valid,
-    input  cplx_t                   i_s1_sample,
-    input  cplx_t   [  LENGTHS-1:0] i_s1_leaving,
-    input  logic                    i_s2_valid,
-    input  logic                    i_s3_valid,
-    input  logic                    i_s3_compute,
-    input  logic    [LANE_CH_W-1:0] i_s3_channel,
-    input  logic                    i_s3_mid,
-    input  logic                    i_s3_cold,
-    input  uw_len_t                 i_s3_length,
-    output logic    [  POWER_W-1:0] o_s4_power     // sum over the item's UW length
+    input  logic                      i_clk,
+    input  logic                      i_s2_valid,
+    input  det_cplx_t                 i_s2_sample,
+    input  det_cplx_t [  LENGTHS-1:0] i_s2_leaving,
+    input  logic                      i_s3_valid,
+    input  logic                      i_s3_compute,
+    input  logic      [LANE_CH_W-1:0] i_s3_channel,
+    input  logic                      i_s3_mid,
+    input  logic                      i_s3_cold,
+    input  uw_len_t                   i_s3_length,
+    output logic      [  POWER_W-1:0] o_s4_power     // sum over the item's UW length
 );
 
-  localparam int unsigned TERMS = LENGTHS + 1;  // newest sample, then the leaving ones
+  localparam int unsigned DELTA_W = MAG_W + 1;
 
-  logic [SQUARE_W-2:0] square_re_s2[TERMS];
-  logic [SQUARE_W-2:0] square_im_s2[TERMS];
-  logic [SQUARE_W-1:0] mag_s3[TERMS];
+  logic signed [DELTA_W-1:0] delta_s3[LENGTHS];
   logic [POWER_W-1:0] power_r[LANE_CHANNELS][PHASES][LENGTHS];
   logic [POWER_W-1:0] power_nxt[LENGTHS];
 
-  function automatic logic [SQUARE_W-2:0] square(input logic signed [SQUARE_W-1:0] value);
-    return (SQUARE_W - 1)'(value * value);
+  function automatic logic [SQUARE_W-1:0] square(input det_sample_t value);
+    logic signed [SQUARE_W:0] wide;
+    wide = (SQUARE_W + 1)'(value);
+    return SQUARE_W'(wide * wide);
   endfunction
 
-  // SQUARES
-  always_ff @(posedge i_clk) begin
-    if (i_s1_valid) begin
-      for (int t = 0; t < TERMS; t++) begin
-        logic signed [SQUARE_W-1:0] re;
-        logic signed [SQUARE_W-1:0] im;
-        re = SQUARE_W'((t == 0) ? i_s1_sample.re : i_s1_leaving[t-1].re);
-        im = SQUARE_W'((t == 0) ? i_s1_sample.im : i_s1_leaving[t-1].im);
-        square_re_s2[t] <= square(re);
-        square_im_s2[t] <= square(im);
-      end
-    end
-  end
+  function automatic logic [MAG_W-1:0] magnitude(input det_cplx_t value);
+    return MAG_W'(square(value.re)) + MAG_W'(square(value.im));
+  endfunction
 
-  // MAGNITUDES
+  // CHANGES
+  // Squares of the short detector word are small, so both magnitudes and their
+  // difference fit one stage.
   always_ff @(posedge i_clk) begin
     if (i_s2_valid) begin
-      for (int t = 0; t < TERMS; t++) begin
-        mag_s3[t] <= SQUARE_W'(square_re_s2[t]) + SQUARE_W'(square_im_s2[t]);
+      for (int l = 0; l < LENGTHS; l++) begin
+        delta_s3[l] <= $signed({1'b0, magnitude(i_s2_sample)}) -
+            $signed({1'b0, magnitude(i_s2_leaving[l])});
       end
     end
   end
@@ -59,7 +51,7 @@ module sd_det_power
     for (int l = 0; l < LENGTHS; l++) begin
       logic [POWER_W-1:0] base;
       base = i_s3_cold ? '0 : power_r[i_s3_channel][i_s3_mid][l];
-      power_nxt[l] = base + POWER_W'(mag_s3[0]) - POWER_W'(mag_s3[l+1]);
+      power_nxt[l] = base + POWER_W'(delta_s3[l]);
     end
   end
 

@@ -30,9 +30,10 @@ package sd_pkg;
   localparam int unsigned TICKET_QUEUE_DEPTH = 4;
 
   // Detector arithmetic
-  localparam int unsigned SEG_W = 22;  // segment sum S_j, signed per rail
-  localparam int unsigned METRIC_W = 44;  // C = sum |S_j|^2
-  localparam int unsigned POWER_W = 38;  // P = sum |r|^2 over L_uw on-time samples
+  localparam int unsigned DET_SAMPLE_W = 6;  // detector sample per rail, after the carrier's scale
+  localparam int unsigned SEG_W = DET_SAMPLE_W + 5;  // segment sum S_j, signed per rail
+  localparam int unsigned METRIC_W = 2 * DET_SAMPLE_W + 11;  // C = sum |S_j|^2
+  localparam int unsigned POWER_W = 2 * DET_SAMPLE_W + 5;  // P = sum |r|^2 over L_uw samples
   localparam int unsigned THRESH_W = 16;  // T, unsigned 4.12
 
   // Time plan constants in clocks and symbols

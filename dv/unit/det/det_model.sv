@@ -14,6 +14,10 @@ class det_model;
   } metric_t;
 
   uw_entry_t uw_table[UW_ENTRIES];
+  int bits;  // detector word per rail, 0 for the full 16-bit samples
+  int item_count[LANE_CHANNELS];  // items since the cold opening, up to the ready count
+  longint level[LANE_CHANNELS];
+  int scale[LANE_CHANNELS];
   int hist_re[LANE_CHANNELS][2][UW_MAX_LEN];
   int hist_im[LANE_CHANNELS][2][UW_MAX_LEN];
   burst_t bursts[LANE_CHANNELS][$];
@@ -23,8 +27,15 @@ class det_model;
   det_event_t expected[$];
   bit verbose;
 
+  function new(int bits = DET_SAMPLE_W);
+    this.bits = bits;
+  endfunction
+
   function void reset();
     for (int c = 0; c < LANE_CHANNELS; c++) begin
+      item_count[c] = 0;
+      level[c] = 0;
+      scale[c] = 0;
       bursts[c].delete();
       metrics[c].delete();
       searching[c] = 0;
@@ -65,6 +76,46 @@ class det_model;
       m.c += m.s_re[j] * m.s_re[j] + m.s_im[j] * m.s_im[j];
     end
     return m;
+  endfunction
+
+  // Rounded to nearest (halves up) after the carrier's shift, saturated symmetrically
+  function int reduce(int x, int shift);
+    int limit = (1 << (bits - 1)) - 1;
+    int y = ((2 * x) >>> shift) + 1;
+    y = y >>> 1;
+    if (y > limit) return limit;
+    if (y < -limit) return -limit;
+    return y;
+  endfunction
+
+  // Shift that puts the leading one of the level SCALE_OFFSET bits above the LSB
+  static function int scale_of(longint value);
+    int msb = 0;
+    for (int b = 0; b < 40; b++) if (value[b]) msb = b;
+    return (msb > SCALE_OFFSET) ? msb - SCALE_OFFSET : 0;
+  endfunction
+
+  // The detector word of one item, from the carrier's items since its cold opening
+  function void scaled(int c, mf_item_t item, output int re, output int im);
+    int index = (item.open && item.cold) ? 0 : item_count[c];
+    int x = int'(item.data.re);
+    int y = int'(item.data.im);
+    item_count[c] = (index == SCALE_READY) ? index : index + 1;
+    if (index >= SCALE_FIRST && index < SCALE_FIRST + SCALE_ITEMS) begin
+      if (index == SCALE_FIRST) level[c] = 0;
+      level[c] += longint'(x < 0 ? -x : x) + longint'(y < 0 ? -y : y);
+    end
+    if (index == SCALE_FIRST + SCALE_ITEMS) scale[c] = scale_of(level[c]);
+    if (bits == 0) begin
+      re = x;
+      im = y;
+    end else if (index == SCALE_READY) begin
+      re = reduce(x, scale[c]);
+      im = reduce(y, scale[c]);
+    end else begin
+      re = 0;
+      im = 0;
+    end
   endfunction
 
   // C/P of a above C/P of b, by cross-multiplication
@@ -114,7 +165,10 @@ class det_model;
     int offset;
     int first;
     int last;
+    int re;
+    int im;
 
+    scaled(c, item, re, im);
     if (item.open && item.cold) begin
       for (int p = 0; p < 2; p++) begin
         for (int k = 0; k < UW_MAX_LEN; k++) begin
@@ -133,8 +187,8 @@ class det_model;
       hist_re[c][phase][k] = hist_re[c][phase][k-1];
       hist_im[c][phase][k] = hist_im[c][phase][k-1];
     end
-    hist_re[c][phase][0] = int'(item.data.re);
-    hist_im[c][phase][0] = int'(item.data.im);
+    hist_re[c][phase][0] = re;
+    hist_im[c][phase][0] = im;
 
     if (bursts[c].size() == 0) return;
     head   = bursts[c][0];

@@ -6,6 +6,12 @@ package det_tb_pkg;
   localparam int POS_MOD = 1 << (SYM_W + 1);
   localparam real PI = 3.14159265358979323846;
 
+  // Carrier scale of the detector word, counted in items from the cold opening
+  localparam int SCALE_FIRST = 18;
+  localparam int SCALE_ITEMS = 16;
+  localparam int SCALE_READY = 36;
+  localparam int SCALE_OFFSET = 6;
+
   typedef enum int {
     EXPECT_ANY,
     EXPECT_DETECT,

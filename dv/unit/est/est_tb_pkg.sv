@@ -331,7 +331,7 @@ package est_tb_pkg;
   // Largest C/P among the positions around the true UW end, with its neighbours
   function automatic void detect(carrier_c car, burst_c b);
     longint c[7], p[7], sr[7][MAX_SEGS], si[7][MAX_SEGS];
-    int base, best;
+    int base, best, shift;
     // positions in time order: index i is symbol base + i/2, phase i%2
     base = b.u0 + b.uw_len - 1 - 2;
     for (int i = 0; i < 7; i++) begin
@@ -342,15 +342,21 @@ package est_tb_pkg;
       // C_i / P_i > C_best / P_best
       if (real'(c[i]) * real'(p[best]) > real'(c[best]) * real'(p[i])) best = i;
     end
+    // The detector works on scaled samples, so its C and P come in a coarser
+    // unit: the shift keeps them inside their fields with room for make_tie.
+    shift = 0;
+    while (((c[best-1] | c[best] | c[best+1]) >> (2 * shift)) >= (longint'(1) << (METRIC_W - 2)) ||
+           (p[best] >> (2 * shift)) >= (longint'(1) << (POWER_W - 1)))
+      shift++;
     b.peak_sym = base + best / 2;
     b.peak_mid = 1'(best % 2);
-    b.metric_early = c[best-1];
-    b.metric_peak = c[best];
-    b.metric_late = c[best+1];
-    b.power = p[best];
+    b.metric_early = c[best-1] >> (2 * shift);
+    b.metric_peak = c[best] >> (2 * shift);
+    b.metric_late = c[best+1] >> (2 * shift);
+    b.power = p[best] >> (2 * shift);
     for (int j = 0; j < MAX_SEGS; j++) begin
-      b.seg_re[j] = sr[best][j];
-      b.seg_im[j] = si[best][j];
+      b.seg_re[j] = sr[best][j] >>> shift;
+      b.seg_im[j] = si[best][j] >>> shift;
     end
     b.detected = 1'b1;
   endfunction
