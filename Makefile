@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 
 LINT_WAIVERS := dv/lint_waivers.vlt
 
-.PHONY: all lint elab test test-% coverage model formal formal-btp formal-dma mutants clean
+.PHONY: all lint elab test test-% coverage model formal formal-btp formal-dma formal-equiv mutants clean
 
 all: lint elab test
 
@@ -35,7 +35,7 @@ coverage:
 	@# a shortfall listed in dv/known_failing.list is reported but does not fail the target
 	python3 scripts/coverage_report.py $(BUILD)/cov/merged.info dv/coverage_exclusions.list || grep -q '^coverage ' dv/known_failing.list
 
-formal: formal-btp formal-dma
+formal: formal-btp formal-dma formal-equiv
 
 # Bounded proofs: plan switch to depth 24, record ordering to depth 12.
 formal-btp:
@@ -45,6 +45,12 @@ formal-btp:
 formal-dma:
 	mkdir -p $(BUILD)/formal
 	cd formal/dma && sby -f -d $(abspath $(BUILD))/formal/dma_seq seq.sby
+
+# Equivalence proofs of surviving mutants, one folder each under formal/equiv
+formal-equiv: formal-equiv-M23
+
+formal-equiv-%:
+	bash formal/equiv/run $* $(BUILD)/formal/equiv
 
 mutants:
 	bash scripts/run_mutants $(BUILD)/mutants
