@@ -134,7 +134,6 @@ module sd_dma_axi
   seq_t     [NUM_CARRIERS-1:0]                    act_seq_r;
   logic     [NUM_CARRIERS-1:0][BURST_WORDS_W-1:0] act_left_r;
   logic     [NUM_CARRIERS-1:0][  RING_WORD_W-1:0] act_offset_r;
-  logic     [NUM_CARRIERS-1:0][   AXI_ADDR_W-1:0] act_addr_r;
   logic     [NUM_CARRIERS-1:0][      VWORD_W-1:0] out_word_r;
 
   logic     [NUM_CARRIERS-1:0]                    load;
@@ -197,7 +196,7 @@ module sd_dma_axi
         logic [RING_WORD_W-1:0] to_end;
         logic [BEAT_W-1:0] len;
         avail = i_done_word[c] - out_word_r[c];
-        to_page = 10'd512 - {1'b0, act_addr_r[c][11:3]};
+        to_page = 10'd512 - {1'b0, i_llr_ring[c].base[11:3] + act_offset_r[c][8:0]};
         to_end = i_llr_ring[c].size[RING_OFS_W-1:3] - act_offset_r[c];
         len = BEAT_W'(MAX_BEATS);
         if (to_page < 10'(MAX_BEATS)) len = BEAT_W'(to_page);
@@ -381,7 +380,6 @@ module sd_dma_axi
         act_seq_r[c]    <= desc_r[c][0].seq;
         act_left_r[c]   <= desc_r[c][0].words;
         act_offset_r[c] <= offset;
-        act_addr_r[c]   <= i_llr_ring[c].base + AXI_ADDR_W'({offset, 3'b000});
       end
     end
     if (do_chunk) begin
@@ -389,10 +387,8 @@ module sd_dma_axi
       if (act_offset_r[llr_carrier] + RING_WORD_W'(chunk_len)
           >= i_llr_ring[llr_carrier].size[RING_OFS_W-1:3]) begin
         act_offset_r[llr_carrier] <= '0;
-        act_addr_r[llr_carrier]   <= i_llr_ring[llr_carrier].base;
       end else begin
         act_offset_r[llr_carrier] <= act_offset_r[llr_carrier] + RING_WORD_W'(chunk_len);
-        act_addr_r[llr_carrier]   <= act_addr_r[llr_carrier] + AXI_ADDR_W'({chunk_len, 3'b000});
       end
     end
   end
@@ -400,9 +396,14 @@ module sd_dma_axi
   // ---------------------------------------------------------------------------
   // QUEUES
   // ---------------------------------------------------------------------------
+  // The write address is formed at issue from the ring base and the burst's
+  // word offset, so no address is kept per carrier.
+  logic [AXI_ADDR_W-1:0] llr_addr;
+  assign llr_addr = i_llr_ring[llr_carrier].base + AXI_ADDR_W'({act_offset_r[llr_carrier], 3'b000});
+
   always_comb begin
     aw_push = do_rec || do_chunk;
-    aw_data.addr = do_rec ? i_rec.addr : act_addr_r[llr_carrier];
+    aw_data.addr = do_rec ? i_rec.addr : llr_addr;
     aw_data.len = do_rec ? 4'(REC_BEATS - 1) : 4'(chunk_len - 1'b1);
 
     comp_push = do_rec || do_llr;
