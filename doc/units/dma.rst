@@ -36,6 +36,7 @@ A candidate chunk is registered every clock per carrier.
 Its length is the smallest of 16 beats, the words to the 4 KB page end, the words to the ring end and the words left in the burst, and the chunk is ready when that many words are complete in staging.
 One issue engine serves the carriers round robin, taking turns with the record buffer.
 For a chunk it pushes the AW entry and a response-queue entry, then reads one staging word per clock into the 16-entry W FIFO.
+The chunk's address is formed at issue as LLR_BASE plus eight times the burst's current word offset, so only the offset is kept per carrier.
 The engine reserves W FIFO space before it issues, so the W channel never waits on staging.
 At most four writes are outstanding, all with AWID 0, so responses return in issue order.
 
