@@ -230,22 +230,10 @@ module sd_est_calc
   logic [5:0] a_second_k_r;
   ring_sym_t a_hist_r;
 
-  // Handed to post-processing
+  // A finished UW stage holds its sums until post-processing copies them
   logic ar_valid_r;
-  logic [DET_PTR_W-1:0] ar_slot_r;
-  sym_num_t ar_u0_r;
-  logic signed [15:0] ar_tau_r;
-  logic signed [15:0] ar_start_off_r;
-  logic [6:0] ar_len_r;
-  logic ar_ovf_r;
-  ring_sym_t ar_hist_r;
-  acc_t [SUBS-1:0] ar_seg_re_r;
-  acc_t [SUBS-1:0] ar_seg_im_r;
-  acc_t [SUBS-1:0] ar_mom_re_r;
-  acc_t [SUBS-1:0] ar_mom_im_r;
-  logic [POW_W-1:0] ar_pow_r;
 
-  assign a_start = tr_valid_r && !a_busy_r;
+  assign a_start = tr_valid_r && !a_busy_r && (!ar_valid_r || p_start);
   assign a_pair_sym = a_u0_r - 1'b1 + sym_num_t'({a_req_count_r, 1'b0});
   assign a_pair_written = $signed(i_wsym[a_carrier_r] - (a_pair_sym + 1'b1)) >= 0;
   assign o_rd_req = a_busy_r && !a_req_last_r && a_pair_written && a_req_count_r <= a_len_r[6:1];
@@ -421,22 +409,6 @@ module sd_est_calc
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (a_busy_r && a_done_r && !ar_valid_r) begin
-      ar_slot_r <= a_slot_r;
-      ar_u0_r <= a_u0_r;
-      ar_tau_r <= a_tau_r;
-      ar_start_off_r <= a_start_off_r;
-      ar_len_r <= a_len_r;
-      ar_ovf_r <= a_ovf_r;
-      ar_hist_r <= a_hist_r;
-      ar_seg_re_r <= seg_re_r;
-      ar_seg_im_r <= seg_im_r;
-      ar_mom_re_r <= mom_re_r;
-      ar_mom_im_r <= mom_im_r;
-      ar_pow_r <= pow_r;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // POST-PROCESSING
@@ -449,20 +421,20 @@ module sd_est_calc
       .i_rst_n       (i_rst_n),
       .i_valid       (ar_valid_r),
       .o_start       (p_start),
-      .i_slot        (ar_slot_r),
+      .i_slot        (a_slot_r),
       .o_slot        (p_slot),
       .i_entry       (queue_r[p_slot]),
-      .i_len         (ar_len_r),
-      .i_seg_re      (ar_seg_re_r),
-      .i_seg_im      (ar_seg_im_r),
-      .i_mom_re      (ar_mom_re_r),
-      .i_mom_im      (ar_mom_im_r),
-      .i_pow         (ar_pow_r),
-      .i_tau         (ar_tau_r),
-      .i_start_offset(ar_start_off_r),
-      .i_u0          (ar_u0_r),
-      .i_overwritten (ar_ovf_r),
-      .i_hist        (ar_hist_r),
+      .i_len         (a_len_r),
+      .i_seg_re      (seg_re_r),
+      .i_seg_im      (seg_im_r),
+      .i_mom_re      (mom_re_r),
+      .i_mom_im      (mom_im_r),
+      .i_pow         (pow_r),
+      .i_tau         (a_tau_r),
+      .i_start_offset(a_start_off_r),
+      .i_u0          (a_u0_r),
+      .i_overwritten (a_ovf_r),
+      .i_hist        (a_hist_r),
       .o_res_valid   (pr_valid),
       .o_res         (o_res),
       .i_res_ready   (i_res_ready)
@@ -519,6 +491,12 @@ module sd_est_calc
       SYM_W'(RING_SYMBOLS)
   ) |=> a_ovf_r)
   else $error("UW read of an overwritten symbol not reported");
+
+  a_sums_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_valid_r && !p_start |=> ar_valid_r && !a_busy_r && $stable(seg_re_r) && $stable(seg_im_r)
+      && $stable(mom_re_r) && $stable(mom_im_r) && $stable(pow_r) && $stable(a_hist_r))
+  else $error("UW sums changed before post-processing took them");
 
   a_grant_only_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_grant |-> o_rd_req)
