@@ -441,6 +441,7 @@ package sd_tb_env_pkg;
     bit strict_detect = 1'b1;
     bit check_est = 1'b1;
     int slip_bursts;
+    int slip_checked;  // bursts that the symbol slip check applied to
     // Phase residual over the payload, from the estimates
     real phase_sq_sum;
     longint phase_sq_count;
@@ -642,11 +643,82 @@ package sd_tb_env_pkg;
       end
     endfunction
 
+    // Decided symbols (LLR signs) against the sent ones, as multiples of the
+    // constellation's symmetry angle. A run of SLIP_RUN symbols turned by one
+    // nonzero multiple, or more than SLIP_WINDOW / 4 symbol errors in any
+    // SLIP_WINDOW symbols, is a slip. Checked where BER(Es/N0 - 2 dB) < 1%,
+    // where noise alone gives either with a probability below 1e-15.
+    localparam int SLIP_RUN = 8;
+    localparam int SLIP_WINDOW = 32;
+
+    function bit slip_found(rec_item r, tx_burst b, output string what);
+      int nb = bits_per_symbol(b.entry.modulation);
+      int steps = (b.entry.modulation == 0) ? 2 : (b.entry.modulation == 1) ? 4 : 8;
+      int ns = b.payload_symbols();
+      int rot[];
+      int run = 0;
+      int best_run = 0;
+      int best_end = 0;
+      int best_rot = 0;
+      int in_window = 0;
+      int worst_window = 0;
+      int worst_at = 0;
+      what = "";
+      if (ns < SLIP_WINDOW || theory_ber(b.entry.modulation, b.esn0_db - 2.0) >= 0.01) return 1'b0;
+      slip_checked++;
+      rot = new[ns];
+      for (int s = 0; s < ns; s++) begin
+        int  d[3] = '{0, 0, 0};
+        bit  erased = 1'b0;
+        int  n = b.uw_len + s;
+        real dr;
+        real di;
+        real ang;
+        for (int j = 0; j < nb; j++) begin
+          if (r.llr[s*nb+j] == 0) erased = 1'b1;
+          d[j] = (r.llr[s*nb+j] < 0) ? 1 : 0;
+        end
+        map_symbol(b.entry.modulation, d[0], d[1], d[2], n, dr, di);
+        ang = $atan2(di * b.sym_re[n] - dr * b.sym_im[n], dr * b.sym_re[n] + di * b.sym_im[n]);
+        rot[s] = erased ? -1 : (int'($floor(ang / TWO_PI * steps + 0.5)) + steps) % steps;
+      end
+      for (int s = 0; s < ns; s++) begin
+        if (rot[s] > 0 && s > 0 && rot[s] == rot[s-1]) run++;
+        else run = (rot[s] > 0) ? 1 : 0;
+        if (run > best_run) begin
+          best_run = run;
+          best_end = s;
+          best_rot = rot[s];
+        end
+        in_window += (rot[s] != 0);
+        if (s >= SLIP_WINDOW) in_window -= (rot[s-SLIP_WINDOW] != 0);
+        if (s >= SLIP_WINDOW - 1 && in_window > worst_window) begin
+          worst_window = in_window;
+          worst_at = s - SLIP_WINDOW + 1;
+        end
+      end
+      if (best_run >= SLIP_RUN)
+        what = $sformatf(
+            "payload symbols %0d to %0d decided turned by %0d/%0d of a cycle",
+            best_end - best_run + 1,
+            best_end,
+            best_rot,
+            steps
+        );
+      else if (worst_window > SLIP_WINDOW / 4)
+        what = $sformatf(
+            "%0d of the %0d payload symbols from %0d decided wrong", worst_window, SLIP_WINDOW, worst_at
+        );
+      return what != "";
+    endfunction
+
     function void check_llrs(rec_item r, tx_burst b);
       int n = b.llr_count();
       int errs = 0;
       int first_half = 0;
       int second_half = 0;
+      bit slip;
+      string slip_what;
       if (r.llr.size() != n) begin
         error($sformatf(
               "carrier %0d seq %0d: %0d LLRs read, expected %0d", r.carrier, r.seq, r.llr.size(), n
@@ -669,6 +741,7 @@ package sd_tb_env_pkg;
       end
       // A cycle slip turns most of the rest of the payload wrong. It is told
       // from noise only where the channel alone gives few errors.
+      slip = slip_found(r, b, slip_what);
       if (second_half > n / 8 && n >= 64 && theory_ber(
               b.entry.modulation, b.esn0_db - 2.0
           ) < 0.01) begin
@@ -680,6 +753,10 @@ package sd_tb_env_pkg;
               second_half,
               n - n / 2
               ), "cycle slip");
+      end else if (slip) begin
+        slip_bursts++;
+        error($sformatf("carrier %0d seq %0d: %s, a cycle slip (%s)", r.carrier, r.seq, slip_what,
+                        neighbours(b)), "cycle slip");
       end else if (strict_bits && errs > allowed_bit_errors(b))
         error($sformatf(
               "carrier %0d seq %0d: %0d bit errors in %0d at Es/N0 %.1f dB, at most %0d allowed (%s)",
@@ -1033,5 +1110,129 @@ package sd_tb_env_pkg;
         if (enabled && top.rst_n === 1'b1) service();
       end
     endtask
+  endclass
+  // ---------------------------------------------------------------------------
+  // LANE TAP
+  // ---------------------------------------------------------------------------
+  // What one burst looked like at the unit ports inside its lane
+  class tap_burst;
+    int carrier;
+    int seq;
+    int s0 = -1;  // symbol number of the opening item after sd_mf
+    bit cold;
+    int peak_sym = -1;
+    int peak_mid;
+    longint t_det;
+    bit have_hdr;
+    real freq;  // cycles per symbol
+    real phase;  // cycles
+    real phase_payload;
+    real timing;  // symbols
+    int amplitude;
+    real snr_db;
+    int start_offset;
+    int llr_mant;
+    int llr_exp;
+    real est_re[int];  // sd_est output by symbol index
+    real est_im[int];
+    real trk_re[int];  // sd_trk output by symbol index
+    real trk_im[int];
+    int llr[$];  // sd_map output in order
+  endclass
+
+  // Filled by the tap module bound into every lane
+  class lane_tap;
+    static bit enabled;
+    static tap_burst bursts[int];
+    static int est_seq[16];
+    static int trk_seq[16];
+    static int map_seq[16];
+    static real mf_re[int];  // sd_mf output, key carrier * 131072 + 2 * symbol + mid
+    static real mf_im[int];
+    static int seam_sym[int];  // symbol number of the seam, key carrier * 65536 + ticket
+
+    static function tap_burst get(int carrier, int seq);
+      int key = carrier * 65536 + seq;
+      if (!bursts.exists(key)) begin
+        bursts[key] = new();
+        bursts[key].carrier = carrier;
+        bursts[key].seq = seq;
+      end
+      return bursts[key];
+    endfunction
+
+    static function bit has(int carrier, int seq);
+      return bursts.exists(carrier * 65536 + seq);
+    endfunction
+
+    static function void clear();
+      bursts.delete();
+      mf_re.delete();
+      mf_im.delete();
+      seam_sym.delete();
+    endfunction
+
+    static function void mf_sample(mf_item_t m);
+      int key = m.carrier * 131072 + 2 * m.sym + m.mid;
+      mf_re[key] = real'(m.data.re);
+      mf_im[key] = real'(m.data.im);
+      if (m.seam) seam_sym[m.carrier*65536+m.ticket] = m.sym;
+    endfunction
+
+    static function void opening(int carrier, int seq, int sym, bit cold);
+      tap_burst t = get(carrier, seq);
+      t.s0 = sym;
+      t.cold = cold;
+    endfunction
+
+    static function void detection(int carrier, int seq, int sym, int mid, longint now);
+      tap_burst t = get(carrier, seq);
+      t.peak_sym = sym;
+      t.peak_mid = mid;
+      t.t_det = now;
+    endfunction
+
+    static function void header(burst_hdr_t h);
+      tap_burst t = get(h.desc.carrier, h.desc.seq);
+      t.have_hdr = 1'b1;
+      t.freq = real'(h.freq) / 65536.0;
+      t.phase = real'(h.phase) / 65536.0;
+      t.phase_payload = real'(h.phase_payload) / 65536.0;
+      t.timing = real'(h.timing) / 32768.0;
+      t.amplitude = h.amplitude;
+      t.snr_db = real'(h.snr_db) / 256.0;
+      t.start_offset = h.start_offset;
+      t.llr_mant = h.llr_mant;
+      t.llr_exp = h.llr_exp;
+    endfunction
+
+    static function void est_symbol(sym_item_t s, burst_hdr_t h);
+      tap_burst t;
+      if (s.first) begin
+        est_seq[s.carrier] = h.desc.seq;
+        header(h);
+      end
+      if (s.dropped) return;
+      t = get(s.carrier, est_seq[s.carrier]);
+      t.est_re[s.index] = real'(s.data.re);
+      t.est_im[s.index] = real'(s.data.im);
+    endfunction
+
+    static function void trk_symbol(sym_item_t s, burst_hdr_t h);
+      tap_burst t;
+      if (s.first) trk_seq[s.carrier] = h.desc.seq;
+      if (s.dropped) return;
+      t = get(s.carrier, trk_seq[s.carrier]);
+      t.trk_re[s.index] = real'(s.data.re);
+      t.trk_im[s.index] = real'(s.data.im);
+    endfunction
+
+    static function void llrs(llr_item_t l, burst_hdr_t h);
+      tap_burst t;
+      if (l.first) map_seq[l.carrier] = h.desc.seq;
+      if (l.dropped) return;
+      t = get(l.carrier, map_seq[l.carrier]);
+      for (int i = 0; i < l.count; i++) t.llr.push_back(int'($signed(l.llr[6*i+:6])));
+    endfunction
   endclass
 endpackage

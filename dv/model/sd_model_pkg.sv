@@ -507,6 +507,7 @@ package sd_model_pkg;
     real f_off;  // cycles per symbol
     real phase0;  // cycles at the first UW symbol
     real walk_rate;  // extra cycles per symbol during the payload
+    real clock_ppm;  // symbol clock offset against the plan's period
     real esn0_db;
     real amp;  // ADC LSB, per complex sample
     real fc_norm;  // carrier frequency in cycles per clock
@@ -521,6 +522,11 @@ package sd_model_pkg;
 
     function int payload_symbols();
       return entry.length - uw_len;
+    endfunction
+
+    // Period of the sent symbol clock, clocks
+    function real sym_period();
+      return period * (1.0 + clock_ppm * 1.0e-6);
     endfunction
 
     function int llr_count();
@@ -548,8 +554,8 @@ package sd_model_pkg;
         end
       end
       t0 = t_s + (delta + tau) * period;
-      t_first = t0 - PULSE_SPAN * period;
-      t_last = t0 + (nsym - 1 + PULSE_SPAN) * period;
+      t_first = t0 - PULSE_SPAN * sym_period();
+      t_last = t0 + (nsym - 1 + PULSE_SPAN) * sym_period();
       fc_norm = (channel_centre_hz(carrier) + cfg.nco_hz()) / CLOCK_HZ;
       pulse = pulse_bank::get(cfg.rolloff);
     endfunction
@@ -562,7 +568,7 @@ package sd_model_pkg;
 
     // Complex envelope at time t, before the carrier
     function void envelope(input real t, output real re, output real im);
-      real u = (t - t0) / period;
+      real u = (t - t0) / sym_period();
       int  kmin = int'($ceil(u - PULSE_SPAN));
       int  kmax = int'($floor(u + PULSE_SPAN));
       real h;
@@ -606,6 +612,15 @@ package sd_model_pkg;
     longint last_t;
     int clipped;
     longint produced;
+    // Noise level steps, scale noise_step_scale[i] from noise_step_t[i] on
+    real noise_step_t[$];
+    real noise_step_scale[$];
+    real noise_scale = 1.0;
+    // Quantized samples kept for the model's matched filter
+    bit keep;
+    longint kept_t0 = -1;
+    shortint kept_i[$];
+    shortint kept_q[$];
 
     function new(real noise_sigma = 24.0);
       this.noise_sigma = noise_sigma;
@@ -628,7 +643,12 @@ package sd_model_pkg;
     endfunction
 
     function void sample_real(input longint t, output real re, output real im);
-      real sigma = noise_sigma * SQRT_HALF;
+      real sigma;
+      while (noise_step_t.size() > 0 && noise_step_t[0] <= real'(t)) begin
+        noise_scale = noise_step_scale.pop_front();
+        void'(noise_step_t.pop_front());
+      end
+      sigma = noise_sigma * noise_scale * SQRT_HALF;
       re = dc_re + sigma * gauss();
       im = dc_im + sigma * gauss();
       while (pending.size() > 0 && pending[0].t_first <= real'(t))
@@ -661,6 +681,15 @@ package sd_model_pkg;
       q_adc  = quant(im);
       last_t = t;
       produced++;
+      if (keep) begin
+        if (kept_t0 < 0 || t != kept_t0 + kept_i.size()) begin
+          kept_i.delete();
+          kept_q.delete();
+          kept_t0 = t;
+        end
+        kept_i.push_back(shortint'(i_adc));
+        kept_q.push_back(shortint'(q_adc));
+      end
     endfunction
   endclass
 
@@ -671,9 +700,10 @@ package sd_model_pkg;
   class ideal_demod;
     static function void symbol_at(input real sig_re[], input real sig_im[], input longint t_base,
                                    input tx_burst b, input int k, output real zr, output real zi);
-      real tk = b.t0 + k * b.period;
-      longint t_lo = longint'($ceil(tk - PULSE_SPAN * b.period));
-      longint t_hi = longint'($floor(tk + PULSE_SPAN * b.period));
+      real tp = b.sym_period();
+      real tk = b.t0 + k * tp;
+      longint t_lo = longint'($ceil(tk - PULSE_SPAN * tp));
+      longint t_hi = longint'($floor(tk + PULSE_SPAN * tp));
       real ar = 0.0;
       real ai = 0.0;
       real h;
@@ -687,15 +717,48 @@ package sd_model_pkg;
         xr = sig_re[t-t_base];
         xi = sig_im[t-t_base];
         ph = -TWO_PI *
-            (frac(b.fc_norm * real'(t)) + frac(b.phase_at((real'(t) - b.t0) / b.period)));
+            (frac(b.fc_norm * real'(t)) + frac(b.phase_at((real'(t) - b.t0) / tp)));
         rr = xr * $cos(ph) - xi * $sin(ph);
         ri = xr * $sin(ph) + xi * $cos(ph);
-        h = b.pulse.at((real'(t) - tk) / b.period);
+        h = b.pulse.at((real'(t) - tk) / tp);
         ar += rr * h;
         ai += ri * h;
       end
-      zr = ar / (b.period * b.amp);
-      zi = ai / (b.period * b.amp);
+      zr = ar / (tp * b.amp);
+      zi = ai / (tp * b.amp);
+    endfunction
+
+    // Symbol k of a burst from the samples kept by the signal generator, with
+    // the DC offset that the generator added taken out
+    static function void kept_symbol(input signal_gen s, input tx_burst b, input int k,
+                                     output real zr, output real zi);
+      kept_at(s, b, real'(k), zr, zi);
+    endfunction
+
+    // The same at any instant u, in symbols from the burst's first UW symbol
+    static function void kept_at(input signal_gen s, input tx_burst b, input real u,
+                                 output real zr, output real zi);
+      real tp = b.sym_period();
+      real tk = b.t0 + u * tp;
+      longint t_lo = longint'($ceil(tk - PULSE_SPAN * tp));
+      longint t_hi = longint'($floor(tk + PULSE_SPAN * tp));
+      real ar = 0.0;
+      real ai = 0.0;
+      real h;
+      real ph;
+      real xr;
+      real xi;
+      for (longint t = t_lo; t <= t_hi; t++) begin
+        if (t < s.kept_t0 || t - s.kept_t0 >= s.kept_i.size()) continue;
+        xr = real'(s.kept_i[t-s.kept_t0]) - s.dc_re;
+        xi = real'(s.kept_q[t-s.kept_t0]) - s.dc_im;
+        ph = -TWO_PI * (frac(b.fc_norm * real'(t)) + frac(b.phase_at((real'(t) - b.t0) / tp)));
+        h = b.pulse.at((real'(t) - tk) / tp);
+        ar += (xr * $cos(ph) - xi * $sin(ph)) * h;
+        ai += (xr * $sin(ph) + xi * $cos(ph)) * h;
+      end
+      zr = ar / (tp * b.amp);
+      zi = ai / (tp * b.amp);
     endfunction
 
     // Payload bit errors of a burst
@@ -1014,6 +1077,10 @@ package sd_model_pkg;
   // Per-burst channel draws within their limits
   class burst_knobs;
     real esn0_db = 20.0;  // nominal for weak carriers
+    bit late_edge = 1'b0;  // true start at S + A
+    bit force_frac = 1'b0;  // fractional part of the true start set to start_frac
+    real start_frac = 0.0;
+    real clock_ppm = 0.0;  // symbol clock offset, sign alternating per burst
     real strong_db = 10.0;  // extra on strong carriers
     int strong_mask = 0;  // carriers sent 10 dB stronger
     real gain_step_db = 2.0;  // uniform +- between bursts
@@ -1105,14 +1172,21 @@ package sd_model_pkg;
       real gain;
       b.present = !b.entry.no_signal;
       if (cap < lo) cap = lo;
-      if (prev != null) aligned = (prev.t0 + prev.nsym * prev.period - b.t_s) / p;
+      if (prev != null) aligned = (prev.t0 + prev.nsym * prev.sym_period() - b.t_s) / p;
       if (!b.present || aligned < lo - 4.0) begin
-        if (bk.edge_aperture) x = ($urandom_range(1, 0) && hi <= cap) ? hi : lo;
+        if (bk.late_edge) x = (hi <= cap) ? hi : cap;
+        else if (bk.edge_aperture) x = ($urandom_range(1, 0) && hi <= cap) ? hi : lo;
         else x = urange(lo, cap);
+        if (bk.force_frac && b.present) begin
+          x = $floor(x) + bk.start_frac;
+          if (x < lo) x += 1.0;
+          if (x > cap) x -= 1.0;
+        end
       end else begin
         int n_min = (lo - aligned > 0.0) ? int'($ceil(lo - aligned - 1.0e-9)) : 0;
         int n_max = int'($floor(cap - aligned + 1.0e-9));
-        if (n_min <= n_max && prev.period == p) x = aligned + irange(n_min, n_max);
+        if (n_min <= n_max && prev.period == p)
+          x = aligned + (bk.late_edge ? n_max : irange(n_min, n_max));
         else if (aligned <= cap) x = (aligned > lo) ? aligned : lo;
         else begin
           x = cap;
@@ -1131,6 +1205,7 @@ package sd_model_pkg;
           (($urandom_range(1, 0) ? 1.0 : -1.0) * bk.walk_cycles / b.payload_symbols()) : 0.0;
       gain = urange(-bk.gain_step_db, bk.gain_step_db);
       b.esn0_db = bk.esn0_db + gain + (bk.strong_mask[b.carrier] ? bk.strong_db : 0.0);
+      b.clock_ppm = (b.seq % 2 == 0) ? bk.clock_ppm : -bk.clock_ppm;
       // Es = amp^2 * period per symbol against N0 = sigma^2 per complex sample
       b.amp = $sqrt(undb(b.esn0_db) * bk.noise_sigma * bk.noise_sigma / p);
       b.build(uw_table[b.entry.uw]);

@@ -1,12 +1,670 @@
 // Top-level tests of the carrier lanes.
 class lane_tests extends top_tests;
+  localparam int unsigned FE_CTRL_RESET = 32'h0000_0c08;
+
   function new(top_env env, string name);
     super.new(env, name);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // RUNS
+  // ---------------------------------------------------------------------------
+  // Front end back at its reset value after the common setup
+  task automatic program_lane();
+    int unsigned v;
+    env.program_common();
+    env.apb.wr(REG_FE_CTRL, FE_CTRL_RESET);
+    env.apb.rd(REG_FE_CTRL, v);
+    if (v != FE_CTRL_RESET) env.error($sformatf("FE_CTRL 0x%08x", v));
+  endtask
+
+  // One bank over a number of superframes, fully checked
+  task automatic bank_run(plan_bank b, int n_frames);
+    int first = env.mon.items.size();
+    int d;
+    int m;
+    int x;
+    program_lane();
+    env.start_plan(b, n_frames);
+    $display("plan: %0d entries, %0d tickets expected over %0d superframes", b.entries.size(),
+             env.pred.total_expected(), n_frames);
+    env.stop_at_frame(n_frames);
+    env.wait_idle();
+    env.sb.final_check(1'b1);
+    env.record_counts(first, d, m, x);
+    env.check_counters(d, m, x);
+  endtask
+
+  task automatic knob_run(plan_knobs k, int n_frames);
+    plan_gen g = new(k, env.sf_len);
+    plan_bank b = g.make(env.uw);
+    bank_run(b, n_frames);
+  endtask
+
+  function plan_knobs carriers(int list[$]);
+    plan_knobs k = new();
+    k.carriers = list;
+    return k;
+  endfunction
+
+  // Detected bursts with signal of the epoch, in record order
+  function void detected(int from, output rec_item r[$], output tx_burst t[$]);
+    r.delete();
+    t.delete();
+    for (int i = from; i < env.mon.items.size(); i++) begin
+      rec_item item = env.mon.items[i];
+      exp_record x;
+      if (item.status != 0 || !carrier_valid(item.carrier)) continue;
+      if (item.seq >= env.pred.expected[item.carrier].size()) continue;
+      x = env.pred.expected[item.carrier][item.seq];
+      if (x.burst == null || !x.burst.present) continue;
+      r.push_back(item);
+      t.push_back(x.burst);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CARRIER 0 AT 0 HZ
+  // ---------------------------------------------------------------------------
+  // Carrier 0 alone and between its neighbours 1 and 15 (10 dB up), at
+  // 200 ksym/s and 3.2 Msym/s, zero frequency offset, DC offset on the ADC
+  task automatic carrier0();
+    real periods[2] = '{320.0, 20.0};
+    for (int with_neighbours = 0; with_neighbours < 2; with_neighbours++) begin
+      foreach (periods[p]) begin
+        plan_knobs k = with_neighbours ? carriers('{0, 1, 15}) : carriers('{0});
+        int errors_before = env.sb.errors;
+        k.periods = '{periods[p]};
+        k.nco_zero_even = 1'b1;
+        k.len_min = 96;
+        k.len_max = (periods[p] > 100.0) ? 200 : 400;
+        k.max_bursts = (periods[p] > 100.0) ? 4 : 16;
+        k.b2b_percent = 30;
+        k.load = 0.5;
+        env.sf_len = 262144;
+        env.bk.f_off_max = 0.0;
+        env.bk.strong_mask = with_neighbours ? 16'h8002 : 0;
+        env.sig.dc_re = 0.03 * 2048.0;
+        env.sig.dc_im = -0.025 * 2048.0;
+        env.mem.aw_stall = 10;
+        env.mem.w_stall = 10;
+        env.mem.b_stall = 10;
+        env.reset(8, 1'b1);
+        $display("carrier 0 %s at %.1f clocks per symbol, DC %.1f %.1f LSB",
+                 with_neighbours ? "beside carriers 1 and 15" : "alone", periods[p], env.sig.dc_re,
+                 env.sig.dc_im);
+        knob_run(k, 1);
+        carrier0_report(with_neighbours, periods[p], env.sb.errors - errors_before);
+      end
+    end
+  endtask
+
+  function void carrier0_report(bit with_neighbours, real period, int errors);
+    int  n = 0;
+    real worst = 0.0;
+    foreach (env.mon.items[i]) begin
+      rec_item r = env.mon.items[i];
+      exp_record x;
+      if (r.carrier != 0 || r.status != 0 || r.seq >= env.pred.expected[0].size()) continue;
+      x = env.pred.expected[0][r.seq];
+      if (x.burst == null || !x.burst.present || x.burst.period != period) continue;
+      n++;
+      if (fabs(r.snr_db - x.burst.esn0_db) > fabs(worst)) worst = r.snr_db - x.burst.esn0_db;
+    end
+    $display("carrier 0 %s at %.0f clocks per symbol: %0d bursts detected, worst Es/N0 error %.2f dB, %0d scoreboard errors in this run",
+             with_neighbours ? "with neighbours" : "alone", period, n, worst, errors);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // OPENING SYMBOL OF A DETECTION
+  // ---------------------------------------------------------------------------
+  // One carrier per lane at 3.2 Msym/s. Back-to-back 64-symbol bursts at
+  // A = 16 with every UW at the late edge, then short bursts at random
+  // positions with small gaps.
+  task automatic opening();
+    for (int run = 0; run < 2; run++) begin
+      plan_knobs k = carriers('{3, 12});
+      k.periods = '{20.0};
+      k.rolloff = 0;
+      k.uw_len_code = 0;
+      k.ap_min = 16;
+      k.ap_max = 16;
+      if (run == 0) begin
+        k.len_min = 64;
+        k.len_max = 64;
+        k.b2b_percent = 100;
+        k.load = 0.95;
+        k.max_bursts = 40;
+      end else begin
+        k.len_min = 64;
+        k.len_max = 100;
+        k.b2b_percent = 50;
+        k.load = 0.6;
+        k.max_bursts = 30;
+      end
+      env.sf_len = 65536;
+      env.bk.late_edge = (run == 0);
+      env.bk.strong_mask = 0;
+      env.mem.aw_stall = 10;
+      env.mem.w_stall = 10;
+      env.mem.b_stall = 10;
+      env.reset(8, 1'b1);
+      lane_tap::clear();
+      lane_tap::enabled = 1'b1;
+      $display("%s", (run == 0) ? "back-to-back 64-symbol bursts, UW at the late edge" :
+                                  "short bursts at random positions");
+      knob_run(k, 1);
+      opening_report();
+    end
+  endtask
+
+  // Detection instants against the UW ends, from the tap
+  function void opening_report();
+    int  n = 0;
+    real late_max = -1.0e9;
+    int  outstanding_max = 0;
+    for (int c = 0; c < 16; c++) begin
+      foreach (env.pred.expected[c][i]) begin
+        tx_burst b = env.pred.expected[c][i].burst;
+        tap_burst t;
+        real late;
+        int open_before = 0;
+        if (b == null || !b.present || !lane_tap::has(c, i)) continue;
+        t = lane_tap::get(c, i);
+        if (t.peak_sym < 0) continue;
+        late = (real'(t.t_det) - (b.t0 + b.uw_len * b.period)) / b.period;
+        if (late > late_max) late_max = late;
+        foreach (env.pred.expected[c][j]) begin
+          tx_burst o = env.pred.expected[c][j].burst;
+          if (o != null && j >= i && o.t_open < real'(t.t_det)) open_before++;
+        end
+        if (open_before > outstanding_max) outstanding_max = open_before;
+        n++;
+      end
+    end
+    $display("%0d detections, at most %.1f symbols after the UW end, up to %0d bursts of the carrier open at a detection",
+             n, late_max, outstanding_max);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // GARDNER LOOP OVER LEVELS
+  // ---------------------------------------------------------------------------
+  // One carrier at 3.2 Msym/s, 4,096-symbol QPSK bursts at levels from
+  // -10 dB to +10 dB with the noise scaled alike (Es/N0 10.01 dB), the symbol
+  // clock 100 ppm off the plan's period, random fractional timing
+  task automatic gardner_level();
+    real levels[5] = '{-10.0, -5.0, 0.0, 5.0, 10.0};
+    int c = 5;
+    int bursts = (frames > 0) ? frames : 10;
+    plan_bank b = new();
+    real bound = qpsk_ber(6.5);
+    real measured;
+    int n = 0;
+    b.cfg[c].enable = 1'b1;
+    b.cfg[c].set_period(20.0);
+    b.cfg[c].rolloff = 0;
+    b.cfg[c].set_nco_hz(0.0);
+    for (int i = 0; i < bursts; i++) b.add(mk(c, 120 + i * (4096 + 600), 4096, 1, 2, irange(0, 16)));
+    b.build();
+    env.sf_len = 65536 * ((120 + bursts * 4696) * 20 / 65536 + 2);
+    env.bk.esn0_db = 7.0 + db(2.0);
+    env.bk.gain_step_db = 0.0;
+    env.bk.strong_mask = 0;
+    env.bk.clock_ppm = 100.0;
+    env.sb.strict_bits = 1'b0;
+    env.mem.aw_stall = 10;
+    env.mem.w_stall = 10;
+    env.mem.b_stall = 10;
+    env.reset(8, 1'b1);
+    program_lane();
+    env.start_plan(b, 1);
+    // Levels per burst, the noise following from the opening's fill on
+    foreach (env.pred.expected[c][i]) begin
+      tx_burst t = env.pred.expected[c][i].burst;
+      real level = levels[i%5];
+      if (t == null) continue;
+      t.amp *= 10.0 ** (level / 20.0);
+      env.sig.noise_step_t.push_back(t.t_open - 40.0 * t.period);
+      env.sig.noise_step_scale.push_back(10.0 ** (level / 20.0));
+      $display("burst %0d: level %.0f dB, symbol clock %.0f ppm, start %.2f symbols", i, level,
+               t.clock_ppm, t.delta + t.tau);
+    end
+    env.stop_at_frame(1);
+    env.wait_idle();
+    env.sb.final_check(1'b1);
+    begin
+      int d;
+      int m;
+      int x;
+      env.record_counts(0, d, m, x);
+      env.check_counters(d, m, x);
+      n = d;
+    end
+    measured = (env.sb.bits_measured > 0) ? real'(env.sb.errors_measured) / env.sb.bits_measured : 1.0;
+    $display("Gardner over levels: %0d errors in %0d bits, %0d bursts detected, %0d checked for slips, %0d slips",
+             env.sb.errors_measured, env.sb.bits_measured, n, env.sb.slip_checked,
+             env.sb.slip_bursts);
+    env.figure("top_gardner_level_ber_qpsk_ebn0_7db", measured, $sformatf("%.3e", bound));
+    env.figure("top_gardner_level_slips", env.sb.slip_bursts, "0");
+    if (n != bursts) env.error($sformatf("%0d of %0d bursts detected", n, bursts));
+    if (env.sb.slip_checked != n) env.error("slip check not applied to every burst");
+    if (measured > bound) env.error($sformatf("BER %.3e above %.3e", measured, bound));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RESIDUAL PHASE THROUGH THE CHAIN
+  // ---------------------------------------------------------------------------
+  // QPSK at Es/N0 10 dB, 512-symbol payloads. Each sd_trk output symbol is
+  // compared with the model's matched filter output at the true timing,
+  // frequency and phase from the same ADC samples, which is the sent symbol
+  // plus the same noise, so the angle between the two is the chain's phase
+  // error without the noise's own angle.
+  task automatic trk_phase();
+    plan_knobs k = all_carriers();
+    rec_item r[$];
+    tx_burst t[$];
+    real sum_trk = 0.0;
+    real sum_sent = 0.0;
+    real sum_noise = 0.0;
+    real peak = 0.0;
+    longint n = 0;
+    int missing = 0;
+    real rms;
+    real uw_rms;
+    k.periods = '{32.0, 64.0};
+    k.modulation = 1;
+    k.uw_len_code = 2;
+    k.len_min = 576;
+    k.len_max = 576;
+    k.max_bursts = 3;
+    k.nco_random = 1'b0;
+    env.bk.esn0_db = 10.0;
+    env.bk.gain_step_db = 0.0;
+    env.bk.strong_mask = 0;
+    env.sb.strict_bits = 1'b0;
+    env.reset(8, 1'b1);
+    lane_tap::clear();
+    lane_tap::enabled = 1'b1;
+    env.sig.keep = 1'b1;
+    knob_run(k, (frames > 0) ? frames : 2);
+    detected(0, r, t);
+    foreach (r[i]) begin
+      tap_burst tb;
+      if (!lane_tap::has(r[i].carrier, r[i].seq)) begin
+        missing++;
+        continue;
+      end
+      tb = lane_tap::get(r[i].carrier, r[i].seq);
+      for (int s = t[i].uw_len; s < t[i].nsym; s++) begin
+        real yr;
+        real yi;
+        real e;
+        if (!tb.trk_re.exists(s)) begin
+          missing++;
+          break;
+        end
+        ideal_demod::kept_symbol(env.sig, t[i], s, yr, yi);
+        e = $atan2(tb.trk_im[s] * yr - tb.trk_re[s] * yi, tb.trk_re[s] * yr + tb.trk_im[s] * yi);
+        sum_trk += e * e;
+        if (fabs(e) > peak) peak = fabs(e);
+        e = $atan2(tb.trk_im[s] * t[i].sym_re[s] - tb.trk_re[s] * t[i].sym_im[s],
+                   tb.trk_re[s] * t[i].sym_re[s] + tb.trk_im[s] * t[i].sym_im[s]);
+        sum_sent += e * e;
+        e = $atan2(yi * t[i].sym_re[s] - yr * t[i].sym_im[s],
+                   yr * t[i].sym_re[s] + yi * t[i].sym_im[s]);
+        sum_noise += e * e;
+        n++;
+      end
+    end
+    rms = (n > 0) ? $sqrt(sum_trk / n) * 180.0 / PI : 999.0;
+    uw_rms = uw_phase_rms();
+    $display("sd_trk output: %0d symbols of %0d bursts, %0d bursts without a full tap", n, r.size(),
+             missing);
+    $display("angle to the sent symbol %.2f degrees RMS, of which the noise alone %.2f; peak phase error %.1f degrees",
+             $sqrt(sum_sent / ((n > 0) ? n : 1)) * 180.0 / PI,
+             $sqrt(sum_noise / ((n > 0) ? n : 1)) * 180.0 / PI, peak * 180.0 / PI);
+    env.figure("top_trk_phase_rms_deg_esn0_10db", rms, "<=3");
+    env.figure("top_trk_phase_uw_rms_deg_esn0_10db", uw_rms, "<=3");
+    if (missing > 0) env.error($sformatf("%0d bursts without their sd_trk symbols", missing));
+    if (n < 20000) env.error($sformatf("only %0d symbols measured", n));
+    if (rms > 3.0) env.error($sformatf("residual phase error %.2f degrees RMS", rms));
+  endtask
+
+  // Phase of the UW estimate at the UW centre against the sent phase, after
+  // each carrier's constant, as top_phase measures it
+  function real uw_phase_rms();
+    real sum = 0.0;
+    int  n = 0;
+    for (int c = 0; c < 16; c++) begin
+      real sc = 0.0;
+      real ss = 0.0;
+      real constant;
+      foreach (env.mon.items[i]) begin
+        rec_item r = env.mon.items[i];
+        exp_record x;
+        if (r.carrier != c || r.status != 0) continue;
+        x = env.pred.expected[c][r.seq];
+        sc += $cos(TWO_PI * (r.phase - x.burst.phase0));
+        ss += $sin(TWO_PI * (r.phase - x.burst.phase0));
+      end
+      constant = $atan2(ss, sc) / TWO_PI;
+      foreach (env.mon.items[i]) begin
+        rec_item r = env.mon.items[i];
+        exp_record x;
+        real centre;
+        real err;
+        if (r.carrier != c || r.status != 0) continue;
+        x = env.pred.expected[c][r.seq];
+        centre = (x.burst.uw_len - 1) / 2.0;
+        err = wrap_half(r.phase + r.freq * centre - constant - x.burst.phase_at(centre));
+        sum += (err * 360.0) ** 2;
+        n++;
+      end
+    end
+    return (n > 0) ? $sqrt(sum / n) : 999.0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TARGETS THROUGH THE HALFBAND CASCADE
+  // ---------------------------------------------------------------------------
+  // BER target as top_ber measures it, at 0.8 Msym/s (d = 2) or 0.2 Msym/s (d = 4)
+  task automatic ber_rate(real period, int sf_len, int n_frames);
+    plan_knobs k = all_carriers();
+    real measured;
+    real bound = qpsk_ber(6.5);
+    string tag = $sformatf("d%0d", decim_of_period(int'(period * 65536.0)));
+    k.periods = '{period};
+    k.modulation = 1;
+    k.uw_len_code = 2;
+    k.len_min = 576;
+    k.len_max = 576;
+    k.max_bursts = 8;
+    k.b2b_percent = 60;
+    k.load = 0.85;
+    env.sf_len = sf_len;
+    env.bk.esn0_db = 7.0 + db(2.0);
+    env.bk.gain_step_db = 0.0;
+    env.bk.strong_mask = 16'h5555;  // even carriers 10 dB up, odd ones measured
+    env.sb.measure_mask = 16'haaaa;
+    env.sb.strict_bits = 1'b0;
+    env.mem.aw_stall = 10;
+    env.mem.w_stall = 10;
+    env.mem.b_stall = 10;
+    env.reset(8, 1'b1);
+    knob_run(k, (frames > 0) ? frames : n_frames);
+    measured = (env.sb.bits_measured > 0) ? real'(env.sb.errors_measured) / env.sb.bits_measured : 1.0;
+    $display("BER at Eb/N0 7 dB, %.1f clocks per symbol: %0d errors in %0d bits, theory at 7 dB %.3e",
+             period, env.sb.errors_measured, env.sb.bits_measured, qpsk_ber(7.0));
+    env.figure($sformatf("top_ber_%s_qpsk_ebn0_7db", tag), measured, $sformatf("%.3e", bound));
+    env.figure($sformatf("top_ber_%s_bits", tag), env.sb.bits_measured, ">=50000");
+    if (env.sb.bits_measured < 50000) env.error("fewer than 50,000 bits measured");
+    if (measured > bound) env.error($sformatf("BER %.3e above %.3e", measured, bound));
+  endtask
+
+  // Detection target as top_detect measures it, at 0.2 Msym/s (d = 4)
+  task automatic detect_rate(real period, int n_frames);
+    plan_knobs k = all_carriers();
+    real pd;
+    string tag = $sformatf("d%0d", decim_of_period(int'(period * 65536.0)));
+    k.periods = '{period};
+    k.rolloff = 0;
+    k.uw_len_code = 2;
+    k.len_min = 96;
+    k.len_max = 96;
+    k.max_bursts = 60;
+    k.b2b_percent = 100;
+    k.load = 0.95;
+    k.ap_min = 16;
+    k.ap_max = 16;
+    k.no_signal_percent = 60;
+    env.sf_len = 65536 * 32;
+    env.bk.esn0_db = 2.0;
+    env.bk.gain_step_db = 0.0;
+    env.bk.strong_mask = 0;
+    env.sb.strict_bits = 1'b0;
+    env.sb.check_est = 1'b0;
+    env.reset(8, 1'b1);
+    begin
+      plan_gen g = new(k, env.sf_len);
+      plan_bank b = g.make(env.uw);
+      int n = (frames > 0) ? frames : n_frames;
+      program_lane();
+      env.start_plan(b, n);
+      // Signal or noise decides the outcome statistically here
+      for (int c = 0; c < 16; c++) begin
+        foreach (env.pred.expected[c][i]) begin
+          if (env.pred.expected[c][i].allowed == OK_DETECTED || env.pred.expected[c][i].allowed == OK_MISSED)
+            env.pred.expected[c][i].allowed = OK_DETECTED | OK_MISSED;
+        end
+      end
+      $display("plan: %0d entries, %0d tickets over %0d superframes", b.entries.size(),
+               env.pred.total_expected(), n);
+      env.stop_at_frame(n);
+      env.wait_idle(4000000);
+      env.sb.final_check(1'b1);
+    end
+    pd = (env.sb.n_present > 0) ? real'(env.sb.n_detected_present) / env.sb.n_present : 0.0;
+    $display("detected %0d of %0d bursts; %0d false detections in %0d noise-only apertures",
+             env.sb.n_detected_present, env.sb.n_present, env.sb.n_false, env.sb.n_noise);
+    env.figure($sformatf("top_detect_%s_pd_esn0_2db", tag), pd, ">=0.99");
+    env.figure($sformatf("top_detect_%s_bursts", tag), env.sb.n_present, "-");
+    env.figure($sformatf("top_detect_%s_false", tag),
+               env.sb.n_false * 2000.0 / ((env.sb.n_noise > 0) ? env.sb.n_noise : 1),
+               "<=2_per_2000");
+    env.figure($sformatf("top_detect_%s_noise_apertures", tag), env.sb.n_noise, ">=2000");
+    if (pd < 0.99) env.error($sformatf("detection probability %.4f", pd));
+    if (env.sb.n_false * 2000.0 > 2.0 * env.sb.n_noise)
+      env.error($sformatf("%0d false detections in %0d apertures", env.sb.n_false, env.sb.n_noise));
+    if (env.sb.n_noise < 2000)
+      env.error($sformatf("only %0d noise-only apertures, 2,000 needed", env.sb.n_noise));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIAGNOSIS AT THE UNIT BOUNDARIES
+  // ---------------------------------------------------------------------------
+  // Every payload symbol of a burst at each boundary, against the model: the
+  // model's matched filter at the true timing, frequency and phase, sd_est's
+  // output derotated by its own estimates, sd_trk's output, and sd_map's
+  // LLRs against the max-log values of sd_trk's output
+  function void diagnose(int c, int seq, bit all_symbols = 1'b0);
+    exp_record x = env.pred.expected[c][seq];
+    tx_burst b = x.burst;
+    tap_burst t;
+    int nb;
+    if (b == null || !lane_tap::has(c, seq)) begin
+      $display("DIAG carrier %0d seq %0d: nothing tapped", c, seq);
+      return;
+    end
+    t = lane_tap::get(c, seq);
+    nb = bits_per_symbol(b.entry.modulation);
+    $display("DIAG carrier %0d seq %0d: %s", c, seq, env.sb.neighbours(b));
+    $display("DIAG   opening s0 %0d cold %0d, peak symbol %0d phase %0d, start offset %0d, sent start %.3f",
+             t.s0, t.cold, t.peak_sym, t.peak_mid, t.start_offset, b.delta + b.tau);
+    $display("DIAG   estimates: freq %.5f (sent %.5f), timing %.4f (sent tau %.4f), Es/N0 %.2f (sent %.2f), amplitude %0d, llr %0d * 2^-%0d",
+             t.freq, b.f_off, t.timing, b.tau, t.snr_db, b.esn0_db, t.amplitude, t.llr_mant,
+             t.llr_exp);
+    seam_report(b, t);
+    for (int s = b.uw_len; s < b.nsym; s++) begin
+      real yr;
+      real yi;
+      real e_model;
+      real e_est = 0.0;
+      real e_trk = 0.0;
+      real ph;
+      int  model_bits[3];
+      int  trk_bits[3];
+      int  llr_bits[3];
+      int  sent_bits[3];
+      string llr_text = "";
+      bit  show;
+      int  k = (s - b.uw_len) * nb;
+      ideal_demod::kept_symbol(env.sig, b, s, yr, yi);
+      decide(b.entry.modulation, s, yr, yi, model_bits[0], model_bits[1], model_bits[2]);
+      e_model = $atan2(yi * b.sym_re[s] - yr * b.sym_im[s], yr * b.sym_re[s] + yi * b.sym_im[s]);
+      if (t.est_re.exists(s)) begin
+        real zr;
+        real zi;
+        ph = -TWO_PI * (t.phase_payload + t.freq * (s - b.uw_len));
+        zr = t.est_re[s] * $cos(ph) - t.est_im[s] * $sin(ph);
+        zi = t.est_re[s] * $sin(ph) + t.est_im[s] * $cos(ph);
+        e_est = $atan2(zi * b.sym_re[s] - zr * b.sym_im[s], zr * b.sym_re[s] + zi * b.sym_im[s]);
+      end
+      trk_bits = '{-1, -1, -1};
+      // pi/2-BPSK leaves sd_trk rotated back by s quarter turns
+      if (t.trk_re.exists(s)) begin
+        int  q = (b.entry.modulation == 0) ? s % 4 : 0;
+        real cr = $cos(PI / 2.0 * q);
+        real sr = $sin(PI / 2.0 * q);
+        real zr = t.trk_re[s] * cr - t.trk_im[s] * sr;
+        real zi = t.trk_re[s] * sr + t.trk_im[s] * cr;
+        e_trk = $atan2(zi * b.sym_re[s] - zr * b.sym_im[s], zr * b.sym_re[s] + zi * b.sym_im[s]);
+        decide(b.entry.modulation, s, zr, zi, trk_bits[0], trk_bits[1], trk_bits[2]);
+      end
+      show = all_symbols;
+      for (int j = 0; j < 3; j++) begin
+        sent_bits[j] = (j < nb) ? b.bits[k+j] : 0;
+        llr_bits[j]  = -1;
+        if (j < nb && k + j < t.llr.size()) begin
+          llr_bits[j] = (t.llr[k+j] < 0) ? 1 : 0;
+          llr_text = {llr_text, $sformatf(" %0d", t.llr[k+j])};
+        end
+        if (j < nb && (llr_bits[j] != sent_bits[j] || trk_bits[j] != sent_bits[j] ||
+                       model_bits[j] != sent_bits[j]))
+          show = 1'b1;
+      end
+      if (show)
+        $display("DIAG   symbol %0d: model %.1f deg, sd_est %.1f deg, sd_trk %.1f deg (%.0f %.0f), LLRs%s; bits sent %0d%0d%0d model %0d%0d%0d sd_trk %0d%0d%0d sd_map %0d%0d%0d",
+                 s, e_model * 180.0 / PI, e_est * 180.0 / PI, e_trk * 180.0 / PI,
+                 t.trk_re.exists(s) ? t.trk_re[s] : 0.0, t.trk_re.exists(s) ? t.trk_im[s] : 0.0,
+                 llr_text, sent_bits[0], sent_bits[1], sent_bits[2], model_bits[0], model_bits[1],
+                 model_bits[2], trk_bits[0], trk_bits[1], trk_bits[2], llr_bits[0], llr_bits[1],
+                 llr_bits[2]);
+    end
+  endfunction
+
+  // sd_mf samples around the seam against the model's matched filter on the
+  // grid before the correction (true position n - u0 - tau) and after it
+  // (n - u0), normalized by sd_est's amplitude and phase estimates
+  function void seam_report(tx_burst b, tap_burst t);
+    int u0;
+    int seam = -1;
+    int key = b.carrier * 65536 + t.seq;
+    // u0 as sd_est takes it: the on-time symbol nearest the UW start
+    u0 = int'($floor((2.0 * (t.peak_sym - b.uw_len + 1) + t.peak_mid) / 2.0 - t.timing + 0.5));
+    if (lane_tap::seam_sym.exists(key)) seam = lane_tap::seam_sym[key];
+    $display("DIAG   u0 %0d, seam at symbol %0d (payload index %0d), timing %.4f", u0, seam,
+             seam - u0, t.timing);
+    // Instant that the seam sample matches best
+    if (seam >= 0 && lane_tap::mf_re.exists(b.carrier * 131072 + 2 * seam)) begin
+      int  k = b.carrier * 131072 + 2 * seam;
+      real best = 1.0e9;
+      real best_u = 0.0;
+      real pos = seam - u0;
+      real ph = -TWO_PI * (t.phase + t.freq * pos);
+      real zr = (lane_tap::mf_re[k] * $cos(ph) - lane_tap::mf_im[k] * $sin(ph)) / t.amplitude;
+      real zi = (lane_tap::mf_re[k] * $sin(ph) + lane_tap::mf_im[k] * $cos(ph)) / t.amplitude;
+      for (real u = pos - 1.0; u <= pos + 1.0; u += 0.01) begin
+        real mr;
+        real mi;
+        ideal_demod::kept_at(env.sig, b, u, mr, mi);
+        if ((zr - mr) ** 2 + (zi - mi) ** 2 < best) begin
+          best = (zr - mr) ** 2 + (zi - mi) ** 2;
+          best_u = u;
+        end
+      end
+      $display("DIAG   seam sample fits the model best at %.2f symbols, distance %.3f; corrected instant %.2f, previous strobe %.2f",
+               best_u, $sqrt(best), pos, pos - 0.5 - t.timing);
+    end
+    for (int n = u0 + b.uw_len - 4; n < u0 + b.uw_len + 12; n++) begin
+      for (int mid = 0; mid < 2; mid++) begin
+        int  k = b.carrier * 131072 + 2 * n + mid;
+        real pos = n - u0 + 0.5 * mid;
+        real ph;
+        real zr;
+        real zi;
+        real pre_r;
+        real pre_i;
+        real post_r;
+        real post_i;
+        if (!lane_tap::mf_re.exists(k)) continue;
+        ph = -TWO_PI * (t.phase + t.freq * pos);
+        zr = (lane_tap::mf_re[k] * $cos(ph) - lane_tap::mf_im[k] * $sin(ph)) / t.amplitude;
+        zi = (lane_tap::mf_re[k] * $sin(ph) + lane_tap::mf_im[k] * $cos(ph)) / t.amplitude;
+        ideal_demod::kept_at(env.sig, b, pos - t.timing, pre_r, pre_i);
+        ideal_demod::kept_at(env.sig, b, pos, post_r, post_i);
+        $display("DIAG   sd_mf %0d%s%s: (%.3f %.3f), model before the seam (%.3f %.3f) distance %.3f, after (%.3f %.3f) distance %.3f",
+                 n, mid ? " mid" : " on ", (n == seam && !mid) ? " seam" : "     ", zr, zi, pre_r,
+                 pre_i, $sqrt((zr - pre_r) ** 2 + (zi - pre_i) ** 2), post_r, post_i,
+                 $sqrt((zr - post_r) ** 2 + (zi - post_i) ** 2));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SEAM AFTER A LARGE NEGATIVE STEP
+  // ---------------------------------------------------------------------------
+  // The top_plan_switch case reduced: 8PSK at Es/N0 20 dB, one carrier per
+  // lane at 1 Msym/s, cold openings, true starts a fraction of -0.42 symbols
+  // off the opening grid so that the timing correction is a negative step of
+  // about 0.4 symbols
+  task automatic seam();
+    plan_bank b = new();
+    int list[2] = '{4, 15};
+    int bursts = (frames > 0) ? frames : 16;
+    foreach (list[i]) begin
+      int c = list[i];
+      b.cfg[c].enable = 1'b1;
+      b.cfg[c].set_period(64.0);
+      b.cfg[c].rolloff = 1;
+      b.cfg[c].set_nco_hz(0.0);
+      for (int j = 0; j < bursts; j++) b.add(mk(c, 60 + j * 650, 246, 2, 0, 10));
+    end
+    b.build();
+    env.sf_len = 65536 * ((60 + bursts * 650) * 64 / 65536 + 2);
+    env.bk.esn0_db = 20.0;
+    env.bk.gain_step_db = 0.0;
+    env.bk.strong_mask = 0;
+    env.bk.force_frac = 1'b1;
+    env.bk.start_frac = 0.58;
+    env.reset(8, 1'b1);
+    lane_tap::clear();
+    lane_tap::enabled = 1'b1;
+    env.sig.keep = 1'b1;
+    bank_run(b, 1);
+    diagnose_errors();
+  endtask
+
+  // Bursts of the last run whose LLR signs differ from the sent bits
+  function void diagnose_errors();
+    foreach (env.mon.items[i]) begin
+      rec_item r = env.mon.items[i];
+      exp_record x;
+      int errs = 0;
+      if (r.status != 0 || !carrier_valid(r.carrier) || r.seq >= env.pred.expected[r.carrier].size())
+        continue;
+      x = env.pred.expected[r.carrier][r.seq];
+      if (x.burst == null || !x.burst.present || r.llr.size() != x.burst.llr_count()) continue;
+      foreach (r.llr[j]) if (r.llr[j] == 0 || (r.llr[j] < 0) != x.burst.bits[j]) errs++;
+      if (errs > 0) diagnose(r.carrier, r.seq);
+    end
+  endfunction
+
   virtual task automatic run();
+    if ($test$plusargs("tap")) begin
+      lane_tap::enabled = 1'b1;
+      env.sig.keep = 1'b1;
+    end
     case (name)
+      "carrier0": carrier0();
+      "opening": opening();
+      "gardner_level": gardner_level();
+      "trk_phase": trk_phase();
+      "seam": seam();
+      "ber_d2": ber_rate(80.0, 262144, 2);
+      "ber_d4": ber_rate(320.0, 524288, 4);
+      "detect_d4": detect_rate(320.0, 3);
       default: super.run();
     endcase
+    if ($test$plusargs("tap")) diagnose_errors();
   endtask
 endclass

@@ -1,0 +1,51 @@
+// Passive tap on the unit boundaries inside a lane, bound into sd_lane.
+module sd_top_lane_tap
+  import sd_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input mf_item_t    mf_item,
+    input burst_desc_t mf_desc,
+    input detection_t  det,
+    input sym_item_t   est_sym,
+    input burst_hdr_t  est_hdr,
+    input sym_item_t   trk_sym,
+    input burst_hdr_t  trk_hdr,
+    input llr_item_t   llr,
+    input burst_hdr_t  llr_hdr
+);
+  import sd_tb_env_pkg::lane_tap;
+
+  longint now;  // time base, counted as the block counts it
+
+  always @(posedge clk) begin
+    if (!rst_n) now <= 0;
+    else now <= now + 1;
+  end
+
+  always @(posedge clk) begin
+    if (lane_tap::enabled) begin
+      if (mf_item.valid) lane_tap::mf_sample(mf_item);
+      if (mf_item.valid && mf_item.open)
+        lane_tap::opening(mf_item.carrier, mf_desc.seq, mf_item.sym, mf_item.cold);
+      if (det.valid) lane_tap::detection(det.desc.carrier, det.desc.seq, det.peak_sym, det.peak_mid, now);
+      if (est_sym.valid) lane_tap::est_symbol(est_sym, est_hdr);
+      if (trk_sym.valid) lane_tap::trk_symbol(trk_sym, trk_hdr);
+      if (llr.valid) lane_tap::llrs(llr, llr_hdr);
+    end
+  end
+endmodule
+
+bind sd_lane sd_top_lane_tap u_lane_tap (
+    .clk    (i_clk),
+    .rst_n  (i_rst_n),
+    .mf_item(mf_item),
+    .mf_desc(mf_desc),
+    .det    (det),
+    .est_sym(est_sym),
+    .est_hdr(est_hdr),
+    .trk_sym(trk_sym),
+    .trk_hdr(trk_hdr),
+    .llr    (o_llr),
+    .llr_hdr(o_hdr)
+);
