@@ -118,18 +118,20 @@ class lane_tests extends top_tests;
   // ---------------------------------------------------------------------------
   // OPENING SYMBOL OF A DETECTION
   // ---------------------------------------------------------------------------
-  // One carrier per lane at 3.2 Msym/s. Back-to-back 64-symbol bursts at
-  // A = 16 with every UW at the late edge, then short bursts at random
-  // positions with small gaps.
+  // One carrier per lane at 3.2 Msym/s with back-to-back 64-symbol bursts at
+  // A = 16 and every UW at the late edge. Then the same on every carrier
+  // (3.2 and 2 Msym/s in turn), and short bursts at random positions with
+  // small gaps on every carrier, so that the estimator lags its detections.
   task automatic opening();
-    for (int run = 0; run < 2; run++) begin
-      plan_knobs k = carriers('{3, 12});
-      k.periods = '{20.0};
+    for (int run = 0; run < 3; run++) begin
+      plan_knobs k = (run == 0) ? carriers('{3, 12}) : all_carriers();
+      k.periods = (run == 0) ? '{20.0} : '{20.0, 32.0};
+      k.alternate = 1'b1;
       k.rolloff = 0;
       k.uw_len_code = 0;
       k.ap_min = 16;
       k.ap_max = 16;
-      if (run == 0) begin
+      if (run < 2) begin
         k.len_min = 64;
         k.len_max = 64;
         k.b2b_percent = 100;
@@ -143,7 +145,7 @@ class lane_tests extends top_tests;
         k.max_bursts = 30;
       end
       env.sf_len = 65536;
-      env.bk.late_edge = (run == 0);
+      env.bk.late_edge = (run < 2);
       env.bk.strong_mask = 0;
       env.mem.aw_stall = 10;
       env.mem.w_stall = 10;
@@ -151,8 +153,8 @@ class lane_tests extends top_tests;
       env.reset(8, 1'b1);
       lane_tap::clear();
       lane_tap::enabled = 1'b1;
-      $display("%s", (run == 0) ? "back-to-back 64-symbol bursts, UW at the late edge" :
-                                  "short bursts at random positions");
+      $display("%s", (run < 2) ? "back-to-back 64-symbol bursts, UW at the late edge" :
+                                 "short bursts at random positions");
       knob_run(k, 1);
       opening_report();
     end
