@@ -16,7 +16,7 @@ A read drives both macros, with the address of the other macro moved on by one w
 * Writes never wait. A read is issued only in a clock without a write, which leaves at least 0.6 read clocks per clock at the lane's peak of 0.4 symbols per clock.
 * A read of symbol n is allowed when the carrier's last written symbol w satisfies w - n >= 0 (w - n >= 1 if n + 1 is needed), and n is overwritten when w - n >= 256, both modulo 2^16.
 * The seam store keeps, per carrier and per ticket parity, the last seam item (ticket and symbol number), so the seam of the next burst can arrive while the previous one is still read out.
-* The symbol numbers of the last two opening markers of each carrier are kept. A detection takes the later one when its peak lies at or after s0 + F + L - 1 - M of that opening, and the earlier one otherwise, because the next burst's marker can arrive while a window is still open.
+* The start offset is counted from the opening symbol s0 that the detection carries (``open_sym``). Opening markers on the lane stream are not used, because the markers of later bursts of the carrier can pass before a detection arrives.
 
 Estimator
 ---------
@@ -120,6 +120,9 @@ The latency from the ring request to ``o_sym`` is 10 clocks.
 If the next symbol of a carrier has been overwritten, the readout issues one item with ``dropped`` and ``last`` set and frees the carrier.
 If the UW was overwritten before the estimator read it, the handoff issues that item with ``first`` and the header.
 
+The next handoff waits until the previous first item has left, so two first items on ``o_sym`` are at least 11 clocks apart.
+sd_trk and sd_map keep headers in two-entry FIFOs and need at least 3.
+
 Assertions
 ----------
 
@@ -130,7 +133,7 @@ Assertions
 * two symbols of one carrier leave at least 14 clocks apart,
 * at most one ring request per clock,
 * a first item only outside a burst of its carrier and every other item inside one,
-* the header is not replaced before its first symbol has left,
+* the header is not replaced before its first symbol has left, and first items leave at least 11 clocks apart,
 * the seam of a later burst never replaces the seam of a burst still in readout,
 * ring writes of a carrier come in symbol order.
 
