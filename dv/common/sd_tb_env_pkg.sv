@@ -448,6 +448,9 @@ package sd_tb_env_pkg;
     int max_report = 30;
     int cover_hits[string];
     int failed_checks[string];  // errors per kind of check
+    string required_cover[$];  // cover points the test fails without
+    bit in_run[16];  // last record of the carrier was a drop-run record
+    int run_bank[16];  // bank of the ticket behind that record
 
     function new(predictor pred);
       this.pred = pred;
@@ -805,6 +808,12 @@ package sd_tb_env_pkg;
       tx_burst b = x.burst;
       hit($sformatf("status_%0d_reason_%0d", r.status, r.reason));
       if (r.id_valid == 0) hit("drop_run_record");
+      // A drop run that takes tickets of both banks
+      if (r.status == 2 && r.reason == 3 && !r.id_valid) begin
+        if (in_run[r.carrier] && run_bank[r.carrier] != x.bank) hit("drop_run_across_plan_switch");
+        in_run[r.carrier] = 1'b1;
+        run_bank[r.carrier] = x.bank;
+      end else in_run[r.carrier] = 1'b0;
       if (b == null || r.status != 0) return;
       hit($sformatf("detected_mod_%0d", b.entry.modulation));
       hit($sformatf("detected_decim_%0d", decim_of_period(b.cfg.sym_period)));
@@ -826,6 +835,35 @@ package sd_tb_env_pkg;
       if (r.llr_offset + r.llr_length > llr_size[r.carrier]) hit("llr_ring_wrap");
       if (b.cfg.nco_freq != 0) hit("detected_nco_offset");
       if (!b.cfg.win_track) hit("detected_window_fixed");
+      hit($sformatf("detected_rate_%0dksym", int'(64000.0 / b.period)));
+      if (b.t_open < b.t_sf) hit("detected_opening_prev_superframe");
+      if (b.t_open < b.t_sf && pred.bank_at(b.t_open) >= 0 && pred.bank_at(b.t_open) != x.bank)
+        hit("detected_opening_across_plan_switch");
+      if (b.entry.start == 0 && b.entry.aperture == 16) hit("detected_s0_a16");
+      if (pred.bank_at(b.t_end) >= 0 && pred.bank_at(b.t_end) != x.bank)
+        hit("detected_across_plan_switch");
+      // Total walk beyond pi/M, in cycles 1/(2M)
+      if (fabs(b.walk_rate * b.payload_symbols()) > 1.0 / (2.0 * (1 << bits_per_symbol(
+              b.entry.modulation
+          ))))
+        hit("detected_walk_past_pi_over_m");
+      begin
+        int up = plan_gen::adjacent_up(r.carrier);
+        int down = (r.carrier == 0) ? 15 : (r.carrier == 9) ? -1 : r.carrier - 1;
+        if (!pred.bk.strong_mask[r.carrier] && ((up >= 0 && pred.bk.strong_mask[up]) ||
+                                                (down >= 0 && pred.bk.strong_mask[down])))
+          hit("detected_beside_strong_neighbour");
+      end
+    endfunction
+
+    function void require_cover(string name);
+      required_cover.push_back(name);
+    endfunction
+
+    function void check_required();
+      foreach (required_cover[i])
+      if (!cover_hits.exists(required_cover[i]))
+        error($sformatf("cover point %s not reached", required_cover[i]), "cover");
     endfunction
 
     function void report_cover();
@@ -936,6 +974,7 @@ package sd_tb_env_pkg;
 
     function void report();
       string kinds = "";
+      check_required();
       $display("records %0d: detected %0d, missed %0d, dropped %0d; bits %0d, errors %0d",
                n_records, n_status[0], n_status[1], n_status[2], bits_total, bit_errors);
       report_cover();
@@ -965,6 +1004,9 @@ package sd_tb_env_pkg;
     int poll_interval = 256;
     int seen;
     rec_item items[$];
+    bit hammer;  // rewrite the read pointers between polls
+    int last_next[16];  // RING_NEXT of the carrier's last record
+    int hammer_writes;
 
     function new(apb_driver apb, axi_slave mem, scoreboard sb, virtual sd_tb_top_if top);
       this.apb = apb;
@@ -1020,6 +1062,7 @@ package sd_tb_env_pkg;
         seen++;
         rd_index = (rd_index + 1) % rec_size;
         if (rd_index == 0) sb.hit("record_ring_wrap");
+        if (carrier_valid(r.carrier)) last_next[r.carrier] = r.ring_next;
         if (consume) begin
           if (carrier_valid(r.carrier)) apb.wr(REG_LLR + 16 * r.carrier + 8, r.ring_next);
           apb.wr(REG_REC_RD, rd_index);
@@ -1027,9 +1070,27 @@ package sd_tb_env_pkg;
       end
     endtask
 
+    // Writes of the current pointer values, which move nothing, so that
+    // they meet hardware record and LLR writes in the same clock
+    task automatic rewrite_pointers(int clocks);
+      longint t_end = top.now + clocks;
+      int c = 0;
+      while (top.now < t_end) begin
+        if (!(enabled && consume && top.rst_n === 1'b1)) begin
+          @(posedge top.clk);
+          continue;
+        end
+        apb.wr(REG_REC_RD, rd_index);
+        if (carrier_valid(c)) apb.wr(REG_LLR + 16 * c + 8, last_next[c]);
+        hammer_writes += 2;
+        c = (c + 1) % 16;
+      end
+    endtask
+
     task automatic run();
       forever begin
-        repeat (poll_interval) @(posedge top.clk);
+        if (hammer) rewrite_pointers(poll_interval);
+        else repeat (poll_interval) @(posedge top.clk);
         if (enabled && top.rst_n === 1'b1) service();
       end
     endtask

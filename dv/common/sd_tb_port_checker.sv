@@ -138,4 +138,75 @@ module sd_tb_port_checker
   ))
   else $error("control output unknown");
 
+  // RECORD ORDER
+  // The checker follows REC_BASE and REC_SIZE from the APB writes and decodes
+  // word 0 of every record write. Records of a carrier must carry
+  // consecutive sequence numbers from 0 after reset, so none is lost or
+  // written twice. W may lead AW, so first beats and AW kinds wait in queues.
+  localparam logic [15:0] REG_REC_BASE_ADDR = 16'h040;
+  localparam logic [15:0] REG_REC_SIZE_ADDR = 16'h044;
+
+  logic [31:0] rec_base;
+  logic [15:0] rec_size;
+  logic        w_first;
+  logic        rec_order_bad;
+  logic        rec_seen;
+  logic [15:0] rec_next_seq [NUM_CARRIERS];
+  bit          aw_is_record [$];
+  logic [63:0] w_first_beat [$];
+
+  always_ff @(posedge i_clk) begin
+    logic [31:0] base_next;
+    logic [15:0] size_next;
+    logic [63:0] word;
+    logic [ 3:0] carrier;
+    bit          is_record;
+    rec_order_bad <= 1'b0;
+    rec_seen <= 1'b0;
+    if (!i_rst_n) begin
+      rec_base <= '0;
+      rec_size <= '0;
+      w_first  <= 1'b1;
+      for (int c = 0; c < NUM_CARRIERS; c++) rec_next_seq[c] <= '0;
+      aw_is_record.delete();
+      w_first_beat.delete();
+    end else begin
+      base_next = rec_base;
+      size_next = rec_size;
+      if (i_psel && i_penable && o_pready && i_pwrite && !o_pslverr) begin
+        for (int b = 0; b < 4; b++) begin
+          if (i_paddr == REG_REC_BASE_ADDR && i_pstrb[b]) base_next[8*b+:8] = i_pwdata[8*b+:8];
+          if (i_paddr == REG_REC_SIZE_ADDR && i_pstrb[b] && b < 2)
+            size_next[8*b+:8] = i_pwdata[8*b+:8];
+        end
+      end
+      rec_base <= base_next;
+      rec_size <= size_next;
+      if (o_awvalid && i_awready)
+        aw_is_record.push_back(o_awaddr >= rec_base && o_awaddr < rec_base + 32 * rec_size);
+      if (o_wvalid && i_wready) begin
+        if (w_first) w_first_beat.push_back(o_wdata);
+        w_first <= o_wlast;
+      end
+      while (aw_is_record.size() > 0 && w_first_beat.size() > 0) begin
+        is_record = aw_is_record.pop_front();
+        word = w_first_beat.pop_front();
+        if (is_record) begin
+          carrier = word[19:16];
+          rec_seen <= 1'b1;
+          if (word[15:0] != rec_next_seq[carrier]) begin
+            rec_order_bad <= 1'b1;
+            $display("ERROR: record of carrier %0d with sequence %0d, expected %0d", carrier,
+                     word[15:0], rec_next_seq[carrier]);
+          end
+          rec_next_seq[carrier] <= word[15:0] + 16'd1;
+        end
+      end
+    end
+  end
+
+  a_record_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_seen |-> !rec_order_bad)
+  else $error("record out of sequence, lost or repeated");
+
 endmodule

@@ -1304,6 +1304,12 @@ package sd_model_pkg;
       return longint'($ceil(at));
     endfunction
 
+    // Bank of the superframe that holds an instant, -1 outside the known ones
+    function int bank_at(real t);
+      foreach (frames[i]) if (t >= frames[i].t_start && t < frames[i].t_next) return frames[i].bank_id;
+      return -1;
+    endfunction
+
     function int total_expected();
       int n = 0;
       for (int c = 0; c < 16; c++) n += expected[c].size();
