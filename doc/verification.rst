@@ -217,7 +217,8 @@ Port assertions
 * AWBURST INCR, AWSIZE 8 bytes, AWLEN at most 15, AWCACHE 0011, AWPROT 000, 8-byte aligned, no 4 KB crossing;
 * at most four writes outstanding between AW and B handshakes;
 * at most 8 APB wait states, and our own APB and B channel rules;
-* carrier 8 never active, and no unknown value on the control outputs.
+* carrier 8 never active, and no unknown value on the control outputs;
+* records of every carrier written with consecutive sequence numbers from 0 after reset, decoded from word 0 of every write into the record ring (REC_BASE and REC_SIZE followed from the APB writes).
 
 The AXI slave memory also checks that WLAST falls on beat AWLEN + 1.
 
@@ -273,6 +274,33 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_power``
      - target, below
      - R10
+   * - ``top_rates``
+     - carrier c at rate c mod 8 of 3.2, 2.5, 1.6, 1.0, 0.8, 0.5, 0.3 and 0.2 Msym/s, so lane 0 holds all eight (d = 0 to 4) and lane 1 seven, every modulation, roll-off and UW length, 4-bit and 6-bit LLRs, odd carriers 10 dB up, gain steps, two superframes of 131,072 clocks
+     - none
+   * - ``top_early_open``
+     - an entry at S = 0 with A = 16 on every carrier at 3.2, 1.0, 0.4 and 0.2 Msym/s, which opens up to 11,520 clocks before its superframe starts. The switch applies at superframe 2, so the first entries of the new bank open during the last superframe of the old one, and the entries at S = 0 of superframe 4 open before RUN is cleared at its start and still finish
+     - R2
+   * - ``top_drop_run``
+     - 15 carriers at 3.2 and 2 Msym/s with 64 to 128-symbol bursts, an 8-record ring, and software that stops reading records from the middle of superframe 1 to the middle of superframe 2, across a plan switch. Queues fill and drop runs form on several carriers at once. Every drop-run record is checked by sequence, status, reason and fields, none lost or repeated, and while no record can leave a carrier's tickets never leave its run once one has joined it (sticky run)
+     - R3
+   * - ``top_ext_strobe``
+     - SF_EXT with SF_DELAY 20,000: superframes of 65,536, 40,000 (next strobe early, entries past its end are plan errors), 95,536 (next strobe late) and 20,000 clocks (a strobe in the start clock of the previous superframe), a strobe before the announced start (ignored, one plan error), a switch requested between a strobe and its bank decision. SF_COUNT and STATUS in each superframe, CNT_PLAN_ERROR exactly
+     - R2
+   * - ``top_late_corr``
+     - all carriers at 3.2 and 2 Msym/s in groups whose UWs end together, the 3.2 Msym/s carriers with 32-symbol payloads and UWs ending two symbols after the others, so their corrections are served last. Records must be detected with every LLR right, and CNT_LATE_CORR must count at least one discarded correction
+     - R6
+   * - ``top_apb``
+     - a write in the first clock after a reset with the memory and after a block reset alone, every strobe pattern on eleven registers (fields kept, reserved bits 0), PLAN_SWITCH without the strobe of byte 0, plan words merged by strobes, partial writes to the settings and segment windows ignored, a plan written byte by byte and run, REC_RD and LLR_RD rewritten continuously so that writes meet record responses and LLR beats in the same clock, IRQ_STATUS cleared by the strobed byte only, a counter cleared by a partial write
+     - none
+   * - ``top_axi_stall_all``
+     - 15 carriers, 8PSK bursts of 400 to 900 symbols at 3.2 Msym/s on even carriers and 0.5 Msym/s on odd ones, AXI held for 12,000 clocks. Fast bursts across the hold may drop for LLR overflow, and the test requires a drop while a slow burst across the hold is detected
+     - C5
+   * - ``top_switch_mid``
+     - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2, requiring bursts that open under the old bank and end in a superframe of the new one
+     - C3
+   * - ``top_random_1`` to ``top_random_8``
+     - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks, 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance
+     - none
 
 Model self-test
 ^^^^^^^^^^^^^^^
@@ -343,7 +371,34 @@ The scoreboard counts cover points and prints them as ``COVER name count``:
 * detected bursts per modulation, decimation d, roll-off, UW length and LLR width;
 * detected bursts with aperture 0, aperture 16, a start at the aperture edge, a phase walk, an NCO offset, the fixed window reference;
 * detected bursts back to back, after a plan switch, and straddling a superframe boundary;
-* LLR ring wrap and record ring wrap.
+* LLR ring wrap and record ring wrap;
+* detected bursts per rate, beside a strong neighbour, at S = 0 with A = 16, opening in the previous superframe, opening under the new bank in the last superframe of the old one, and running across a plan switch;
+* a phase walk of more than pi/M in total, a drop run that takes tickets of both banks, drop runs on three or more carriers, late corrections, same-clock REC_RD and LLR_RD writes, strobed APB writes and accesses in the first clock after each kind of reset.
+
+A test can require cover points, and it fails when one of them is not reached.
+The corner cases of the requirements require theirs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner case
+     - test
+     - required cover point
+   * - bursts back to back with no guard
+     - ``top_b2b``
+     - ``detected_back_to_back``
+   * - a burst at the edge of its aperture
+     - ``top_edge``
+     - ``detected_aperture_edge``
+   * - a phase walk across pi/M
+     - ``top_walk``
+     - ``detected_walk_past_pi_over_m``, ``detected_window_fixed``
+   * - an AXI stall that forces a drop while other carriers continue
+     - ``top_axi_drop``, ``top_axi_stall_all``
+     - ``axi_stall_drop_while_others_detect``
+   * - a plan switch in the middle of a burst
+     - ``top_plan_switch``, ``top_switch_mid``
+     - ``detected_across_plan_switch``
 
 Not covered at the top level
 ----------------------------

@@ -650,6 +650,7 @@ package sd_tb_env_pkg;
       int errs = 0;
       int first_half = 0;
       int second_half = 0;
+      int first_wrong = -1;
       if (r.llr.size() != n) begin
         error($sformatf(
               "carrier %0d seq %0d: %0d LLRs read, expected %0d", r.carrier, r.seq, r.llr.size(), n
@@ -659,6 +660,7 @@ package sd_tb_env_pkg;
       for (int i = 0; i < n; i++) begin
         int decided = (r.llr[i] < 0) ? 1 : 0;
         if (r.llr[i] == 0 || decided != b.bits[i]) begin
+          if (errs == 0) first_wrong = i;
           errs++;
           if (i < n / 2) first_half++;
           else second_half++;
@@ -683,7 +685,13 @@ package sd_tb_env_pkg;
               second_half,
               n - n / 2
               ), "cycle slip");
-      end else if (strict_bits && errs > allowed_bit_errors(b))
+      end else if (strict_bits && errs > allowed_bit_errors(b)) begin
+        int nb = bits_per_symbol(b.entry.modulation);
+        int k0 = (first_wrong / nb) * nb;
+        string llrs = "";
+        for (int i = k0; i < k0 + nb; i++) llrs = {llrs, $sformatf(" %0d(%0d)", r.llr[i], b.bits[i])};
+        $display("  first wrong LLR %0d, payload symbol %0d of %0d, LLRs (sent bits) of that symbol:%s",
+                 first_wrong, first_wrong / nb, b.payload_symbols(), llrs);
         error($sformatf(
               "carrier %0d seq %0d: %0d bit errors in %0d at Es/N0 %.1f dB, at most %0d allowed (%s)",
               r.carrier,
@@ -698,6 +706,7 @@ package sd_tb_env_pkg;
                   b
               )
               ), "bit errors");
+      end
     endfunction
 
     function void check(rec_item r);

@@ -1152,6 +1152,7 @@ package sd_model_pkg;
       while (f <= frames.size() && free_time < 64.0 * 320.0) begin
         plan_bank bank = frames[(f<frames.size())?f : frames.size()-1].bank;
         real t_frame = (f < frames.size()) ? frames[f].t_start : frames[$].t_next;
+        real frame_len = (f < frames.size()) ? frames[f].t_next - frames[f].t_start : sf_len;
         plan_entry e;
         real p;
         real t_s;
@@ -1164,7 +1165,7 @@ package sd_model_pkg;
         j++;
         p   = bank.cfg[c].period();
         t_s = t_frame + e.start * p;
-        if (t_s >= t_frame + sf_len || e.modulation == 3 || e.aperture > 16 || e.carrier != c)
+        if (t_s >= t_frame + frame_len || e.modulation == 3 || e.aperture > 16 || e.carrier != c)
           continue;
         if (t_s < last_end || e.length - uw_table[e.uw].length() < PAYLOAD_MIN) continue;
         last_end = t_s + e.length * p;

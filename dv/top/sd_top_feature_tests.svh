@@ -31,6 +31,7 @@ class feature_tests extends lane_tests;
       b.cfg[k.carriers[i]] = a.cfg[k.carriers[i]].copy();
       g.entries(b, k.carriers[i], env.uw);
     end
+    b.build();
     return b;
   endfunction
 
@@ -359,7 +360,7 @@ class feature_tests extends lane_tests;
     env.apb.rd(REG_SF_COUNT, v);
     if (v != 2) env.error($sformatf("SF_COUNT %0d in superframe 2", v));
     env.shadow_bank ^= 1;
-    env.wait_time(t_start[3] - delay);
+    strobe_at(t_start[3] - delay);
     strobe_at(t_start[3]);  // accepted in the start clock itself
     env.wait_time(t_start[3] + 64);
     env.apb.rd(REG_SF_COUNT, v);
