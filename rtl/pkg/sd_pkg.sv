@@ -30,9 +30,10 @@ package sd_pkg;
   localparam int unsigned TICKET_QUEUE_DEPTH = 4;
 
   // Detector arithmetic
-  localparam int unsigned SEG_W = 22;  // segment sum S_j, signed per rail
-  localparam int unsigned METRIC_W = 44;  // C = sum |S_j|^2
-  localparam int unsigned POWER_W = 38;  // P = sum |r|^2 over L_uw on-time samples
+  localparam int unsigned DET_SAMPLE_W = 6;  // detector sample per rail, after the carrier's scale
+  localparam int unsigned SEG_W = DET_SAMPLE_W + 5;  // segment sum S_j, signed per rail
+  localparam int unsigned METRIC_W = 2 * DET_SAMPLE_W + 11;  // C = sum |S_j|^2
+  localparam int unsigned POWER_W = 2 * DET_SAMPLE_W + 5;  // P = sum |r|^2 over L_uw samples
   localparam int unsigned THRESH_W = 16;  // T, unsigned 4.12
 
   // Time plan constants in clocks and symbols
@@ -242,6 +243,7 @@ package sd_pkg;
   // Detection from sd_det to sd_est.
   typedef struct packed {
     logic valid;
+    sym_num_t open_sym;  // s0, symbol number of the burst's opening marker
     sym_num_t peak_sym;  // symbol number of the last UW symbol at the peak
     logic peak_mid;
     logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_re;
