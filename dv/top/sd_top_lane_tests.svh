@@ -1,6 +1,6 @@
 // Top-level tests of the carrier lanes.
 class lane_tests extends top_tests;
-  localparam int unsigned FE_CTRL_RESET = 32'h0000_0c08;
+  localparam int unsigned FE_CTRL_RESET = 32'h0000_0c15;
 
   function new(top_env env, string name);
     super.new(env, name);
