@@ -50,6 +50,16 @@ class det_env;
   int pd_exact;
   int fa_total;
   int fa_count;
+
+  // Reference correlators for the word-length figures: full precision, other
+  // word lengths, and full precision with the threshold 0.1 dB either side.
+  det_model compare[$];
+  string compare_name[$];
+  int compare_pd[$];
+  int compare_fa[$];
+  int bin_total[CURVE_BINS];
+  int bin_dut[CURVE_BINS];
+  int bin_compare[$][CURVE_BINS];
   int intent_checked;
   int latest_open[LANE_CHANNELS];  // symbol of the carrier's last opening
   int earlier_open;  // detections of a burst whose opening was not the latest
@@ -75,6 +85,27 @@ class det_env;
       used[c] = !(lane == 1 && c == 0);  // carrier 8 sits at Nyquist
     end
     setup_table();
+    if (mode == "pd" || mode == "fa" || mode == "curve") setup_compare();
+  endfunction
+
+  function void add_compare(string name, int bits, real threshold_db);
+    det_model m = new(bits);
+    m.uw_table = uw_table;
+    for (int u = 0; u < UW_ENTRIES; u++) begin
+      m.uw_table[u].threshold = 16'(int'(real'(uw_table[u].threshold) * $pow(10.0, threshold_db / 10.0)));
+    end
+    compare.push_back(m);
+    compare_name.push_back(name);
+    compare_pd.push_back(0);
+    compare_fa.push_back(0);
+    bin_compare.push_back('{default: 0});
+  endfunction
+
+  function void setup_compare();
+    add_compare("full precision", 0, 0.0);
+    for (int b = 4; b <= 8; b++) add_compare($sformatf("%0d bits", b), b, 0.0);
+    add_compare("full precision, T +0.1 dB", 0, 0.1);
+    add_compare("full precision, T -0.1 dB", 0, -0.1);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -100,6 +131,7 @@ class det_env;
         end
       endcase
       if (mode == "edges" && u == TIE_UW) uw_table[u].threshold = '0;
+      if (mode == "curve" && u == CURVE_LOW_UW) uw_table[u].threshold = 16'(CURVE_LOW_THRESHOLD);
       model.uw_table[u] = uw_table[u];
       vif.uw_table[u]   = uw_table[u];
     end
@@ -127,6 +159,7 @@ class det_env;
     b.offset = urange(-b.aperture, b.aperture);
     b.phase = urange(0, 1);
     b.esn0_db = 12.0;
+    b.bin = -1;
     b.amp = 0.0;
     b.freq = (2.0 * urand() - 1.0) * 0.01;
     b.theta = 2.0 * PI * urand();
@@ -236,6 +269,7 @@ class det_env;
         t.pos_true = (2 * (base_sym[c] + s0[k]) + det_model::window_first(uw_length)) % POS_MOD;
       end
       t.open_sym = (base_sym[c] + s0[k]) % 65536;
+      t.bin = b[k].bin;
       t.present = b[k].present;
       t.outcome = b[k].outcome;
       t.stats = b[k].stats;
@@ -441,14 +475,15 @@ class det_env;
     end
   endfunction
 
-  function void build_statistics(int c, int runs, stats_t stats);
+  function void build_statistics(int c, int runs, stats_t stats, int bin = -1);
     for (int r = 0; r < runs; r++) begin
       burst_spec_t run[$];
       burst_spec_t b = spec();
-      b.uw_index = 0;
+      b.uw_index = (bin < 0 && stats == STATS_FA && mode == "curve") ? CURVE_LOW_UW : 0;
       b.aperture = 16;
       b.offset = urange(-16, 16);
-      b.esn0_db = 2.0;
+      b.esn0_db = (bin < 0) ? 2.0 : real'(CURVE_FIRST_DB + bin);
+      b.bin = bin;
       b.present = (stats == STATS_PD);
       b.stats = stats;
       run.push_back(b);
@@ -467,6 +502,12 @@ class det_env;
       end
       "pd": for (int c = 0; c < LANE_CHANNELS; c++) build_statistics(c, 125, STATS_PD);
       "fa": for (int c = 0; c < LANE_CHANNELS; c++) build_statistics(c, 250, STATS_FA);
+      "curve": begin
+        for (int c = 0; c < LANE_CHANNELS; c++) begin
+          for (int bin = 0; bin < CURVE_BINS; bin++) build_statistics(c, 100, STATS_PD, bin);
+          build_statistics(c, 250, STATS_FA);
+        end
+      end
       "reset": for (int c = 0; c < LANE_CHANNELS; c++) build_random(c, 6);
       default: for (int c = 0; c < LANE_CHANNELS; c++) if (used[c]) build_random(c, 12);
     endcase
@@ -482,6 +523,24 @@ class det_env;
   function void error(string text);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Position error of an outcome against its burst, in half symbols
+  function int distance_of(det_event_t ev, int k);
+    int peak = (2 * int'(ev.det.peak_sym) + int'(ev.det.peak_mid)) % POS_MOD;
+    return (peak - truth[k].pos_true + POS_MOD + POS_MOD / 2) % POS_MOD - POS_MOD / 2;
+  endfunction
+
+  function void score_compare(int i, det_event_t ev);
+    int k = key(ev.carrier, ev.seq);
+    int distance;
+    if (!truth.exists(k)) return;
+    distance = distance_of(ev, k);
+    if (truth[k].stats == STATS_PD && ev.detected && distance >= -1 && distance <= 1) begin
+      compare_pd[i]++;
+      if (truth[k].bin >= 0) bin_compare[i][truth[k].bin]++;
+    end
+    if (truth[k].stats == STATS_FA && ev.detected) compare_fa[i]++;
   endfunction
 
   function void check_event(det_event_t dut);
@@ -582,7 +641,11 @@ class det_env;
       end
       if (truth[k].stats == STATS_PD) begin
         pd_total++;
-        if (dut.detected && distance >= -1 && distance <= 1) pd_hits++;
+        if (truth[k].bin >= 0) bin_total[truth[k].bin]++;
+        if (dut.detected && distance >= -1 && distance <= 1) begin
+          pd_hits++;
+          if (truth[k].bin >= 0) bin_dut[truth[k].bin]++;
+        end
         if (on_peak) pd_exact++;
       end
       if (truth[k].stats == STATS_FA) begin
@@ -610,6 +673,10 @@ class det_env;
         outstanding[c]++;
       end
       model.push(vif.item, vif.desc, cycle);
+      foreach (compare[i]) begin
+        compare[i].push(vif.item, vif.desc, cycle);
+        while (compare[i].expected.size() > 0) score_compare(i, compare[i].expected.pop_front());
+      end
     end
 
     if (vif.det.valid && vif.miss.valid) error("detection and miss in one clock");
@@ -775,6 +842,58 @@ class det_env;
   // ---------------------------------------------------------------------------
   // REPORT
   // ---------------------------------------------------------------------------
+  // Es/N0 at which a detection curve first reaches the given rate
+  function real crossing(int hits[CURVE_BINS], real rate);
+    for (int b = 1; b < CURVE_BINS; b++) begin
+      real low = real'(hits[b-1]) / real'(bin_total[b-1]);
+      real high = real'(hits[b]) / real'(bin_total[b]);
+      if (low < rate && high >= rate)
+        return real'(CURVE_FIRST_DB + b - 1) + (rate - low) / (high - low);
+    end
+    return 1000.0;
+  endfunction
+
+  function void report_compare();
+    foreach (compare[i]) begin
+      if (mode == "pd")
+        $display("RESULT detection at Es/N0 2 dB, %s: %0d of %0d", compare_name[i], compare_pd[i],
+                 pd_total);
+      if (mode == "fa" || mode == "curve")
+        $display("RESULT false detections in %0d noise-only apertures, %s: %0d", fa_total,
+                 compare_name[i], compare_fa[i]);
+    end
+    if (mode == "curve") begin
+      int full_curve[CURVE_BINS] = bin_compare[0];
+      $display("RESULT detection rate against Es/N0 (UW 64, A 16), %0d-bit design and references:",
+               DET_SAMPLE_W);
+      for (int b = 0; b < CURVE_BINS; b++) begin
+        string line = $sformatf("RESULT   %3d dB  %4d bursts  design %4d", CURVE_FIRST_DB + b,
+                                bin_total[b], bin_dut[b]);
+        for (int i = 0; i < 6; i++) line = {line, $sformatf("  %s %4d", compare_name[i], bin_compare[i][b])};
+        $display("%s", line);
+      end
+      foreach (compare[i]) begin
+        if (i >= 6) continue;
+        $display("RESULT loss against full precision, %s: %.3f dB at 50%%, %.3f dB at 90%%",
+                 compare_name[i], crossing(bin_compare[i], 0.5) - crossing(full_curve, 0.5),
+                 crossing(bin_compare[i], 0.9) - crossing(full_curve, 0.9));
+      end
+      begin
+        real loss50 = crossing(bin_dut, 0.5) - crossing(full_curve, 0.5);
+        real loss90 = crossing(bin_dut, 0.9) - crossing(full_curve, 0.9);
+        $display("RESULT loss against full precision, design: %.3f dB at 50%%, %.3f dB at 90%%",
+                 loss50, loss90);
+        if (loss50 > 0.1 || loss90 > 0.1) error("detection loss above 0.1 dB");
+        if (bin_dut[CURVE_BINS-1] < full_curve[CURVE_BINS-1])
+          error("fewer detections than full precision at the last step");
+      end
+      // Index 6 and 7 are full precision with the threshold 0.1 dB higher and lower.
+      if (fa_count < compare_fa[6] || fa_count > compare_fa[7])
+        error($sformatf("false detections %0d outside the full-precision range %0d to %0d", fa_count,
+                        compare_fa[6], compare_fa[7]));
+    end
+  endfunction
+
   function void report();
     foreach (truth[k]) begin
       if (truth[k].outcomes != 1)
@@ -805,6 +924,12 @@ class det_env;
       if (fa_total < 2000) error("fewer than 2000 apertures");
       if (fa_count > 2) error("more than 2 false detections");
     end
+    if (mode == "curve") begin
+      $display("RESULT false detections in %0d noise-only apertures at T = %0d, design: %0d", fa_total,
+               CURVE_LOW_THRESHOLD, fa_count);
+      if (fa_total < 2000) error("fewer than 2000 apertures");
+    end
+    report_compare();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
   endfunction

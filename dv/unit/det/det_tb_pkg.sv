@@ -24,6 +24,12 @@ package det_tb_pkg;
     STATS_FA
   } stats_t;
 
+  // Es/N0 steps of the curve run, and its lowered threshold for noise-only apertures
+  localparam int CURVE_FIRST_DB = -6;
+  localparam int CURVE_BINS = 9;
+  localparam int CURVE_LOW_UW = 1;
+  localparam int CURVE_LOW_THRESHOLD = 400;
+
   // One burst of a run. The first burst of a run opens cold, later ones warm.
   typedef struct {
     int uw_index;
@@ -35,6 +41,7 @@ package det_tb_pkg;
     int offset;  // UW start in symbols from S = s0 + F + A
     int phase;  // 0: UW on the on-time samples, 1: on the mid samples
     real esn0_db;
+    int bin;
     real amp;  // per rail, 0 selects it from esn0_db
     real freq;  // cycles per symbol
     real theta;
@@ -56,6 +63,7 @@ package det_tb_pkg;
   typedef struct {
     int pos_true;
     int open_sym;
+    int bin;  // Es/N0 step of the curve run
     bit present;
     expect_t outcome;
     stats_t stats;
