@@ -42,7 +42,7 @@ Operation
 ---------
 
 We accept an item when it is valid and its carrier is active.
-Every accepted item shifts into its carrier's history of its phase and updates that phase's running power sums.
+Every accepted item is reduced to the detector word, shifts into its carrier's history of its phase and updates that phase's running power sums.
 Only items that lie in the correlation range of a queued burst go through the correlator, so a carrier outside its window spends power on the history and the power sums only.
 
 * **Opening.**
@@ -51,6 +51,14 @@ Only items that lie in the correlation range of a queued burst go through the co
   A third opening is taken only in the clock where the head leaves, and an assertion flags any other.
   A cold opening also clears both phase histories and all power sums of the carrier before its own sample enters.
   A warm opening only queues the descriptor, because the previous burst may still be searching on that history.
+* **Carrier scale.**
+  The detector works on 5-bit samples per rail (``DET_SAMPLE_W``), which is enough because the metric is non-coherent and normalized by P.
+  Each carrier has a right shift e that is measured after every cold opening.
+  Items are counted from the cold opening (index 0), and the level is the sum of |re| + |im| of the 16-bit samples of items 18 to 33.
+  With m the position of the level's leading one, e = max(0, m - 6), which places the noise rms at 2.5 to 5 LSB when the items hold noise only.
+  An item of index 36 or later enters as round(r / 2^e) per rail, rounded half up and saturated to plus or minus 15.
+  Items 0 to 35 enter as zero, and they lie before the oldest sample of the first armed window (the mid sample of symbol s0 + F - M - 1).
+  Warm openings keep the shift, so every window of a warm chain is on one scale.
 * **Window.**
   Positions are counted in half symbols from 2 * s0, and position 2 * sym + mid is the on-time or mid sample of a symbol.
   With L the UW length of the descriptor (``uw_length``), A its aperture, F = 20 and M = 1, the armed positions run from 2 (F + L - 1 - M) to 2 (F + 2A + L - 1 + M) + 1.
@@ -73,6 +81,7 @@ Pipeline
 
 The correlator is shared by the eight carriers and takes one item per clock with no stall.
 Stage k holds the item k clocks after it was presented.
+The entry decodes the history enables of the item's carrier and phase and registers them four times, once per group of 16 history samples, so no flop drives the whole history.
 
 .. list-table::
    :header-rows: 1
@@ -81,14 +90,14 @@ Stage k holds the item k clocks after it was presented.
      - correlator
      - power and control
    * - entry
-     - read the carrier's history row, window of 64
+     - history enables and row select decoded
      - slot match, correlation range, UW index
    * - 1
-     - UW points aligned by sample age, r conj(u) by add and subtract, pairs
-     - squares of the new and the three leaving samples
+     - sample reduced to the detector word, history shifted, row of 64 read by one-hot AND-OR
+     - level measurement of the carrier scale
    * - 2
-     - sums of eight
-     - magnitudes
+     - UW points aligned by sample age, r conj(u) by add and subtract, sums of eight
+     - magnitudes of the new and the three leaving samples and their differences
    * - 3
      - segment sums S_j, reordered from age to UW order
      - running sums P32, P48, P64 updated, P of the burst's L taken
@@ -121,29 +130,34 @@ We therefore need no event queue and lose no event.
 Fixed-point formats
 -------------------
 
-We correlate on the full 16-bit samples of sd_mf, so every sum and product is exact and matches the specification's integer definition.
+Every sum and product after the reduction is exact, so C and P follow the specification's integer definition on the reduced samples.
+C and P are in the unit of the carrier's scale, so only their ratios are meaningful, and the ratio C / P differs from the 16-bit one only by the rounding of the samples.
 
 .. list-table::
    :header-rows: 1
 
    * - quantity
      - format
-   * - sample r
-     - signed 16 per rail
+   * - sample r after the scale
+     - signed 5 per rail (``DET_SAMPLE_W``), within plus or minus 15
+   * - shift e
+     - unsigned 4, 0 to 14
+   * - scale level
+     - unsigned 21
    * - term r conj(u)
-     - signed 18 per rail
+     - signed 6 per rail
    * - segment sum S_j
-     - signed 22 per rail (``SEG_W``)
+     - signed 10 per rail (``SEG_W``)
    * - C
-     - unsigned 44 (``METRIC_W``)
+     - unsigned 21 (``METRIC_W``)
    * - P
-     - unsigned 38 (``POWER_W``), exact running sum
+     - unsigned 15 (``POWER_W``), exact running sum
    * - T
      - unsigned 4.12, the test is 256 C >= T (L/16) P
    * - T (L/16) P
-     - unsigned 56
+     - unsigned 33
    * - cross products
-     - unsigned 82
+     - unsigned 36
 
 Segments beyond L carry zero in ``seg_re`` and ``seg_im``, and segment 0 is the first 16 UW symbols.
 
@@ -155,22 +169,24 @@ Storage and power
 
    * - item
      - flops
-   * - histories, 8 carriers x 2 phases x 64 samples x 32 bits
-     - 32,768
-   * - power sums, 8 x 2 x 3 x 38 bits
-     - 1,824
+   * - histories, 8 carriers x 2 phases x 64 samples x 10 bits
+     - 10,240
+   * - power sums, 8 x 2 x 3 x 15 bits
+     - 720
+   * - carrier scale (item count, level, shift), 8 carriers
+     - 248
    * - descriptor queues, 8 x 2 slots
      - 3,776
    * - search state, 8 carriers
-     - 3,256
-   * - pipeline and output registers
-     - about 7,000
+     - about 1,600
+   * - history enables, window and pipeline registers
+     - about 2,500
 
 The histories dominate the area.
-A reduced word length (8 bits per rail with a per-carrier scale) would halve them and shrink the multipliers, but it needs a scale that holds over the whole window.
-We did not build it, so the measurements below are for the full word length.
 Every history row, power sum and pipeline register loads only for an accepted item of its carrier, and the correlator stages load only for items in a correlation range.
-The multipliers are 8 of 16 x 16 bits, 8 of 22 x 22 bits, one of 18 x 38 bits and four of 44 x 38 bits, one per stage.
+The multipliers are one of 18 x 15 bits and four of 21 x 15 bits, one per stage, and the squares are 5 and 10 bits wide.
+The history is a shift register per carrier and phase with a read by carrier and phase.
+A rotating organisation would save the shift but needs a 64-way rotation of the row at the read, which costs more than the shift enables.
 
 Assertions
 ----------
@@ -183,6 +199,7 @@ The module ends with concurrent assertions on these rules:
 * a search starts only on a pass inside the head burst's window, and every search step is a correlated position within five of the window end;
 * the reported peak lies between the first armed position and four past the last one;
 * the bursts opened minus the outcomes of each carrier equal its queue fill and never exceed two, so each opened burst gets exactly one outcome;
+* a carrier's scale is set before its first item at the new scale, and a reduced sample never takes the value -16;
 * at most one of detection and miss per clock, and the note is valid exactly with them.
 
 Verification
@@ -190,7 +207,7 @@ Verification
 
 The testbench in ``dv/unit/det`` drives synthetic 2-sample-per-symbol streams of eight interleaved carriers.
 A burst is its UW followed by random QPSK symbols on one sample phase, with the mid samples halfway between neighbouring symbols, a random carrier phase, a frequency offset within plus or minus 1% of the symbol rate and white Gaussian noise.
-The reference model recomputes every window from its own histories in exact integers and predicts every outcome.
+The reference model reduces the samples by the carrier scale rule above, recomputes every window from its own histories in exact integers and predicts every outcome.
 The scoreboard compares each detection field and each miss with it, in order.
 Further checks are on exactly one outcome per burst, the note, the event latency (at most 16 clocks) and the intended result of the directed cases.
 The UW table of the tests uses T = 608, 960 and 1861 for 64, 48 and 32 symbols, which is 4.75, 5.63 and 7.27 times the noise mean 2P and gives about one false pass in 2,000 apertures.
@@ -214,8 +231,13 @@ The UW table of the tests uses T = 608, 960 and 1861 for 64, 48 and 32 symbols, 
      - detection rate, 1,000 bursts
    * - test-det_fa
      - false detections, 2,000 noise-only apertures
+   * - test-det_curve
+     - detection rate at Es/N0 -6 to 2 dB (800 bursts per step) and false detections in 2,000 noise-only apertures at T = 400, against full precision
 
 Every test also drives items of inactive carriers, with random flags, which must be ignored.
+In test-det_pd, test-det_fa and test-det_curve the testbench also runs reference models with 16-bit samples (full precision), with other word lengths, and with 16-bit samples and T moved by 0.1 dB up and down, on the same stream.
+They only count outcomes.
+The burst detection of test-det_warm includes bursts whose opening is not the carrier's latest (32-symbol UW and 32-symbol payload back to back, A = 16, UW on the late edge), and the scoreboard checks ``open_sym`` against the generator's opening.
 
 Results
 -------
@@ -236,7 +258,45 @@ A burst counts as detected when the reported peak lies within half a symbol of t
      - test-det_pd
    * - false detections in 2,000 noise-only apertures
      - at most 2
-     - 1
+     - 0 (full precision 1)
      - test-det_fa
+
+The word length was chosen with test-det_curve, which needs a loss of at most 0.1 dB against full precision.
+The loss is the shift of the Es/N0 at which the detection rate first reaches 50% and 90%, interpolated between steps of 1 dB.
+The false detections at the lowered threshold must lie between those of full precision with T raised and lowered by 0.1 dB, which gave 80 and 121.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word per rail
+     - loss at 50%
+     - loss at 90%
+     - detected at 2 dB, of 800
+     - false detections at T = 400
+   * - 16 bits (full precision)
+     - 0
+     - 0
+     - 800
+     - 97
+   * - 4 bits
+     - -0.006 dB
+     - -0.003 dB
+     - 799
+     - 109
+   * - 5 bits (design)
+     - 0.030 dB
+     - 0.043 dB
+     - 800
+     - 107
+   * - 6 to 8 bits
+     - 0.035 dB
+     - 0.057 dB
+     - 800
+     - 107
+
+Every word length is within 0.1 dB on the curve, and the loss comes from the power-of-two scale rather than from the word.
+We use 5 bits because 4 bits missed one burst at 2 dB that full precision detected.
+Note that the scale follows the noise measured after the cold opening, so a burst far above the noise is clipped (with 5 bits, at 3 to 6 times the noise rms per rail).
+Detection is not affected, but C and P of a strong burst describe the clipped samples, and sd_est derives its fractional timing from them.
 
 The synthetic stream has no pulse shaping and perfect symbol timing on the UW's phase, so the detection figure does not include the matched filter's timing loss.
