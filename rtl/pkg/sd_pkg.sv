@@ -30,7 +30,7 @@ package sd_pkg;
   localparam int unsigned TICKET_QUEUE_DEPTH = 4;
 
   // Detector arithmetic
-  localparam int unsigned DET_SAMPLE_W = 5;  // detector sample per rail, after the carrier's scale
+  localparam int unsigned DET_SAMPLE_W = 9;  // detector sample per rail, after the carrier's scale
   localparam int unsigned SEG_W = DET_SAMPLE_W + 5;  // segment sum S_j, signed per rail
   localparam int unsigned METRIC_W = 2 * DET_SAMPLE_W + 11;  // C = sum |S_j|^2
   localparam int unsigned POWER_W = 2 * DET_SAMPLE_W + 5;  // P = sum |r|^2 over L_uw samples
