@@ -106,7 +106,7 @@ Every datapath register loads only when it holds a valid item of an active carri
 * **Detector metric.**
   For a position, take the last L samples of its phase, r_0 to r_(L-1), and the UW points u_k (QPSK points 1+j, -1+j, 1-j or -1-j, see ``interface.rst``).
   The segment sums are S_j = sum of r_k * conj(u_k) over the 16 samples of segment j, the metric is C = sum of |S_j|^2, and the power is P = sum of |r_k|^2.
-  The samples r_k are those of sd_mf reduced to the 5-bit detector word by a per-carrier shift that is measured on the noise after each cold opening (``units/det.rst``, Carrier scale).
+  The samples r_k are those of sd_mf reduced to the 9-bit detector word by a per-carrier shift that is measured on the noise after each cold opening (``units/det.rst``, Carrier scale).
   For noise alone C averages 2P.
   A position passes when C >= T * L * P, with the threshold T (unsigned 4.12) of the burst's UW table entry.
   The first pass starts a search over that position and the next four (both phases), and the largest C/P wins, compared by cross-multiplication.

@@ -52,13 +52,14 @@ Only items that lie in the correlation range of a queued burst go through the co
   A cold opening also clears both phase histories and all power sums of the carrier before its own sample enters.
   A warm opening only queues the descriptor, because the previous burst may still be searching on that history.
 * **Carrier scale.**
-  The detector works on 5-bit samples per rail (``DET_SAMPLE_W``), which is enough because the metric is non-coherent and normalized by P.
+  The detector works on 9-bit samples per rail (``DET_SAMPLE_W``), which is enough because the metric is non-coherent and normalized by P.
   Each carrier has a right shift e that is measured after every cold opening.
   Items are counted from the cold opening (index 0), and the level is the sum of |re| + |im| of the 16-bit samples of items 18 to 33.
   With m the position of the level's leading one, e = max(0, m - 6), which places the noise rms at 2.5 to 5 LSB when the items hold noise only.
-  An item of index 36 or later enters as round(r / 2^e) per rail, rounded half up and saturated to plus or minus 15.
+  An item of index 36 or later enters as round(r / 2^e) per rail, rounded half up and saturated to plus or minus 255.
   Items 0 to 35 enter as zero, and they lie before the oldest sample of the first armed window (the mid sample of symbol s0 + F - M - 1).
   Warm openings keep the shift, so every window of a warm chain is on one scale.
+  Items 18 to 33 lie before the earliest UW start (s0 + F), so they normally hold noise only; a signal there gives a coarser scale for the whole chain.
 * **Window.**
   Positions are counted in half symbols from 2 * s0, and position 2 * sym + mid is the on-time or mid sample of a symbol.
   With L the UW length of the descriptor (``uw_length``), A its aperture, F = 20 and M = 1, the armed positions run from 2 (F + L - 1 - M) to 2 (F + 2A + L - 1 + M) + 1.
@@ -139,25 +140,25 @@ C and P are in the unit of the carrier's scale, so only their ratios are meaning
    * - quantity
      - format
    * - sample r after the scale
-     - signed 5 per rail (``DET_SAMPLE_W``), within plus or minus 15
+     - signed 9 per rail (``DET_SAMPLE_W``), within plus or minus 255
    * - shift e
      - unsigned 4, 0 to 14
    * - scale level
      - unsigned 21
    * - term r conj(u)
-     - signed 6 per rail
+     - signed 10 per rail
    * - segment sum S_j
-     - signed 10 per rail (``SEG_W``)
+     - signed 14 per rail (``SEG_W``)
    * - C
-     - unsigned 21 (``METRIC_W``)
+     - unsigned 29 (``METRIC_W``)
    * - P
-     - unsigned 15 (``POWER_W``), exact running sum
+     - unsigned 23 (``POWER_W``), exact running sum
    * - T
      - unsigned 4.12, the test is 256 C >= T (L/16) P
    * - T (L/16) P
-     - unsigned 33
+     - unsigned 41
    * - cross products
-     - unsigned 36
+     - unsigned 52
 
 Segments beyond L carry zero in ``seg_re`` and ``seg_im``, and segment 0 is the first 16 UW symbols.
 
@@ -169,22 +170,22 @@ Storage and power
 
    * - item
      - flops
-   * - histories, 8 carriers x 2 phases x 64 samples x 10 bits
-     - 10,240
-   * - power sums, 8 x 2 x 3 x 15 bits
-     - 720
+   * - histories, 8 carriers x 2 phases x 64 samples x 18 bits
+     - 18,432
+   * - power sums, 8 x 2 x 3 x 23 bits
+     - 1,104
    * - carrier scale (item count, level, shift), 8 carriers
      - 248
    * - descriptor queues, 8 x 2 slots
      - 3,776
    * - search state, 8 carriers
-     - about 1,600
+     - about 2,200
    * - history enables, window and pipeline registers
      - about 2,500
 
 The histories dominate the area.
 Every history row, power sum and pipeline register loads only for an accepted item of its carrier, and the correlator stages load only for items in a correlation range.
-The multipliers are one of 18 x 15 bits and four of 21 x 15 bits, one per stage, and the squares are 5 and 10 bits wide.
+The multipliers are one of 18 x 23 bits and four of 29 x 23 bits, one per stage, and the squares are 9 and 14 bits wide.
 The history is a shift register per carrier and phase with a read by carrier and phase.
 A rotating organisation would save the shift but needs a 64-way rotation of the row at the read, which costs more than the shift enables.
 
@@ -283,7 +284,7 @@ The false detections at the lowered threshold must lie between those of full pre
      - -0.003 dB
      - 799
      - 109
-   * - 5 bits (design)
+   * - 5 bits
      - 0.030 dB
      - 0.043 dB
      - 800
@@ -293,10 +294,17 @@ The false detections at the lowered threshold must lie between those of full pre
      - 0.057 dB
      - 800
      - 107
+   * - 9 bits (design)
+     - 0.035 dB
+     - 0.057 dB
+     - 800
+     - 107
 
 Every word length is within 0.1 dB on the curve, and the loss comes from the power-of-two scale rather than from the word.
-We use 5 bits because 4 bits missed one burst at 2 dB that full precision detected.
-Note that the scale follows the noise measured after the cold opening, so a burst far above the noise is clipped (with 5 bits, at 3 to 6 times the noise rms per rail).
-Detection is not affected, but C and P of a strong burst describe the clipped samples, and sd_est derives its fractional timing from them.
+For detection alone 5 bits would do, because 4 bits missed one burst at 2 dB that full precision detected.
+The word is 9 bits because the scale follows the noise measured after the cold opening, so the word must also carry the strongest burst above that noise.
+With 9 bits a sample saturates at 51 to 102 times the noise rms per rail, which leaves bursts up to about 32 dB Es/N0 unclipped.
+C and P of a clipped burst still detect it, but sd_est derives its fractional timing from them.
+With 5 bits, ``top_smoke`` reported Es/N0 about 9 dB low on two carriers sent at 28 dB (their timing came from clipped metrics), and with 9 bits those records pass.
 
 The synthetic stream has no pulse shaping and perfect symbol timing on the UW's phase, so the detection figure does not include the matched filter's timing loss.
