@@ -44,7 +44,10 @@ module sd_btp
   stored_entry_t [1:0] rd_data;
   logic port_busy;
   segment_t [1:0][NUM_CARRIERS-1:0] seg;
-  carrier_cfg_t [1:0][NUM_CARRIERS-1:0] cfg;
+  logic [1:0][NUM_CARRIERS-1:0] enable;
+  logic cfg_rd;
+  carrier_t cfg_carrier;
+  logic [CFG_WORD_W-1:0] cfg_data;
 
   cand_t cand;
   time_t [NUM_CARRIERS-1:0] last_end;
@@ -84,9 +87,13 @@ module sd_btp
       .i_rd_bank  (rd_bank),
       .i_rd_entry (rd_entry),
       .o_rd_data  (rd_data),
-      .o_port_busy(port_busy),
-      .o_seg      (seg),
-      .o_cfg      (cfg)
+      .o_port_busy  (port_busy),
+      .o_seg        (seg),
+      .o_enable     (enable),
+      .i_cfg_rd     (cfg_rd),
+      .i_cfg_bank   (rd_bank),
+      .i_cfg_carrier(cfg_carrier),
+      .o_cfg_data   (cfg_data)
   );
 
   sd_btp_fetch u_fetch (
@@ -99,12 +106,15 @@ module sd_btp
       .i_sf_table    (sf_table),
       .i_strobe_error(strobe_error),
       .i_seg         (seg),
-      .i_cfg         (cfg),
+      .i_enable      (enable),
       .i_port_busy   (port_busy),
       .o_rd_en       (rd_en),
       .o_rd_bank     (rd_bank),
       .o_rd_entry    (rd_entry),
       .i_rd_data     (rd_data),
+      .o_cfg_rd      (cfg_rd),
+      .o_cfg_carrier (cfg_carrier),
+      .i_cfg_data    (cfg_data),
       .i_uw_table    (i_uw_table),
       .i_last_end    (last_end),
       .i_chain       (chain),

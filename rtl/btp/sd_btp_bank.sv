@@ -16,11 +16,18 @@ module sd_btp_bank
     output stored_entry_t [        1:0]                   o_rd_data,
     output logic                                          o_port_busy,
     output segment_t      [        1:0][NUM_CARRIERS-1:0] o_seg,
-    output carrier_cfg_t  [        1:0][NUM_CARRIERS-1:0] o_cfg
+    output logic          [        1:0][NUM_CARRIERS-1:0] o_enable,
+    // engine settings read, word 0 in the request clock and word 1 after it
+    input  logic                                          i_cfg_rd,
+    input  logic                                          i_cfg_bank,
+    input  carrier_t                                      i_cfg_carrier,
+    output logic          [ CFG_WORD_W-1:0]               o_cfg_data
 );
 
   localparam int unsigned HIGH_W = STORED_W - APB_DATA_W;
   localparam int unsigned READ_DELAY = 2;
+  localparam int unsigned CFG_WORDS = 2 * NUM_CARRIERS * 2;
+  localparam int unsigned CFG_ADDR_W = $clog2(CFG_WORDS);
 
   typedef enum logic [1:0] {
     AREA_NONE = 2'd0,
@@ -74,14 +81,19 @@ module sd_btp_bank
   logic write_seg;
   logic plan_en;
   logic plan_we;
+  logic cfg_en;  // settings word held in the RAM
+  logic ram_read;
+  logic second_r;  // engine reads settings word 1
 
-  assign accept = i_win.req && !reading_r && !ack_r;
+  assign accept = i_win.req && !reading_r && !ack_r && !second_r;
   assign refuse = (area == AREA_NONE) || (i_win.write && i_lock);
   assign write_cfg = accept && !refuse && i_win.write && area == AREA_CFG;
   assign write_seg = accept && !refuse && i_win.write && area == AREA_SEG;
   assign plan_en = accept && !refuse && area == AREA_PLAN;
   assign plan_we = plan_en && i_win.write;
-  assign o_port_busy = plan_en;
+  assign cfg_en = accept && !refuse && area == AREA_CFG && cfg_word <= CFG_WORD_LAST;
+  assign ram_read = (plan_en || cfg_en) && !i_win.write;
+  assign o_port_busy = plan_en || cfg_en || second_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -89,79 +101,156 @@ module sd_btp_bank
       read_pipe_r <= '0;
       ack_r <= 1'b0;
       err_r <= 1'b0;
+      second_r <= 1'b0;
     end else begin
-      read_pipe_r <= {read_pipe_r[READ_DELAY-2:0], plan_en && !plan_we};
-      if (plan_en && !plan_we) begin
+      read_pipe_r <= {read_pipe_r[READ_DELAY-2:0], ram_read};
+      if (ram_read) begin
         reading_r <= 1'b1;
       end else if (read_pipe_r[READ_DELAY-1]) begin
         reading_r <= 1'b0;
       end
-      ack_r <= (accept && !(plan_en && !plan_we)) || read_pipe_r[READ_DELAY-1];
+      ack_r <= (accept && !ram_read) || read_pipe_r[READ_DELAY-1];
       err_r <= accept && refuse;
+      second_r <= i_cfg_rd;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // SETTINGS AND SEGMENT FLOPS
+  // SEGMENT AND ENABLE FLOPS
   // ---------------------------------------------------------------------------
   segment_t [1:0][NUM_CARRIERS-1:0] seg_r;
-  carrier_cfg_t [1:0][NUM_CARRIERS-1:0] cfg_r;
+  logic [1:0][NUM_CARRIERS-1:0] enable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seg_r <= '0;
-      cfg_r <= '0;
+      enable_r <= '0;
     end else begin
       if (write_seg) begin
         seg_r[i_shadow][seg_carrier] <= i_win.wdata[$bits(segment_t)-1:0];
       end
-      if (write_cfg) begin
-        case (cfg_word)
-          3'd0: begin
-            cfg_r[i_shadow][cfg_carrier].enable <= i_win.wdata[0];
-            cfg_r[i_shadow][cfg_carrier].rolloff <= rolloff_t'(i_win.wdata[2:1]);
-            cfg_r[i_shadow][cfg_carrier].win_track <= i_win.wdata[3];
-            cfg_r[i_shadow][cfg_carrier].llr6 <= i_win.wdata[4];
-          end
-          3'd1: cfg_r[i_shadow][cfg_carrier].nco_freq <= i_win.wdata;
-          3'd2: cfg_r[i_shadow][cfg_carrier].sym_period <= i_win.wdata;
-          3'd3: cfg_r[i_shadow][cfg_carrier].sym_inc <= i_win.wdata[SYM_INC_W-1:0];
-          3'd4: begin
-            cfg_r[i_shadow][cfg_carrier].tim_kp_shift <= i_win.wdata[3:0];
-            cfg_r[i_shadow][cfg_carrier].tim_ki_shift <= i_win.wdata[7:4];
-            cfg_r[i_shadow][cfg_carrier].car_kp_shift <= i_win.wdata[11:8];
-            cfg_r[i_shadow][cfg_carrier].car_ki_shift <= i_win.wdata[15:12];
-          end
-          3'd5: cfg_r[i_shadow][cfg_carrier].win_tan <= i_win.wdata[WIN_TAN_W-1:0];
-          default: ;
-        endcase
+      if (write_cfg && cfg_word == 3'd0) begin
+        enable_r[i_shadow][cfg_carrier] <= i_win.wdata[0];
       end
     end
   end
 
   assign o_seg = seg_r;
-  assign o_cfg = cfg_r;
+  assign o_enable = enable_r;
 
   // register read mux
   always_comb begin
-    carrier_cfg_t cfg;
-    cfg = cfg_r[i_shadow][cfg_carrier];
     reg_rdata = '0;
     if (area == AREA_SEG) begin
       reg_rdata = APB_DATA_W'(seg_r[i_shadow][seg_carrier]);
-    end else begin
-      case (cfg_word)
-        3'd0: reg_rdata = {27'd0, cfg.llr6, cfg.win_track, cfg.rolloff, cfg.enable};
-        3'd1: reg_rdata = cfg.nco_freq;
-        3'd2: reg_rdata = cfg.sym_period;
-        3'd3: reg_rdata = APB_DATA_W'(cfg.sym_inc);
-        3'd4:
-        reg_rdata = {16'd0, cfg.car_ki_shift, cfg.car_kp_shift, cfg.tim_ki_shift, cfg.tim_kp_shift};
-        3'd5: reg_rdata = APB_DATA_W'(cfg.win_tan);
-        default: reg_rdata = '0;
-      endcase
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // SETTINGS RAM
+  // ---------------------------------------------------------------------------
+  // Two words per carrier and bank. A word reads as 0 until its first write,
+  // which then fills the rest of it with zeros, so the settings read 0 after
+  // reset although the RAM is not cleared.
+  logic [1:0][NUM_CARRIERS-1:0][1:0] written_r;
+  logic cfg_ram_en;
+  logic cfg_ram_we;
+  logic [CFG_ADDR_W-1:0] cfg_addr;
+  logic [CFG_WORD_W-1:0] cfg_wdata;
+  logic [CFG_WORD_W-1:0] cfg_wmask;
+  logic [CFG_WORD_W-1:0] cfg_field;
+  logic [CFG_WORD_W-1:0] cfg_rdata;
+  logic cfg_word_sel;
+  logic bank_second_r;
+  carrier_t carrier_second_r;
+  logic [READ_DELAY:1] known_pipe_r;
+
+  // field of each window word inside its RAM word
+  always_comb begin
+    cfg_word_sel = 1'b1;
+    cfg_field = '0;
+    case (cfg_word)
+      3'd0: cfg_field[CFG_MODE_LSB+:4] = '1;
+      3'd1: begin
+        cfg_word_sel = 1'b0;
+        cfg_field[CFG_NCO_LSB+:NCO_W] = '1;
+      end
+      3'd2: begin
+        cfg_word_sel = 1'b0;
+        cfg_field[CFG_PERIOD_LSB+:PERIOD_W] = '1;
+      end
+      3'd3: cfg_field[CFG_INC_LSB+:SYM_INC_W] = '1;
+      3'd4: cfg_field[CFG_GAINS_LSB+:16] = '1;
+      default: cfg_field[CFG_TAN_LSB+:WIN_TAN_W] = '1;
+    endcase
+  end
+
+  always_comb begin
+    logic [APB_DATA_W-1:0] value;
+    value = (cfg_word == 3'd0) ? {28'd0, i_win.wdata[4:1]} : i_win.wdata;
+    cfg_wdata = '0;
+    case (cfg_word)
+      3'd0: cfg_wdata[CFG_MODE_LSB+:4] = value[3:0];
+      3'd1: cfg_wdata[CFG_NCO_LSB+:NCO_W] = value;
+      3'd2: cfg_wdata[CFG_PERIOD_LSB+:PERIOD_W] = value;
+      3'd3: cfg_wdata[CFG_INC_LSB+:SYM_INC_W] = value[SYM_INC_W-1:0];
+      3'd4: cfg_wdata[CFG_GAINS_LSB+:16] = value[15:0];
+      default: cfg_wdata[CFG_TAN_LSB+:WIN_TAN_W] = value[WIN_TAN_W-1:0];
+    endcase
+  end
+
+  // port: window first, then the engine's second word, then its first
+  always_comb begin
+    cfg_ram_en = 1'b0;
+    cfg_ram_we = 1'b0;
+    cfg_wmask = '0;
+    cfg_addr = {i_cfg_bank, i_cfg_carrier, 1'b0};
+    if (cfg_en) begin
+      cfg_ram_en = 1'b1;
+      cfg_ram_we = i_win.write;
+      cfg_addr = {i_shadow, cfg_carrier, cfg_word_sel};
+      cfg_wmask = written_r[i_shadow][cfg_carrier][cfg_word_sel] ? cfg_field : '1;
+    end else if (second_r) begin
+      cfg_ram_en = 1'b1;
+      cfg_addr = {bank_second_r, carrier_second_r, 1'b1};
+    end else if (i_cfg_rd) begin
+      cfg_ram_en = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r <= '0;
+    end else if (cfg_en && i_win.write) begin
+      written_r[i_shadow][cfg_carrier][cfg_word_sel] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cfg_rd) begin
+      bank_second_r <= i_cfg_bank;
+      carrier_second_r <= i_cfg_carrier;
+    end
+    known_pipe_r <= {
+      known_pipe_r[READ_DELAY-1:1],
+      written_r[cfg_addr[CFG_ADDR_W-1]][cfg_addr[CFG_ADDR_W-2:1]][cfg_addr[0]]
+    };
+  end
+
+  sd_ram_sp #(
+      .WORDS(CFG_WORDS),
+      .WIDTH(CFG_WORD_W)
+  ) u_cfg_ram (
+      .i_clk  (i_clk),
+      .i_en   (cfg_ram_en),
+      .i_we   (cfg_ram_we),
+      .i_addr (cfg_addr),
+      .i_wdata(cfg_wdata),
+      .i_wmask(cfg_wmask),
+      .o_rdata(cfg_rdata)
+  );
+
+  assign o_cfg_data = known_pipe_r[READ_DELAY] ? cfg_rdata : '0;
 
   // ---------------------------------------------------------------------------
   // PLAN RAMS
@@ -205,16 +294,34 @@ module sd_btp_bank
   end
 
   // response data
+  logic read_plan_r;
+  logic [2:0] read_word_r;
+  logic read_enable_r;
+
   always_ff @(posedge i_clk) begin
-    if (plan_en && !plan_we) begin
+    if (ram_read) begin
       plan_high_r <= plan_high;
       read_bank_r <= i_shadow;
+      read_plan_r <= plan_en;
+      read_word_r <= cfg_word;
+      read_enable_r <= enable_r[i_shadow][cfg_carrier];
     end
     if (read_pipe_r[READ_DELAY-1]) begin
-      rdata_r <= plan_high_r ? APB_DATA_W'(o_rd_data[read_bank_r][STORED_W-1:APB_DATA_W]) :
-          o_rd_data[read_bank_r][APB_DATA_W-1:0];
+      if (read_plan_r) begin
+        rdata_r <= plan_high_r ? APB_DATA_W'(o_rd_data[read_bank_r][STORED_W-1:APB_DATA_W]) :
+            o_rd_data[read_bank_r][APB_DATA_W-1:0];
+      end else begin
+        case (read_word_r)
+          3'd0: rdata_r <= {27'd0, o_cfg_data[CFG_MODE_LSB+:4], read_enable_r};
+          3'd1: rdata_r <= o_cfg_data[CFG_NCO_LSB+:NCO_W];
+          3'd2: rdata_r <= o_cfg_data[CFG_PERIOD_LSB+:PERIOD_W];
+          3'd3: rdata_r <= APB_DATA_W'(o_cfg_data[CFG_INC_LSB+:SYM_INC_W]);
+          3'd4: rdata_r <= APB_DATA_W'(o_cfg_data[CFG_GAINS_LSB+:16]);
+          default: rdata_r <= APB_DATA_W'(o_cfg_data[CFG_TAN_LSB+:WIN_TAN_W]);
+        endcase
+      end
     end else if (accept) begin
-      rdata_r <= (refuse || i_win.write || area == AREA_PLAN) ? '0 : reg_rdata;
+      rdata_r <= (refuse || i_win.write || ram_read) ? '0 : reg_rdata;
     end
   end
 
@@ -230,7 +337,12 @@ module sd_btp_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_lock |-> !write_cfg && !write_seg && !plan_we);
 
-  // every accepted request is answered within three clocks
+  // the engine never asks for settings while the window or its own second
+  // word holds the settings port
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_rd |-> !cfg_en && !second_r);
+
+  // every accepted request is answered within three clocks, and a request
+  // waits at most one clock for the engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##[1:3] ack_r);
 
   // the engine never reads while the window holds the port of its bank

@@ -17,6 +17,16 @@ package sd_btp_pkg;
   localparam int unsigned PROD_A_W = 6 + PERIOD_W;
   localparam int unsigned PROD_L_W = LEN_M1_W + 1 + PERIOD_W;
 
+  // Carrier settings RAM, two words per carrier and bank
+  localparam int unsigned CFG_WORD_W = 64;
+  localparam logic [2:0] CFG_WORD_LAST = 3'd5;  // window words 6 and 7 are reserved
+  localparam int unsigned CFG_NCO_LSB = 0;  // word 0
+  localparam int unsigned CFG_PERIOD_LSB = 32;
+  localparam int unsigned CFG_INC_LSB = 0;  // word 1
+  localparam int unsigned CFG_GAINS_LSB = 24;
+  localparam int unsigned CFG_TAN_LSB = 40;
+  localparam int unsigned CFG_MODE_LSB = 56;  // roll-off, WIN_TRACK, LLR6
+
   // Plan entry as stored, without its reserved bits
   typedef struct packed {
     logic [APERTURE_W-1:0] aperture;
@@ -68,8 +78,6 @@ package sd_btp_pkg;
     uw_len_t uw_length;
     logic [APERTURE_W-1:0] aperture;
     carrier_cfg_t cfg;
-    time_t t_open;
-    time_t t_start;
     time_t t_end;
     logic [NEED_W-1:0] need;  // feed from the opening, clocks
     logic [NEED_W-1:0] lowered;  // feed from a detection, clocks
