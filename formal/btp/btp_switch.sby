@@ -12,7 +12,7 @@ cover: depth 22
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_frame.sv sd_btp_bank.sv sd_btp_fetch.sv sd_btp_issue.sv sd_btp.sv btp_switch_fv.sv --top btp_switch_fv
+read_slang -D SYNTHESIS -D FORMAL sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_time_add.sv sd_btp_frame.sv sd_btp_bank.sv sd_btp_fetch.sv sd_btp_issue.sv sd_btp.sv btp_switch_fv.sv --top btp_switch_fv
 prep -top btp_switch_fv
 flatten
 memory_map
@@ -23,6 +23,7 @@ opt_clean
 ../../rtl/pkg/sd_pkg.sv
 sd_ram_free.sv
 ../../rtl/btp/sd_btp_pkg.sv
+../../rtl/btp/sd_btp_time_add.sv
 ../../rtl/btp/sd_btp_frame.sv
 ../../rtl/btp/sd_btp_bank.sv
 ../../rtl/btp/sd_btp_fetch.sv

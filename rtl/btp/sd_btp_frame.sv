@@ -32,15 +32,13 @@ module sd_btp_frame
   // TIME BASE
   // ---------------------------------------------------------------------------
   time_t time_r;
+  time_t time_load;
 
   assign o_time_next = time_r + 1'b1;
+  assign time_load = i_rst_n ? o_time_next : '0;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      time_r <= '0;
-    end else begin
-      time_r <= o_time_next;
-    end
+    time_r <= time_load;
   end
 
   assign o_time = time_r;
@@ -49,14 +47,60 @@ module sd_btp_frame
   // SETTINGS
   // ---------------------------------------------------------------------------
   // Lengths below the lead act as the lead, so only one superframe is ever
-  // decided and not yet started. Both are sampled in the clock they are used.
-  logic [31:0] len_clamped;
-  logic [31:0] delay_clamped;
-  logic [31:0] delay_wait;
+  // decided and not yet started. Both are registered with the values derived
+  // from them, so they are read two clocks before a decision or strobe uses
+  // them.
+  localparam int unsigned OFFSET_W = 33;
 
-  assign len_clamped = (i_sf_len < LEAD_32) ? LEAD_32 : i_sf_len;
-  assign delay_clamped = (i_sf_delay < LEAD_32) ? LEAD_32 : i_sf_delay;
-  assign delay_wait = delay_clamped - LEAD_32;
+  logic [31:0] len_m1_r;
+  logic [31:0] wait_m1_r;  // SF_DELAY - LEAD - 1
+  logic wait_none_r;  // SF_DELAY at or below the lead
+  logic [OFFSET_W-1:0] delay_r;
+  logic [OFFSET_W-1:0] lead_len_r;
+
+  always_ff @(posedge i_clk) begin
+    len_m1_r <= (i_sf_len < LEAD_32) ? LEAD_32 - 1'b1 : i_sf_len - 1'b1;
+    wait_m1_r <= i_sf_delay - (LEAD_32 + 1'b1);
+    wait_none_r <= i_sf_delay <= LEAD_32;
+    delay_r <= (i_sf_delay < LEAD_32) ? OFFSET_W'(LEAD) : OFFSET_W'(i_sf_delay);
+    lead_len_r <= (i_sf_len < LEAD_32) ? OFFSET_W'(2 * LEAD) : OFFSET_W'(i_sf_len) + OFFSET_W'(LEAD);
+  end
+
+  // start instants: strobe plus delay, decision plus lead, and the start of
+  // the superframe after the decided one
+  time_t strobe_start;
+  time_t lead_start;
+  time_t next_start;
+
+  sd_btp_time_add #(
+      .OFFSET_W(OFFSET_W)
+  ) u_strobe_start (
+      .i_clk      (i_clk),
+      .i_time_high(time_r[TIME_W-1:TIME_W/2]),
+      .i_load_low (time_load[TIME_W/2-1:0]),
+      .i_offset   (delay_r),
+      .o_sum      (strobe_start)
+  );
+
+  sd_btp_time_add #(
+      .OFFSET_W(OFFSET_W)
+  ) u_lead_start (
+      .i_clk      (i_clk),
+      .i_time_high(time_r[TIME_W-1:TIME_W/2]),
+      .i_load_low (time_load[TIME_W/2-1:0]),
+      .i_offset   (OFFSET_W'(LEAD)),
+      .o_sum      (lead_start)
+  );
+
+  sd_btp_time_add #(
+      .OFFSET_W(OFFSET_W)
+  ) u_next_start (
+      .i_clk      (i_clk),
+      .i_time_high(time_r[TIME_W-1:TIME_W/2]),
+      .i_load_low (time_load[TIME_W/2-1:0]),
+      .i_offset   (lead_len_r),
+      .o_sum      (next_start)
+  );
 
   // ---------------------------------------------------------------------------
   // SUPERFRAME TIMER
@@ -77,8 +121,6 @@ module sd_btp_frame
   logic switched_r;
   logic strobe_error_r;
   sf_info_t [SF_TAGS-1:0] table_r;
-  logic next_start_r;  // start of the superframe after the decided one is due
-  logic [31:0] next_len_r;
 
   logic run_rise;
   logic start_now;
@@ -101,8 +143,7 @@ module sd_btp_frame
   assign strobe_ok = i_run && i_sf_ext && i_sf_strobe && !announced_r;
   assign strobe_bad = i_run && i_sf_ext && i_sf_strobe && announced_r;
   assign decide_int = i_run && !i_sf_ext && (run_rise || (gap_r && gap_count_r == '0));
-  assign decide_ext = i_run && i_sf_ext &&
-      ((wait_r && wait_count_r == '0) || (strobe_ok && delay_wait == '0));
+  assign decide_ext = i_run && i_sf_ext && ((wait_r && wait_count_r == '0) || (strobe_ok && wait_none_r));
   assign decide = decide_int || decide_ext;
   assign dec_k = run_rise ? '0 : dec_sf_r + 1'b1;
   assign tag_k = dec_k[SF_TAG_W-1:0];
@@ -131,8 +172,6 @@ module sd_btp_frame
       pending_r <= 1'b0;
       switched_r <= 1'b0;
       strobe_error_r <= 1'b0;
-      next_start_r <= 1'b0;
-      next_len_r <= '0;
       for (int t = 0; t < SF_TAGS; t++) begin
         table_r[t] <= '0;
       end
@@ -140,14 +179,6 @@ module sd_btp_frame
       run_r <= i_run;
       switched_r <= switch_now || idle_switch;
       strobe_error_r <= strobe_bad;
-      next_start_r <= 1'b0;
-
-      // start of the following superframe, one clock after the decision
-      if (next_start_r && i_run) begin
-        table_r[dec_sf_r[SF_TAG_W-1:0] + 1'b1].start <=
-            table_r[dec_sf_r[SF_TAG_W-1:0]].start + TIME_W'(next_len_r);
-        table_r[dec_sf_r[SF_TAG_W-1:0]+1'b1].known <= 1'b1;
-      end
 
       // counters
       if (lead_count_r != '0) begin
@@ -203,11 +234,11 @@ module sd_btp_frame
         // external announcement
         if (strobe_ok) begin
           announced_r <= 1'b1;
-          table_r[tag_k].start <= time_r + TIME_W'(delay_clamped);
+          table_r[tag_k].start <= strobe_start;
           table_r[tag_k].known <= 1'b1;
-          if (delay_wait != '0) begin
+          if (!wait_none_r) begin
             wait_r <= 1'b1;
-            wait_count_r <= delay_wait - 1'b1;
+            wait_count_r <= wait_m1_r;
           end
         end
 
@@ -218,15 +249,15 @@ module sd_btp_frame
           dec_sf_r <= dec_k;
           dec_bank_r <= bank_k;
           wait_r <= 1'b0;
-          table_r[tag_k].start <= time_r + TIME_W'(LEAD);
+          table_r[tag_k].start <= lead_start;
           table_r[tag_k].known <= 1'b1;
           table_r[tag_k].bank <= bank_k;
           table_r[tag_k1].known <= 1'b0;
           if (decide_int) begin
             gap_r <= 1'b1;
-            gap_count_r <= len_clamped - 1'b1;
-            next_start_r <= 1'b1;
-            next_len_r <= len_clamped;
+            gap_count_r <= len_m1_r;
+            table_r[tag_k1].start <= next_start;
+            table_r[tag_k1].known <= 1'b1;
           end
         end
       end
