@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 40
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_time_add.sv sd_btp_frame.sv sd_btp_bank.sv btp_frame_fv.sv --top btp_frame_fv

@@ -33,7 +33,7 @@ module btp_frame_fv
 
   // DUT
   time_t now;
-  time_t now_next;
+  time_t now_ahead;
   logic decide;
   logic [SF_W-1:0] dec_sf;
   sf_info_t [SF_TAGS-1:0] sf_table;
@@ -61,7 +61,7 @@ module btp_frame_fv
       .i_sf_strobe     (strobe_in),
       .i_switch_req    (switch_in),
       .o_time          (now),
-      .o_time_next     (now_next),
+      .o_time_ahead    (now_ahead),
       .o_decide        (decide),
       .o_dec_sf        (dec_sf),
       .o_sf_table      (sf_table),
@@ -115,6 +115,7 @@ module btp_frame_fv
     if (run_in && !first) running <= 1'b1;
   end
 
+`ifdef FORMAL
   always_comb begin
     if (first) assume (!run_in && !switch_in && !win_in.req);
     if (running) assume (run_in);
@@ -122,6 +123,14 @@ module btp_frame_fv
     if (!first && win_q.req && !ack_q) assume (win_in == win_q);
     if (!first && ack_q) assume (!win_in.req);
   end
+`else
+  assume property (@(posedge clk) first |-> !run_in && !switch_in && !win_in.req);
+  assume property (@(posedge clk) running |-> run_in);
+  assume property (@(posedge clk)
+      !first |-> ext_in == ext_q && len_in == len_q && delay_in == delay_q);
+  assume property (@(posedge clk) !first && win_q.req && !ack_q |-> win_in == win_q);
+  assume property (@(posedge clk) !first && ack_q |-> !win_in.req);
+`endif
 
   // REFERENCE
   // Decisions: in internal mode one in the clock RUN rises and then every
@@ -232,6 +241,13 @@ module btp_frame_fv
     switch_q <= !first && ref_switch;
   end
 
+  logic refused;
+  logic written;
+
+  assign refused = win_rsp.ack && win_q.write && win_rsp.err;
+  assign written = win_rsp.ack && win_q.write && !win_rsp.err;
+
+`ifdef FORMAL
   always_comb begin
     if (!first) begin
       // decisions and starts come exactly when the reference has them
@@ -251,15 +267,38 @@ module btp_frame_fv
 
       // a switch lands on the superframe of the first decision after the
       // request, and only there
-      if (switched && !idle_q) assert (sf_count == target_sf);
       assert (switched == (idle_q || switch_q));
+      if (switched && !idle_q) assert (sf_count == target_sf);
 
       // the shadow bank takes no write while a switch is pending
-      if (win_rsp.ack && win_q.write && !win_rsp.err) assert (!pending_q);
+      if (written) assert (!pending_q);
 
       // strobes: one announced superframe at a time
       assert (strobe_error == strobe_bad_q);
+
+      // reachability in both modes
+      cover (switched && !idle_q && ext_in && delay_in > 4'(LEAD));
+      cover (switched && !idle_q && !ext_in && len_in > 4'(LEAD));
+      cover (switched && idle_q);
+      cover (strobe_error);
+      cover (refused);
     end
   end
+`else
+  // The same properties for simulation.
+  assert property (@(posedge clk) disable iff (first) decide == ref_decide);
+  assert property (@(posedge clk) disable iff (first) u_frame.start_now == ref_start);
+  assert property (@(posedge clk) disable iff (first) bank == ref_active);
+  assert property (@(posedge clk) disable iff (first) pending == ref_pending);
+  assert property (@(posedge clk) disable iff (first) ref_decided |-> dec_sf == ref_dec_sf);
+  assert property (@(posedge clk) disable iff (first)
+      ref_decided |-> u_frame.dec_bank_r == ref_dec_bank);
+  assert property (@(posedge clk) disable iff (first)
+      ref_decided |-> sf_table[ref_dec_sf[SF_TAG_W-1:0]].bank == ref_dec_bank);
+  assert property (@(posedge clk) disable iff (first) switched == (idle_q || switch_q));
+  assert property (@(posedge clk) disable iff (first) switched && !idle_q |-> sf_count == target_sf);
+  assert property (@(posedge clk) disable iff (first) written |-> !pending_q);
+  assert property (@(posedge clk) disable iff (first) strobe_error == strobe_bad_q);
+`endif
 
 endmodule

@@ -32,7 +32,7 @@ module sd_btp
     output logic                          o_plan_switched
 );
 
-  time_t time_next;
+  time_t time_ahead;
   logic decide;
   logic [SF_W-1:0] dec_sf;
   sf_info_t [SF_TAGS-1:0] sf_table;
@@ -65,7 +65,7 @@ module sd_btp
       .i_sf_strobe     (i_sf_strobe),
       .i_switch_req    (i_switch_req),
       .o_time          (o_time),
-      .o_time_next     (time_next),
+      .o_time_ahead    (time_ahead),
       .o_decide        (decide),
       .o_dec_sf        (dec_sf),
       .o_sf_table      (sf_table),
@@ -100,7 +100,7 @@ module sd_btp
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_run         (i_run),
-      .i_time_next   (time_next),
+      .i_time_ahead  (time_ahead),
       .i_decide      (decide),
       .i_dec_sf      (dec_sf),
       .i_sf_table    (sf_table),

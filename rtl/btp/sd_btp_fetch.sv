@@ -6,7 +6,7 @@ module sd_btp_fetch
     input  logic                                               i_clk,
     input  logic                                               i_rst_n,
     input  logic                                               i_run,
-    input  time_t                                              i_time_next,
+    input  time_t                                              i_time_ahead,  // time base plus 2
     input  logic                                               i_decide,
     input  logic          [        SF_W-1:0]                   i_dec_sf,
     input  sf_info_t      [     SF_TAGS-1:0]                   i_sf_table,
@@ -419,16 +419,19 @@ module sd_btp_fetch
   logic scan_slot;
   time_t scan_start;
   logic [SF_TAG_W-1:0] scan_tag;
+  logic [COUNT_W-1:0] scan_left;
   logic scan_beyond;
 
   always_comb begin
     scan_slot = 1'b0;
     scan_start = '0;
     scan_tag = '0;
+    scan_left = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       if (scan_hot_r[c]) begin
         scan_slot = state_r[c] == PTR_SLOT;
         scan_tag = ptr_r[c].superframe[SF_TAG_W-1:0] + 1'b1;
+        scan_left = ptr_r[c].left;
       end
       scan_start = scan_start | (scan_hot_r[c] ? start_r[c] : '0);
     end
@@ -439,7 +442,6 @@ module sd_btp_fetch
   // ---------------------------------------------------------------------------
   // A slot due in clock t is picked in t - 2 and its contents are registered
   // in t - 1, so the wide selection is driven from one-hot registers.
-  time_t time_ahead;
   logic [NUM_CARRIERS-1:0] due_bits;
   logic [NUM_CARRIERS-1:0] due_hot;
   logic due;
@@ -448,12 +450,10 @@ module sd_btp_fetch
   logic [NUM_CARRIERS-1:0] sel_ptr_r;
   cand_t cand_r;
 
-  assign time_ahead = i_time_next + 1'b1;
-
   always_comb begin
     due_hot = '0;
     for (int c = NUM_CARRIERS - 1; c >= 0; c--) begin
-      due_bits[c] = state_r[c] == PTR_SLOT && time_ahead >= open_r[c];
+      due_bits[c] = state_r[c] == PTR_SLOT && i_time_ahead >= open_r[c];
       if (due_bits[c]) begin
         due_hot = NUM_CARRIERS'(1) << c;
       end
@@ -506,7 +506,7 @@ module sd_btp_fetch
 
   assign errors8 = (valid_r[8] && (error8_r || beyond8)) ?
       (beyond8 ? {1'b0, stage_left_r[8]} + 1'b1 : (COUNT_W + 1)'(1)) : '0;
-  assign errors_scan = scan_beyond ? {1'b0, ptr_r[scan_r].left} + 1'b1 : '0;
+  assign errors_scan = scan_beyond ? {1'b0, scan_left} + 1'b1 : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -635,18 +635,32 @@ module sd_btp_fetch
   // ---------------------------------------------------------------------------
   // PLAN ERRORS
   // ---------------------------------------------------------------------------
+  // New errors are registered before they are added, so a count shows one
+  // clock later.
   logic [ERR_W-1:0] errors_r;
   logic [ERR_W+1:0] errors_sum;
+  logic [COUNT_W:0] errors8_r;
+  logic [COUNT_W:0] errors_scan_r;
+  logic [COUNT_W-1:0] errors_job_r;
+  logic errors_strobe_r;
 
-  assign errors_sum = (ERR_W + 2)'(errors_r) + (ERR_W + 2)'(errors8) + (ERR_W + 2)'(errors_scan) +
-      (ERR_W + 2)'(job ? job_errors : '0) + (ERR_W + 2)'(i_strobe_error) -
+  assign errors_sum = (ERR_W + 2)'(errors_r) + (ERR_W + 2)'(errors8_r) +
+      (ERR_W + 2)'(errors_scan_r) + (ERR_W + 2)'(errors_job_r) + (ERR_W + 2)'(errors_strobe_r) -
       (ERR_W + 2)'(errors_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       errors_r <= '0;
+      errors8_r <= '0;
+      errors_scan_r <= '0;
+      errors_job_r <= '0;
+      errors_strobe_r <= 1'b0;
     end else begin
       errors_r <= (errors_sum > (ERR_W + 2)'({ERR_W{1'b1}})) ? '1 : ERR_W'(errors_sum);
+      errors8_r <= errors8;
+      errors_scan_r <= errors_scan;
+      errors_job_r <= job ? job_errors : '0;
+      errors_strobe_r <= i_strobe_error;
     end
   end
 

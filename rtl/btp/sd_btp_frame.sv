@@ -14,7 +14,7 @@ module sd_btp_frame
     input  logic                   i_sf_strobe,
     input  logic                   i_switch_req,
     output time_t                  o_time,
-    output time_t                  o_time_next,
+    output time_t                  o_time_ahead,
     output logic                   o_decide,
     output logic     [   SF_W-1:0] o_dec_sf,
     output sf_info_t [SF_TAGS-1:0] o_sf_table,
@@ -31,15 +31,19 @@ module sd_btp_frame
   // ---------------------------------------------------------------------------
   // TIME BASE
   // ---------------------------------------------------------------------------
+  // A second count runs two clocks ahead for the due test of the slots.
   time_t time_r;
   time_t time_load;
+  time_t ahead_r;
 
-  assign o_time_next = time_r + 1'b1;
-  assign time_load = i_rst_n ? o_time_next : '0;
+  assign time_load = i_rst_n ? time_r + 1'b1 : '0;
 
   always_ff @(posedge i_clk) begin
-    time_r <= time_load;
+    time_r  <= time_load;
+    ahead_r <= i_rst_n ? ahead_r + 1'b1 : TIME_W'(2);
   end
+
+  assign o_time_ahead = ahead_r;
 
   assign o_time = time_r;
 
@@ -277,6 +281,9 @@ module sd_btp_frame
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // the second count stays two clocks ahead
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_r == time_r + TIME_W'(2));
+
   // one superframe at most between decision and start
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> !lead_r);
 
