@@ -141,7 +141,9 @@ module seq_harness
   // PROPERTIES
   // ---------------------------------------------------------------------------
   // Records leave a carrier in sequence order, so none is lost or duplicated.
-  always_ff @(posedge i_clk) begin
+  // The checks are combinational, so that an induction step sees every one of
+  // them in each clock it assumes.
+  always_comb begin
     if (rst_n) begin
       if (pop) assert (pop_seq == next_record[pop_carrier]);
       for (int c = 0; c < CARRIERS; c++) begin
@@ -156,6 +158,29 @@ module seq_harness
       end
       // progress: a ready head with ring room and a free pipeline leaves now
       if ((u_seq.ready != '0) && u_seq.pipe_free && !u_seq.ring_full) assert (pop);
+
+      // STRENGTHENING INVARIANTS
+      // They make the properties above inductive and are proved with them.
+      for (int c = 0; c < CARRIERS; c++) begin
+        // the queue holds at most its depth, and only its window of slots
+        // is taken
+        assert (u_seq.count_r[c] <= QCNT_W'(TICKET_QUEUE_DEPTH));
+        assert (pending[c] <= 4'(PEND_MAX));
+        assert (u_seq.run_r[c] <= seq_t'(PEND_MAX));
+        for (int s = 0; s < TICKET_QUEUE_DEPTH; s++) begin
+          logic [SLOT_W-1:0] offset;
+          offset = SLOT_W'(s) - u_seq.head_r[c][SLOT_W-1:0];
+          assert ((u_seq.state_r[c][s] != 2'd0) == (QCNT_W'(offset) < u_seq.count_r[c]));
+          assert (u_seq.state_r[c][s] != 2'd3);
+          // an open ticket sits in its own slot of the window
+          if (open_r[c][s]) begin
+            assert (open_seq_r[c][s][SLOT_W-1:0] == SLOT_W'(s));
+            assert (seq_t'(open_seq_r[c][s] - u_seq.head_r[c]) < seq_t'(u_seq.count_r[c]));
+          end
+        end
+      end
+      // one record in the pipeline at a time
+      assert (32'(u_seq.p1_valid_r) + 32'(u_seq.p2_valid_r) + 32'(u_seq.rec_r.valid) <= 1);
     end
   end
 
