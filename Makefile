@@ -37,13 +37,30 @@ coverage:
 
 formal: formal-btp formal-dma formal-equiv
 
-# Bounded proofs: plan switch to depth 24, record ordering to depth 12.
+# Plan switch: unbounded (PDR) on the superframe timer and bank window in both
+# modes, and the ticket banks on the whole unit bounded to depth 24. Record
+# ordering: unbounded (k-induction). Each harness first runs its properties as
+# concurrent assertions in Verilator under random stimulus.
+FORMAL_SIM = verilator --binary --timing --assert -O1 -Wno-fatal
+BTP_FRAME_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/btp/sd_btp_pkg.sv \
+  rtl/btp/sd_btp_time_add.sv rtl/btp/sd_btp_frame.sv rtl/btp/sd_btp_bank.sv \
+  formal/btp/btp_frame_fv.sv formal/btp/btp_frame_sim.sv
+SEQ_FILES = rtl/pkg/sd_pkg.sv rtl/dma/sd_dma_pkg.sv rtl/common/sd_ram_tp.sv rtl/dma/sd_dma_seq.sv \
+  formal/dma/seq_harness.sv formal/dma/seq_sim.sv
+
 formal-btp:
 	mkdir -p $(BUILD)/formal
+	$(FORMAL_SIM) --top-module btp_frame_sim -Mdir $(BUILD)/formal/btp_frame_sim -o Vsim $(BTP_FRAME_FILES) \
+	  > $(BUILD)/formal/btp_frame_sim.log 2>&1
+	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/btp_frame_sim/Vsim +seed=$$seed || exit 1; done
+	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_frame btp_frame.sby prove
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch btp_switch.sby bmc
 
 formal-dma:
 	mkdir -p $(BUILD)/formal
+	$(FORMAL_SIM) --top-module seq_sim -Mdir $(BUILD)/formal/seq_sim -o Vsim $(SEQ_FILES) \
+	  > $(BUILD)/formal/seq_sim.log 2>&1
+	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/seq_sim/Vsim +seed=$$seed || exit 1; done
 	cd formal/dma && sby -f -d $(abspath $(BUILD))/formal/dma_seq seq.sby
 
 # Equivalence proofs of surviving mutants, one folder each under formal/equiv

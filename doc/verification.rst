@@ -357,3 +357,47 @@ Not covered at the top level
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
 * Byte strobes on APB writes are not exercised.
 * STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.
+
+Formal
+------
+
+``make formal`` runs three SymbiYosys jobs and the equivalence proofs of surviving mutants.
+Each harness first runs its properties as concurrent assertions in Verilator, eight seeds of 50,000 clocks under random stimulus that meets its assumptions, and any failure stops the target.
+A SymbiYosys result other than PASS (FAIL, UNKNOWN, ERROR or a time-out) fails the target too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - design and sizes
+     - properties
+     - method
+   * - plan switch (``formal/btp/btp_frame.sby``, task ``prove``)
+     - ``sd_btp_frame`` and ``sd_btp_bank``, both modes, bank lead of 4 clocks instead of 16,384, SF_LEN and SF_DELAY free below 16, plan and settings RAMs with free read data
+     - decisions and starts at the reference's clocks, active bank, request flag, decided superframe and bank and its table entry equal to the reference's, a switch only at the superframe of the first decision after the request (or at once while RUN is clear), no accepted window write while the switch is pending, one announced superframe at a time
+     - unbounded, PDR (abc pdr)
+   * - ticket banks (``formal/btp/btp_switch.sby``, task ``bmc``)
+     - the whole ``sd_btp``, internal mode, lead of 4 clocks, superframes of 6 clocks, plan RAMs with free read data
+     - every ticket carries the bank decided for its superframe, and the checks above for internal mode
+     - bounded, depth 24
+   * - record ordering (``formal/dma/seq.sby``)
+     - ``sd_dma_seq`` at two carriers with a full queue of 4, 16-bit sequence numbers, a record ring of 3 records, at most 7 tickets of a carrier without a record
+     - records of a carrier leave in sequence order, the queue and the drop run hold every ticket without a record, an open ticket stays in its queue slot, a ready head leaves when the ring has room and the pipeline is free
+     - unbounded, k-induction of depth 4
+   * - mutant M23 (``formal/equiv/M23``)
+     - ``sd_regs`` against its copy with the mutant applied, same inputs, every output compared, reset in the first clock and free after it
+     - every output equal in every clock
+     - unbounded, register correspondence and PDR (yosys-abc ``&scorr``, ``pdr``)
+
+The sizes keep the structure of the design.
+Two carriers are the fewest at which the sequencer's round robin and two queues meet, and a lead of 4 clocks lets decisions, starts, strobes, requests and window writes fall into the same clock in every order that the full lead allows.
+The ordering harness strengthens its properties with invariants that are proved with them: the queue count is at most 4, exactly the slots of the queue window are taken, an open ticket sits in its own slot of the window, the run and the harness's own count are bounded, and one record at most is in the record pipeline.
+The plan switch harness needs none, because PDR finds its own.
+
+The ticket bank property is the one left bounded.
+Induction on the whole unit does not close, because a ticket's bank depends on the prefetch state of 16 carriers, their 48-bit slot times and the four-entry superframe table, and with superframes of 6 clocks a pointer can trail the decisions by more superframes than the table holds.
+At full size we expect a pointer never to trail by more than one superframe, because an entry's opening lies at least 20 symbol periods (400 clocks) before its superframe ends and its ticket comes a few tens of clocks after the opening at most, but this reasoning is not proved.
+The bounded run reaches a ticket of each bank and a switch while running (the ``cover`` task of the same file).
+
+Each harness also has a cover task or statements that show its properties are not vacuous: a switch in internal and in external mode, a switch while RUN is clear, a strobe error and a refused window write are reached by ``sby -f btp_frame.sby cover``.
+The mutant equivalence flow was checked against a mutant that is not equivalent (reset value of ``running_r``), for which PDR finds a counterexample in two clocks.

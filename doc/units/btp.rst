@@ -3,7 +3,7 @@ sd_btp: burst time plan
 
 sd_btp owns the time base, runs the superframes, holds the two plan banks with their segment tables and carrier settings, converts each carrier's next plan entry into clock times, issues tickets with their fates, sends opening requests to the lanes and drives the feed and active bits of every carrier.
 It follows Shelduck-BDM design, Clock reset and time, Plan and apertures, and Bursts tickets and records (Enables).
-The unit is split into five modules.
+The unit is split into six modules.
 
 .. list-table::
    :header-rows: 1
@@ -12,8 +12,10 @@ The unit is split into five modules.
      - content
    * - ``sd_btp_frame``
      - time base, superframe timer, bank decisions, switch request and lock, table of superframe starts
+   * - ``sd_btp_time_add``
+     - time base plus an offset, added as two 24-bit halves in consecutive clocks
    * - ``sd_btp_bank``
-     - two plan RAMs (``sd_ram_sp``, 1024 x 46), segment tables and carrier settings of both banks in flops, register window
+     - two plan RAMs (``sd_ram_sp``, 1024 x 46), the carrier settings of both banks in one RAM (``sd_ram_sp``, 64 x 64), segment tables and enable bits in flops, register window
    * - ``sd_btp_fetch``
      - per-carrier pointer and slot, prefetch pipeline with the time conversion, due selection, plan error count
    * - ``sd_btp_issue``
@@ -25,11 +27,14 @@ Time base and superframes
 -------------------------
 
 The time base counts clocks from 0 in the first clock after reset.
+A second count runs two clocks ahead of it for the due test of the slots.
 When RUN rises in clock r, the bank of superframe 0 is decided in clock r and the superframe starts at r + 16,384.
 In internal mode every later decision follows the previous one by SF_LEN clocks.
 In external mode a strobe in clock t announces a superframe that starts at t + SF_DELAY, and its bank is decided at that start minus 16,384.
 SF_LEN and SF_DELAY below 16,384 act as 16,384, so at most one superframe is ever decided and not yet started.
-Both are read in the clock where they are used (decision or strobe), so they should only change while RUN is clear, and so should SF_EXT.
+Both are registered together with the values derived from them (SF_LEN - 1, SF_DELAY - 16,384 - 1, 16,384 + SF_LEN), so they are read two clocks before the decision or strobe that uses them.
+They should only change while RUN is clear, and so should SF_EXT.
+The start instants written to the table (strobe plus SF_DELAY, decision plus the lead, decision plus the lead and SF_LEN) are 48-bit sums formed as two 24-bit halves, the low half in the clock before and the high half with its registered carry in the clock of use.
 
 A strobe that arrives while an announced superframe has not started is ignored and counted as a plan error.
 A strobe in the start clock itself is accepted.
@@ -63,8 +68,8 @@ Window words are decoded from the address given by sd_regs.
      - answer
    * - carrier settings
      - 0x800 to 0x9FF, words 6 and 7 reserved
-     - flops, reset 0
-     - one clock after acceptance
+     - RAM, reads 0 until written
+     - writes one clock, reads three clocks after acceptance, words 6 and 7 one clock
    * - segment table
      - 0xC00 to 0xC3F
      - flops, reset 0
@@ -78,9 +83,17 @@ Window words are decoded from the address given by sd_regs.
      - 
      - error one clock after acceptance
 
-A request is accepted in a clock where neither a read is outstanding nor the previous answer is being presented, so every access is answered within 3 clocks of its first request clock.
+A request is accepted in a clock where no read is outstanding, the previous answer is not being presented and the engine does not read its second settings word, so every access is answered within 4 clocks of its first request clock.
 A write while the switch is pending is answered with ``err`` and changes nothing.
-The window takes the RAM port ahead of the prefetch engine, which then waits one clock.
+The window takes the RAM ports ahead of the prefetch engine, which then waits one clock.
+
+The settings RAM holds two 64-bit words per carrier and bank, at address {bank, carrier, word}.
+Word 0 holds NCO_FREQ (bits 31:0) and SYM_PERIOD (bits 63:32).
+Word 1 holds SYM_INC (23:0), the four gains (39:24, in the order of the GAINS register), WIN_TAN (55:40), and ROLLOFF, WIN_TRACK and LLR6 (59:56).
+ENABLE is a flop per carrier and bank, because the engine reads it in the clock it moves a pointer to a new superframe.
+The RAM is not cleared at reset.
+Instead a flag per word, reset to 0, marks it written, a word without the flag reads 0, and its first write fills the rest of the word with zeros.
+So the settings read 0 after reset, as before any write.
 Reserved bits read 0.
 Byte strobes are handled by sd_regs.
 
@@ -88,12 +101,16 @@ Prefetch and time conversion
 ----------------------------
 
 Each carrier has one pointer (superframe number, bank, entry, entries left) and one slot for the converted entry.
-A pointer in state ``PTR_ADV`` asks the engine for its next entry, and the lowest such carrier is served, one per clock.
+A pointer in state ``PTR_ADV`` asks the engine for its next entry.
+The lowest such carrier is picked one clock ahead, with a registered copy of its pointer, and served in the next clock.
+A read takes the plan RAM and both settings words, the second in the clock after, so the engine serves at most one read every two clocks.
 When a carrier's entries of a superframe are exhausted, its pointer moves to its segment in the bank decided for the next superframe as soon as that superframe is decided, so first entries are read 16,384 clocks before the start.
 A disabled carrier's segment is skipped without reading it, and the entries of carrier 8's segment are all counted as plan errors without reading them.
 
-The pipeline has five stages after the RAM request: RAM, decode with the three products, sums, absolute times, checks.
+The pipeline has eight stages after the RAM request: RAM (two clocks), decode with the small factors, products, low halves of the sums, high halves, low halves of the absolute times, high halves, checks.
+No stage holds more than one multiply or one add of 28 bits.
 With P the symbol period (unsigned 16.16), S the start symbol, A the aperture, L the UW length, N the length and t_sf the superframe start, all products and sums are kept with 16 fraction bits and floored once at the end (``x >> 16`` arithmetic).
+The need and the lowered need are single products, (2 A + 42 + N) P and (N + 4 - L) P, and t_open and t_end come from S P - (A + 20) P and S P + N P, added as two 26-bit halves.
 
 .. list-table::
    :header-rows: 1
@@ -115,13 +132,14 @@ An entry is a plan error, and gets no ticket, when its carrier field differs fro
 It is also a plan error when t_S is at or beyond the start of the following superframe.
 Such an entry and all later entries of its carrier in that superframe are counted at once, because entries are stored in time order.
 The start of the following superframe is known at the decision in internal mode and at the strobe in external mode, so a slot is checked when it is written and again by a scan that visits one slot per clock.
-Plan errors are counted in a 16-bit saturating counter and leave as one ``o_plan_error`` pulse per clock.
+Plan errors are registered before they are added to a 16-bit saturating counter, and leave as one ``o_plan_error`` pulse per clock.
 
 Tickets and fates
 -----------------
 
 A slot is due in clock t when t_open <= t.
-The lowest due carrier is chosen in clock t - 1 and its ticket is presented in clock t, so tickets come one per clock in carrier order, exactly at t_open when nothing else is due.
+The lowest due carrier is chosen in clock t - 2 from the count two clocks ahead, its slot is registered in t - 1 through one-hot selects, and its ticket is presented in clock t.
+So tickets come one per clock in carrier order, exactly at t_open when nothing else is due.
 The fate is decided in the presentation clock, in this order:
 
 .. list-table::
@@ -141,8 +159,8 @@ The fate is decided in the presentation clock, in this order:
 Every ticket takes the carrier's next 16-bit sequence number.
 ``o_ticket`` and ``o_open`` depend on ``i_seq_busy`` and RUN in the same clock, because the sequencer's busy bit covers every ticket before that clock.
 Clearing RUN suppresses the ticket of that clock and empties every pointer and slot.
-The next entry of a carrier is read only after its ticket, so an entry that opens less than about 8 clocks after the previous one of its carrier (possible only for overlapping entries) gets its ticket late, when it has been converted.
-Plan errors in between cost about 6 clocks each.
+The next entry of a carrier is read only after its ticket, so an entry that opens less than about 11 clocks after the previous one of its carrier (possible only for overlapping entries) gets its ticket late, when it has been converted.
+Plan errors in between cost about 11 clocks each.
 
 Feed and active bits
 --------------------
@@ -162,7 +180,7 @@ All of these are registered, so a change made by the events of clock t shows fro
 Assertions
 ----------
 
-Concurrent assertions check: one superframe at most between decision and start, the start exactly 16,384 clocks after its decision, the active bank changing only at a switch, no window write while locked, every window request answered within 3 clocks, one pipeline entry per carrier, consecutive sequence numbers per carrier, one opening per ticket that is not dropped, the active-bit rise and fall rules, no feed shortening, and the note queue bounds.
+Concurrent assertions check: the second count two clocks ahead of the time base, one superframe at most between decision and start, the start exactly 16,384 clocks after its decision, the active bank changing only at a switch, no window write while locked, every window request answered within 3 clocks of its acceptance, no engine settings read while the window or the second word holds the settings port, one pipeline entry per carrier, one-hot selects that follow their carrier numbers, a picked job that still holds its carrier's pointer, consecutive sequence numbers per carrier, one opening per ticket that is not dropped, the active-bit rise and fall rules, no feed shortening, and the note queue bounds.
 
 Verification
 ------------

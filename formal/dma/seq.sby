@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 4
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --top seq_harness sd_pkg.sv sd_dma_pkg.sv sd_ram_tp.sv sd_dma_seq.sv seq_harness.sv
+read_slang -D FORMAL --top seq_harness sd_pkg.sv sd_dma_pkg.sv sd_ram_tp.sv sd_dma_seq.sv seq_harness.sv
 prep -top seq_harness
 
 [files]

@@ -143,6 +143,7 @@ module seq_harness
   // Records leave a carrier in sequence order, so none is lost or duplicated.
   // The checks are combinational, so that an induction step sees every one of
   // them in each clock it assumes.
+`ifdef FORMAL
   always_comb begin
     if (rst_n) begin
       if (pop) assert (pop_seq == next_record[pop_carrier]);
@@ -183,5 +184,38 @@ module seq_harness
       assert (32'(u_seq.p1_valid_r) + 32'(u_seq.p2_valid_r) + 32'(u_seq.rec_r.valid) <= 1);
     end
   end
+`else
+  // The same properties for simulation.
+  assert property (@(posedge i_clk) disable iff (!rst_n) pop |-> pop_seq == next_record[pop_carrier]);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (u_seq.ready != '0) && u_seq.pipe_free && !u_seq.ring_full |-> pop);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      32'(u_seq.p1_valid_r) + 32'(u_seq.p2_valid_r) + 32'(u_seq.rec_r.valid) <= 1);
+
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier
+    assert property (@(posedge i_clk) disable iff (!rst_n)
+        seq_t'(next_ticket[c] - next_record[c]) == seq_t'(pending[c]));
+    assert property (@(posedge i_clk) disable iff (!rst_n)
+        pending[c] == 4'(u_seq.count_r[c]) + 4'(u_seq.run_r[c]));
+    assert property (@(posedge i_clk) disable iff (!rst_n) u_seq.head_r[c] == next_record[c]);
+    assert property (@(posedge i_clk) disable iff (!rst_n)
+        u_seq.count_r[c] <= QCNT_W'(TICKET_QUEUE_DEPTH));
+    assert property (@(posedge i_clk) disable iff (!rst_n) pending[c] <= 4'(PEND_MAX));
+    assert property (@(posedge i_clk) disable iff (!rst_n) u_seq.run_r[c] <= seq_t'(PEND_MAX));
+
+    for (genvar s = 0; s < TICKET_QUEUE_DEPTH; s++) begin : g_slot
+      logic [SLOT_W-1:0] offset;
+      assign offset = SLOT_W'(s) - u_seq.head_r[c][SLOT_W-1:0];
+      assert property (@(posedge i_clk) disable iff (!rst_n)
+          open_r[c][s] |-> u_seq.state_r[c][s] == 2'd1);
+      assert property (@(posedge i_clk) disable iff (!rst_n)
+          (u_seq.state_r[c][s] != 2'd0) == (QCNT_W'(offset) < u_seq.count_r[c]));
+      assert property (@(posedge i_clk) disable iff (!rst_n) u_seq.state_r[c][s] != 2'd3);
+      assert property (@(posedge i_clk) disable iff (!rst_n)
+          open_r[c][s] |-> open_seq_r[c][s][SLOT_W-1:0] == SLOT_W'(s) &&
+          seq_t'(open_seq_r[c][s] - u_seq.head_r[c]) < seq_t'(u_seq.count_r[c]));
+    end
+  end
+`endif
 
 endmodule
