@@ -123,6 +123,8 @@ The latency from the ring request to ``o_sym`` is 10 clocks.
 If the next symbol of a carrier has been overwritten, the readout issues one item with ``dropped`` and ``last`` set and frees the carrier.
 If the UW was overwritten before the estimator read it, the handoff issues that item with ``first`` and the header.
 
+The header bus ``o_hdr`` is the estimator's result register itself.
+The result is released when the burst's first item leaves, not at the handoff, so the header stays on the bus for that clock and the next one, and post-processing can already work on the next detection.
 The next handoff waits until the previous first item has left, so two first items on ``o_sym`` are at least 11 clocks apart.
 sd_trk and sd_map keep headers in two-entry FIFOs and need at least 3.
 

@@ -102,7 +102,11 @@ module sd_est_readout
   assign res_drop = i_res.dropped || res_ring[1];
   assign res_free = !busy_r[res_ch] && gap_r[res_ch] >= MIN_GAP && !hdr_pending_r;
   assign handoff = i_res_valid && res_free && (res_drop || (res_ring[0] && !i_write_busy));
-  assign o_res_ready = handoff;
+
+  // The estimator's result register stays the header bus until the burst's
+  // first item has left, so the result is released then, not at the handoff.
+  assign o_res_ready = o_sym.valid && o_sym.first;
+  assign o_hdr = i_res.hdr;
   assign res_index = LEN_M1_W'(i_res.uw_len);
 
   // ---------------------------------------------------------------------------
@@ -240,7 +244,6 @@ module sd_est_readout
       mu_r[res_ch] <= issue_tag.mu;
       neg_r[res_ch] <= res_neg;
       hist_r[res_ch] <= i_res.hist;
-      o_hdr <= i_res.hdr;
     end else if (sched_fire) begin
       next_sym_r[pick] <= next_sym_r[pick] + 1'b1;
       index_r[pick] <= index_r[pick] + 1'b1;
@@ -398,6 +401,10 @@ module sd_est_readout
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sym.valid && o_sym.first |-> recent_first_r == '0)
   else $error("first items closer than 11 clocks");
+
+  a_release_after_handoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_ready |-> hdr_pending_r && i_res_valid)
+  else $error("estimate released without its handoff");
 
   a_header_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) handoff |-> !hdr_pending_r)
