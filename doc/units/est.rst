@@ -112,13 +112,18 @@ A carrier is ready when its spacing counter has reached 14 and its next symbol n
 
 For symbol n the readout reads symbols n and n + 1 and keeps symbol n - 1 from the previous read:
 
-* n at or after the burst's seam symbol, with the seam's ticket equal to the burst's: the on-time sample of n, which is the sample nearest to the corrected instant,
+* n after the burst's seam symbol, with the seam's ticket equal to the burst's: the on-time sample of n, which lies on the corrected grid,
+* n the seam symbol itself: the sample nearer to the corrected instant, which is the seam item unless the step was negative and 0.5 + tau is under a quarter of an sd_mf input sample (``sym_inc`` / 8 symbols), where the mid sample of n - 1 is taken,
 * otherwise, for tau >= 0: the Catmull-Rom cubic through mid(n - 1), on(n), mid(n), on(n + 1) at mu = 2 tau,
 * otherwise, for tau < 0: the cubic through on(n - 1), mid(n - 1), on(n), mid(n) at mu = 1 + 2 tau.
 
 The interpolator is a Farrow form of three multiply and three add stages, with coefficients at twice their value.
 Its output is rounded and saturated to 16 bits.
 The latency from the ring request to ``o_sym`` is 10 clocks.
+
+sd_mf clamps a seam instant that would lie before its current interpolation interval to the start of that interval, so after a negative step the seam item lies between the corrected instant and one input sample after the previous mid strobe.
+The mid sample of n - 1 lies 0.5 + tau before the corrected instant, and under a quarter of an input sample it is the nearer one for most input phases.
+The choice is made from the step that sd_est sent and the header's ``sym_inc``, because the input phase is not seen in the ring.
 
 If the next symbol of a carrier has been overwritten, the readout issues one item with ``dropped`` and ``last`` set and frees the carrier.
 If the UW was overwritten before the estimator read it, the handoff issues that item with ``first`` and the header.
@@ -151,6 +156,7 @@ Detections are computed from the generated samples with the detector's own defin
 Symbol numbers start 1,500 below the 16-bit wrap.
 
 Every payload symbol is compared with the model: straight symbols exactly, interpolated ones within 2.5 LSB of the model's cubic at the header's timing.
+The model takes the seam symbol from the mid sample before it by the same rule as the readout, with ``sym_inc`` set from each carrier's rate.
 The header's timing is itself checked against the true timing.
 The estimates are compared with the true burst parameters.
 For frequency and phase the reference is the Cramer-Rao bound of a tone of L symbols.

@@ -42,6 +42,7 @@ module sd_est_readout
     logic uw;
     logic [LANE_CH_W-1:0] lane_ch;
     logic straight;
+    logic seam_mid;  // seam symbol taken from the mid sample before it
     logic neg;
     logic [MU_W-1:0] mu;
     out_tag_t out;
@@ -58,6 +59,7 @@ module sd_est_readout
   logic [LEN_M1_W-1:0] last_index_r[LANE_CHANNELS];
   logic [MU_W-1:0] mu_r[LANE_CHANNELS];
   logic neg_r[LANE_CHANNELS];
+  logic seam_mid_r[LANE_CHANNELS];
   ring_sym_t hist_r[LANE_CHANNELS];
   logic [GAP_W-1:0] gap_r[LANE_CHANNELS];
   logic seam_valid_r[LANE_CHANNELS][2];  // indexed by the ticket's lowest bit
@@ -68,6 +70,25 @@ module sd_est_readout
                                        input sym_num_t sym);
     return seam_valid_r[ch][ticket[0]] && seam_ticket_r[ch][ticket[0]] == ticket &&
         $signed(sym - seam_sym_r[ch][ticket[0]]) >= 0;
+  endfunction
+
+  function automatic logic at_seam(input logic [LANE_CH_W-1:0] ch, input seq_t ticket,
+                                   input sym_num_t sym);
+    return seam_valid_r[ch][ticket[0]] && seam_ticket_r[ch][ticket[0]] == ticket &&
+        sym == seam_sym_r[ch][ticket[0]];
+  endfunction
+
+  // sd_mf clamps a seam instant that lies before its current interpolation
+  // interval to the interval's start, so after a negative step the seam item
+  // can lie up to one input sample after the corrected instant. The mid sample
+  // before it lies 0.5 + tau symbols before that instant, and it is taken
+  // when that is under a quarter of an input sample (sym_inc / 8 symbols),
+  // where it is the nearer sample for most input phases.
+  function automatic logic seam_prefers_mid(input logic signed [15:0] tau,
+                                            input logic [SYM_INC_W-1:0] sym_inc);
+    logic signed [16:0] mid_distance;
+    mid_distance = 17'sd16384 + 17'(tau);
+    return tau < 0 && mid_distance < signed'(17'(sym_inc >> 12));
   endfunction
 
   function automatic logic [1:0] ring_state(input logic [LANE_CH_W-1:0] ch, input sym_num_t sym,
@@ -87,6 +108,7 @@ module sd_est_readout
   // ---------------------------------------------------------------------------
   logic [LANE_CH_W-1:0] res_ch;
   logic res_straight;
+  logic res_seam_mid;
   logic res_neg;
   logic [1:0] res_ring;
   logic res_drop;
@@ -98,6 +120,7 @@ module sd_est_readout
   assign res_ch = i_res.hdr.desc.carrier[LANE_CH_W-1:0];
   assign res_neg = i_res.hdr.timing < 0;
   assign res_straight = seam_passed(res_ch, i_res.hdr.desc.seq, i_res.first_sym);
+  assign res_seam_mid = seam_prefers_mid(i_res.hdr.timing, i_res.hdr.desc.cfg.sym_inc);
   assign res_ring = ring_state(res_ch, i_res.first_sym, !res_straight && !res_neg);
   assign res_drop = i_res.dropped || res_ring[1];
   assign res_free = !busy_r[res_ch] && gap_r[res_ch] >= MIN_GAP && !hdr_pending_r;
@@ -169,6 +192,7 @@ module sd_est_readout
       issue_tag.valid = 1'b1;
       issue_tag.lane_ch = res_ch;
       issue_tag.straight = res_straight;
+      issue_tag.seam_mid = res_seam_mid && at_seam(res_ch, i_res.hdr.desc.seq, i_res.first_sym);
       issue_tag.neg = res_neg;
       issue_tag.mu = mu_of(i_res.hdr.timing);
       issue_tag.out.carrier = i_res.hdr.desc.carrier;
@@ -183,6 +207,7 @@ module sd_est_readout
       issue_tag.valid = 1'b1;
       issue_tag.lane_ch = pick;
       issue_tag.straight = straight_now[pick];
+      issue_tag.seam_mid = seam_mid_r[pick] && at_seam(pick, ticket_r[pick], next_sym_r[pick]);
       issue_tag.neg = neg_r[pick];
       issue_tag.mu = mu_r[pick];
       issue_tag.out.carrier = carrier_r[pick];
@@ -243,6 +268,7 @@ module sd_est_readout
       last_index_r[res_ch] <= i_res.hdr.desc.length_m1;
       mu_r[res_ch] <= issue_tag.mu;
       neg_r[res_ch] <= res_neg;
+      seam_mid_r[res_ch] <= res_seam_mid;
       hist_r[res_ch] <= i_res.hist;
     end else if (sched_fire) begin
       next_sym_r[pick] <= next_sym_r[pick] + 1'b1;
@@ -295,7 +321,7 @@ module sd_est_readout
   always_comb begin
     if (ret_tag.out.dropped) begin
       interp_x = '0;
-    end else if (ret_tag.neg && !ret_tag.straight) begin
+    end else if ((ret_tag.neg && !ret_tag.straight) || ret_tag.seam_mid) begin
       interp_x = {i_rd_data.first.mid, i_rd_data.first.on, previous.mid, previous.on};
     end else begin
       interp_x = {i_rd_data.second.on, i_rd_data.first.mid, i_rd_data.first.on, previous.mid};

@@ -77,6 +77,7 @@ module tb;
   int dropped_in_payload;
   int planned_bursts;
   int seam_bursts;
+  int seam_mid_count;
   longint group_first_det[int];
   longint group_last_first[int];
   int behind_later_open;  // detections sent after a later opening of their carrier
@@ -164,6 +165,12 @@ module tb;
     b.desc.cfg.enable = 1'b1;
     b.desc.cfg.rolloff = b.rolloff;
     b.desc.cfg.llr6 = b.llr6;
+    // half symbols per sd_mf input sample, 8 Msps channel samples decimated by 2^d
+    begin
+      int d;
+      d = int'(decim_of(PERIOD_W'(period[c] << 16)));
+      b.desc.cfg.sym_inc = SYM_INC_W'($rtoi(2.0 * 8.0 * real'(1 << d) / real'(period[c]) * 16777216.0));
+    end
     b.desc.cfg.sym_period = PERIOD_W'(period[c] << 16);
     b.desc.cfg.nco_freq = NCO_W'($urandom);
     b.desc.cfg.win_tan = WIN_TAN_W'($urandom);
@@ -578,8 +585,15 @@ module tb;
     real mu, tau_h;
     car = cars[b.carrier];
     straight = b.seam_seen && n >= b.seam_sym;
-    if (straight) return imag ? real'(car.on_im[n]) : real'(car.on_re[n]);
     tau_h = real'(b.hdr.timing) / 32768.0;
+    // at the seam symbol after a negative step, the mid sample before it when
+    // it lies within a quarter input sample of the corrected instant
+    if (straight && n == b.seam_sym && tau_h < 0
+        && 0.5 + tau_h < real'(b.desc.cfg.sym_inc) / 134217728.0) begin
+      if (!imag) seam_mid_count++;
+      return imag ? real'(car.mid_im[n-1]) : real'(car.mid_re[n-1]);
+    end
+    if (straight) return imag ? real'(car.on_im[n]) : real'(car.on_re[n]);
     if (tau_h < 0) begin
       mu = 1.0 + 2.0 * tau_h;
       if (imag) return cubic(car.on_im[n-1], car.mid_im[n-1], car.on_im[n], car.mid_im[n], mu);
@@ -982,6 +996,7 @@ module tb;
     $display(
         "bursts planned %0d, finished %0d, dropped %0d, with both interpolated and straight symbols %0d",
         planned_bursts, finished_bursts, dropped_bursts, seam_bursts);
+    $display("seam symbols taken from the mid sample before them %0d", seam_mid_count);
     ok = 1'b1;
     case (test_name)
       "accuracy": begin
