@@ -56,25 +56,90 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis and slow-corner timing (outside CI)
-# The whole design takes well over 20 minutes in the flow, so the units are
-# synthesized and timed one by one, in parallel, from one config and SDC.
+# The whole design takes well over an hour in one flow run, so the units are
+# synthesized one by one, in parallel, from one config and SDC, and joined
+# with the glue of sd_bdm into one netlist that is timed as a whole.
 SYNTH_BUILD ?= $(BUILD)/synth
 SYNTH_UNITS = sd_fe sd_chan sd_tune sd_mf sd_det sd_est sd_trk sd_map sd_btp sd_dma sd_regs
+# Largest first, so that the parallel runs end together
+SYNTH_RUNS = sd_det sd_mf sd_chan sd_est sd_btp sd_dma sd_trk sd_tune sd_tune_lane1 sd_map sd_regs sd_fe \
+  sd_bdm_glue
 SYNTH_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist \
   RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_2P_64x32_c2 \
   RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist RM_IHPSG13_2P_1024x32_c2_bm_bist
-SYNTH_SRAM_LIBS = $(foreach m,$(SYNTH_MACROS),$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$(m)_slow_1p08V_125C.lib)
-SYNTH_SLOW_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(SYNTH_SRAM_LIBS)
+SYNTH_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SYNTH_PLATFORM := $(FLOW_HOME)/platforms/ihp-sg13g2
+SYNTH_SRAM_LIBS = $(foreach m,$(SYNTH_MACROS),$(SYNTH_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+SYNTH_SLOW_LIBS = $(SYNTH_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(SYNTH_SRAM_LIBS)
+SYNTH_FAST_LIBS = $(SYNTH_PLATFORM)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib \
+  $(foreach m,$(SYNTH_MACROS),$(SYNTH_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/sg13g2_tech.lef $(SYNTH_PLATFORM)/lef/sg13g2_stdcell.lef \
+  $(foreach m,$(SYNTH_MACROS),$(SYNTH_SRAM)/lef/$(m).lef)
+SYNTH_NETLIST = orfs/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
+WHOLE = $(SYNTH_BUILD)/whole
 
-.PHONY: synth
+.PHONY: synth synth-tools pnr gate
 
-synth:
-	@for tool in yosys sta python3; do command -v $$tool > /dev/null || { echo "synth: $$tool not found"; exit 1; }; done
-	@test -f "$(FLOW_HOME)/Makefile" || { echo 'synth: FLOW_HOME does not hold the OpenROAD flow'; exit 1; }
-	@for lib in $(SYNTH_SLOW_LIBS); do test -f $$lib || { echo "synth: $$lib missing"; exit 1; }; done
-	mkdir -p $(SYNTH_BUILD)/units $(SYNTH_BUILD)/arith
-	printf '%s\n' $(SYNTH_UNITS) | xargs -P $(JOBS) -I{} bash syn/synth_unit.sh {} $(SYNTH_BUILD)/units "$(SYNTH_SLOW_LIBS)"
+synth-tools:
+	@for tool in yosys sta openroad python3; do command -v $$tool > /dev/null || { echo "$$tool not found"; exit 1; }; done
+	@test -f "$(FLOW_HOME)/Makefile" || { echo 'FLOW_HOME does not hold the OpenROAD flow'; exit 1; }
+	@for file in $(SYNTH_SLOW_LIBS) $(SYNTH_FAST_LIBS) $(SYNTH_LEFS); do test -f $$file || { echo "$$file missing"; exit 1; }; done
+
+synth: synth-tools
+	mkdir -p $(SYNTH_BUILD)/units $(SYNTH_BUILD)/arith $(WHOLE)
+	printf '%s\n' $(SYNTH_RUNS) | xargs -P $(JOBS) -I{} nice bash syn/synth_unit.sh {} $(SYNTH_BUILD)/units \
+	  "$(SYNTH_SLOW_LIBS)" "$(SYNTH_LEFS)"
+	@# whole design from the buffered unit netlists
+	python3 syn/stitch.py $(WHOLE)/sd_bdm.v $(SYNTH_BUILD)/units/sd_bdm_glue/$(call SYNTH_NETLIST,sd_bdm_glue) \
+	  $(foreach u,$(SYNTH_UNITS),$(u):$(u):$(SYNTH_BUILD)/units/$(u)/buffered.v) \
+	  sd_tune_lane1:sd_tune:$(SYNTH_BUILD)/units/sd_tune_lane1/buffered.v
+	SD_TOP=sd_bdm SD_NETLIST=$(WHOLE)/sd_bdm.v SD_OUT=$(WHOLE) SD_SDC=syn/constraint.sdc SD_LIBS="$(SYNTH_SLOW_LIBS)" \
+	  SD_BUFFERED=1 nice sta -no_init -exit syn/sta.tcl > $(WHOLE)/sta.log 2>&1 || { echo 'synth: whole-design timing failed'; exit 1; }
 	TMPDIR=/tmp yosys -q -l $(SYNTH_BUILD)/arith/yosys.log -p "script syn/arith.ys; write_json $(SYNTH_BUILD)/arith/sd_bdm.json"
 	python3 syn/arith_paths.py $(SYNTH_BUILD)/arith/sd_bdm.json $(SYNTH_BUILD)/arith_paths.txt
-	python3 syn/report.py $(SYNTH_BUILD)/units $(SYNTH_BUILD)/arith_paths.txt $(SYNTH_BUILD)/summary.txt \
-	  $(SYNTH_UNITS) -- $(SYNTH_SRAM_LIBS)
+	python3 syn/report.py $(SYNTH_BUILD) $(SYNTH_BUILD)/arith_paths.txt $(SYNTH_BUILD)/summary.txt \
+	  $(SYNTH_UNITS) sd_tune_lane1 -- $(SYNTH_SRAM_LIBS)
+
+# Layout (outside CI)
+# Units of up to 40,000 cells are laid out whole. The others are listed in
+# the synthesis notes with the reason they are not laid out here.
+PNR_BUILD ?= $(BUILD)/pnr
+PNR_UNITS ?= sd_fe sd_regs sd_map
+PNR_JOBS ?= 1
+PNR_CORES ?= 4
+
+pnr: synth-tools
+	mkdir -p $(PNR_BUILD)
+	printf '%s\n' $(PNR_UNITS) | SD_SLOW_LIBS="$(SYNTH_SLOW_LIBS)" SD_FAST_LIBS="$(SYNTH_FAST_LIBS)" \
+	  xargs -P $(PNR_JOBS) -I{} nice bash syn/pnr_unit.sh {} $(PNR_BUILD) NUM_CORES=$(PNR_CORES); \
+	  python3 syn/pnr_check.py $(PNR_BUILD) $(PNR_UNITS)
+
+# Gate-level checks (outside CI, after make synth)
+# The whole netlist from make synth leaves reset with known control outputs
+# in Icarus. Verilator runs one top-level test with the listed units taken
+# from their synthesized netlists and the rest from RTL.
+GATE_BUILD ?= $(BUILD)/gate
+GATE_NETLIST ?= $(WHOLE)/sd_bdm.v
+GATE_UNITS ?= sd_fe sd_regs sd_map
+GATE_TEST ?= smoke
+GATE_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GATE_SRAM_MODELS = $(foreach m,$(SYNTH_MACROS),$(SYNTH_SRAM)/verilog/$(m).v) \
+  $(SYNTH_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  $(SYNTH_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+  $(SYNTH_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_ideal.v
+
+gate: synth-tools
+	@for tool in iverilog vvp verilator; do command -v $$tool > /dev/null || { echo "gate: $$tool not found"; exit 1; }; done
+	@for file in $(GATE_NETLIST) $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_SRAM_MODELS) \
+	  $(foreach u,$(GATE_UNITS),$(SYNTH_BUILD)/units/$(u)/buffered.v); do \
+	  test -f $$file || { echo "gate: $$file missing (make synth writes the netlists)"; exit 1; }; done
+	mkdir -p $(GATE_BUILD)
+	iverilog -g2012 -gno-specify -DFUNCTIONAL -o $(GATE_BUILD)/reset.vvp -s tb_reset dv/gate/tb_reset.sv \
+	  $(GATE_NETLIST) $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_SRAM_MODELS) \
+	  > $(GATE_BUILD)/reset_build.log 2>&1 || { echo 'gate: Icarus build failed'; exit 1; }
+	vvp -n $(GATE_BUILD)/reset.vvp > $(GATE_BUILD)/reset.log 2>&1; grep -q '^TEST PASSED' $(GATE_BUILD)/reset.log \
+	  || { echo "gate: reset from X failed, see $(GATE_BUILD)/reset.log"; exit 1; }
+	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func $(SYNTH_PLATFORM)/lib/sg13g2_stdcell_typ_1p20V_25C.lib; \
+	  write_verilog -noattr $(GATE_BUILD)/cells.v"
+	bash dv/gate/run_top.sh $(GATE_BUILD)/top $(GATE_TEST) $(GATE_BUILD)/cells.v \
+	  $(foreach u,$(GATE_UNITS),$(u)=$(SYNTH_BUILD)/units/$(u)/buffered.v)

@@ -1,11 +1,18 @@
 # OpenROAD flow configuration for sd_bdm on IHP SG13G2.
 SD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# SD_TOP selects a unit for a unit-by-unit run.
+# SD_TOP selects a unit for a unit-by-unit run. SD_NICK names the run when
+# SD_PARAMS sets top-level parameters, and SD_BLACKBOXES leaves modules out,
+# so that the glue of sd_bdm can be synthesized around the units.
 SD_TOP ?= sd_bdm
+SD_NICK ?= $(SD_TOP)
+SD_PARAMS ?=
+SD_BLACKBOXES ?=
 export DESIGN_NAME = $(SD_TOP)
-export DESIGN_NICKNAME = $(SD_TOP)
+export DESIGN_NICKNAME = $(SD_NICK)
 export PLATFORM = ihp-sg13g2
+export VERILOG_TOP_PARAMS = $(SD_PARAMS)
+export SYNTH_BLACKBOXES = $(SD_BLACKBOXES)
 
 # SOURCES
 SD_FILES := $(shell $(SD_ROOT)/syn/flist.sh rtl/sd_bdm.f || echo FLIST_FAILED)
@@ -52,3 +59,12 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 # CORNERS
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+
+# LAYOUT
+# The core ring sits in a 20 um margin inside the die.
+export CORE_UTILIZATION ?= 40
+export CORE_MARGIN = 20
+export PLACE_DENSITY ?= 0.60
+export PDN_TCL = $(SD_ROOT)/syn/pdn.tcl
+export MACRO_PLACE_HALO = 20 20
+export TNS_END_PERCENT = 100

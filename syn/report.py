@@ -38,13 +38,15 @@ def read_stat(path, areas):
     return unit
 
 
-def read_summary(path):
+def read_summary(path, keys):
     values = {}
     with open(path) as f:
         for line in f:
-            key, value = line.split()
-            values[key] = float(value)
-    for key in ("ws_setup", "tns_setup", "ws_hold", "tns_hold"):
+            fields = line.split()
+            if len(fields) != 2:
+                fail(f"unparsed line in {path}: {line.strip()}")
+            values[fields[0]] = float(fields[1])
+    for key in keys:
         if key not in values:
             fail(f"{path} has no {key}")
     return values
@@ -84,25 +86,48 @@ def read_paths(path):
     return paths
 
 
+# Units that sit once in each lane. sd_tune is listed per lane already.
+LANE_UNITS = ("sd_mf", "sd_det", "sd_est", "sd_trk", "sd_map")
+
+
 def main():
     if "--" not in sys.argv or len(sys.argv) < 6:
-        sys.exit("usage: report.py UNITS_DIR ARITH.txt SUMMARY UNIT... -- MACRO_LIB...")
+        sys.exit("usage: report.py SYNTH_DIR ARITH.txt SUMMARY UNIT... -- MACRO_LIB...")
     split = sys.argv.index("--")
-    units_dir, arith_path, out_path = sys.argv[1:4]
+    synth_dir, arith_path, out_path = sys.argv[1:4]
     tops = sys.argv[4:split]
     areas = macro_areas(sys.argv[split + 1:])
 
     rows = {}
     all_paths = []
+    buffered_paths = []
     for top in tops:
-        base = f"{units_dir}/{top}"
+        base = f"{synth_dir}/units/{top}"
         row = read_stat(f"{base}/stat.json", areas)
-        row.update(read_summary(f"{base}/sta_summary.txt"))
+        row.update(read_summary(f"{base}/sta_summary.txt", ("ws_setup", "tns_setup", "ws_hold", "tns_hold")))
         endpoints = read_endpoints(f"{base}/sta_endpoints.txt")
         row["endpoints"] = len(endpoints)
         row["violating"] = sum(1 for _, value in endpoints if value < 0)
+        buffered = read_summary(f"{base}/buffered_summary.txt", ("ws_setup", "tns_setup", "inserted"))
+        row["ws_buffered"] = buffered["ws_setup"]
+        row["tns_buffered"] = buffered["tns_setup"]
+        row["inserted"] = int(buffered["inserted"])
+        endpoints = read_endpoints(f"{base}/buffered_endpoints.txt")
+        row["violating_buffered"] = sum(1 for _, value in endpoints if value < 0)
         rows[top] = row
         all_paths += [(value, top, start, end) for value, start, end in read_paths(f"{base}/sta_paths.txt")]
+        buffered_paths += [(value, top, start, end)
+                           for value, start, end in read_paths(f"{base}/buffered_paths.txt")]
+
+    glue = read_stat(f"{synth_dir}/units/sd_bdm_glue/stat.json", areas)
+    whole = read_summary(f"{synth_dir}/whole/sta_summary.txt", ("ws_setup", "tns_setup", "ws_hold", "tns_hold"))
+    whole_endpoints = read_endpoints(f"{synth_dir}/whole/sta_endpoints.txt")
+    whole_paths = read_paths(f"{synth_dir}/whole/sta_paths.txt")
+    total = {key: glue[key] for key in ("cells", "flops", "area", "macros", "macro_area")}
+    for top in tops:
+        copies = 2 if top in LANE_UNITS else 1
+        for key in total:
+            total[key] += copies * rows[top][key]
 
     with open(arith_path) as f:
         arith = f.read()
@@ -112,15 +137,33 @@ def main():
 
     with open(out_path, "w") as out:
         out.write("UNITS AT THE SLOW CORNER (1.08 V, 125 C), 15.625 ns, one instance each\n")
-        out.write(f"{'unit':8} {'cells':>7} {'flops':>6} {'area_um2':>10} {'macros':>6} {'macro_um2':>10} "
-                  f"{'ws_setup':>9} {'tns_setup':>10} {'viol':>6} {'ends':>6} {'ws_hold':>8}\n")
+        out.write("unbuffered netlist, then after repair_design (buffered)\n")
+        out.write(f"{'unit':13} {'cells':>7} {'flops':>6} {'area_um2':>10} {'macros':>6} {'macro_um2':>10} "
+                  f"{'ws_setup':>9} {'tns_setup':>10} {'viol':>6} {'ends':>6} {'ws_hold':>8} "
+                  f"{'buffers':>7} {'ws_buf':>8} {'tns_buf':>9} {'viol_buf':>8}\n")
         for top in tops:
             r = rows[top]
-            out.write(f"{top:8} {r['cells']:7d} {r['flops']:6d} {r['area']:10.0f} {r['macros']:6d} {r['macro_area']:10.0f} "
-                      f"{r['ws_setup']:9.3f} {r['tns_setup']:10.1f} {r['violating']:6d} {r['endpoints']:6d} {r['ws_hold']:8.3f}\n")
+            out.write(f"{top:13} {r['cells']:7d} {r['flops']:6d} {r['area']:10.0f} {r['macros']:6d} {r['macro_area']:10.0f} "
+                      f"{r['ws_setup']:9.3f} {r['tns_setup']:10.1f} {r['violating']:6d} {r['endpoints']:6d} {r['ws_hold']:8.3f} "
+                      f"{r['inserted']:7d} {r['ws_buffered']:8.3f} {r['tns_buffered']:9.1f} {r['violating_buffered']:8d}\n")
+        out.write(f"{'glue':13} {glue['cells']:7d} {glue['flops']:6d} {glue['area']:10.0f}\n")
+
+        out.write("\nWHOLE DESIGN (glue and buffered unit netlists, both lanes, before buffering)\n")
+        out.write(f"cells {total['cells']}  flops {total['flops']}  cell area {total['area']:.0f} um2  "
+                  f"macros {total['macros']}  macro area {total['macro_area']:.0f} um2\n")
+        whole_violating = sum(1 for _, value in whole_endpoints if value < 0)
+        out.write(f"ws_setup {whole['ws_setup']:.3f}  tns_setup {whole['tns_setup']:.1f}  "
+                  f"violating {whole_violating} of {len(whole_endpoints)}  ws_hold {whole['ws_hold']:.3f}\n")
+        for value, start, end in whole_paths:
+            out.write(f"{value:8.3f}  {start}\n{'':10}-> {end}\n")
+
+        buffered_paths.sort()
+        out.write("\nWORST 20 BUFFERED SETUP PATHS OVER ALL UNITS\n")
+        for value, top, start, end in buffered_paths[:20]:
+            out.write(f"{value:8.3f}  {top:13} {start}\n{'':23}-> {end}\n")
 
         all_paths.sort()
-        out.write("\nWORST 20 SETUP PATHS OVER ALL UNITS\n")
+        out.write("\nWORST 20 UNBUFFERED SETUP PATHS OVER ALL UNITS\n")
         for value, top, start, end in all_paths[:20]:
             out.write(f"{value:8.3f}  {top:8} {start}\n{'':18}-> {end}\n")
         for top in tops:

@@ -15,8 +15,10 @@ link_design $::env(SD_TOP)
 read_sdc $::env(SD_SDC)
 
 # The reset net is unbuffered before placement, so paths from i_rst_n are
-# left to the layout flow.
-set_false_path -from [get_ports i_rst_n]
+# left to the layout flow. Buffered netlists time them.
+if {![info exists ::env(SD_BUFFERED)]} {
+  set_false_path -from [get_ports i_rst_n]
+}
 
 # SETUP
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \

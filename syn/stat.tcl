@@ -6,5 +6,11 @@ foreach lib $::env(SD_LIBS) {
   lappend lib_args -liberty $lib
 }
 read_verilog $::env(SD_NETLIST)
-hierarchy -check -top $::env(SD_TOP)
+
+# The units are left undefined in the glue netlist.
+if {[info exists ::env(SD_BLACKBOXES)]} {
+  hierarchy -top $::env(SD_TOP)
+} else {
+  hierarchy -check -top $::env(SD_TOP)
+}
 tee -q -o $::env(SD_OUT)/stat.json stat -json {*}$lib_args

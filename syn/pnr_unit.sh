@@ -1,0 +1,27 @@
+#!/usr/bin/env bash
+# Lay out one module with the flow, then time it per corner and check it.
+set -uo pipefail
+top=$1
+out=$(realpath -m "$2/$top")
+root=$(cd "$(dirname "$0")/.." && pwd)
+shift 2
+
+mkdir -p "$out/orfs"
+start=$(date +%s)
+TMPDIR=/tmp make -C "$out/orfs" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  SD_TOP="$top" "$@" finish >"$out/orfs.log" 2>&1
+status=$?
+echo "flow_status $status" >"$out/run.txt"
+echo "flow_seconds $(($(date +%s) - start))" >>"$out/run.txt"
+if [ $status -ne 0 ]; then
+  echo "pnr_unit.sh: flow of $top failed, see $out/orfs.log"
+  exit 1
+fi
+
+results=$out/orfs/results/ihp-sg13g2/$top/base
+export SD_TOP=$top SD_RESULTS=$results SD_OUT=$out SD_SDC=$root/syn/constraint.sdc
+openroad -no_init -no_splash -exit "$root/syn/pnr_sta.tcl" >"$out/pnr_sta.log" 2>&1 || {
+  echo "pnr_unit.sh: timing of $top failed, see $out/pnr_sta.log"
+  exit 1
+}
+echo "pnr_unit.sh: $top done"
