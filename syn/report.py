@@ -148,7 +148,7 @@ def main():
                       f"{r['inserted']:7d} {r['ws_buffered']:8.3f} {r['tns_buffered']:9.1f} {r['violating_buffered']:8d}\n")
         out.write(f"{'glue':13} {glue['cells']:7d} {glue['flops']:6d} {glue['area']:10.0f}\n")
 
-        out.write("\nWHOLE DESIGN (glue and buffered unit netlists, both lanes, before buffering)\n")
+        out.write("\nWHOLE DESIGN, BOTH LANES (cells before buffering, timing of the glue joined with the buffered units)\n")
         out.write(f"cells {total['cells']}  flops {total['flops']}  cell area {total['area']:.0f} um2  "
                   f"macros {total['macros']}  macro area {total['macro_area']:.0f} um2\n")
         whole_violating = sum(1 for _, value in whole_endpoints if value < 0)

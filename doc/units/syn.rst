@@ -1,20 +1,21 @@
 Synthesis
 =========
 
-``make synth`` synthesizes the units with the stock OpenROAD flow and times each netlist with OpenSTA at the slow corner (1.08 V, 125 C).
+``make synth`` synthesizes the full-size design with the stock OpenROAD flow and times it with OpenSTA at the slow corner (1.08 V, 125 C).
 It runs outside CI and writes everything under ``build/synth``.
 The flow reads the RTL through Yosys's slang frontend with ``SYNTHESIS`` defined, so the RAM wrappers build on the IHP SRAM macros and the assertion blocks drop out.
-The configuration is ``syn/config.mk`` with the constraints in ``syn/constraint.sdc``, and the same pair is meant for the layout run (``SD_TOP`` picks the top, ``sd_bdm`` by default).
+The configuration is ``syn/config.mk`` with the constraints in ``syn/constraint.sdc``, and the same pair drives the layout (``SD_TOP`` picks the top, ``sd_bdm`` by default).
 
-The whole design did not finish synthesis in 20 minutes on this machine, because the flow maps the modules with ABC one after another.
-``make synth`` therefore runs the eleven units one by one from the same config and SDC, in parallel (``syn/synth_unit.sh``).
-Each unit is timed on its own, with the port delays of the SDC standing in for its neighbours, so paths between units and the glue in ``sd_bdm`` and ``sd_lane`` are not timed.
-A lane unit is synthesized once and stands for both lanes.
+A single flow run of ``sd_bdm`` maps the modules with ABC one after another and has not finished within the time of a working session on this machine.
+``make synth`` therefore synthesizes bottom-up, from the same config and SDC.
+Each unit is a run of its own, in parallel (``syn/synth_unit.sh``), and so is the second lane's ``sd_tune`` (``LANE = 1``).
+A last run synthesizes the glue, that is ``sd_bdm`` and both ``sd_lane`` modules with every unit left as a black box (``SYNTH_BLACKBOXES``).
+``syn/stitch.py`` then joins the glue and the unit netlists into one netlist of the whole chip, giving the submodules of each unit a prefix so that two units cannot clash on a module name.
 
 Flow
 ----
 
-Synthesis keeps the hierarchy (``SYNTH_HIERARCHICAL = 1``), so a run of ``sd_bdm`` can still be broken down per module.
+Synthesis keeps the hierarchy (``SYNTH_HIERARCHICAL = 1``), so each run can still be broken down per module.
 Yosys runs with ``-noabc -nofsm`` for its generic passes and maps to the SG13G2 cells with ABC at the end, as the flow does.
 FSM extraction runs once, in the first hierarchical pass.
 A second run of it in Yosys 0.69 leaves flops with unconnected outputs in ``sd_est_post`` and then crashes ``opt_clean``, so the second pass is given ``-nofsm``.
@@ -22,9 +23,16 @@ A second run of it in Yosys 0.69 leaves flops with unconnected outputs in ``sd_e
 The flow refuses memories over ``SYNTH_MEMORY_MAX_BITS``, 4,096 bits by default.
 We raise it to 32,768 bits because the correlator history in ``sd_det`` (8 x 4,096 bits per lane) is read in parallel and is flops by design.
 
-Static timing reads the standard cells and the macros at the slow corner and uses ideal clocks and no wire load, because nothing is placed yet.
-Paths from ``i_rst_n`` are not timed here, because the reset net is unbuffered before placement.
-The layout flow times them.
+Each unit is timed twice at the slow corner, with ideal clocks and the port delays of the SDC standing in for its neighbours.
+
+* The unbuffered netlist (``syn/sta.tcl``), with paths from ``i_rst_n`` left out, because the reset net has no buffers yet.
+* The netlist after ``repair_design`` in OpenROAD (``syn/buffer_sta.tcl``), which buffers every net past the Liberty limits of fanout, slew and capacitance.
+  Cells are not placed and wires are not estimated, so this slack measures logic depth and buffered fanout, not wire length.
+  Paths from ``i_rst_n`` are timed here.
+
+The whole-chip netlist is built from the buffered unit netlists and timed as one design (``build/synth/whole``), so the paths between units and through the glue are timed as well.
+The glue itself is not buffered.
+``syn/report.py`` writes ``build/synth/summary.txt``: cells, flops, area and both slacks per unit, the totals of the chip with both lanes, the whole-design slack and the worst paths.
 
 .. list-table:: Constraints (``syn/constraint.sdc``)
    :header-rows: 1
@@ -42,8 +50,50 @@ The layout flow times them.
    * - input drive, output load
      - ``sg13g2_buf_4``, 6 fF
 
-``make synth`` fails when a tool, a Liberty file or a report is missing, or when a report cannot be parsed.
+``make synth`` fails when a tool, a Liberty or LEF file, a netlist or a report is missing, or when a report cannot be parsed.
 It does not fail on negative slack: it measures and lists the paths.
+
+Layout
+------
+
+``make pnr`` runs the stock flow from synthesis to the final report on each unit in ``PNR_UNITS`` (``syn/pnr_unit.sh``), from the same config and SDC, and writes under ``build/pnr``.
+The core is sized for 40 % utilization and sits 20 um inside the die, where the power ring runs on TopMetal1 and TopMetal2.
+The standard-cell grid follows the flow's IHP grid (Metal1 rails, TopMetal1 and TopMetal2 stripes).
+The SRAM macros are placed by the flow's macro placer with a 20 um halo.
+Their ``VDD!``, ``VDDARRAY!`` and ``VSS!`` straps on Metal4 are picked up by Metal5 stripes over each macro, which meet the TopMetal1 stripes (``syn/pdn.tcl``).
+``VDDARRAY!`` joins ``VDD``, because the chip has no separate array supply.
+Hold is repaired by the flow after clock tree synthesis with a margin of 0.2 ns, and the port delays of the SDC are the same as in synthesis.
+
+After the flow, ``syn/pnr_sta.tcl`` reads the final database with the parasitics extracted by OpenRCX, defines the slow and fast corners, and writes the worst slack and total negative slack for setup and hold at each corner, with propagated clocks.
+It also counts the cells, the area and the signal nets that have no wire.
+``syn/pnr_check.py`` reads these figures, the router's log and its DRC report for every unit, and fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, or a slack is negative at either corner.
+
+Units of up to 40,000 cells are laid out whole: ``sd_fe``, ``sd_regs`` and ``sd_map``.
+The other units are 74,000 to 654,000 cells, and routing takes about an hour per 30,000 cells on this machine, so they are not laid out by ``make pnr``.
+They cannot be laid out at reduced sizes either, because the sizes of the package do not scale them.
+With ``LANE_CHANNELS = 2`` and ``LANE_CH_W = 1``, ``sd_chan`` no longer elaborates (its FFT emits channels as a 3-bit bit-reversed phase), and neither does ``sd_tune`` (its dispatch table has 8 fixed slots).
+The lane schedule of 8 channels per lane at 64 MHz is built into ``sd_chan`` and ``sd_tune``, so a smaller lane would change the structure rather than shrink it.
+``UW_MAX_LEN`` is tied to the unique-word lengths of 32, 48 and 64 symbols in ``sd_det``, and ``NUM_CARRIERS`` and ``NUM_LANES`` fix the carrier numbering.
+
+Gate-level checks
+-----------------
+
+``make gate`` runs after ``make synth`` and outside CI.
+
+* Icarus Verilog 13 simulates each unit netlist of ``make synth`` (``GATE_X_UNITS``, all eleven by default) with the PDK's Verilog cell models (``-gno-specify``) and the functional models of the SRAM macros (``FUNCTIONAL``), from an all-X start.
+  ``dv/gate/unit_reset.py`` writes the testbench from the unit's ports.
+  The inputs are held at zero, reset is held for 16 clocks and the unit then runs for 64 clocks.
+  The check fails if a control output is unknown at the end of reset or on any clock after it.
+  Control outputs are every one-bit output, the valid bit of every port whose struct begins with ``valid`` (each element of a packed array), and every other plain vector except the payload of the AXI address and write channels.
+  Data outputs may stay unknown while their valid is low, and are only reported.
+* Verilator runs one top-level test (``GATE_TEST``, ``smoke`` by default) with the units in ``GATE_UNITS`` taken from their buffered netlists and the other units from RTL (``dv/gate/run_top.sh``).
+  Verilator drops the specify blocks of the PDK's cell models, which leaves their delayed clock and data nets undriven, so the cells are modelled here by the functions of the Liberty file, written out by Yosys.
+  The testbench runs in two-state logic, so this run checks function, and the X check above is left to Icarus.
+
+``make gate-chip`` runs the reset check on the whole-chip netlist (``dv/gate/tb_reset.sv``), with the same stimulus at the ports of ``sd_bdm`` and two APB reads after reset.
+It checks ``o_prdata``, ``o_pready``, ``o_pslverr``, ``o_awvalid``, ``o_wvalid``, ``o_wlast``, ``o_bready``, ``o_irq`` and ``o_carrier_active``.
+Icarus's compiler needs about 10 KB per cell (310 MB for the 34,000 cells of ``sd_map``), so the chip of about 3.6 million cells needs some 35 GB and does not fit on this machine.
+The unit checks are the largest that run here, and the glue of ``sd_bdm`` and ``sd_lane`` is not simulated at gate level.
 
 RAM macros
 ----------
