@@ -188,7 +188,7 @@ Records are checked exactly for identity, order and status, and within tolerance
    * - bit errors per burst
      - at most 5 * n * BER(Es/N0 - 2 dB) where a test is strict (zero in practice at the SNRs used)
    * - cycle slip
-     - more than an eighth of the second half of a payload wrong, where BER(Es/N0 - 2 dB) is below 1%, fails every test
+     - where BER(Es/N0 - 2 dB) is below 1%, in every test: more than an eighth of the second half of a payload wrong, or, from the symbols decided by the LLR signs against the sent ones, a run of 8 payload symbols turned by one nonzero multiple of the constellation's symmetry angle (a quarter turn for QPSK), or more than 8 wrong symbols in any 32
 
 The start offset and the timing are checked together, as the specification relates them.
 The record places the UW start at D = round(start offset / 2 - timing) + timing symbols on the on-time grid, which is the only value with D minus the timing whole and the start offset within a half symbol of 2D.
@@ -273,6 +273,28 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_power``
      - target, below
      - R10
+   * - ``top_carrier0``
+     - carrier 0 at 0 Hz (NCO 0, no frequency offset) at 200 ksym/s and 3.2 Msym/s, alone and between carriers 1 and 15 sent 10 dB stronger, every modulation at Es/N0 20 dB, an ADC DC offset of 3% and -2.5% of full scale that the model adds, FE_CTRL at its reset value. Four runs of one superframe, every record, estimate and LLR sign checked
+     - none (DC removal)
+   * - ``top_opening``
+     - carriers 3 and 12 at 3.2 Msym/s with back-to-back 64-symbol bursts (UW 32) at A = 16 and every UW at the late edge, so that two bursts of the carrier are open at each detection; then the same on every carrier but 0 (3.2 and 2 Msym/s in turn), and short bursts (64 to 100 symbols, half back to back) at random positions on the same carriers. Start offsets and LLRs checked against the model, detection instants printed from the lane tap
+     - C1, C2
+   * - ``top_seam_8psk``
+     - the bit error of ``top_plan_switch`` carrier 15 seq 4 reduced: carriers 4 and 15 at 1 Msym/s, 8PSK at Es/N0 20 dB, UW 32, A = 10, cold openings, true starts -0.42 symbol off the opening grid, so that every correction is a negative step of about 0.45 symbol. Strict bit count, and every burst with an error is printed symbol by symbol at the unit boundaries (sd_mf items around the seam, sd_est and sd_trk outputs, sd_map LLRs) against the model's matched filter
+     - none
+   * - ``top_gardner_level``
+     - carrier 5 at 3.2 Msym/s, ten 4,096-symbol QPSK bursts at levels of -10, -5, 0, 5 and 10 dB around nominal with the noise scaled alike (Es/N0 10.01 dB), the symbol clock 100 ppm off the plan's period (sign alternating), random fractional timing and frequency offset. BER against the target and no slip on any burst
+     - R7
+   * - ``top_trk_phase``
+     - target, below
+     - none
+   * - ``top_ber_d2``, ``top_ber_d4``, ``top_detect_d4``
+     - targets at the lower rates, below
+     - R7, R8
+
+The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
+It only observes unit ports, and every expected value still comes from the model.
+``+tap`` on any top test prints this view for every burst with a bit error.
 
 Model self-test
 ^^^^^^^^^^^^^^^

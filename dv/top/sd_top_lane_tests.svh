@@ -124,7 +124,9 @@ class lane_tests extends top_tests;
   // small gaps on every carrier, so that the estimator lags its detections.
   task automatic opening();
     for (int run = 0; run < 3; run++) begin
-      plan_knobs k = (run == 0) ? carriers('{3, 12}) : all_carriers();
+      // Carrier 0 at DC has its own test (carrier0)
+      plan_knobs k = (run == 0) ? carriers('{3, 12}) :
+          carriers('{1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15});
       k.periods = (run == 0) ? '{20.0} : '{20.0, 32.0};
       k.alternate = 1'b1;
       k.rolloff = 0;
@@ -413,12 +415,12 @@ class lane_tests extends top_tests;
     k.uw_len_code = 2;
     k.len_min = 96;
     k.len_max = 96;
-    k.max_bursts = 60;
+    k.max_bursts = 70;
     k.b2b_percent = 100;
     k.load = 0.95;
     k.ap_min = 16;
     k.ap_max = 16;
-    k.no_signal_percent = 60;
+    k.no_signal_percent = 70;
     env.sf_len = 65536 * 32;
     env.bk.esn0_db = 2.0;
     env.bk.gain_step_db = 0.0;
@@ -442,7 +444,7 @@ class lane_tests extends top_tests;
       $display("plan: %0d entries, %0d tickets over %0d superframes", b.entries.size(),
                env.pred.total_expected(), n);
       env.stop_at_frame(n);
-      env.wait_idle(4000000);
+      env.wait_idle();
       env.sb.final_check(1'b1);
     end
     pd = (env.sb.n_present > 0) ? real'(env.sb.n_detected_present) / env.sb.n_present : 0.0;
@@ -661,9 +663,9 @@ class lane_tests extends top_tests;
       "opening": opening();
       "gardner_level": gardner_level();
       "trk_phase": trk_phase();
-      "seam": seam();
-      "ber_d2": ber_rate(80.0, 262144, 2);
-      "ber_d4": ber_rate(320.0, 524288, 4);
+      "seam_8psk": seam();
+      "ber_d2": ber_rate(80.0, 262144, 3);
+      "ber_d4": ber_rate(320.0, 524288, 5);
       "detect_d4": detect_rate(320.0, 3);
       default: super.run();
     endcase
