@@ -299,7 +299,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2, requiring bursts that open under the old bank and end in a superframe of the new one
      - C3
    * - ``top_random_1`` to ``top_random_8``
-     - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks, 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance
+     - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks, 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
      - none
 
 Model self-test
@@ -403,12 +403,12 @@ The corner cases of the requirements require theirs:
 Not covered at the top level
 ----------------------------
 
-* The external superframe strobe (SF_EXT) and its plan errors are not exercised.
-* Queue-full drops and drop runs are not forced, because a full record ring would be needed for long enough to fill a queue of four.
-  The record sequencer's rules (R3, C6) are left to its own tests.
-* No top-level entry opens in the previous superframe, because the generator keeps the first 1,024 clocks of a superframe free of openings.
-* The REC_RD and LLR_RD races with hardware writes are not targeted.
-* Late timing corrections (CNT_LATE_CORR) and ring overflow in sd_est are not forced.
+* Ring overflow in sd_est is not reached.
+  Within the specification's limits a carrier's readout runs at least one symbol per 14 clocks against at most one per 20 arriving, and the lane's readout and the estimator leave more than the ring's 256 symbols of margin, so no valid plan overruns the ring.
+  The case is left to ``est_overflow``.
+* Late timing corrections are aimed at by ``top_late_corr`` and counted by every feature test, but which correction comes late depends on the estimator's pace, which the specification bounds only on average.
+* The record sequencer's rule that busy covers every ticket accepted before the current clock (C6) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
+* The tracker's window test is internal to sd_trk, and no port shows an accepted update, so "no tracker update outside its window" is checked only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
-* Byte strobes on APB writes are not exercised.
 * STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.
+* The widths of SF_LEN and SF_DELAY and whether the alignment bits of REC_BASE and LLR_BASE are kept are not stated, so ``top_apb`` writes neither the top byte of the former nor the alignment bits of the latter.

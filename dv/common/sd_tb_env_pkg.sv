@@ -679,11 +679,16 @@ package sd_tb_env_pkg;
           ) < 0.01) begin
         slip_bursts++;
         error($sformatf(
-              "carrier %0d seq %0d: %0d of %0d bits wrong in the second half, a cycle slip",
+              "carrier %0d seq %0d: %0d of %0d bits wrong in the second half, a cycle slip (%s, walk %.3f cycles, Es/N0 %.1f dB)",
               r.carrier,
               r.seq,
               second_half,
-              n - n / 2
+              n - n / 2,
+              neighbours(
+                  b
+              ),
+              b.walk_rate * b.payload_symbols(),
+              b.esn0_db
               ), "cycle slip");
       end else if (strict_bits && errs > allowed_bit_errors(b)) begin
         int nb = bits_per_symbol(b.entry.modulation);

@@ -386,10 +386,11 @@ class feature_tests extends lane_tests;
   // ---------------------------------------------------------------------------
   // LATE TIMING CORRECTIONS
   // ---------------------------------------------------------------------------
-  // Lane 0 carriers with UWs that end together, so detections queue at the
-  // estimator. The even carriers at 3.2 Msym/s carry 32-symbol payloads and
-  // end their UWs two symbols after the others, so their corrections come
-  // last and may reach sd_mf after the payload has ended.
+  // Carriers of each lane in groups whose UWs end together, so detections
+  // queue at the lane's estimator while the earlier bursts' long payloads
+  // compete for the ring in readout. Two carriers per lane at 3.2 Msym/s
+  // carry 32-symbol payloads and end their UWs two symbols after the others,
+  // so their corrections come last and may reach sd_mf after the payload.
   task automatic late_corr();
     plan_knobs k = new();
     plan_gen g;
@@ -406,13 +407,15 @@ class feature_tests extends lane_tests;
     k.rolloff = 0;
     g = new(k, env.sf_len);
     g.settings(b);
-    // Groups of UW ends every 6,400 clocks from 4,000 clocks on
-    for (int grp = 0; grp < 9; grp++) begin
-      int t_end = 4000 + 6400 * grp;
+    // Groups of UW ends every 14,400 clocks from 4,000 clocks on
+    for (int grp = 0; grp < 4; grp++) begin
+      int t_end = 4000 + 14400 * grp;
       foreach (k.carriers[i]) begin
         int c = k.carriers[i];
-        if (c % 2 == 0) b.add(mk(c, (t_end + 40) / 20 - 32, 64, grp % 3, uw32, 0));
-        else b.add(mk(c, t_end / 32 - 64, 96, 1, uw64, 0));
+        real p = b.cfg[c].period();
+        if (c == 0 || c == 4 || c == 10 || c == 14)
+          b.add(mk(c, (t_end + 40) / 20 - 32, 64, grp % 3, uw32, 0));
+        else b.add(mk(c, int'(t_end / p) - 64, 400, 1, uw64, 0));
       end
     end
     b.build();
@@ -426,6 +429,7 @@ class feature_tests extends lane_tests;
     env.stop_at_frame(1);
     begin
       int unsigned v;
+      env.wait_idle();
       env.apb.rd(REG_IRQ_STATUS, v);
       finish_run();
       if (env.sb.cover_hits.exists("late_correction") && !v[7])
