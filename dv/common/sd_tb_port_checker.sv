@@ -151,6 +151,7 @@ module sd_tb_port_checker
   logic        w_first;
   logic        rec_order_bad;
   logic        rec_seen;
+  int          rec_checked;
   logic [15:0] rec_next_seq [NUM_CARRIERS];
   bit          aw_is_record [$];
   logic [63:0] w_first_beat [$];
@@ -194,6 +195,7 @@ module sd_tb_port_checker
         if (is_record) begin
           carrier = word[19:16];
           rec_seen <= 1'b1;
+          rec_checked <= rec_checked + 1;
           if (word[15:0] != rec_next_seq[carrier]) begin
             rec_order_bad <= 1'b1;
             $display("ERROR: record of carrier %0d with sequence %0d, expected %0d", carrier,
@@ -204,6 +206,8 @@ module sd_tb_port_checker
       end
     end
   end
+
+  final $display("port checker: %0d record writes checked for order", rec_checked);
 
   a_record_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_seen |-> !rec_order_bad)

@@ -733,6 +733,16 @@ class feature_tests extends lane_tests;
     finish_run();
   endtask
 
+  // The walk is kept to QPSK and pi/2-BPSK payloads of 400 symbols or more,
+  // as in top_walk. The specification sets no walk rate that the tracker must
+  // follow, and 61 degrees over a short 8PSK payload is far beyond its loop.
+  function void trackable_walks(plan_bank b);
+    foreach (b.entries[i]) begin
+      plan_entry e = b.entries[i];
+      if (e.modulation > 1 || e.length - env.uw[e.uw].length() < 400) e.walk = 1'b0;
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // RANDOM REGRESSION
   // ---------------------------------------------------------------------------
@@ -777,12 +787,12 @@ class feature_tests extends lane_tests;
     env.reset(8, 1'b1);
     g = new(k, env.sf_len);
     a = g.make(env.uw);
+    b = same_settings(g, a, k);
+    trackable_walks(a);
+    trackable_walks(b);
     env.program_common();
     env.start_plan(a, with_switch ? 2 : n_frames);
-    if (with_switch) begin
-      b = same_settings(g, a, k);
-      switch_at_two(b, n_frames - 1);
-    end
+    if (with_switch) switch_at_two(b, n_frames - 1);
     if (with_hold) begin
       longint hold_from = env.t_sf(0) + irange(2000, env.sf_len);
       longint hold_until = hold_from + irange(1000, 8000);
