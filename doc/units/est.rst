@@ -16,13 +16,15 @@ A read drives both macros, with the address of the other macro moved on by one w
 * Writes never wait. A read is issued only in a clock without a write, which leaves at least 0.6 read clocks per clock at the lane's peak of 0.4 symbols per clock.
 * A read of symbol n is allowed when the carrier's last written symbol w satisfies w - n >= 0 (w - n >= 1 if n + 1 is needed), and n is overwritten when w - n >= 256, both modulo 2^16.
 * The seam store keeps, per carrier and per ticket parity, the last seam item (ticket and symbol number), so the seam of the next burst can arrive while the previous one is still read out.
-* The symbol numbers of the last two opening markers of each carrier are kept. A detection takes the later one when its peak lies at or after s0 + F + L - 1 - M of that opening, and the earlier one otherwise, because the next burst's marker can arrive while a window is still open.
+* The start offset is counted from the opening symbol s0 that the detection carries (``open_sym``). Opening markers on the lane stream are not used, because the markers of later bursts of the carrier can pass before a detection arrives.
 
 Estimator
 ---------
 
 Detections enter an 8-entry queue, which also holds the entries of the three stages until their result has been handed to the readout.
 The queue overflows only if more than 8 detections of a lane are queued or in work, which the assertions report.
+A finished UW stage keeps its sums in its own accumulators until post-processing copies them, and starts the next detection in that clock.
+No copy sits in between, because post-processing copies the sums as soon as it is idle, so the slower of the two stages sets the pace either way.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +33,7 @@ The queue overflows only if more than 8 detections of a lane are queued or in wo
      - work
      - clocks
    * - timing
-     - vertex |Cl - Ce| / (2 (2 Cp - Ce - Cl)) by an 8-bit restoring divider, correction table, u0 and tau, correction to sd_mf
+     - vertex |Cl - Ce| / (2 (2 Cp - Ce - Cl)) by an 8-bit restoring divider on 46-bit operands, correction table, u0 and tau, correction to sd_mf
      - 12
    * - UW sums
      - pair reads from u0 - 1 to u0 + L, at most one every other clock, two interpolations per pair, sums of z conj(u) over 8-symbol blocks and of abs(z)^2
@@ -44,6 +46,7 @@ The queue overflows only if more than 8 detections of a lane are queued or in wo
 The parabola through the metrics one half symbol before, at and after the peak gives a vertex offset in half symbols, clamped to plus or minus one half.
 A 129-entry table (``gen_est_lut.py``) maps the parabola's offset to the offset of the expected metric of raised-cosine pulses at roll-off 0.25, including the ISI of a random UW, because the parabola alone underestimates it by up to 0.036 symbols.
 The roll-off changes the mapping by less than 0.003 symbols.
+Ce + Cl is formed when the stage takes its entry, the denominator and |Cl - Ce| in the next clock, and the second half of the clamp test (|Cl - Ce| >= the denominator) beside the first quotient step, so each clock has one add of at most 46 bits.
 With p = 2 (peak - L + 1) + peak phase + 2 x offset in half symbols, u0 is the on-time symbol nearest to the UW start and tau = p/2 - u0 lies in (-0.5, 0.5].
 The correction (ticket, step tau, payload end u0 + length - 1) leaves as soon as the timing stage ends, so it reaches sd_mf within about 15 clocks of the detection when the queue is empty.
 
@@ -120,6 +123,9 @@ The latency from the ring request to ``o_sym`` is 10 clocks.
 If the next symbol of a carrier has been overwritten, the readout issues one item with ``dropped`` and ``last`` set and frees the carrier.
 If the UW was overwritten before the estimator read it, the handoff issues that item with ``first`` and the header.
 
+The next handoff waits until the previous first item has left, so two first items on ``o_sym`` are at least 11 clocks apart.
+sd_trk and sd_map keep headers in two-entry FIFOs and need at least 3.
+
 Assertions
 ----------
 
@@ -130,7 +136,7 @@ Assertions
 * two symbols of one carrier leave at least 14 clocks apart,
 * at most one ring request per clock,
 * a first item only outside a burst of its carrier and every other item inside one,
-* the header is not replaced before its first symbol has left,
+* the header is not replaced before its first symbol has left, and first items leave at least 11 clocks apart,
 * the seam of a later burst never replaces the seam of a burst still in readout,
 * ring writes of a carrier come in symbol order.
 
