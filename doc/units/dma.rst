@@ -36,6 +36,7 @@ A candidate chunk is registered every clock per carrier.
 Its length is the smallest of 16 beats, the words to the 4 KB page end, the words to the ring end and the words left in the burst, and the chunk is ready when that many words are complete in staging.
 One issue engine serves the carriers round robin, taking turns with the record buffer.
 For a chunk it pushes the AW entry and a response-queue entry, then reads one staging word per clock into the 16-entry W FIFO.
+The chunk's address is formed at issue as LLR_BASE plus eight times the burst's current word offset, so only the offset is kept per carrier.
 The engine reserves W FIFO space before it issues, so the W channel never waits on staging.
 At most four writes are outstanding, all with AWID 0, so responses return in issue order.
 
@@ -52,7 +53,9 @@ Record sequencer
 The sequencer keeps, per carrier, the head sequence number, the queue count (0 to 4) and the drop-run count (16 bits).
 A ticket's slot is its sequence number modulo 4.
 Slot state (free, open, done), status, reason and two flags (header seen, space allocated) are flops.
-The plan identity of a queued ticket sits in a 64 x 35 RAM, and estimates and allocations in two 32-entry RAMs per lane.
+The plan identity of a queued ticket sits in a 64 x 35 RAM, and estimates and allocations in two RAMs per lane (32 entries of 115 and 64 bits).
+Each table is written once per burst and read once per record, so it is declared with 64 words, the depth of the smallest 2P macro, and sits in SRAM (four and two 64 x 32 macros) rather than in flops.
+The upper half of each macro is not used.
 
 .. list-table::
    :header-rows: 1

@@ -441,6 +441,7 @@ package sd_tb_env_pkg;
     bit strict_detect = 1'b1;
     bit check_est = 1'b1;
     int slip_bursts;
+    int slip_checked;  // bursts that the symbol slip check applied to
     // Phase residual over the payload, from the estimates
     real phase_sq_sum;
     longint phase_sq_count;
@@ -448,6 +449,9 @@ package sd_tb_env_pkg;
     int max_report = 30;
     int cover_hits[string];
     int failed_checks[string];  // errors per kind of check
+    string required_cover[$];  // cover points the test fails without
+    bit in_run[16];  // last record of the carrier was a drop-run record
+    int run_bank[16];  // bank of the ticket behind that record
 
     function new(predictor pred);
       this.pred = pred;
@@ -642,11 +646,83 @@ package sd_tb_env_pkg;
       end
     endfunction
 
+    // Decided symbols (LLR signs) against the sent ones, as multiples of the
+    // constellation's symmetry angle. A run of SLIP_RUN symbols turned by one
+    // nonzero multiple, or more than SLIP_WINDOW / 4 symbol errors in any
+    // SLIP_WINDOW symbols, is a slip. Checked where BER(Es/N0 - 2 dB) < 1%,
+    // where noise alone gives either with a probability below 1e-15.
+    localparam int SLIP_RUN = 8;
+    localparam int SLIP_WINDOW = 32;
+
+    function bit slip_found(rec_item r, tx_burst b, output string what);
+      int nb = bits_per_symbol(b.entry.modulation);
+      int steps = (b.entry.modulation == 0) ? 2 : (b.entry.modulation == 1) ? 4 : 8;
+      int ns = b.payload_symbols();
+      int rot[];
+      int run = 0;
+      int best_run = 0;
+      int best_end = 0;
+      int best_rot = 0;
+      int in_window = 0;
+      int worst_window = 0;
+      int worst_at = 0;
+      what = "";
+      if (ns < SLIP_WINDOW || theory_ber(b.entry.modulation, b.esn0_db - 2.0) >= 0.01) return 1'b0;
+      slip_checked++;
+      rot = new[ns];
+      for (int s = 0; s < ns; s++) begin
+        int  d[3] = '{0, 0, 0};
+        bit  erased = 1'b0;
+        int  n = b.uw_len + s;
+        real dr;
+        real di;
+        real ang;
+        for (int j = 0; j < nb; j++) begin
+          if (r.llr[s*nb+j] == 0) erased = 1'b1;
+          d[j] = (r.llr[s*nb+j] < 0) ? 1 : 0;
+        end
+        map_symbol(b.entry.modulation, d[0], d[1], d[2], n, dr, di);
+        ang = $atan2(di * b.sym_re[n] - dr * b.sym_im[n], dr * b.sym_re[n] + di * b.sym_im[n]);
+        rot[s] = erased ? -1 : (int'($floor(ang / TWO_PI * steps + 0.5)) + steps) % steps;
+      end
+      for (int s = 0; s < ns; s++) begin
+        if (rot[s] > 0 && s > 0 && rot[s] == rot[s-1]) run++;
+        else run = (rot[s] > 0) ? 1 : 0;
+        if (run > best_run) begin
+          best_run = run;
+          best_end = s;
+          best_rot = rot[s];
+        end
+        in_window += (rot[s] != 0);
+        if (s >= SLIP_WINDOW) in_window -= (rot[s-SLIP_WINDOW] != 0);
+        if (s >= SLIP_WINDOW - 1 && in_window > worst_window) begin
+          worst_window = in_window;
+          worst_at = s - SLIP_WINDOW + 1;
+        end
+      end
+      if (best_run >= SLIP_RUN)
+        what = $sformatf(
+            "payload symbols %0d to %0d decided turned by %0d/%0d of a cycle",
+            best_end - best_run + 1,
+            best_end,
+            best_rot,
+            steps
+        );
+      else if (worst_window > SLIP_WINDOW / 4)
+        what = $sformatf(
+            "%0d of the %0d payload symbols from %0d decided wrong", worst_window, SLIP_WINDOW, worst_at
+        );
+      return what != "";
+    endfunction
+
     function void check_llrs(rec_item r, tx_burst b);
       int n = b.llr_count();
       int errs = 0;
       int first_half = 0;
       int second_half = 0;
+      bit slip;
+      string slip_what;
+      int first_wrong = -1;
       if (r.llr.size() != n) begin
         error($sformatf(
               "carrier %0d seq %0d: %0d LLRs read, expected %0d", r.carrier, r.seq, r.llr.size(), n
@@ -656,6 +732,7 @@ package sd_tb_env_pkg;
       for (int i = 0; i < n; i++) begin
         int decided = (r.llr[i] < 0) ? 1 : 0;
         if (r.llr[i] == 0 || decided != b.bits[i]) begin
+          if (errs == 0) first_wrong = i;
           errs++;
           if (i < n / 2) first_half++;
           else second_half++;
@@ -669,18 +746,34 @@ package sd_tb_env_pkg;
       end
       // A cycle slip turns most of the rest of the payload wrong. It is told
       // from noise only where the channel alone gives few errors.
+      slip = slip_found(r, b, slip_what);
       if (second_half > n / 8 && n >= 64 && theory_ber(
               b.entry.modulation, b.esn0_db - 2.0
           ) < 0.01) begin
         slip_bursts++;
         error($sformatf(
-              "carrier %0d seq %0d: %0d of %0d bits wrong in the second half, a cycle slip",
+              "carrier %0d seq %0d: %0d of %0d bits wrong in the second half, a cycle slip (%s, walk %.3f cycles, Es/N0 %.1f dB)",
               r.carrier,
               r.seq,
               second_half,
-              n - n / 2
+              n - n / 2,
+              neighbours(
+                  b
+              ),
+              b.walk_rate * b.payload_symbols(),
+              b.esn0_db
               ), "cycle slip");
-      end else if (strict_bits && errs > allowed_bit_errors(b))
+      end else if (slip) begin
+        slip_bursts++;
+        error($sformatf("carrier %0d seq %0d: %s, a cycle slip (%s)", r.carrier, r.seq, slip_what,
+                        neighbours(b)), "cycle slip");
+      end else if (strict_bits && errs > allowed_bit_errors(b)) begin
+        int nb = bits_per_symbol(b.entry.modulation);
+        int k0 = (first_wrong / nb) * nb;
+        string llrs = "";
+        for (int i = k0; i < k0 + nb; i++) llrs = {llrs, $sformatf(" %0d(%0d)", r.llr[i], b.bits[i])};
+        $display("  first wrong LLR %0d, payload symbol %0d of %0d, LLRs (sent bits) of that symbol:%s",
+                 first_wrong, first_wrong / nb, b.payload_symbols(), llrs);
         error($sformatf(
               "carrier %0d seq %0d: %0d bit errors in %0d at Es/N0 %.1f dB, at most %0d allowed (%s)",
               r.carrier,
@@ -695,6 +788,7 @@ package sd_tb_env_pkg;
                   b
               )
               ), "bit errors");
+      end
     endfunction
 
     function void check(rec_item r);
@@ -805,6 +899,12 @@ package sd_tb_env_pkg;
       tx_burst b = x.burst;
       hit($sformatf("status_%0d_reason_%0d", r.status, r.reason));
       if (r.id_valid == 0) hit("drop_run_record");
+      // A drop run that takes tickets of both banks
+      if (r.status == 2 && r.reason == 3 && !r.id_valid) begin
+        if (in_run[r.carrier] && run_bank[r.carrier] != x.bank) hit("drop_run_across_plan_switch");
+        in_run[r.carrier] = 1'b1;
+        run_bank[r.carrier] = x.bank;
+      end else in_run[r.carrier] = 1'b0;
       if (b == null || r.status != 0) return;
       hit($sformatf("detected_mod_%0d", b.entry.modulation));
       hit($sformatf("detected_decim_%0d", decim_of_period(b.cfg.sym_period)));
@@ -826,6 +926,35 @@ package sd_tb_env_pkg;
       if (r.llr_offset + r.llr_length > llr_size[r.carrier]) hit("llr_ring_wrap");
       if (b.cfg.nco_freq != 0) hit("detected_nco_offset");
       if (!b.cfg.win_track) hit("detected_window_fixed");
+      hit($sformatf("detected_rate_%0dksym", int'(64000.0 / b.period)));
+      if (b.t_open < b.t_sf) hit("detected_opening_prev_superframe");
+      if (b.t_open < b.t_sf && pred.bank_at(b.t_open) >= 0 && pred.bank_at(b.t_open) != x.bank)
+        hit("detected_opening_across_plan_switch");
+      if (b.entry.start == 0 && b.entry.aperture == 16) hit("detected_s0_a16");
+      if (pred.bank_at(b.t_end) >= 0 && pred.bank_at(b.t_end) != x.bank)
+        hit("detected_across_plan_switch");
+      // Total walk beyond pi/M, in cycles 1/(2M)
+      if (fabs(b.walk_rate * b.payload_symbols()) > 1.0 / (2.0 * (1 << bits_per_symbol(
+              b.entry.modulation
+          ))))
+        hit("detected_walk_past_pi_over_m");
+      begin
+        int up = plan_gen::adjacent_up(r.carrier);
+        int down = (r.carrier == 0) ? 15 : (r.carrier == 9) ? -1 : r.carrier - 1;
+        if (!pred.bk.strong_mask[r.carrier] && ((up >= 0 && pred.bk.strong_mask[up]) ||
+                                                (down >= 0 && pred.bk.strong_mask[down])))
+          hit("detected_beside_strong_neighbour");
+      end
+    endfunction
+
+    function void require_cover(string name);
+      required_cover.push_back(name);
+    endfunction
+
+    function void check_required();
+      foreach (required_cover[i])
+      if (!cover_hits.exists(required_cover[i]))
+        error($sformatf("cover point %s not reached", required_cover[i]), "cover");
     endfunction
 
     function void report_cover();
@@ -936,6 +1065,7 @@ package sd_tb_env_pkg;
 
     function void report();
       string kinds = "";
+      check_required();
       $display("records %0d: detected %0d, missed %0d, dropped %0d; bits %0d, errors %0d",
                n_records, n_status[0], n_status[1], n_status[2], bits_total, bit_errors);
       report_cover();
@@ -965,6 +1095,9 @@ package sd_tb_env_pkg;
     int poll_interval = 256;
     int seen;
     rec_item items[$];
+    bit hammer;  // rewrite the read pointers between polls
+    int last_next[16];  // RING_NEXT of the carrier's last record
+    int hammer_writes;
 
     function new(apb_driver apb, axi_slave mem, scoreboard sb, virtual sd_tb_top_if top);
       this.apb = apb;
@@ -1020,6 +1153,7 @@ package sd_tb_env_pkg;
         seen++;
         rd_index = (rd_index + 1) % rec_size;
         if (rd_index == 0) sb.hit("record_ring_wrap");
+        if (carrier_valid(r.carrier)) last_next[r.carrier] = r.ring_next;
         if (consume) begin
           if (carrier_valid(r.carrier)) apb.wr(REG_LLR + 16 * r.carrier + 8, r.ring_next);
           apb.wr(REG_REC_RD, rd_index);
@@ -1027,11 +1161,153 @@ package sd_tb_env_pkg;
       end
     endtask
 
+    // Writes of the current pointer values, which move nothing, so that
+    // they meet hardware record and LLR writes in the same clock
+    task automatic rewrite_pointers(int clocks);
+      longint t_end = top.now + clocks;
+      int c = 0;
+      while (top.now < t_end) begin
+        if (!(enabled && consume && top.rst_n === 1'b1)) begin
+          @(posedge top.clk);
+          continue;
+        end
+        apb.wr(REG_REC_RD, rd_index);
+        if (carrier_valid(c)) apb.wr(REG_LLR + 16 * c + 8, last_next[c]);
+        hammer_writes += 2;
+        c = (c + 1) % 16;
+      end
+    endtask
+
     task automatic run();
       forever begin
-        repeat (poll_interval) @(posedge top.clk);
+        if (hammer) rewrite_pointers(poll_interval);
+        else repeat (poll_interval) @(posedge top.clk);
         if (enabled && top.rst_n === 1'b1) service();
       end
     endtask
+  endclass
+  // ---------------------------------------------------------------------------
+  // LANE TAP
+  // ---------------------------------------------------------------------------
+  // What one burst looked like at the unit ports inside its lane
+  class tap_burst;
+    int carrier;
+    int seq;
+    int s0 = -1;  // symbol number of the opening item after sd_mf
+    bit cold;
+    int peak_sym = -1;
+    int peak_mid;
+    longint t_det;
+    bit have_hdr;
+    real freq;  // cycles per symbol
+    real phase;  // cycles
+    real phase_payload;
+    real timing;  // symbols
+    int amplitude;
+    real snr_db;
+    int start_offset;
+    int llr_mant;
+    int llr_exp;
+    real est_re[int];  // sd_est output by symbol index
+    real est_im[int];
+    real trk_re[int];  // sd_trk output by symbol index
+    real trk_im[int];
+    int llr[$];  // sd_map output in order
+  endclass
+
+  // Filled by the tap module bound into every lane
+  class lane_tap;
+    static bit enabled;
+    static tap_burst bursts[int];
+    static int est_seq[16];
+    static int trk_seq[16];
+    static int map_seq[16];
+    static real mf_re[int];  // sd_mf output, key carrier * 131072 + 2 * symbol + mid
+    static real mf_im[int];
+    static int seam_sym[int];  // symbol number of the seam, key carrier * 65536 + ticket
+
+    static function tap_burst get(int carrier, int seq);
+      int key = carrier * 65536 + seq;
+      if (!bursts.exists(key)) begin
+        bursts[key] = new();
+        bursts[key].carrier = carrier;
+        bursts[key].seq = seq;
+      end
+      return bursts[key];
+    endfunction
+
+    static function bit has(int carrier, int seq);
+      return bursts.exists(carrier * 65536 + seq);
+    endfunction
+
+    static function void clear();
+      bursts.delete();
+      mf_re.delete();
+      mf_im.delete();
+      seam_sym.delete();
+    endfunction
+
+    static function void mf_sample(mf_item_t m);
+      int key = m.carrier * 131072 + 2 * m.sym + m.mid;
+      mf_re[key] = real'(m.data.re);
+      mf_im[key] = real'(m.data.im);
+      if (m.seam) seam_sym[m.carrier*65536+m.ticket] = m.sym;
+    endfunction
+
+    static function void opening(int carrier, int seq, int sym, bit cold);
+      tap_burst t = get(carrier, seq);
+      t.s0 = sym;
+      t.cold = cold;
+    endfunction
+
+    static function void detection(int carrier, int seq, int sym, int mid, longint now);
+      tap_burst t = get(carrier, seq);
+      t.peak_sym = sym;
+      t.peak_mid = mid;
+      t.t_det = now;
+    endfunction
+
+    static function void header(burst_hdr_t h);
+      tap_burst t = get(h.desc.carrier, h.desc.seq);
+      t.have_hdr = 1'b1;
+      t.freq = real'(h.freq) / 65536.0;
+      t.phase = real'(h.phase) / 65536.0;
+      t.phase_payload = real'(h.phase_payload) / 65536.0;
+      t.timing = real'(h.timing) / 32768.0;
+      t.amplitude = h.amplitude;
+      t.snr_db = real'(h.snr_db) / 256.0;
+      t.start_offset = h.start_offset;
+      t.llr_mant = h.llr_mant;
+      t.llr_exp = h.llr_exp;
+    endfunction
+
+    static function void est_symbol(sym_item_t s, burst_hdr_t h);
+      tap_burst t;
+      if (s.first) begin
+        est_seq[s.carrier] = h.desc.seq;
+        header(h);
+      end
+      if (s.dropped) return;
+      t = get(s.carrier, est_seq[s.carrier]);
+      t.est_re[s.index] = real'(s.data.re);
+      t.est_im[s.index] = real'(s.data.im);
+    endfunction
+
+    static function void trk_symbol(sym_item_t s, burst_hdr_t h);
+      tap_burst t;
+      if (s.first) trk_seq[s.carrier] = h.desc.seq;
+      if (s.dropped) return;
+      t = get(s.carrier, trk_seq[s.carrier]);
+      t.trk_re[s.index] = real'(s.data.re);
+      t.trk_im[s.index] = real'(s.data.im);
+    endfunction
+
+    static function void llrs(llr_item_t l, burst_hdr_t h);
+      tap_burst t;
+      if (l.first) map_seq[l.carrier] = h.desc.seq;
+      if (l.dropped) return;
+      t = get(l.carrier, map_seq[l.carrier]);
+      for (int i = 0; i < l.count; i++) t.llr.push_back(int'($signed(l.llr[6*i+:6])));
+    endfunction
   endclass
 endpackage

@@ -25,7 +25,7 @@ module sd_est_calc
   import sd_est_lut::*;
 
   localparam int unsigned SUBS = EST_SUBS;
-  localparam int unsigned WIDE_W = 54;  // divider operands
+  localparam int unsigned WIDE_W = METRIC_W + 2;  // divider operands, 2 Cp and twice the remainder
   localparam logic signed [16:0] HALF_SYMBOL = 17'sd16384;
 
   // ---------------------------------------------------------------------------
@@ -65,6 +65,7 @@ module sd_est_calc
   logic [DET_PTR_W-1:0] t_slot_r;
   logic [WIDE_W-1:0] div_rem_r;
   logic [WIDE_W-1:0] div_den_r;
+  logic [WIDE_W-1:0] side_sum_r;  // Ce + Cl
   logic [7:0] div_quot_r;
   logic [3:0] div_count_r;
   logic div_clamp_r;
@@ -134,28 +135,37 @@ module sd_est_calc
     end
   end
 
-  // Parabola vertex |Cl - Ce| / (2 (2 Cp - Ce - Cl)) in half symbols, eight quotient bits
+  // Parabola vertex |Cl - Ce| / (2 (2 Cp - Ce - Cl)) in half symbols, eight quotient bits.
+  // Ce + Cl is added when the entry is taken, and the second half of the clamp
+  // test runs beside the first quotient step, so every clock has one wide add.
+  // The quotient is used only without the clamp, where the remainder stays
+  // below the denominator and twice it fits in WIDE_W bits.
+  logic [METRIC_W-1:0] next_early;
+  logic [METRIC_W-1:0] next_late;
+  assign next_early = queue_r[timing_ptr_r[DET_PTR_W-1:0]].metric_early;
+  assign next_late  = queue_r[timing_ptr_r[DET_PTR_W-1:0]].metric_late;
+
   always_ff @(posedge i_clk) begin
     case (t_state_r)
       T_IDLE: begin
         if (timing_ptr_r != wr_ptr_r && !tr_valid_r) begin
           div_count_r <= '0;
           div_quot_r  <= '0;
+          side_sum_r  <= WIDE_W'(next_early) + WIDE_W'(next_late);
         end
       end
       T_DIVIDE: begin
         if (div_count_r == 4'd0) begin
-          logic [WIDE_W-1:0] early, peak, late, den;
+          logic [WIDE_W-1:0] early, peak, late;
           early = WIDE_W'(t_entry.metric_early);
           peak  = WIDE_W'(t_entry.metric_peak);
           late  = WIDE_W'(t_entry.metric_late);
-          den   = (peak << 1) - early - late;
           vertex_late_r <= late > early;
           div_rem_r <= late > early ? late - early : early - late;
-          div_den_r <= den;
-          div_clamp_r <= (peak << 1) <= early + late ||
-              (late > early ? late - early : early - late) >= den;
+          div_den_r <= (peak << 1) - side_sum_r;
+          div_clamp_r <= (peak << 1) <= side_sum_r;
         end else begin
+          if (div_count_r == 4'd1 && div_rem_r >= div_den_r) div_clamp_r <= 1'b1;
           if (div_twice >= div_den_r) begin
             div_rem_r  <= div_twice - div_den_r;
             div_quot_r <= {div_quot_r[6:0], 1'b1};
@@ -220,22 +230,10 @@ module sd_est_calc
   logic [5:0] a_second_k_r;
   ring_sym_t a_hist_r;
 
-  // Handed to post-processing
+  // A finished UW stage holds its sums until post-processing copies them
   logic ar_valid_r;
-  logic [DET_PTR_W-1:0] ar_slot_r;
-  sym_num_t ar_u0_r;
-  logic signed [15:0] ar_tau_r;
-  logic signed [15:0] ar_start_off_r;
-  logic [6:0] ar_len_r;
-  logic ar_ovf_r;
-  ring_sym_t ar_hist_r;
-  acc_t [SUBS-1:0] ar_seg_re_r;
-  acc_t [SUBS-1:0] ar_seg_im_r;
-  acc_t [SUBS-1:0] ar_mom_re_r;
-  acc_t [SUBS-1:0] ar_mom_im_r;
-  logic [POW_W-1:0] ar_pow_r;
 
-  assign a_start = tr_valid_r && !a_busy_r;
+  assign a_start = tr_valid_r && !a_busy_r && (!ar_valid_r || p_start);
   assign a_pair_sym = a_u0_r - 1'b1 + sym_num_t'({a_req_count_r, 1'b0});
   assign a_pair_written = $signed(i_wsym[a_carrier_r] - (a_pair_sym + 1'b1)) >= 0;
   assign o_rd_req = a_busy_r && !a_req_last_r && a_pair_written && a_req_count_r <= a_len_r[6:1];
@@ -411,22 +409,6 @@ module sd_est_calc
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (a_busy_r && a_done_r && !ar_valid_r) begin
-      ar_slot_r <= a_slot_r;
-      ar_u0_r <= a_u0_r;
-      ar_tau_r <= a_tau_r;
-      ar_start_off_r <= a_start_off_r;
-      ar_len_r <= a_len_r;
-      ar_ovf_r <= a_ovf_r;
-      ar_hist_r <= a_hist_r;
-      ar_seg_re_r <= seg_re_r;
-      ar_seg_im_r <= seg_im_r;
-      ar_mom_re_r <= mom_re_r;
-      ar_mom_im_r <= mom_im_r;
-      ar_pow_r <= pow_r;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // POST-PROCESSING
@@ -439,20 +421,20 @@ module sd_est_calc
       .i_rst_n       (i_rst_n),
       .i_valid       (ar_valid_r),
       .o_start       (p_start),
-      .i_slot        (ar_slot_r),
+      .i_slot        (a_slot_r),
       .o_slot        (p_slot),
       .i_entry       (queue_r[p_slot]),
-      .i_len         (ar_len_r),
-      .i_seg_re      (ar_seg_re_r),
-      .i_seg_im      (ar_seg_im_r),
-      .i_mom_re      (ar_mom_re_r),
-      .i_mom_im      (ar_mom_im_r),
-      .i_pow         (ar_pow_r),
-      .i_tau         (ar_tau_r),
-      .i_start_offset(ar_start_off_r),
-      .i_u0          (ar_u0_r),
-      .i_overwritten (ar_ovf_r),
-      .i_hist        (ar_hist_r),
+      .i_len         (a_len_r),
+      .i_seg_re      (seg_re_r),
+      .i_seg_im      (seg_im_r),
+      .i_mom_re      (mom_re_r),
+      .i_mom_im      (mom_im_r),
+      .i_pow         (pow_r),
+      .i_tau         (a_tau_r),
+      .i_start_offset(a_start_off_r),
+      .i_u0          (a_u0_r),
+      .i_overwritten (a_ovf_r),
+      .i_hist        (a_hist_r),
       .o_res_valid   (pr_valid),
       .o_res         (o_res),
       .i_res_ready   (i_res_ready)
@@ -509,6 +491,12 @@ module sd_est_calc
       SYM_W'(RING_SYMBOLS)
   ) |=> a_ovf_r)
   else $error("UW read of an overwritten symbol not reported");
+
+  a_sums_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_valid_r && !p_start |=> ar_valid_r && !a_busy_r && $stable(seg_re_r) && $stable(seg_im_r)
+      && $stable(mom_re_r) && $stable(mom_im_r) && $stable(pow_r) && $stable(a_hist_r))
+  else $error("UW sums changed before post-processing took them");
 
   a_grant_only_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_grant |-> o_rd_req)
