@@ -92,7 +92,7 @@ Failing tests and surviving mutants listed in `dv/known_failing.list` are report
 - The top-level phase figure is the UW phase estimate, because QPSK LLRs at 10 dB saturate and hide the tracker's residual at the ports. The tracker's own residual is measured by its unit test.
 - Mutants M22 and M23 survive. Both are equivalent by reading (reset values that are overwritten before any read), their equivalence miters did not finish, and the two allowed waivers are taken by M02 and M16.
 - Proofs are bounded: the plan switch to depth 24 (internal superframe mode only) and the record ordering to depth 12. A deeper ordering run did not finish in 10 minutes.
-- Timing is not closed. `make synth` (outside CI) synthesizes and times the units one by one at the slow corner; paths between units are not timed, and no layout has been run (`make pnr` does not exist yet). Eight units meet 15.625 ns before placement. sd_det (-333 ns), sd_btp (-55.8 ns) and sd_chan (-31.6 ns) fail, each dominated by an unbuffered net with a fanout of 1,228 to 16,433, so a buffered netlist still has to be timed (doc/units/syn.rst). The whole design did not finish synthesis in 50 minutes on this machine. Known risks from the unit designers: the readout scheduler of sd_est decides in one clock, sd_est's timing divider uses 54-bit subtracts, sd_det reads its entry stage through a 16-to-1 multiplexer of 2,048 bits and has 44 x 38 multiplies, and sd_fe's DC loop has a shift, a carry-save level and an add in one clock.
+- Timing is not closed. `make synth` (outside CI) synthesizes and times the units one by one at the slow corner; paths between units are not timed, and no layout has been run (`make pnr` does not exist yet). Eight units meet 15.625 ns before placement. sd_det (-333 ns), sd_btp (-55.8 ns) and sd_chan (-31.6 ns) fail, each dominated by an unbuffered net with a fanout of 1,228 to 16,433, so a buffered netlist still has to be timed (doc/units/syn.rst). The whole design did not finish synthesis in 50 minutes on this machine. Known risks from the unit designers: the readout scheduler of sd_est decides in one clock, sd_est's timing divider uses 54-bit subtracts, sd_det (before its 9-bit word and registered history enables) read its entry stage through a 16-to-1 multiplexer of 2,048 bits and had 44 x 38 multiplies, and sd_fe's DC loop has a shift, a carry-save level and an add in one clock.
 - sd_det correlates on 9-bit samples with a per-carrier scale measured on the noise after each cold opening, so its history is 18,432 flops per lane instead of 32,768. Against 16-bit samples the detection curve loses 0.035 dB at 50% and 0.057 dB at 90% (test det_curve). Detection alone would allow 5 bits, but the scale follows the noise, and 5 bits clipped bursts near 28 dB so much that sd_est's timing and Es/N0 estimates failed in top_smoke. With 9 bits, bursts clip above about 32 dB Es/N0.
 - sd_mf's Gardner loop gain is not normalized by the signal amplitude, so its loop gains must suit the carrier's level.
 - sd_tune's block buffer has one clock of margin at sd_chan's output rate.
