@@ -236,17 +236,24 @@ The checker was tried against faults planted in copies of the model (t_open one 
 Formal
 ------
 
-``formal/btp/btp_switch.sby`` proves the plan switch on ``sd_btp`` with a lead of 4 clocks and superframes of 6 clocks, set in the harness.
-The plan RAMs are replaced by ``sd_ram_free.sv``, whose reads return free values, so every entry content is covered.
-The harness assumes that RUN rises once and stays, internal mode, and window requests that hold until answered.
-It checks against its own model of the decisions:
+``make formal-btp`` proves the plan switch in two parts.
 
-* the active bank and the pending flag equal the model's in every clock,
-* a superframe starts with the bank decided 4 clocks before,
-* a switch lands on the superframe whose decision follows the request,
-* no write succeeds while the switch is pending, so the shadow bank does not change,
-* every ticket carries the bank decided for its superframe.
+``formal/btp/btp_frame.sby`` (task ``prove``) is an unbounded proof by PDR of ``sd_btp_frame`` with ``sd_btp_bank``, in internal and external mode.
+The bank lead is 4 clocks, set in the harness, and SF_LEN and SF_DELAY are free values below 16 that hold while RUN is set, so superframes shorter than the lead, equal to it and longer are all covered.
+The plan and settings RAMs are replaced by ``sd_ram_free.sv``, whose reads return free values, and the engine side of the window is free except that it never reads while the window holds the port.
+The harness assumes that RUN rises once and stays, and window requests that hold until answered.
+It checks against its own model of the decisions, starts and banks:
 
-It is a bounded proof of depth 24, run with ``sby -f btp_switch.sby bmc`` in ``formal/btp`` (about 5 minutes with bitwuzla).
-The cover task (``sby -f btp_switch.sby cover``, depth 22, about 13 minutes) reaches a ticket of bank 0, a ticket of bank 1 after a switch, a switch while running, and a ticket of superframe 1 with another bank than superframe 0.
-The proof covers internal mode only, and it is not in a test list because it runs longer than a minute.
+* decisions and superframe starts come in the clocks the model gives (internal mode every SF_LEN clocks from RUN, external mode SF_DELAY - 4 clocks after an accepted strobe, start 4 clocks after the decision),
+* the active bank, the pending flag, the decided superframe and bank, and the bank in its table entry equal the model's in every clock,
+* a switch lands on the superframe of the first decision after the request, or happens at once while RUN is clear,
+* no write is accepted while the switch is pending, so the shadow bank does not change,
+* a strobe while a superframe is announced is a strobe error.
+
+The task ``cover`` reaches a switch in each mode, a switch while RUN is clear, a strobe error and a refused write.
+
+``formal/btp/btp_switch.sby`` (task ``bmc``) checks the whole ``sd_btp`` in internal mode with a lead of 4 clocks and superframes of 6 clocks, and adds that every ticket carries the bank decided for its superframe.
+It is bounded to depth 24, because induction on the whole unit does not close (the verification notes give the reason).
+Its ``cover`` task (depth 22) reaches tickets of both banks and a switch while running.
+
+Before the proofs, the frame harness runs its properties as concurrent assertions in Verilator under random stimulus (``formal/btp/btp_frame_sim.sv``, eight seeds of 50,000 clocks).

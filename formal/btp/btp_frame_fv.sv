@@ -3,19 +3,19 @@ module btp_frame_fv
   import sd_pkg::*;
   import sd_btp_pkg::*;
 (
-    input logic           clk,
-    input logic           run_in,
-    input logic           ext_in,
-    input logic [3:0]     len_in,
-    input logic [3:0]     delay_in,
-    input logic           strobe_in,
-    input logic           switch_in,
-    input win_req_t       win_in,
-    input logic           rd_en_in,
-    input logic           rd_bank_in,
-    input logic [ENTRY_W-1:0] rd_entry_in,
-    input logic           cfg_rd_in,
-    input carrier_t       cfg_carrier_in
+    input logic                   clk,
+    input logic                   run_in,
+    input logic                   ext_in,
+    input logic     [        3:0] len_in,
+    input logic     [        3:0] delay_in,
+    input logic                   strobe_in,
+    input logic                   switch_in,
+    input win_req_t               win_in,
+    input logic                   rd_en_in,
+    input logic                   rd_bank_in,
+    input logic     [ENTRY_W-1:0] rd_entry_in,
+    input logic                   cfg_rd_in,
+    input carrier_t               cfg_carrier_in
 );
 
   // SIZES
@@ -106,11 +106,11 @@ module btp_frame_fv
   logic [3:0] delay_q = '0;
 
   always_ff @(posedge clk) begin
-    run_q <= run_in;
-    win_q <= win_in;
-    ack_q <= win_rsp.ack;
-    ext_q <= ext_in;
-    len_q <= len_in;
+    run_q   <= run_in;
+    win_q   <= win_in;
+    ack_q   <= win_rsp.ack;
+    ext_q   <= ext_in;
+    len_q   <= len_in;
     delay_q <= delay_in;
     if (run_in && !first) running <= 1'b1;
   end
@@ -161,7 +161,7 @@ module btp_frame_fv
     if (!first && run_in) begin
       gap_r <= ref_decide ? 5'd0 : gap_r + 1'b1;
       if (ref_start) begin
-        leading_r <= 1'b0;
+        leading_r   <= 1'b0;
         announced_r <= 1'b0;
       end
       if (strobe_ok) begin
@@ -195,7 +195,7 @@ module btp_frame_fv
   logic idle_switch;
   logic idle_q = 1'b0;
 
-  assign ref_switch = ref_start && ref_dec_bank != ref_active;
+  assign ref_switch  = ref_start && ref_dec_bank != ref_active;
   assign idle_switch = !run_in && ref_pending;
 
   always_ff @(posedge clk) begin
@@ -213,7 +213,7 @@ module btp_frame_fv
       end
       if (ref_decide) begin
         ref_decided <= 1'b1;
-        ref_dec_sf <= run_q ? ref_dec_sf + 1'b1 : '0;
+        ref_dec_sf  <= run_q ? ref_dec_sf + 1'b1 : '0;
         if (ref_pending && !ref_flip) begin
           ref_dec_bank <= !ref_active;
           ref_flip <= 1'b1;

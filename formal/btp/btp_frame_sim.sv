@@ -21,20 +21,20 @@ module btp_frame_sim;
   carrier_t cfg_carrier = '0;
 
   btp_frame_fv u_fv (
-        .clk           (clk),
-        .run_in        (run),
-        .ext_in        (ext),
-        .len_in        (len),
-        .delay_in      (delay),
-        .strobe_in     (strobe),
-        .switch_in     (switch_req),
-        .win_in        (win),
-        .rd_en_in      (rd_en),
-        .rd_bank_in    (rd_bank),
-        .rd_entry_in   (rd_entry),
-        .cfg_rd_in     (cfg_rd),
-        .cfg_carrier_in(cfg_carrier)
-    );
+      .clk           (clk),
+      .run_in        (run),
+      .ext_in        (ext),
+      .len_in        (len),
+      .delay_in      (delay),
+      .strobe_in     (strobe),
+      .switch_in     (switch_req),
+      .win_in        (win),
+      .rd_en_in      (rd_en),
+      .rd_bank_in    (rd_bank),
+      .rd_entry_in   (rd_entry),
+      .cfg_rd_in     (cfg_rd),
+      .cfg_carrier_in(cfg_carrier)
+  );
 
   int unsigned switches = 0;
   logic acked = 1'b0;
@@ -43,8 +43,8 @@ module btp_frame_sim;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
-    ext = 1'($urandom);
-    len = 4'($urandom);
+    ext   = 1'($urandom);
+    len   = 4'($urandom);
     delay = 4'($urandom);
     // inputs change just after a rising edge and hold for the clock
     for (int unsigned t = 0; t < CLOCKS; t++) begin
@@ -62,15 +62,15 @@ module btp_frame_sim;
       if (acked) begin
         win.req = 1'b0;
       end else if (!win.req && ($urandom % 4) == 0) begin
-        win.req = 1'b1;
+        win.req   = 1'b1;
         win.write = 1'($urandom);
-        win.addr = {1'b0, 13'($urandom)};
+        win.addr  = {1'b0, 13'($urandom)};
         win.wdata = $urandom;
       end
       acked = u_fv.win_rsp.ack;
     end
-    $display("btp_frame_sim: seed %0d ext %0d len %0d delay %0d, %0d switches", seed, ext, len, delay,
-             switches);
+    $display("btp_frame_sim: seed %0d ext %0d len %0d delay %0d, %0d switches", seed, ext, len,
+             delay, switches);
     if (switches == 0) $fatal(1, "btp_frame_sim: no switch happened");
     $finish;
   end

@@ -3,25 +3,25 @@ module sd_btp_bank
   import sd_pkg::*;
   import sd_btp_pkg::*;
 (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic                                          i_shadow,
-    input  logic                                          i_lock,
-    input  win_req_t                                      i_win,
-    output win_rsp_t                                      o_win,
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_shadow,
+    input  logic                                             i_lock,
+    input  win_req_t                                         i_win,
+    output win_rsp_t                                         o_win,
     // engine read port
-    input  logic                                          i_rd_en,
-    input  logic                                          i_rd_bank,
-    input  logic          [ENTRY_W-1:0]                   i_rd_entry,
-    output stored_entry_t [        1:0]                   o_rd_data,
-    output logic                                          o_port_busy,
-    output segment_t      [        1:0][NUM_CARRIERS-1:0] o_seg,
-    output logic          [        1:0][NUM_CARRIERS-1:0] o_enable,
+    input  logic                                             i_rd_en,
+    input  logic                                             i_rd_bank,
+    input  logic          [   ENTRY_W-1:0]                   i_rd_entry,
+    output stored_entry_t [           1:0]                   o_rd_data,
+    output logic                                             o_port_busy,
+    output segment_t      [           1:0][NUM_CARRIERS-1:0] o_seg,
+    output logic          [           1:0][NUM_CARRIERS-1:0] o_enable,
     // engine settings read, word 0 in the request clock and word 1 after it
-    input  logic                                          i_cfg_rd,
-    input  logic                                          i_cfg_bank,
-    input  carrier_t                                      i_cfg_carrier,
-    output logic          [ CFG_WORD_W-1:0]               o_cfg_data
+    input  logic                                             i_cfg_rd,
+    input  logic                                             i_cfg_bank,
+    input  carrier_t                                         i_cfg_carrier,
+    output logic          [CFG_WORD_W-1:0]                   o_cfg_data
 );
 
   localparam int unsigned HIGH_W = STORED_W - APB_DATA_W;
@@ -203,16 +203,16 @@ module sd_btp_bank
   always_comb begin
     cfg_ram_en = 1'b0;
     cfg_ram_we = 1'b0;
-    cfg_wmask = '0;
-    cfg_addr = {i_cfg_bank, i_cfg_carrier, 1'b0};
+    cfg_wmask  = '0;
+    cfg_addr   = {i_cfg_bank, i_cfg_carrier, 1'b0};
     if (cfg_en) begin
       cfg_ram_en = 1'b1;
       cfg_ram_we = i_win.write;
-      cfg_addr = {i_shadow, cfg_carrier, cfg_word_sel};
-      cfg_wmask = written_r[i_shadow][cfg_carrier][cfg_word_sel] ? cfg_field : '1;
+      cfg_addr   = {i_shadow, cfg_carrier, cfg_word_sel};
+      cfg_wmask  = written_r[i_shadow][cfg_carrier][cfg_word_sel] ? cfg_field : '1;
     end else if (second_r) begin
       cfg_ram_en = 1'b1;
-      cfg_addr = {bank_second_r, carrier_second_r, 1'b1};
+      cfg_addr   = {bank_second_r, carrier_second_r, 1'b1};
     end else if (i_cfg_rd) begin
       cfg_ram_en = 1'b1;
     end
@@ -300,10 +300,10 @@ module sd_btp_bank
 
   always_ff @(posedge i_clk) begin
     if (ram_read) begin
-      plan_high_r <= plan_high;
-      read_bank_r <= i_shadow;
-      read_plan_r <= plan_en;
-      read_word_r <= cfg_word;
+      plan_high_r   <= plan_high;
+      read_bank_r   <= i_shadow;
+      read_plan_r   <= plan_en;
+      read_word_r   <= cfg_word;
       read_enable_r <= enable_r[i_shadow][cfg_carrier];
     end
     if (read_pipe_r[READ_DELAY-1]) begin

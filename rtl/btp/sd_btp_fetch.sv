@@ -6,7 +6,7 @@ module sd_btp_fetch
     input  logic                                               i_clk,
     input  logic                                               i_rst_n,
     input  logic                                               i_run,
-    input  time_t                                              i_time_ahead,  // time base plus 2
+    input  time_t                                              i_time_ahead,    // time base plus 2
     input  logic                                               i_decide,
     input  logic          [        SF_W-1:0]                   i_dec_sf,
     input  sf_info_t      [     SF_TAGS-1:0]                   i_sf_table,
@@ -205,8 +205,13 @@ module sd_btp_fetch
       length3_r <= length2;
       need_factor3_r <= (LEN_M1_W + 2)'(entry2.aperture) * 2 + (LEN_M1_W + 2)'(2 * FILL_SYMBOLS + 2) +
           (LEN_M1_W + 2)'(length2);
-      low_factor3_r <= $signed((LEN_M1_W + 3)'(length2)) + $signed((LEN_M1_W + 3)'(4)) -
-          $signed((LEN_M1_W + 3)'(uw_symbols(uw_len2)));
+      low_factor3_r <= $signed(
+          (LEN_M1_W + 3)'(length2)
+      ) + $signed(
+          (LEN_M1_W + 3)'(4)
+      ) - $signed(
+          (LEN_M1_W + 3)'(uw_symbols(uw_len2))
+      );
     end
   end
 
@@ -312,8 +317,13 @@ module sd_btp_fetch
   logic [WHOLE_W-1:0] start6_r;
   logic [WHOLE_W-1:0] end6_r;
 
-  assign open_high5 = $signed({2'b00, s_high5_r}) - $signed({2'b00, a_high5_r}) -
-      $signed((PROD_S_W - HALF_W + 2)'(open_low5_r[HALF_W]));
+  assign open_high5 = $signed(
+      {2'b00, s_high5_r}
+  ) - $signed(
+      {2'b00, a_high5_r}
+  ) - $signed(
+      (PROD_S_W - HALF_W + 2)'(open_low5_r[HALF_W])
+  );
   assign end_high5 = {2'b00, s_high5_r} + {2'b00, l_high5_r} + (PROD_S_W - HALF_W + 2)'(end_low5_r[HALF_W]);
 
   always_ff @(posedge i_clk) begin
@@ -345,10 +355,10 @@ module sd_btp_fetch
   logic [TIME_HALF_W-1:0] start_high7_r;
   logic [TIME_HALF_W-1:0] end_high7_r;
 
-  assign sf_start6 = i_sf_table[stage_tag_r[6]].start;
-  assign open_low6 = {1'b0, sf_start6[TIME_HALF_W-1:0]} + {1'b0, open6_r[TIME_HALF_W-1:0]};
+  assign sf_start6  = i_sf_table[stage_tag_r[6]].start;
+  assign open_low6  = {1'b0, sf_start6[TIME_HALF_W-1:0]} + {1'b0, open6_r[TIME_HALF_W-1:0]};
   assign start_low6 = {1'b0, sf_start6[TIME_HALF_W-1:0]} + {1'b0, start6_r[TIME_HALF_W-1:0]};
-  assign end_low6 = {1'b0, sf_start6[TIME_HALF_W-1:0]} + {1'b0, end6_r[TIME_HALF_W-1:0]};
+  assign end_low6   = {1'b0, sf_start6[TIME_HALF_W-1:0]} + {1'b0, end6_r[TIME_HALF_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (valid_r[6]) begin
@@ -368,15 +378,19 @@ module sd_btp_fetch
   time_t t_start7;
   time_t t_end7;
 
-  assign t_open7 = {sf_high7_r + open_high7_r + TIME_HALF_W'(open_low7_r[TIME_HALF_W]),
-                    open_low7_r[TIME_HALF_W-1:0]};
-  assign t_start7 = {sf_high7_r + start_high7_r + TIME_HALF_W'(start_low7_r[TIME_HALF_W]),
-                     start_low7_r[TIME_HALF_W-1:0]};
-  assign t_end7 = {sf_high7_r + end_high7_r + TIME_HALF_W'(end_low7_r[TIME_HALF_W]),
-                   end_low7_r[TIME_HALF_W-1:0]};
+  assign t_open7 = {
+    sf_high7_r + open_high7_r + TIME_HALF_W'(open_low7_r[TIME_HALF_W]), open_low7_r[TIME_HALF_W-1:0]
+  };
+  assign t_start7 = {
+    sf_high7_r + start_high7_r + TIME_HALF_W'(start_low7_r[TIME_HALF_W]),
+    start_low7_r[TIME_HALF_W-1:0]
+  };
+  assign t_end7 = {
+    sf_high7_r + end_high7_r + TIME_HALF_W'(end_low7_r[TIME_HALF_W]), end_low7_r[TIME_HALF_W-1:0]
+  };
 
-  logic error8_r;
-  logic differ8_r;
+  logic  error8_r;
+  logic  differ8_r;
   time_t t_start8_r;
   time_t last_end8_r;
 
@@ -423,14 +437,14 @@ module sd_btp_fetch
   logic scan_beyond;
 
   always_comb begin
-    scan_slot = 1'b0;
+    scan_slot  = 1'b0;
     scan_start = '0;
-    scan_tag = '0;
-    scan_left = '0;
+    scan_tag   = '0;
+    scan_left  = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       if (scan_hot_r[c]) begin
         scan_slot = state_r[c] == PTR_SLOT;
-        scan_tag = ptr_r[c].superframe[SF_TAG_W-1:0] + 1'b1;
+        scan_tag  = ptr_r[c].superframe[SF_TAG_W-1:0] + 1'b1;
         scan_left = ptr_r[c].left;
       end
       scan_start = scan_start | (scan_hot_r[c] ? start_r[c] : '0);
@@ -487,7 +501,7 @@ module sd_btp_fetch
         if (sel_ptr_r[c]) begin
           carrier = carrier_t'(c);
         end
-        ptr = ptr | (sel_ptr_r[c] ? ptr_r[c] : '0);
+        ptr  = ptr | (sel_ptr_r[c] ? ptr_r[c] : '0);
         slot = slot | (sel_slot_r[c] ? slot_r[c] : '0);
       end
       cand_r.carrier <= carrier;
@@ -693,8 +707,9 @@ module sd_btp_fetch
   end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scan_hot_r == NUM_CARRIERS'(1) << scan_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(sel_slot_r) && sel_slot_r == sel_ptr_r && (sel_valid_r == |sel_slot_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      sel_slot_r
+  ) && sel_slot_r == sel_ptr_r && (sel_valid_r == |sel_slot_r));
 
   // a selected entry leaves its slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -705,8 +720,7 @@ module sd_btp_fetch
       valid_r[8] && scan_beyond |-> c8 != scan_r);
 
   // a picked job still holds the pointer of its carrier
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job |-> job_ptr == ptr_r[job_carrier]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job |-> job_ptr == ptr_r[job_carrier]);
 `endif
 
 endmodule

@@ -3,26 +3,26 @@ module miter
   import sd_pkg::*;
   import sd_regs_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_in,
-    input logic                                    psel,
-    input logic                                    penable,
-    input logic                                    pwrite,
-    input logic [APB_ADDR_W-1:0]                   paddr,
-    input logic [APB_DATA_W-1:0]                   pwdata,
-    input logic [3:0]                              pstrb,
-    input win_rsp_t                                win,
-    input logic                                    idle,
-    input logic                                    bank,
-    input logic                                    switch_pending,
-    input logic [SF_W-1:0]                         sf_count,
-    input time_t                                   now,
-    input logic [31:0]                             fe_power,
-    input cplx_t                                   fe_dc,
-    input logic [NUM_CARRIERS-1:0]                 active,
-    input logic [NUM_CARRIERS-1:0][RING_OFS_W-1:0] llr_wr,
-    input logic [15:0]                             rec_wr,
-    input irq_events_t                             events
+    input logic                                           clk,
+    input logic                                           rst_in,
+    input logic                                           psel,
+    input logic                                           penable,
+    input logic                                           pwrite,
+    input logic        [  APB_ADDR_W-1:0]                 paddr,
+    input logic        [  APB_DATA_W-1:0]                 pwdata,
+    input logic        [             3:0]                 pstrb,
+    input win_rsp_t                                       win,
+    input logic                                           idle,
+    input logic                                           bank,
+    input logic                                           switch_pending,
+    input logic        [        SF_W-1:0]                 sf_count,
+    input time_t                                          now,
+    input logic        [            31:0]                 fe_power,
+    input cplx_t                                          fe_dc,
+    input logic        [NUM_CARRIERS-1:0]                 active,
+    input logic        [NUM_CARRIERS-1:0][RING_OFS_W-1:0] llr_wr,
+    input logic        [            15:0]                 rec_wr,
+    input irq_events_t                                    events
 );
 
   // RESET IN THE FIRST CLOCK
