@@ -182,6 +182,30 @@ Assertions
 
 Concurrent assertions check: the second count two clocks ahead of the time base, one superframe at most between decision and start, the start exactly 16,384 clocks after its decision, the active bank changing only at a switch, no window write while locked, every window request answered within 3 clocks of its acceptance, no engine settings read while the window or the second word holds the settings port, one pipeline entry per carrier, one-hot selects that follow their carrier numbers, a picked job that still holds its carrier's pointer, consecutive sequence numbers per carrier, one opening per ticket that is not dropped, the active-bit rise and fall rules, no feed shortening, and the note queue bounds.
 
+Area and timing
+---------------
+
+State that is read in parallel every clock stays in flops: the slot opening instants (due test), pointer states, the feed and active bookkeeping, segment tables and enable bits.
+State that is touched once per burst per carrier is either in the settings RAM (both banks' carrier settings) or written once into the slot by the pipeline and read once through one-hot selects.
+Wide selections by carrier number are driven from registered one-hot copies of the number, one per pipeline stage, so no select net fans out over a whole array.
+
+.. list-table:: ``bash syn/synth_unit.sh sd_btp`` with the slow-corner libraries of ``make synth``
+   :header-rows: 1
+
+   * - cells
+     - flops
+     - standard-cell area
+     - macros
+     - worst setup slack
+   * - 148,666
+     - 14,560
+     - 2,076,812 um2
+     - 3 (578,381 um2)
+     - +3.08 ns
+
+The worst path is the 20 x 32 product S P in the fourth pipeline stage.
+Hold slack before placement is -0.84 ns, which the layout flow fixes.
+
 Verification
 ------------
 
