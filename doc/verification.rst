@@ -189,7 +189,7 @@ Records are checked exactly for identity, order and status, and within tolerance
    * - bit errors per burst
      - at most 5 * n * BER(Es/N0 - 2 dB) where a test is strict (zero in practice at the SNRs used)
    * - cycle slip
-     - more than an eighth of the second half of a payload wrong, where BER(Es/N0 - 2 dB) is below 1%, fails every test
+     - where BER(Es/N0 - 2 dB) is below 1%, in every test: more than an eighth of the second half of a payload wrong, or, from the symbols decided by the LLR signs against the sent ones, a run of 8 payload symbols turned by one nonzero multiple of the constellation's symmetry angle (a quarter turn for QPSK), or more than 8 wrong symbols in any 32
 
 The start offset and the timing are checked together, as the specification relates them.
 The record places the UW start at D = round(start offset / 2 - timing) + timing symbols on the on-time grid, which is the only value with D minus the timing whole and the start offset within a half symbol of 2D.
@@ -300,8 +300,30 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2, requiring bursts that open under the old bank and end in a superframe of the new one
      - C3
    * - ``top_random_1`` to ``top_random_8``
-     - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks, 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance
+     - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks, 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
      - none
+   * - ``top_carrier0``
+     - carrier 0 at 0 Hz (NCO 0, no frequency offset) at 200 ksym/s and 3.2 Msym/s, alone and between carriers 1 and 15 sent 10 dB stronger, every modulation at Es/N0 20 dB, an ADC DC offset of 3% and -2.5% of full scale that the model adds, FE_CTRL at its reset value. Four runs of one superframe, every record, estimate and LLR sign checked
+     - none (DC removal)
+   * - ``top_opening``
+     - carriers 3 and 12 at 3.2 Msym/s with back-to-back 64-symbol bursts (UW 32) at A = 16 and every UW at the late edge, so that two bursts of the carrier are open at each detection; then the same on every carrier but 0 (3.2 and 2 Msym/s in turn), and short bursts (64 to 100 symbols, half back to back) at random positions on the same carriers. Start offsets and LLRs checked against the model, detection instants printed from the lane tap
+     - C1, C2
+   * - ``top_seam_8psk``
+     - the bit error of ``top_plan_switch`` carrier 15 seq 4 reduced: carriers 4 and 15 at 1 Msym/s, 8PSK at Es/N0 20 dB, UW 32, A = 10, cold openings, true starts -0.42 symbol off the opening grid, so that every correction is a negative step of about 0.45 symbol. Strict bit count, and every burst with an error is printed symbol by symbol at the unit boundaries (sd_mf items around the seam, sd_est and sd_trk outputs, sd_map LLRs) against the model's matched filter
+     - none
+   * - ``top_gardner_level``
+     - carrier 5 at 3.2 Msym/s, ten 4,096-symbol QPSK bursts at levels of -10, -5, 0, 5 and 10 dB around nominal with the noise scaled alike (Es/N0 10.01 dB), the symbol clock 100 ppm off the plan's period (sign alternating), random fractional timing and frequency offset. BER against the target and no slip on any burst
+     - R7
+   * - ``top_trk_phase``
+     - target, below
+     - none
+   * - ``top_ber_d2``, ``top_ber_d4``, ``top_detect_d4``
+     - targets at the lower rates, below
+     - R7, R8
+
+The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
+It only observes unit ports, and every expected value still comes from the model.
+``+tap`` on any top test prints this view for every burst with a bit error.
 
 Model self-test
 ^^^^^^^^^^^^^^^
@@ -404,14 +426,13 @@ The corner cases of the requirements require theirs:
 Not covered at the top level
 ----------------------------
 
-* The external superframe strobe (SF_EXT) and its plan errors are not exercised.
-* Queue-full drops and drop runs are not forced, because a full record ring would be needed for long enough to fill a queue of four.
-  The record sequencer's rules (R3, C6) are left to its own tests.
-* No top-level entry opens in the previous superframe, because the generator keeps the first 1,024 clocks of a superframe free of openings.
-* The REC_RD and LLR_RD races with hardware writes are not targeted.
-* Late timing corrections (CNT_LATE_CORR) and ring overflow in sd_est are not forced.
+* Ring overflow in sd_est is not reached.
+  Within the specification's limits a carrier's readout runs at least one symbol per 14 clocks against at most one per 20 arriving, and the lane's readout and the estimator leave more than the ring's 256 symbols of margin, so no valid plan overruns the ring.
+  The case is left to ``est_overflow``.
+* Late timing corrections are aimed at by ``top_late_corr`` and counted by every feature test, but which correction comes late depends on the estimator's pace, which the specification bounds only on average.
+* The record sequencer's rule that busy covers every ticket accepted before the current clock (C6) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
+* The tracker's window test is internal to sd_trk, and no port shows an accepted update, so "no tracker update outside its window" is checked only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
-* Byte strobes on APB writes are not exercised.
 * STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.
 
 Formal
@@ -457,3 +478,4 @@ The bounded run reaches a ticket of each bank and a switch while running (the ``
 
 Each harness also has a cover task or statements that show its properties are not vacuous: a switch in internal and in external mode, a switch while RUN is clear, a strobe error and a refused window write are reached by ``sby -f btp_frame.sby cover``.
 The mutant equivalence flow was checked against a mutant that is not equivalent (reset value of ``running_r``), for which PDR finds a counterexample in two clocks.
+* The widths of SF_LEN and SF_DELAY and whether the alignment bits of REC_BASE and LLR_BASE are kept are not stated, so ``top_apb`` writes neither the top byte of the former nor the alignment bits of the latter.

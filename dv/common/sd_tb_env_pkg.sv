@@ -752,11 +752,16 @@ package sd_tb_env_pkg;
           ) < 0.01) begin
         slip_bursts++;
         error($sformatf(
-              "carrier %0d seq %0d: %0d of %0d bits wrong in the second half, a cycle slip",
+              "carrier %0d seq %0d: %0d of %0d bits wrong in the second half, a cycle slip (%s, walk %.3f cycles, Es/N0 %.1f dB)",
               r.carrier,
               r.seq,
               second_half,
-              n - n / 2
+              n - n / 2,
+              neighbours(
+                  b
+              ),
+              b.walk_rate * b.payload_symbols(),
+              b.esn0_db
               ), "cycle slip");
       end else if (slip) begin
         slip_bursts++;

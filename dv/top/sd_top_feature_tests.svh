@@ -386,10 +386,11 @@ class feature_tests extends lane_tests;
   // ---------------------------------------------------------------------------
   // LATE TIMING CORRECTIONS
   // ---------------------------------------------------------------------------
-  // Lane 0 carriers with UWs that end together, so detections queue at the
-  // estimator. The even carriers at 3.2 Msym/s carry 32-symbol payloads and
-  // end their UWs two symbols after the others, so their corrections come
-  // last and may reach sd_mf after the payload has ended.
+  // Carriers of each lane in groups whose UWs end together, so detections
+  // queue at the lane's estimator while the earlier bursts' long payloads
+  // compete for the ring in readout. Two carriers per lane at 3.2 Msym/s
+  // carry 32-symbol payloads and end their UWs two symbols after the others,
+  // so their corrections come last and may reach sd_mf after the payload.
   task automatic late_corr();
     plan_knobs k = new();
     plan_gen g;
@@ -406,13 +407,15 @@ class feature_tests extends lane_tests;
     k.rolloff = 0;
     g = new(k, env.sf_len);
     g.settings(b);
-    // Groups of UW ends every 6,400 clocks from 4,000 clocks on
-    for (int grp = 0; grp < 9; grp++) begin
-      int t_end = 4000 + 6400 * grp;
+    // Groups of UW ends every 14,400 clocks from 4,000 clocks on
+    for (int grp = 0; grp < 4; grp++) begin
+      int t_end = 4000 + 14400 * grp;
       foreach (k.carriers[i]) begin
         int c = k.carriers[i];
-        if (c % 2 == 0) b.add(mk(c, (t_end + 40) / 20 - 32, 64, grp % 3, uw32, 0));
-        else b.add(mk(c, t_end / 32 - 64, 96, 1, uw64, 0));
+        real p = b.cfg[c].period();
+        if (c == 0 || c == 4 || c == 10 || c == 14)
+          b.add(mk(c, (t_end + 40) / 20 - 32, 64, grp % 3, uw32, 0));
+        else b.add(mk(c, int'(t_end / p) - 64, 400, 1, uw64, 0));
       end
     end
     b.build();
@@ -426,6 +429,7 @@ class feature_tests extends lane_tests;
     env.stop_at_frame(1);
     begin
       int unsigned v;
+      env.wait_idle();
       env.apb.rd(REG_IRQ_STATUS, v);
       finish_run();
       if (env.sb.cover_hits.exists("late_correction") && !v[7])
@@ -465,7 +469,7 @@ class feature_tests extends lane_tests;
     int unsigned data_mask[$] = '{32'h00ff_ffff, 32'h00ff_ffff, 32'hffff_ffff, 32'hffff_ffff,
                                   32'hffff_ffe0, 32'hffff_ffff, 32'hffff_fff8, 32'hffff_fff8,
                                   32'hffff_fff8, 32'hffff_ffff, 32'hffff_ffff};
-    int unsigned mask[$] = '{32'hffff_ffff, 32'hffff_ffff, 32'h0000_1f1f, 32'h0000_03ff,
+    int unsigned mask[$] = '{32'hffff_ffff, 32'hffff_ffff, 32'h0000_1f3f, 32'h0000_03ff,
                              32'hffff_ffff, 32'h0000_ffff, 32'hffff_ffff, 32'h00ff_ffff,
                              32'h00ff_ffff, 32'hffff_ffff, 32'hffff_0003};
     bit slverr;
@@ -729,6 +733,16 @@ class feature_tests extends lane_tests;
     finish_run();
   endtask
 
+  // The walk is kept to QPSK and pi/2-BPSK payloads of 400 symbols or more,
+  // as in top_walk. The specification sets no walk rate that the tracker must
+  // follow, and 61 degrees over a short 8PSK payload is far beyond its loop.
+  function void trackable_walks(plan_bank b);
+    foreach (b.entries[i]) begin
+      plan_entry e = b.entries[i];
+      if (e.modulation > 1 || e.length - env.uw[e.uw].length() < 400) e.walk = 1'b0;
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // RANDOM REGRESSION
   // ---------------------------------------------------------------------------
@@ -773,12 +787,12 @@ class feature_tests extends lane_tests;
     env.reset(8, 1'b1);
     g = new(k, env.sf_len);
     a = g.make(env.uw);
+    b = same_settings(g, a, k);
+    trackable_walks(a);
+    trackable_walks(b);
     env.program_common();
     env.start_plan(a, with_switch ? 2 : n_frames);
-    if (with_switch) begin
-      b = same_settings(g, a, k);
-      switch_at_two(b, n_frames - 1);
-    end
+    if (with_switch) switch_at_two(b, n_frames - 1);
     if (with_hold) begin
       longint hold_from = env.t_sf(0) + irange(2000, env.sf_len);
       longint hold_until = hold_from + irange(1000, 8000);
