@@ -113,7 +113,7 @@ A carrier is ready when its spacing counter has reached 14 and its next symbol n
 For symbol n the readout reads symbols n and n + 1 and keeps symbol n - 1 from the previous read:
 
 * n after the burst's seam symbol, with the seam's ticket equal to the burst's: the on-time sample of n, which lies on the corrected grid,
-* n the seam symbol itself: the sample nearer to the corrected instant, which is the seam item unless the step was negative and 0.5 + tau is under a quarter of an sd_mf input sample (``sym_inc`` / 8 symbols), where the mid sample of n - 1 is taken,
+* n the seam symbol itself: the seam item, unless the step was negative and 0.5 + tau is under half an sd_mf input sample (``sym_inc`` / 4 symbols), where the mid sample of n - 1 is taken,
 * otherwise, for tau >= 0: the Catmull-Rom cubic through mid(n - 1), on(n), mid(n), on(n + 1) at mu = 2 tau,
 * otherwise, for tau < 0: the cubic through on(n - 1), mid(n - 1), on(n), mid(n) at mu = 1 + 2 tau.
 
@@ -122,8 +122,9 @@ Its output is rounded and saturated to 16 bits.
 The latency from the ring request to ``o_sym`` is 10 clocks.
 
 sd_mf clamps a seam instant that would lie before its current interpolation interval to the start of that interval, so after a negative step the seam item lies between the corrected instant and one input sample after the previous mid strobe.
-The mid sample of n - 1 lies 0.5 + tau before the corrected instant, and under a quarter of an input sample it is the nearer one for most input phases.
-The choice is made from the step that sd_est sent and the header's ``sym_inc``, because the input phase is not seen in the ring.
+The mid sample of n - 1 lies 0.5 + tau before the corrected instant, and the seam item up to one input sample minus that after it.
+Taking the mid sample below half an input sample keeps the seam symbol within half an input sample of the corrected instant whatever the input phase, which is not seen in the ring.
+The choice is made from the step that sd_est sent and the header's ``sym_inc``.
 
 If the next symbol of a carrier has been overwritten, the readout issues one item with ``dropped`` and ``last`` set and frees the carrier.
 If the UW was overwritten before the estimator read it, the handoff issues that item with ``first`` and the header.

@@ -80,15 +80,15 @@ module sd_est_readout
 
   // sd_mf clamps a seam instant that lies before its current interpolation
   // interval to the interval's start, so after a negative step the seam item
-  // can lie up to one input sample after the corrected instant. The mid sample
-  // before it lies 0.5 + tau symbols before that instant, and it is taken
-  // when that is under a quarter of an input sample (sym_inc / 8 symbols),
-  // where it is the nearer sample for most input phases.
+  // can lie up to one input sample after the previous mid strobe. The mid
+  // sample lies 0.5 + tau symbols before the corrected instant, and it is
+  // taken when that is under half an input sample (sym_inc / 4 symbols), which
+  // keeps the seam symbol within half an input sample of the instant.
   function automatic logic seam_prefers_mid(input logic signed [15:0] tau,
                                             input logic [SYM_INC_W-1:0] sym_inc);
     logic signed [16:0] mid_distance;
     mid_distance = 17'sd16384 + 17'(tau);
-    return tau < 0 && mid_distance < signed'(17'(sym_inc >> 12));
+    return tau < 0 && mid_distance < signed'(17'(sym_inc >> 11));
   endfunction
 
   function automatic logic [1:0] ring_state(input logic [LANE_CH_W-1:0] ch, input sym_num_t sym,

@@ -587,9 +587,9 @@ module tb;
     straight = b.seam_seen && n >= b.seam_sym;
     tau_h = real'(b.hdr.timing) / 32768.0;
     // at the seam symbol after a negative step, the mid sample before it when
-    // it lies within a quarter input sample of the corrected instant
+    // it lies within half an input sample of the corrected instant
     if (straight && n == b.seam_sym && tau_h < 0
-        && 0.5 + tau_h < real'(b.desc.cfg.sym_inc) / 134217728.0) begin
+        && 0.5 + tau_h < real'(b.desc.cfg.sym_inc) / 67108864.0) begin
       if (!imag) seam_mid_count++;
       return imag ? real'(car.mid_im[n-1]) : real'(car.mid_re[n-1]);
     end
