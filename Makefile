@@ -109,6 +109,7 @@ PNR_JOBS ?= 1
 PNR_CORES ?= 4
 
 pnr: synth-tools
+	@command -v klayout > /dev/null || { echo 'pnr: klayout not found'; exit 1; }
 	mkdir -p $(PNR_BUILD)
 	printf '%s\n' $(PNR_UNITS) | SD_SLOW_LIBS="$(SYNTH_SLOW_LIBS)" SD_FAST_LIBS="$(SYNTH_FAST_LIBS)" \
 	  xargs -P $(PNR_JOBS) -I{} nice bash syn/pnr_unit.sh {} $(PNR_BUILD) NUM_CORES=$(PNR_CORES); \
