@@ -55,6 +55,7 @@ module tb;
   longint watchdog_cycles;
   longint reset_at;
   bit vertex_ties;  // detection metrics moved onto a rounding tie of the vertex divider
+  bit late_edge;  // 32-symbol UW at A = 16 on the late edge of its window
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -76,8 +77,10 @@ module tb;
   int dropped_in_payload;
   int planned_bursts;
   int seam_bursts;
+  int seam_mid_count;
   longint group_first_det[int];
   longint group_last_first[int];
+  int behind_later_open;  // detections sent after a later opening of their carrier
 
   stat_c st_timing, st_freq, st_phase, st_phase_pl, st_amp, st_snr, st_metric, st_llr;
 
@@ -116,6 +119,11 @@ module tb;
       b.uw_index = 0;
       b.aperture = 0;
       offset = 0;
+      b.tau = uniform_in(-0.4, 0.4);
+    end else if (late_edge) begin
+      b.uw_index = 3 * int'($urandom % 3);
+      b.aperture = 16;
+      offset = 16;
       b.tau = uniform_in(-0.4, 0.4);
     end else begin
       b.uw_index = $urandom % UW_ENTRIES;
@@ -157,6 +165,12 @@ module tb;
     b.desc.cfg.enable = 1'b1;
     b.desc.cfg.rolloff = b.rolloff;
     b.desc.cfg.llr6 = b.llr6;
+    // half symbols per sd_mf input sample, 8 Msps channel samples decimated by 2^d
+    begin
+      int d;
+      d = int'(decim_of(PERIOD_W'(period[c] << 16)));
+      b.desc.cfg.sym_inc = SYM_INC_W'($rtoi(2.0 * 8.0 * real'(1 << d) / real'(period[c]) * 16777216.0));
+    end
     b.desc.cfg.sym_period = PERIOD_W'(period[c] << 16);
     b.desc.cfg.nco_freq = NCO_W'($urandom);
     b.desc.cfg.win_tan = WIN_TAN_W'($urandom);
@@ -261,8 +275,16 @@ module tb;
       detection_t d;
       b = det_queue.pop_front();
       void'(det_ready.pop_front());
+      foreach (plan[b.carrier][k]) begin
+        if (plan[b.carrier][k].open_sym > b.open_sym &&
+            plan[b.carrier][k].open_sym < cars[b.carrier].next_sym) begin
+          behind_later_open++;
+          break;
+        end
+      end
       d = '0;
       d.valid = 1'b1;
+      d.open_sym = sym_num_t'(b.open_sym);
       d.peak_sym = sym_num_t'(b.peak_sym);
       d.peak_mid = b.peak_mid;
       for (int j = 0; j < MAX_SEGS; j++) begin
@@ -563,8 +585,15 @@ module tb;
     real mu, tau_h;
     car = cars[b.carrier];
     straight = b.seam_seen && n >= b.seam_sym;
-    if (straight) return imag ? real'(car.on_im[n]) : real'(car.on_re[n]);
     tau_h = real'(b.hdr.timing) / 32768.0;
+    // at the seam symbol after a negative step, the mid sample before it when
+    // it lies within a quarter input sample of the corrected instant
+    if (straight && n == b.seam_sym && tau_h < 0
+        && 0.5 + tau_h < real'(b.desc.cfg.sym_inc) / 134217728.0) begin
+      if (!imag) seam_mid_count++;
+      return imag ? real'(car.mid_im[n-1]) : real'(car.mid_re[n-1]);
+    end
+    if (straight) return imag ? real'(car.on_im[n]) : real'(car.on_re[n]);
     if (tau_h < 0) begin
       mu = 1.0 + 2.0 * tau_h;
       if (imag) return cubic(car.on_im[n-1], car.mid_im[n-1], car.on_im[n], car.mid_im[n], mu);
@@ -805,6 +834,7 @@ module tb;
     discard_all = 1'b0;
     uw_late_burst = -1;
     vertex_ties = 1'b0;
+    late_edge = 1'b0;
     watchdog_cycles = 3_000_000;
     reset_at = -1;
     for (int c = 0; c < LANE; c++) begin
@@ -873,6 +903,18 @@ module tb;
         guard_min = 8;
         guard_max = 16;
         bursts_per_carrier = 8;
+        esn0_db = 20.0;
+      end
+      // 64-symbol bursts back to back, detected after the openings of later bursts
+      "opening": begin
+        late_edge = 1'b1;
+        carriers_used = 4;
+        payload_min = 32;
+        payload_max = 32;
+        guard_min = 0;
+        guard_max = 0;
+        bursts_per_carrier = 8;
+        for (int c = 0; c < LANE; c++) late_symbols[c] = 40 + 30 * c;
         esn0_db = 20.0;
       end
       "reset": begin
@@ -954,6 +996,7 @@ module tb;
     $display(
         "bursts planned %0d, finished %0d, dropped %0d, with both interpolated and straight symbols %0d",
         planned_bursts, finished_bursts, dropped_bursts, seam_bursts);
+    $display("seam symbols taken from the mid sample before them %0d", seam_mid_count);
     ok = 1'b1;
     case (test_name)
       "accuracy": begin
@@ -1023,6 +1066,11 @@ module tb;
         if (dropped_at_first == 0 || dropped_in_payload == 0)
           fail("expected both a lost UW and a payload overrun");
         foreach (plan[1][k]) if (plan[1][k].dropped) fail("carrier 1 dropped");
+      end
+      "opening": begin
+        $display("OPENING detections sent after a later opening of their carrier: %0d",
+                 behind_later_open);
+        if (behind_later_open == 0) fail("no detection behind a later opening");
       end
       default: ;
     endcase
