@@ -62,7 +62,9 @@ The standard-cell grid follows the flow's IHP grid (Metal1 rails, TopMetal1 and 
 The SRAM macros are placed by the flow's macro placer with a 20 um halo.
 Their ``VDD!``, ``VDDARRAY!`` and ``VSS!`` straps on Metal4 are picked up by Metal5 stripes over each macro, which meet the TopMetal1 stripes (``syn/pdn.tcl``).
 ``VDDARRAY!`` joins ``VDD``, because the chip has no separate array supply.
-Hold is repaired by the flow after clock tree synthesis with a margin of 0.2 ns, and the port delays of the SDC are the same as in synthesis.
+Hold is repaired by the flow after clock tree synthesis and after global routing with a margin of 0.2 ns, and the port delays of the SDC are the same as in synthesis.
+Every input-to-register path of a register bank needs a delay, so ``sd_regs`` needs more new buffers than the resizer's default limit of 20 % (its first run stopped at 4,561 hold buffers).
+``syn/repair_hold.tcl`` raises the limit to 60 % through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks.
 
 After the flow, ``syn/pnr_sta.tcl`` reads the final database with the parasitics extracted by OpenRCX, defines the slow and fast corners, and writes the worst slack and total negative slack for setup and hold at each corner, with propagated clocks.
 It also counts the cells, the area and the signal nets that have no wire.
