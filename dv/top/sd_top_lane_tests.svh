@@ -1,5 +1,7 @@
 // Top-level tests of the carrier lanes.
 class lane_tests extends top_tests;
+  int epoch_first;  // first monitor item of the last run
+
   function new(top_env env, string name);
     super.new(env, name);
   endfunction
@@ -21,6 +23,7 @@ class lane_tests extends top_tests;
   // One bank over a number of superframes, fully checked
   task automatic bank_run(plan_bank b, int n_frames);
     int first = env.mon.items.size();
+    epoch_first = first;
     int d;
     int m;
     int x;
@@ -154,7 +157,9 @@ class lane_tests extends top_tests;
         k.max_bursts = 30;
       end
       env.sf_len = 65536;
+      // 8PSK at 25 dB or more, so that every bit is right unless the chain errs
       env.bk.late_edge = (run < 2);
+      env.bk.esn0_db = 27.0;
       env.bk.strong_mask = 0;
       env.mem.aw_stall = 10;
       env.mem.w_stall = 10;
@@ -682,7 +687,7 @@ class lane_tests extends top_tests;
 
   // Bursts of the last run whose LLR signs differ from the sent bits
   function void diagnose_errors();
-    foreach (env.mon.items[i]) begin
+    for (int i = epoch_first; i < env.mon.items.size(); i++) begin
       rec_item r = env.mon.items[i];
       exp_record x;
       int errs = 0;
