@@ -23,10 +23,10 @@ class lane_tests extends top_tests;
   // One bank over a number of superframes, fully checked
   task automatic bank_run(plan_bank b, int n_frames);
     int first = env.mon.items.size();
-    epoch_first = first;
     int d;
     int m;
     int x;
+    epoch_first = first;
     program_lane();
     env.start_plan(b, n_frames);
     $display("plan: %0d entries, %0d tickets expected over %0d superframes", b.entries.size(),
