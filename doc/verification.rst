@@ -79,7 +79,8 @@ This gives one false pass in about 5.6e5 noise positions.
 An aperture of 16 symbols has 70 positions, so 2,000 noise-only apertures expect about 0.25 false detections, well inside the limit of 2.
 The expected count must sit that far below the limit, because a run of 2,000 apertures would otherwise fail a correct block by chance.
 
-Programming follows ``interface.rst``: CTRL cleared, SF_LEN, FE_CTRL (DC_SHIFT 12), the UW table, the record ring (64 records), one LLR ring per carrier (32 KB unless the test says otherwise), IRQ_ENABLE, the counters cleared, then all 16 carrier settings, all 16 segment words and the entries of the shadow bank, PLAN_SWITCH and RUN.
+Programming follows ``interface.rst``: CTRL cleared, SF_LEN, the UW table, the record ring (64 records), one LLR ring per carrier (32 KB unless the test says otherwise), IRQ_ENABLE, the counters cleared, then all 16 carrier settings, all 16 segment words and the entries of the shadow bank, PLAN_SWITCH and RUN.
+FE_CTRL is left at its reset value.
 Every carrier's settings and segment word are written, because the RAM-backed windows start unwritten.
 The switch is requested before RUN rises, so the bank decided for superframe 0 is the new one.
 
@@ -217,7 +218,8 @@ Port assertions
 * AWBURST INCR, AWSIZE 8 bytes, AWLEN at most 15, AWCACHE 0011, AWPROT 000, 8-byte aligned, no 4 KB crossing;
 * at most four writes outstanding between AW and B handshakes;
 * at most 8 APB wait states, and our own APB and B channel rules;
-* carrier 8 never active, and no unknown value on the control outputs.
+* carrier 8 never active, and no unknown value on the control outputs;
+* records of every carrier written with consecutive sequence numbers from 0 after reset, decoded from word 0 of every write into the record ring (REC_BASE and REC_SIZE followed from the APB writes).
 
 The AXI slave memory also checks that WLAST falls on beat AWLEN + 1.
 
@@ -273,6 +275,33 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_power``
      - target, below
      - R10
+   * - ``top_rates``
+     - carrier c at rate c mod 8 of 3.2, 2.5, 1.6, 1.0, 0.8, 0.5, 0.3 and 0.2 Msym/s, so lane 0 holds all eight (d = 0 to 4) and lane 1 seven, every modulation, roll-off and UW length, 4-bit and 6-bit LLRs, odd carriers 10 dB up, gain steps, two superframes of 131,072 clocks
+     - none
+   * - ``top_early_open``
+     - an entry at S = 0 with A = 16 on every carrier at 3.2, 1.0, 0.4 and 0.2 Msym/s, which opens up to 11,520 clocks before its superframe starts. The switch applies at superframe 2, so the first entries of the new bank open during the last superframe of the old one, and the entries at S = 0 of superframe 4 open before RUN is cleared at its start and still finish
+     - R2
+   * - ``top_drop_run``
+     - 15 carriers at 3.2 and 2 Msym/s with 64 to 128-symbol bursts, an 8-record ring, and software that stops reading records from the middle of superframe 1 to the middle of superframe 2, across a plan switch. Queues fill and drop runs form on several carriers at once. Every drop-run record is checked by sequence, status, reason and fields, none lost or repeated, and while no record can leave a carrier's tickets never leave its run once one has joined it (sticky run)
+     - R3
+   * - ``top_ext_strobe``
+     - SF_EXT with SF_DELAY 20,000: superframes of 65,536, 40,000 (next strobe early, entries past its end are plan errors), 95,536 (next strobe late) and 20,000 clocks (a strobe in the start clock of the previous superframe), a strobe before the announced start (ignored, one plan error), a switch requested between a strobe and its bank decision. SF_COUNT and STATUS in each superframe, CNT_PLAN_ERROR exactly
+     - R2
+   * - ``top_late_corr``
+     - all carriers at 3.2 and 2 Msym/s in groups whose UWs end together, the 3.2 Msym/s carriers with 32-symbol payloads and UWs ending two symbols after the others, so their corrections are served last. Records must be detected with every LLR right, and CNT_LATE_CORR must count at least one discarded correction
+     - R6
+   * - ``top_apb``
+     - a write in the first clock after a reset with the memory and after a block reset alone, every strobe pattern on eleven registers (fields kept, reserved bits 0), PLAN_SWITCH without the strobe of byte 0, plan words merged by strobes, partial writes to the settings and segment windows ignored, a plan written byte by byte and run, REC_RD and LLR_RD rewritten continuously so that writes meet record responses and LLR beats in the same clock, IRQ_STATUS cleared by the strobed byte only, a counter cleared by a partial write
+     - none
+   * - ``top_axi_stall_all``
+     - 15 carriers, 8PSK bursts of 400 to 900 symbols at 3.2 Msym/s on even carriers and 0.5 Msym/s on odd ones, AXI held for 12,000 clocks. Fast bursts across the hold may drop for LLR overflow, and the test requires a drop while a slow burst across the hold is detected
+     - C5
+   * - ``top_switch_mid``
+     - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2, requiring bursts that open under the old bank and end in a superframe of the new one
+     - C3
+   * - ``top_random_1`` to ``top_random_8``
+     - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks, 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
+     - none
    * - ``top_carrier0``
      - carrier 0 at 0 Hz (NCO 0, no frequency offset) at 200 ksym/s and 3.2 Msym/s, alone and between carriers 1 and 15 sent 10 dB stronger, every modulation at Es/N0 20 dB, an ADC DC offset of 3% and -2.5% of full scale that the model adds, FE_CTRL at its reset value. Four runs of one superframe of 524,288 clocks with bursts in its second half only, after the DC loop's acquisition from reset. Every record, estimate and LLR sign checked
      - none (DC removal)
@@ -381,17 +410,88 @@ The scoreboard counts cover points and prints them as ``COVER name count``:
 * detected bursts per modulation, decimation d, roll-off, UW length and LLR width;
 * detected bursts with aperture 0, aperture 16, a start at the aperture edge, a phase walk, an NCO offset, the fixed window reference;
 * detected bursts back to back, after a plan switch, and straddling a superframe boundary;
-* LLR ring wrap and record ring wrap.
+* LLR ring wrap and record ring wrap;
+* detected bursts per rate, beside a strong neighbour, at S = 0 with A = 16, opening in the previous superframe, opening under the new bank in the last superframe of the old one, and running across a plan switch;
+* a phase walk of more than pi/M in total, a drop run that takes tickets of both banks, drop runs on three or more carriers, late corrections, same-clock REC_RD and LLR_RD writes, strobed APB writes and accesses in the first clock after each kind of reset.
+
+A test can require cover points, and it fails when one of them is not reached.
+The corner cases of the requirements require theirs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner case
+     - test
+     - required cover point
+   * - bursts back to back with no guard
+     - ``top_b2b``
+     - ``detected_back_to_back``
+   * - a burst at the edge of its aperture
+     - ``top_edge``
+     - ``detected_aperture_edge``
+   * - a phase walk across pi/M
+     - ``top_walk``
+     - ``detected_walk_past_pi_over_m``, ``detected_window_fixed``
+   * - an AXI stall that forces a drop while other carriers continue
+     - ``top_axi_drop``, ``top_axi_stall_all``
+     - ``axi_stall_drop_while_others_detect``
+   * - a plan switch in the middle of a burst
+     - ``top_plan_switch``, ``top_switch_mid``
+     - ``detected_across_plan_switch``
 
 Not covered at the top level
 ----------------------------
 
-* The external superframe strobe (SF_EXT) and its plan errors are not exercised.
-* Queue-full drops and drop runs are not forced, because a full record ring would be needed for long enough to fill a queue of four.
-  The record sequencer's rules (R3, C6) are left to its own tests.
-* No top-level entry opens in the previous superframe, because the generator keeps the first 1,024 clocks of a superframe free of openings.
-* The REC_RD and LLR_RD races with hardware writes are not targeted.
-* Late timing corrections (CNT_LATE_CORR) and ring overflow in sd_est are not forced.
+* Ring overflow in sd_est is not reached.
+  Within the specification's limits a carrier's readout runs at least one symbol per 14 clocks against at most one per 20 arriving, and the lane's readout and the estimator leave more than the ring's 256 symbols of margin, so no valid plan overruns the ring.
+  The case is left to ``est_overflow``.
+* Late timing corrections are aimed at by ``top_late_corr`` and counted by every feature test, but which correction comes late depends on the estimator's pace, which the specification bounds only on average.
+* The record sequencer's rule that busy covers every ticket accepted before the current clock (C6) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
+* The tracker's window test is internal to sd_trk, and no port shows an accepted update, so "no tracker update outside its window" is checked only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
-* Byte strobes on APB writes are not exercised.
 * STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.
+
+Formal
+------
+
+``make formal`` runs three SymbiYosys jobs and the equivalence proofs of surviving mutants.
+Each harness first runs its properties as concurrent assertions in Verilator, eight seeds of 50,000 clocks under random stimulus that meets its assumptions, and any failure stops the target.
+A SymbiYosys result other than PASS (FAIL, UNKNOWN, ERROR or a time-out) fails the target too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - design and sizes
+     - properties
+     - method
+   * - plan switch (``formal/btp/btp_frame.sby``, task ``prove``)
+     - ``sd_btp_frame`` and ``sd_btp_bank``, both modes, bank lead of 4 clocks instead of 16,384, SF_LEN and SF_DELAY free below 16, plan and settings RAMs with free read data
+     - decisions and starts at the reference's clocks, active bank, request flag, decided superframe and bank and its table entry equal to the reference's, a switch only at the superframe of the first decision after the request (or at once while RUN is clear), no accepted window write while the switch is pending, one announced superframe at a time
+     - unbounded, PDR (abc pdr)
+   * - ticket banks (``formal/btp/btp_switch.sby``, task ``bmc``)
+     - the whole ``sd_btp``, internal mode, lead of 4 clocks, superframes of 6 clocks, plan RAMs with free read data
+     - every ticket carries the bank decided for its superframe, and the checks above for internal mode
+     - bounded, depth 24
+   * - record ordering (``formal/dma/seq.sby``)
+     - ``sd_dma_seq`` at two carriers with a full queue of 4, 16-bit sequence numbers, a record ring of 3 records, at most 7 tickets of a carrier without a record
+     - records of a carrier leave in sequence order, the queue and the drop run hold every ticket without a record, an open ticket stays in its queue slot, a ready head leaves when the ring has room and the pipeline is free
+     - unbounded, k-induction of depth 4
+   * - mutant M23 (``formal/equiv/M23``)
+     - ``sd_regs`` against its copy with the mutant applied, same inputs, every output compared, reset in the first clock and free after it
+     - every output equal in every clock
+     - unbounded, register correspondence and PDR (yosys-abc ``&scorr``, ``pdr``)
+
+The sizes keep the structure of the design.
+Two carriers are the fewest at which the sequencer's round robin and two queues meet, and a lead of 4 clocks lets decisions, starts, strobes, requests and window writes fall into the same clock in every order that the full lead allows.
+The ordering harness strengthens its properties with invariants that are proved with them: the queue count is at most 4, exactly the slots of the queue window are taken, an open ticket sits in its own slot of the window, the run and the harness's own count are bounded, and one record at most is in the record pipeline.
+The plan switch harness needs none, because PDR finds its own.
+
+The ticket bank property is the one left bounded.
+Induction on the whole unit does not close, because a ticket's bank depends on the prefetch state of 16 carriers, their 48-bit slot times and the four-entry superframe table, and with superframes of 6 clocks a pointer can trail the decisions by more superframes than the table holds.
+At full size we expect a pointer never to trail by more than one superframe, because an entry's opening lies at least 20 symbol periods (400 clocks) before its superframe ends and its ticket comes a few tens of clocks after the opening at most, but this reasoning is not proved.
+The bounded run reaches a ticket of each bank and a switch while running (the ``cover`` task of the same file).
+
+Each harness also has a cover task or statements that show its properties are not vacuous: a switch in internal and in external mode, a switch while RUN is clear, a strobe error and a refused window write are reached by ``sby -f btp_frame.sby cover``.
+The mutant equivalence flow was checked against a mutant that is not equivalent (reset value of ``running_r``), for which PDR finds a counterexample in two clocks.
+* The widths of SF_LEN and SF_DELAY and whether the alignment bits of REC_BASE and LLR_BASE are kept are not stated, so ``top_apb`` writes neither the top byte of the former nor the alignment bits of the latter.
