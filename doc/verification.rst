@@ -389,8 +389,8 @@ The measured column gives the figure of the last run of the named make target on
      - 1.15e-3, 0 slips in 10 bursts
    * - detection at d = 4
      - ``top_detect_d4_pd_esn0_2db`` and ``top_detect_d4_false``, ``make test-top_detect_d4``
-     - as ``top_detect`` at 0.2 Msym/s on all carriers, 70% of the apertures without signal, three superframes of 2,097,152 clocks. ``top_detect_d4_bursts`` and ``top_detect_d4_noise_apertures`` give the counts, and fewer than 2,000 noise-only apertures fail
-     - pending
+     - as ``top_detect`` at 0.2 Msym/s on all carriers, 70% of the apertures without signal, three superframes of 2,097,152 clocks. ``top_detect_d4_bursts`` and ``top_detect_d4_noise_apertures`` give the counts, and fewer than 2,000 noise-only apertures fail. This is the longest test (about 400 s of one core), because 2,000 noise-only apertures at this rate take 6 M clocks
+     - 1.000 (876 of 876), 0 false in 2,184
    * - active bit on at most 35% of cycles at a 25% plan load
      - ``top_power_active_max``, ``make test-top_power``
      - seven carriers at 3.2 Msym/s with lengths drawn from 64 to 4,096 (one burst of each end included) and apertures from 0 to 16 (both ends included), each loading exactly 25% of one superframe of 524,288 clocks. The active cycles of that superframe's bursts, counted until the last active bit falls after the stop, over the superframe's length. Eight carriers at 2 Msym/s with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, reported without a target
