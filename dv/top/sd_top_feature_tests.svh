@@ -469,7 +469,7 @@ class feature_tests extends lane_tests;
     int unsigned data_mask[$] = '{32'h00ff_ffff, 32'h00ff_ffff, 32'hffff_ffff, 32'hffff_ffff,
                                   32'hffff_ffe0, 32'hffff_ffff, 32'hffff_fff8, 32'hffff_fff8,
                                   32'hffff_fff8, 32'hffff_ffff, 32'hffff_ffff};
-    int unsigned mask[$] = '{32'hffff_ffff, 32'hffff_ffff, 32'h0000_1f1f, 32'h0000_03ff,
+    int unsigned mask[$] = '{32'hffff_ffff, 32'hffff_ffff, 32'h0000_1f3f, 32'h0000_03ff,
                              32'hffff_ffff, 32'h0000_ffff, 32'hffff_ffff, 32'h00ff_ffff,
                              32'h00ff_ffff, 32'hffff_ffff, 32'hffff_0003};
     bit slverr;
