@@ -288,7 +288,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - SF_EXT with SF_DELAY 20,000: superframes of 65,536, 40,000 (next strobe early, entries past its end are plan errors), 95,536 (next strobe late) and 20,000 clocks (a strobe in the start clock of the previous superframe), a strobe before the announced start (ignored, one plan error), a switch requested between a strobe and its bank decision. SF_COUNT and STATUS in each superframe, CNT_PLAN_ERROR exactly
      - R2
    * - ``top_late_corr``
-     - all carriers at 3.2 and 2 Msym/s in groups whose UWs end together, the 3.2 Msym/s carriers with 32-symbol payloads and UWs ending two symbols after the others, so their corrections are served last. Records must be detected with every LLR right, and CNT_LATE_CORR must count at least one discarded correction
+     - all carriers at 3.2 and 2.5 Msym/s in groups whose UWs end together, the other bursts with 336-symbol payloads that are still read out, and two 3.2 Msym/s carriers per lane with 32-symbol payloads and UWs ending two symbols after the others, so their corrections are served last. Records must be detected with every LLR right, and CNT_LATE_CORR must count at least one discarded correction
      - R6
    * - ``top_apb``
      - a write in the first clock after a reset with the memory and after a block reset alone, every strobe pattern on eleven registers (fields kept, reserved bits 0), PLAN_SWITCH without the strobe of byte 0, plan words merged by strobes, partial writes to the settings and segment windows ignored, a plan written byte by byte and run, REC_RD and LLR_RD rewritten continuously so that writes meet record responses and LLR beats in the same clock, IRQ_STATUS cleared by the strobed byte only, a counter cleared by a partial write
@@ -300,7 +300,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2, requiring bursts that open under the old bank and end in a superframe of the new one
      - C3
    * - ``top_random_1`` to ``top_random_8``
-     - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks, 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
+     - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks (on QPSK and pi/2-BPSK payloads of 400 symbols or more, as the specification sets no walk rate for the tracker), 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
      - none
 
 Model self-test
@@ -405,11 +405,11 @@ Not covered at the top level
 ----------------------------
 
 * Ring overflow in sd_est is not reached.
-  Within the specification's limits a carrier's readout runs at least one symbol per 14 clocks against at most one per 20 arriving, and the lane's readout and the estimator leave more than the ring's 256 symbols of margin, so no valid plan overruns the ring.
+  Within the specification's limits a carrier's readout runs at least one symbol per 14 clocks against at most one per 20 arriving, and the estimator delays a payload's readout by far less than the ring's 256 symbols, so no valid plan overruns the ring.
   The case is left to ``est_overflow``.
 * Late timing corrections are aimed at by ``top_late_corr`` and counted by every feature test, but which correction comes late depends on the estimator's pace, which the specification bounds only on average.
 * The record sequencer's rule that busy covers every ticket accepted before the current clock (C6) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
-* The tracker's window test is internal to sd_trk, and no port shows an accepted update, so "no tracker update outside its window" is checked only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
+* The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
 * STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.
 * The widths of SF_LEN and SF_DELAY and whether the alignment bits of REC_BASE and LLR_BASE are kept are not stated, so ``top_apb`` writes neither the top byte of the former nor the alignment bits of the latter.

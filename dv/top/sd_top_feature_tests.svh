@@ -386,9 +386,10 @@ class feature_tests extends lane_tests;
   // ---------------------------------------------------------------------------
   // LATE TIMING CORRECTIONS
   // ---------------------------------------------------------------------------
-  // Carriers of each lane in groups whose UWs end together, so detections
-  // queue at the lane's estimator while the earlier bursts' long payloads
-  // compete for the ring in readout. Two carriers per lane at 3.2 Msym/s
+  // Carriers of each lane at 3.2 and 2.5 Msym/s in groups whose UWs end
+  // together, so detections queue at the lane's estimator while the earlier
+  // bursts' long payloads compete for the ring in readout. Two carriers per
+  // lane at 3.2 Msym/s
   // carry 32-symbol payloads and end their UWs two symbols after the others,
   // so their corrections come last and may reach sd_mf after the payload.
   task automatic late_corr();
@@ -402,20 +403,21 @@ class feature_tests extends lane_tests;
       if (env.uw[u].length() == 64 && uw64 < 0) uw64 = u;
     end
     k.carriers = '{0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15};
-    k.periods = '{20.0, 32.0};
+    k.periods = '{20.0, 25.6};
     k.alternate = 1'b1;
     k.rolloff = 0;
     g = new(k, env.sf_len);
     g.settings(b);
-    // Groups of UW ends every 14,400 clocks from 4,000 clocks on
+    // Groups of UW ends every 14,720 clocks from 4,480 clocks on, whole
+    // symbols at both rates
     for (int grp = 0; grp < 4; grp++) begin
-      int t_end = 4000 + 14400 * grp;
+      int t_end = 4480 + 14720 * grp;
       foreach (k.carriers[i]) begin
         int c = k.carriers[i];
         real p = b.cfg[c].period();
         if (c == 0 || c == 4 || c == 10 || c == 14)
           b.add(mk(c, (t_end + 40) / 20 - 32, 64, grp % 3, uw32, 0));
-        else b.add(mk(c, int'(t_end / p) - 64, 400, 1, uw64, 0));
+        else b.add(mk(c, int'(real'(t_end) / p) - 64, 400, 1, uw64, 0));
       end
     end
     b.build();
