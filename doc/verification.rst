@@ -306,7 +306,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - carrier 0 at 0 Hz (NCO 0, no frequency offset) at 200 ksym/s and 3.2 Msym/s, alone and between carriers 1 and 15 sent 10 dB stronger, every modulation at Es/N0 20 dB, an ADC DC offset of 3% and -2.5% of full scale that the model adds, FE_CTRL at its reset value. Four runs of one superframe of 524,288 clocks with bursts in its second half only, after the DC loop's acquisition from reset. Every record, estimate and LLR sign checked
      - none (DC removal)
    * - ``top_opening``
-     - carriers 3 and 12 at 3.2 Msym/s with back-to-back 64-symbol bursts (UW 32) at A = 16 and every UW at the late edge, so that two bursts of the carrier are open at each detection; then the same on every carrier but 0 (3.2 and 2 Msym/s in turn), and short bursts (64 to 100 symbols, half back to back) at random positions on the same carriers. Start offsets and LLRs checked against the model, detection instants printed from the lane tap
+     - carriers 3 and 12 at 3.2 Msym/s with back-to-back 64-symbol bursts (UW 32) at A = 16 and every UW at the late edge, so that two bursts of the carrier are open at each detection; then the same on every carrier but 0 (3.2 and 2 Msym/s in turn), and short bursts (64 to 100 symbols, half back to back) at random positions on the same carriers, all at Es/N0 27 dB so that any wrong bit is the chain's. Start offsets and LLRs checked against the model, detection instants printed from the lane tap
      - C1, C2
    * - ``top_seam_8psk``
      - the bit error of ``top_plan_switch`` carrier 15 seq 4 reduced: carriers 4 and 15 at 1 Msym/s, 8PSK at Es/N0 20 dB, UW 32, A = 10, cold openings, true starts -0.42 symbol off the opening grid, so that every correction is a negative step of about 0.45 symbol. Strict bit count, and every burst with an error is printed symbol by symbol at the unit boundaries (sd_mf items around the seam, sd_est and sd_trk outputs, sd_map LLRs) against the model's matched filter
@@ -378,7 +378,7 @@ The measured column gives the figure of the last run of the named make target on
    * - residual phase error at most 3 degrees RMS on QPSK at Es/N0 10 dB
      - ``top_trk_phase_rms_deg_esn0_10db``, ``make test-top_trk_phase``
      - the plan of ``top_phase`` (FE_CTRL at its reset value). Every payload symbol leaving sd_trk (lane tap) against the model's matched filter output at the true timing, frequency and phase from the same ADC samples, which is the sent symbol plus the same noise, so the angle between them is the chain's phase error without the noise's own angle (13.2 degrees RMS at this SNR). The UW figure of ``top_phase`` is printed beside it as ``top_trk_phase_uw_rms_deg_esn0_10db``
-     - 5.49 over 19,456 symbols (carrier 0 18.4, the others 2.6 to 4.3), UW figure 2.93
+     - 3.27 over 17,408 symbols (every carrier 2.9 to 3.7), UW figure 2.35; above the target, listed as a known failure
    * - uncoded QPSK BER at d = 2 and d = 4
      - ``top_ber_d2_qpsk_ebn0_7db``, ``make test-top_ber_d2``; ``top_ber_d4_qpsk_ebn0_7db``, ``make test-top_ber_d4``
      - as ``top_ber`` at 0.8 Msym/s (three superframes of 262,144 clocks) and at 0.2 Msym/s (five superframes of 524,288 clocks), through the halfband cascade. ``top_ber_dN_bits`` gives the measured bits
@@ -386,7 +386,7 @@ The measured column gives the figure of the last run of the named make target on
    * - uncoded QPSK BER over levels with a symbol clock offset
      - ``top_gardner_level_ber_qpsk_ebn0_7db`` and ``top_gardner_level_slips``, ``make test-top_gardner_level``
      - see the test list. 80,640 measured bits, every burst checked for slips
-     - 1.15e-3, 0 slips in 10 bursts
+     - 8.19e-4, 0 slips in 10 bursts
    * - detection at d = 4
      - ``top_detect_d4_pd_esn0_2db`` and ``top_detect_d4_false``, ``make test-top_detect_d4``
      - as ``top_detect`` at 0.2 Msym/s on all carriers, 70% of the apertures without signal, three superframes of 2,097,152 clocks. ``top_detect_d4_bursts`` and ``top_detect_d4_noise_apertures`` give the counts, and fewer than 2,000 noise-only apertures fail. This is the longest test (about 400 s of one core), because 2,000 noise-only apertures at this rate take 6 M clocks
