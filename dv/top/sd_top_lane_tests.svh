@@ -112,7 +112,7 @@ class lane_tests extends top_tests;
   function void carrier0_report(bit with_neighbours, real period, int errors);
     int  n = 0;
     real worst = 0.0;
-    foreach (env.mon.items[i]) begin
+    for (int i = epoch_first; i < env.mon.items.size(); i++) begin
       rec_item r = env.mon.items[i];
       exp_record x;
       if (r.carrier != 0 || r.status != 0 || r.seq >= env.pred.expected[0].size()) continue;
