@@ -189,7 +189,7 @@ Records are checked exactly for identity, order and status, and within tolerance
    * - bit errors per burst
      - at most 5 * n * BER(Es/N0 - 2 dB) where a test is strict (zero in practice at the SNRs used)
    * - cycle slip
-     - more than an eighth of the second half of a payload wrong, where BER(Es/N0 - 2 dB) is below 1%, fails every test
+     - where BER(Es/N0 - 2 dB) is below 1%, in every test: more than an eighth of the second half of a payload wrong, or, from the symbols decided by the LLR signs against the sent ones, a run of 8 payload symbols turned by one nonzero multiple of the constellation's symmetry angle (a quarter turn for QPSK), or more than 8 wrong symbols in any 32
 
 The start offset and the timing are checked together, as the specification relates them.
 The record places the UW start at D = round(start offset / 2 - timing) + timing symbols on the on-time grid, which is the only value with D minus the timing whole and the start offset within a half symbol of 2D.
@@ -302,6 +302,28 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_random_1`` to ``top_random_8``
      - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks (on QPSK and pi/2-BPSK payloads of 400 symbols or more, as the specification sets no walk rate for the tracker), 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
      - none
+   * - ``top_carrier0``
+     - carrier 0 at 0 Hz (NCO 0, no frequency offset) at 200 ksym/s and 3.2 Msym/s, alone and between carriers 1 and 15 sent 10 dB stronger, every modulation at Es/N0 20 dB, an ADC DC offset of 3% and -2.5% of full scale that the model adds, FE_CTRL at its reset value. Four runs of one superframe of 524,288 clocks with bursts in its second half only, after the DC loop's acquisition from reset. Every record, estimate and LLR sign checked
+     - none (DC removal)
+   * - ``top_opening``
+     - carriers 3 and 12 at 3.2 Msym/s with back-to-back 64-symbol bursts (UW 32) at A = 16 and every UW at the late edge, so that two bursts of the carrier are open at each detection; then the same on every carrier but 0 (3.2 and 2 Msym/s in turn), and short bursts (64 to 100 symbols, half back to back) at random positions on the same carriers. Start offsets and LLRs checked against the model, detection instants printed from the lane tap
+     - C1, C2
+   * - ``top_seam_8psk``
+     - the bit error of ``top_plan_switch`` carrier 15 seq 4 reduced: carriers 4 and 15 at 1 Msym/s, 8PSK at Es/N0 20 dB, UW 32, A = 10, cold openings, true starts -0.42 symbol off the opening grid, so that every correction is a negative step of about 0.45 symbol. Strict bit count, and every burst with an error is printed symbol by symbol at the unit boundaries (sd_mf items around the seam, sd_est and sd_trk outputs, sd_map LLRs) against the model's matched filter
+     - none
+   * - ``top_gardner_level``
+     - carrier 5 at 3.2 Msym/s, ten 4,096-symbol QPSK bursts at levels of -10, -5, 0, 5 and 10 dB around nominal with the noise scaled alike (Es/N0 10.01 dB), the symbol clock 100 ppm off the plan's period (sign alternating), random fractional timing and frequency offset. BER against the target and no slip on any burst
+     - R7
+   * - ``top_trk_phase``
+     - target, below
+     - none
+   * - ``top_ber_d2``, ``top_ber_d4``, ``top_detect_d4``
+     - targets at the lower rates, below
+     - R7, R8
+
+The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
+It only observes unit ports, and every expected value still comes from the model.
+``+tap`` on any top test prints this view for every burst with a bit error.
 
 Model self-test
 ^^^^^^^^^^^^^^^
@@ -353,6 +375,22 @@ The measured column gives the figure of the last run of the named make target on
      - ``top_phase_uw_rms_deg_esn0_10db``, ``make test-top_phase``
      - phase of the UW estimate at the UW centre against the sent phase, after each carrier's constant, NCO 0 on every carrier. Cycle slips and bit errors are counted from the LLR signs
      - 2.25
+   * - residual phase error at most 3 degrees RMS on QPSK at Es/N0 10 dB
+     - ``top_trk_phase_rms_deg_esn0_10db``, ``make test-top_trk_phase``
+     - the plan of ``top_phase`` (FE_CTRL at its reset value). Every payload symbol leaving sd_trk (lane tap) against the model's matched filter output at the true timing, frequency and phase from the same ADC samples, which is the sent symbol plus the same noise, so the angle between them is the chain's phase error without the noise's own angle (13.2 degrees RMS at this SNR). The UW figure of ``top_phase`` is printed beside it as ``top_trk_phase_uw_rms_deg_esn0_10db``
+     - 5.49 over 19,456 symbols (carrier 0 18.4, the others 2.6 to 4.3), UW figure 2.93
+   * - uncoded QPSK BER at d = 2 and d = 4
+     - ``top_ber_d2_qpsk_ebn0_7db``, ``make test-top_ber_d2``; ``top_ber_d4_qpsk_ebn0_7db``, ``make test-top_ber_d4``
+     - as ``top_ber`` at 0.8 Msym/s (three superframes of 262,144 clocks) and at 0.2 Msym/s (five superframes of 524,288 clocks), through the halfband cascade. ``top_ber_dN_bits`` gives the measured bits
+     - 9.68e-4 over 122,880 bits; 1.09e-3 over 81,920 bits
+   * - uncoded QPSK BER over levels with a symbol clock offset
+     - ``top_gardner_level_ber_qpsk_ebn0_7db`` and ``top_gardner_level_slips``, ``make test-top_gardner_level``
+     - see the test list. 80,640 measured bits, every burst checked for slips
+     - 1.15e-3, 0 slips in 10 bursts
+   * - detection at d = 4
+     - ``top_detect_d4_pd_esn0_2db`` and ``top_detect_d4_false``, ``make test-top_detect_d4``
+     - as ``top_detect`` at 0.2 Msym/s on all carriers, 70% of the apertures without signal, three superframes of 2,097,152 clocks. ``top_detect_d4_bursts`` and ``top_detect_d4_noise_apertures`` give the counts, and fewer than 2,000 noise-only apertures fail. This is the longest test (about 400 s of one core), because 2,000 noise-only apertures at this rate take 6 M clocks
+     - 1.000 (876 of 876), 0 false in 2,184
    * - active bit on at most 35% of cycles at a 25% plan load
      - ``top_power_active_max``, ``make test-top_power``
      - seven carriers at 3.2 Msym/s with lengths drawn from 64 to 4,096 (one burst of each end included) and apertures from 0 to 16 (both ends included), each loading exactly 25% of one superframe of 524,288 clocks. The active cycles of that superframe's bursts, counted until the last active bit falls after the stop, over the superframe's length. Eight carriers at 2 Msym/s with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, reported without a target
@@ -412,4 +450,48 @@ Not covered at the top level
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
 * STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.
+
+Formal
+------
+
+``make formal`` runs three SymbiYosys jobs and the equivalence proofs of surviving mutants.
+Each harness first runs its properties as concurrent assertions in Verilator, eight seeds of 50,000 clocks under random stimulus that meets its assumptions, and any failure stops the target.
+A SymbiYosys result other than PASS (FAIL, UNKNOWN, ERROR or a time-out) fails the target too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - design and sizes
+     - properties
+     - method
+   * - plan switch (``formal/btp/btp_frame.sby``, task ``prove``)
+     - ``sd_btp_frame`` and ``sd_btp_bank``, both modes, bank lead of 4 clocks instead of 16,384, SF_LEN and SF_DELAY free below 16, plan and settings RAMs with free read data
+     - decisions and starts at the reference's clocks, active bank, request flag, decided superframe and bank and its table entry equal to the reference's, a switch only at the superframe of the first decision after the request (or at once while RUN is clear), no accepted window write while the switch is pending, one announced superframe at a time
+     - unbounded, PDR (abc pdr)
+   * - ticket banks (``formal/btp/btp_switch.sby``, task ``bmc``)
+     - the whole ``sd_btp``, internal mode, lead of 4 clocks, superframes of 6 clocks, plan RAMs with free read data
+     - every ticket carries the bank decided for its superframe, and the checks above for internal mode
+     - bounded, depth 24
+   * - record ordering (``formal/dma/seq.sby``)
+     - ``sd_dma_seq`` at two carriers with a full queue of 4, 16-bit sequence numbers, a record ring of 3 records, at most 7 tickets of a carrier without a record
+     - records of a carrier leave in sequence order, the queue and the drop run hold every ticket without a record, an open ticket stays in its queue slot, a ready head leaves when the ring has room and the pipeline is free
+     - unbounded, k-induction of depth 4
+   * - mutant M23 (``formal/equiv/M23``)
+     - ``sd_regs`` against its copy with the mutant applied, same inputs, every output compared, reset in the first clock and free after it
+     - every output equal in every clock
+     - unbounded, register correspondence and PDR (yosys-abc ``&scorr``, ``pdr``)
+
+The sizes keep the structure of the design.
+Two carriers are the fewest at which the sequencer's round robin and two queues meet, and a lead of 4 clocks lets decisions, starts, strobes, requests and window writes fall into the same clock in every order that the full lead allows.
+The ordering harness strengthens its properties with invariants that are proved with them: the queue count is at most 4, exactly the slots of the queue window are taken, an open ticket sits in its own slot of the window, the run and the harness's own count are bounded, and one record at most is in the record pipeline.
+The plan switch harness needs none, because PDR finds its own.
+
+The ticket bank property is the one left bounded.
+Induction on the whole unit does not close, because a ticket's bank depends on the prefetch state of 16 carriers, their 48-bit slot times and the four-entry superframe table, and with superframes of 6 clocks a pointer can trail the decisions by more superframes than the table holds.
+At full size we expect a pointer never to trail by more than one superframe, because an entry's opening lies at least 20 symbol periods (400 clocks) before its superframe ends and its ticket comes a few tens of clocks after the opening at most, but this reasoning is not proved.
+The bounded run reaches a ticket of each bank and a switch while running (the ``cover`` task of the same file).
+
+Each harness also has a cover task or statements that show its properties are not vacuous: a switch in internal and in external mode, a switch while RUN is clear, a strobe error and a refused window write are reached by ``sby -f btp_frame.sby cover``.
+The mutant equivalence flow was checked against a mutant that is not equivalent (reset value of ``running_r``), for which PDR finds a counterexample in two clocks.
 * The widths of SF_LEN and SF_DELAY and whether the alignment bits of REC_BASE and LLR_BASE are kept are not stated, so ``top_apb`` writes neither the top byte of the former nor the alignment bits of the latter.
