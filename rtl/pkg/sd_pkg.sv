@@ -43,6 +43,7 @@ package sd_pkg;
   localparam int unsigned SEARCH_SAMPLES = 4;
   localparam int unsigned TRK_LOOP_LATENCY = 14;  // readout spacing of one carrier
   localparam int unsigned PAYLOAD_MIN = 32;
+  localparam int unsigned OPEN_LATE_W = 6;  // opening request delay, saturating
 
   // Fixed-point formats
   localparam int unsigned NCO_W = 32;  // cycles per channel sample, signed 0.32
@@ -184,6 +185,7 @@ package sd_pkg;
   typedef struct packed {
     logic valid;
     logic cold;  // carrier was inactive: recursive state is initialized
+    logic [OPEN_LATE_W-1:0] late;  // clocks from the opening instant to this request
     burst_desc_t desc;
   } open_req_t;
 
