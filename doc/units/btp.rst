@@ -140,6 +140,9 @@ Tickets and fates
 A slot is due in clock t when t_open <= t.
 The lowest due carrier is chosen in clock t - 2 from the count two clocks ahead, its slot is registered in t - 1 through one-hot selects, and its ticket is presented in clock t.
 So tickets come one per clock in carrier order, exactly at t_open when nothing else is due.
+A request presented after its t_open says how late it is in ``late``, the presentation clock minus t_open (6 bits, saturating at 63), formed in t - 1 from the selected slot's t_open.
+With all 15 carriers due in one clock, the last one is presented 14 clocks late.
+The value never saturates in a legal plan, and an assertion checks it at every opening.
 The fate is decided in the presentation clock, in this order:
 
 .. list-table::
@@ -154,7 +157,7 @@ The fate is decided in the presentation clock, in this order:
    * - queue full
      - ``i_seq_busy`` of the carrier in the presentation clock
    * - none
-     - the burst opens, ``o_open`` of its lane carries the descriptor and ``cold`` = carrier inactive
+     - the burst opens, ``o_open`` of its lane carries the descriptor, ``cold`` = carrier inactive and ``late``
 
 Every ticket takes the carrier's next 16-bit sequence number.
 ``o_ticket`` and ``o_open`` depend on ``i_seq_busy`` and RUN in the same clock, because the sequencer's busy bit covers every ticket before that clock.
@@ -180,7 +183,7 @@ All of these are registered, so a change made by the events of clock t shows fro
 Assertions
 ----------
 
-Concurrent assertions check: the second count two clocks ahead of the time base, one superframe at most between decision and start, the start exactly 16,384 clocks after its decision, the active bank changing only at a switch, no window write while locked, every window request answered within 3 clocks of its acceptance, no engine settings read while the window or the second word holds the settings port, one pipeline entry per carrier, one-hot selects that follow their carrier numbers, a picked job that still holds its carrier's pointer, consecutive sequence numbers per carrier, one opening per ticket that is not dropped, the active-bit rise and fall rules, no feed shortening, and the note queue bounds.
+Concurrent assertions check: the second count two clocks ahead of the time base, one superframe at most between decision and start, the start exactly 16,384 clocks after its decision, the active bank changing only at a switch, no window write while locked, every window request answered within 3 clocks of its acceptance, no engine settings read while the window or the second word holds the settings port, one pipeline entry per carrier, one-hot selects that follow their carrier numbers, a picked job that still holds its carrier's pointer, consecutive sequence numbers per carrier, one opening per ticket that is not dropped, no opening whose ``late`` saturates, the active-bit rise and fall rules, no feed shortening, and the note queue bounds.
 
 Area and timing
 ---------------
@@ -252,6 +255,9 @@ Each test prints the enable duty of every carrier (share of clocks with the acti
      - pass
    * - btp_feed_rate
      - an idle carrier with a stale longer need, then a shorter-need burst after a rate-changing switch whose miss comes after its need
+     - pass
+   * - btp_open_late
+     - all 15 carriers due in the same clock twice per superframe at 32 clocks per symbol, over 3 superframes; besides the model's per-clock compare, every opening's ``late`` must equal the count of used carriers below its own (0 to 14)
      - pass
 
 The tests run with ``make test-<name> BUILD=<dir>``.

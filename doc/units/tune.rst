@@ -118,10 +118,12 @@ Together with the two block buffer halves the lane uses seven macros, all behind
 Opening marker and descriptor
 -----------------------------
 
-* ``i_open`` stores the descriptor and ``cold`` of its carrier and starts a wait of 122 + s + X(d) clocks, with s the channel's sd_chan output slot (0, 4, 2, 6, 1, 5, 3, 7 for channels 0 to 7) and X(d) = -4, -4, 12, 12 and 76 clocks for d = 0 to 4.
+* ``i_open`` stores the descriptor and ``cold`` of its carrier and starts a wait of 122 + s + X(d) - late clocks, with s the channel's sd_chan output slot (0, 4, 2, 6, 1, 5, 3, 7 for channels 0 to 7), X(d) = -4, -4, 12, 12 and 76 clocks for d = 0 to 4, and late the request's ``late`` field.
   The first sample taken on that channel after the wait is marked, and a sample taken in the clock the wait ends counts as before it.
 * The wait makes the marked sample the one whose signal time is the opening instant.
-  sd_chan delivers the sample of slot s 121.5 + s clocks after its signal time (95.5 clocks of prototype group delay and 26 clocks of sd_fe and sd_chan pipeline), and sd_btp issues the request in the clock of the truncated opening time.
+  sd_chan delivers the sample of slot s 121.5 + s clocks after its signal time (95.5 clocks of prototype group delay and 26 clocks of sd_fe and sd_chan pipeline).
+  sd_btp presents the request late clocks after the truncated opening time, because due openings leave one per clock in carrier order, so the wait is shortened by that amount.
+  The shortest wait is 117 clocks and late is at most 63, so the wait never runs out before the request.
   X(d) centres the error of the halfband cascade, which moves the mark of a cold opening back by 0, 0, 2, 2 and 10 channel samples at d = 0 to 4, so the marked output of a cold opening lies within 4 clocks of the opening instant.
 * While a cold request waits, its channel's samples are not taken, so the marked sample is still the first sample of the new state.
 * The marker bit travels with its sample through every delay line.
@@ -154,12 +156,13 @@ Assertions
 * Every stage receives inputs only while it owns a block, loads land inside the slot, a store never hits the word being read, and a line-only stage issues before its next odd input.
 * At most one engine request per clock, and items of a carrier leave in block and index order.
 * Openings name a carrier of this lane other than carrier 8, and never a carrier whose marker is still waiting or in flight.
+* The wait of every request, after its ``late`` is taken off, is at least one clock.
 
 Verification
 ------------
 
 The testbench in ``dv/unit/tune`` drives a lane with sums of complex tones (one sample per clock, round robin or in the bit-reversed order of sd_chan), openings, feed changes and resets, and logs every taken sample, request and output.
-It places each request's mark by the wait above, computed from the sd_chan timing, and holds back the samples of a channel whose cold request is waiting.
+It places each request's mark by the wait above, computed from the sd_chan timing and the request's ``late``, and holds back the samples of a channel whose cold request is waiting.
 ``check.py`` is the reference model: per carrier it cuts the taken samples into segments at cold openings, mixes each with exp(-j 2 pi n nco_freq / 2^32), runs the halfband cascade in floating point from zero state over the complete blocks and predicts every marker.
 It compares every item (at most 3 LSB per rail, SQNR at least 60 dB), the marker positions and cold bits, and the item count.
 The testbench checks ``o_desc`` and counts which state path each block took.
@@ -189,6 +192,8 @@ The testbench checks ``o_desc`` and counts which state path each block took.
      - tones on the folding bands
    * - tune_nco
      - constant input, NCO spectrum
+   * - tune_open_late
+     - cold openings of all eight carriers at every d presented on consecutive clocks with ``late`` 7 to 14, then warm openings with ``late`` 0 to 7 and one with 62
    * - tune_random
      - random rates, openings, feed changes and cold restarts
 

@@ -478,6 +478,21 @@ module sd_btp_fetch
   assign scan_beyond = scan_slot && !(due && |(due_hot & scan_hot_r)) &&
       i_sf_table[scan_tag].known && scan_start >= i_sf_table[scan_tag].start;
 
+  // lateness in the clock the candidate is presented
+  time_t open_sel;
+  time_t late_full;
+  logic [OPEN_LATE_W-1:0] late_sel;
+
+  always_comb begin
+    open_sel = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      open_sel = open_sel | (sel_slot_r[c] ? open_r[c] : '0);
+    end
+  end
+
+  assign late_full = i_time_ahead - TIME_W'(1) - open_sel;
+  assign late_sel  = (late_full > TIME_W'({OPEN_LATE_W{1'b1}})) ? '1 : late_full[OPEN_LATE_W-1:0];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_valid_r <= 1'b0;
@@ -507,6 +522,7 @@ module sd_btp_fetch
       cand_r.carrier <= carrier;
       cand_r.ptr <= ptr;
       cand_r.slot <= slot;
+      cand_r.late <= late_sel;
     end
   end
 

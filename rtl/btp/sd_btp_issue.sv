@@ -103,6 +103,7 @@ module sd_btp_issue
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       o_open[lane].valid = opening && lane_of(carrier) == 1'(lane);
       o_open[lane].cold  = !active_r[carrier];
+      o_open[lane].late  = i_cand.late;
       o_open[lane].desc  = desc;
     end
   end
@@ -245,6 +246,9 @@ module sd_btp_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ticket.valid |-> (o_open[0].valid || o_open[1].valid) == !o_ticket.dropped);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_open[0].valid && o_open[1].valid));
+
+  // an opening request never comes so late that its delay saturates
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) opening |-> i_cand.late != '1);
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     logic open_here;

@@ -92,6 +92,7 @@ package sd_btp_pkg;
     carrier_t carrier;
     ptr_t ptr;
     slot_t slot;
+    logic [OPEN_LATE_W-1:0] late;  // clocks after the opening instant, saturating
   } cand_t;
 
 endpackage

@@ -86,6 +86,7 @@ module sd_tune
       .i_open_channel (open_ch),
       .i_open_cold    (i_open.cold),
       .i_open_decim   (decim_of(i_open.desc.cfg.sym_period)),
+      .i_open_late    (i_open.late),
       .i_pop          (dispatch),
       .o_ready_valid  (ready_valid),
       .o_ready_channel(ready_ch),

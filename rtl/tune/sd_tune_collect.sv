@@ -12,6 +12,7 @@ module sd_tune_collect
     input  logic       [    LANE_CH_W-1:0] i_open_channel,
     input  logic                           i_open_cold,
     input  logic       [      DECIM_W-1:0] i_open_decim,
+    input  logic       [  OPEN_LATE_W-1:0] i_open_late,
     // Ready queue
     input  logic                           i_pop,
     output logic                           o_ready_valid,
@@ -60,7 +61,8 @@ module sd_tune_collect
   // ---------------------------------------------------------------------------
   // A request waits until the channel delivers samples of the opening instant.
   // The samples of a cold carrier before that instant are not taken, so the
-  // marked sample is still the first one of its new state.
+  // marked sample is still the first one of its new state. A request that
+  // came after its opening instant waits that many clocks less.
   logic [LANE_CHANNELS-1:0] wait_r;
   logic [LANE_CHANNELS-1:0] wait_cold_r;
   logic [LANE_CHANNELS-1:0][MARK_WAIT_W-1:0] wait_count_r;
@@ -68,7 +70,7 @@ module sd_tune_collect
   logic [MARK_WAIT_W-1:0] wait_load;
 
   assign wait_load = MARK_WAIT_W'(int'(CHAN_DELAY) + MARK_OFFSET[i_open_decim]
-      + int'(CHAN_SLOT[i_open_channel]) - 1);
+      + int'(CHAN_SLOT[i_open_channel]) - 1 - int'(i_open_late));
 
   always_comb begin
     for (int c = 0; c < LANE_CHANNELS; c++) begin
@@ -306,6 +308,12 @@ module sd_tune_collect
   a_one_request_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_open_valid |-> !wait_r[i_open_channel] && !mark_r[i_open_channel]);
+
+  // the shortest wait still covers the latest request
+  a_late_within_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_open_valid |-> int'(CHAN_DELAY) + MARK_OFFSET[i_open_decim]
+      + int'(CHAN_SLOT[i_open_channel]) - 1 - int'(i_open_late) >= 1);
 
   a_ready_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

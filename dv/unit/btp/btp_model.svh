@@ -330,6 +330,8 @@ class btp_model;
           open_req_t o;
           o.valid = 1;
           o.cold = !active[c];
+          o.late = (t - h.t_open >= longint'(2 ** OPEN_LATE_W - 1)) ? '1 :
+              OPEN_LATE_W'(t - h.t_open);
           o.desc.seq = seq_t'(seq[c]);
           o.desc.carrier = carrier_t'(c);
           o.desc.superframe = SF_W'(h.sf);

@@ -83,6 +83,7 @@ module tb;
   int early_detect_seq[NUM_CARRIERS];
   int late_miss_seq[NUM_CARRIERS];  // miss reported after the burst's need has passed
   int switch_tickets_old = 0;
+  int late_seen[NUM_CARRIERS][$];  // opening delays presented, per carrier
   int switch_tickets_new = 0;
 
   function void fail(string msg);
@@ -212,6 +213,8 @@ module tb;
           fail($sformatf("open[%0d] %p expected %p", l, open_req[l], exp_open[l]));
         end
         if (exp_open[l].valid) schedule_lane(tb_time, exp_open[l]);
+        if (open_req[l].valid === 1'b1)
+          late_seen[open_req[l].desc.carrier].push_back(open_req[l].late);
       end
       if (ticket.valid) begin
         dut_tickets++;
@@ -905,6 +908,44 @@ module tb;
     if (switch_tickets_old == 0 || switch_tickets_new == 0) fail("switch did not change banks");
   endtask
 
+  // Every carrier due in the same clock, twice per superframe. The openings
+  // come one per clock in carrier order, so each request is presented as many
+  // clocks late as there are used carriers below it.
+  task automatic scenario_open_late();
+    plan_line_t lines[$];
+    int rank;
+    sf_len = 20000;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (c == UNUSED_CARRIER) continue;
+      write_cfg(c, 1, period_of(32.0), 0, 16'h1234);
+      lines.push_back('{carrier: c, start: 100, length: 128, modulation: 1, uw: 2, aperture: 8
+                      });
+      lines.push_back('{carrier: c, start: 400, length: 64, modulation: 1, uw: 0, aperture: 8
+                      });
+    end
+    write_plan(lines, 0);
+    detect_pct = 100;
+    pulse_switch();
+    clocks(4);
+    run_superframes(3);
+    @(negedge clk);
+    run = 1'b0;
+    drain();
+    rank = 0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (c == UNUSED_CARRIER) continue;
+      if (late_seen[c].size() < 4)
+        fail($sformatf("carrier %0d opened %0d times", c, late_seen[c].size()));
+      foreach (late_seen[c][i]) begin
+        if (late_seen[c][i] != rank) begin
+          fail($sformatf(
+               "carrier %0d opening %0d late %0d, expected %0d", c, i, late_seen[c][i], rank));
+        end
+      end
+      rank++;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -936,6 +977,7 @@ module tb;
       "stop": scenario_stop();
       "window": scenario_window();
       "feed_rate": scenario_feed_rate();
+      "open_late": scenario_open_late();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     clocks(10);

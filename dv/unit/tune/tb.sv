@@ -120,8 +120,9 @@ module tb;
       expect_cold[request.desc.carrier[LANE_CH_W-1:0]].push_back(request.cold);
       mark_waiting[request.desc.carrier[LANE_CH_W-1:0]] = 1'b1;
       mark_request[request.desc.carrier[LANE_CH_W-1:0]] = cycle;
-      mark_arm[request.desc.carrier[LANE_CH_W-1:0]] = cycle + mark_delay(
-          request.desc.carrier[LANE_CH_W-1:0], int'(decim_of(request.desc.cfg.sym_period)));
+      mark_arm[request.desc.carrier[LANE_CH_W-1:0]] =
+          cycle + mark_delay(request.desc.carrier[LANE_CH_W-1:0],
+                             int'(decim_of(request.desc.cfg.sym_period))) - request.late;
       mark_req[request.desc.carrier[LANE_CH_W-1:0]] = request;
       mark_decim[request.desc.carrier[LANE_CH_W-1:0]] = int'(decim_of(request.desc.cfg.sym_period));
     end else begin
@@ -236,10 +237,12 @@ module tb;
     do @(posedge clk); while (channel_at(cycle) != channel);
   endtask
 
-  task automatic request(input int channel, input bit cold, input int decim, input real freq_hz);
+  task automatic request(input int channel, input bit cold, input int decim, input real freq_hz,
+                         input int late = 0);
     open_req_t req;
     req.valid = 1'b1;
     req.cold  = cold;
+    req.late  = OPEN_LATE_W'(late);
     req.desc  = descs.make(carrier_t'(channel), decim, freq_hz);
     open_queue.push_back(req);
   endtask
@@ -271,11 +274,12 @@ module tb;
     return (real'($urandom_range(0, 3600)) - 1800.0) * 1.0e3;
   endfunction
 
-  // Clocks from a request to the first clock whose sample carries the opening
-  // instant, from the sd_chan timing: a channel sample leaves 121.5 + slot
-  // clocks after its signal instant, the request comes in the clock of the
-  // truncated opening time, and the halfband cascade moves a cold mark back by
-  // 0, 0, 2, 2 and 10 channel samples, which the rate offset centres.
+  // Clocks from the opening instant to the first clock whose sample carries
+  // it, from the sd_chan timing: a channel sample leaves 121.5 + slot clocks
+  // after its signal instant, the opening time is truncated to a clock, and
+  // the halfband cascade moves a cold mark back by 0, 0, 2, 2 and 10 channel
+  // samples, which the rate offset centres. A request presented late clocks
+  // after the opening instant arms that much sooner.
   function automatic int mark_delay(input int channel, input int decim);
     int slot  [8] = '{0, 4, 2, 6, 1, 5, 3, 7};
     int offset[5] = '{-4, -4, 12, 12, 76};
@@ -393,6 +397,30 @@ module tb;
     wait_channel(0);
     feed_next = '1;
     wait_clocks(30_000);
+  endtask
+
+  // All eight carriers due in one clock and presented one per clock, as the
+  // second lane sees them behind seven first-lane openings, then warm
+  // openings due together with one far behind its instant.
+  task automatic case_late();
+    int  decim[LANE_CHANNELS];
+    real freq [LANE_CHANNELS];
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      decim[c] = c % 5;
+      freq[c]  = random_freq();
+      carrier_tones(c, decim[c], freq[c]);
+    end
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      request(c, 1'b1, decim[c], freq[c], LANE_CHANNELS - 1 + c);
+    end
+    wait_clocks(LANE_CHANNELS + 2);
+    feed_next   = '1;
+    active_next = '1;
+    wait_clocks(40_000);
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      request(c, 1'b0, decim[c], freq[c], (c == 3) ? 62 : c);
+    end
+    wait_clocks(40_000);
   endtask
 
   // Warm openings at random points inside blocks, every rate
@@ -595,6 +623,7 @@ module tb;
       "full_mixed": case_full(1'b1);
       "back_to_back": case_back_to_back();
       "open_mid": case_open_mid();
+      "late": case_late();
       "warm": case_warm_cold(1'b0);
       "cold": case_warm_cold(1'b1);
       "feed_toggle": case_feed_toggle();
