@@ -474,7 +474,7 @@ The plan switch harness needs none, because PDR finds its own.
 The ticket bank property is the one left bounded.
 Induction on the whole unit does not close, because a ticket's bank depends on the prefetch state of 16 carriers, their 48-bit slot times and the four-entry superframe table, and with superframes of 6 clocks a pointer can trail the decisions by more superframes than the table holds.
 At full size we expect a pointer never to trail by more than one superframe, because an entry's opening lies at least 20 symbol periods (400 clocks) before its superframe ends and its ticket comes a few tens of clocks after the opening at most, but this reasoning is not proved.
-The bounded run reaches a ticket of each bank and a switch while running (the ``cover`` task of the same file).
+The bounded run reaches a ticket of each bank (first at steps 18 and 20) and a switch while running (the ``cover`` task of the same file), so tickets are checked in its last few steps only.
 
 Each harness also has a cover task or statements that show its properties are not vacuous: a switch in internal and in external mode, a switch while RUN is clear, a strobe error and a refused window write are reached by ``sby -f btp_frame.sby cover``.
 The mutant equivalence flow was checked against a mutant that is not equivalent (reset value of ``running_r``), for which PDR finds a counterexample in two clocks.

@@ -278,6 +278,6 @@ The task ``cover`` reaches a switch in each mode, a switch while RUN is clear, a
 
 ``formal/btp/btp_switch.sby`` (task ``bmc``) checks the whole ``sd_btp`` in internal mode with a lead of 4 clocks and superframes of 6 clocks, and adds that every ticket carries the bank decided for its superframe.
 It is bounded to depth 24, because induction on the whole unit does not close (the verification notes give the reason).
-Its ``cover`` task (depth 22) reaches tickets of both banks and a switch while running.
+Its ``cover`` task (depth 22) reaches a switch while running at step 6, a ticket of bank 1 after a switch at step 18, a ticket of superframe 1 in another bank than superframe 0 at step 19 and a ticket of bank 0 at step 20, so the bounded check sees tickets of both banks in its last steps only.
 
 Before the proofs, the frame harness runs its properties as concurrent assertions in Verilator under random stimulus (``formal/btp/btp_frame_sim.sv``, eight seeds of 50,000 clocks).
