@@ -3,6 +3,9 @@
 
 Lines are drawn once with shuf from a fixed random source, half of them in
 control logic. The mutants are deliberate test bugs, applied to a copy only.
+A row whose line is gone leaves the table, and `--add CLASS N SEED unit...`
+then appends N new rows of that class drawn from a new source; rows are
+never drawn again.
 """
 import re
 import subprocess
@@ -70,7 +73,26 @@ def shuf(lines, count, seed):
     return [line for line in out.splitlines() if line]
 
 
+def add(klass, count, seed, units):
+    text = TABLE.read_text().splitlines()
+    taken = {(r.split("\t")[2], r.split("\t")[5]) for r in text[1:]}
+    # the first draw numbered its rows M01 to M30
+    last = max(30, max(int(r.split("\t")[0][1:]) for r in text[1:]))
+    pool = [row + (unit,) for unit in units for row in candidates(unit)]
+    subset = [r for r in pool if r[2] == klass and (r[0], r[3].strip()) not in taken]
+    rows = []
+    for key in shuf([str(i) for i in range(len(subset))], count, seed):
+        path, number, kind, old, new, unit = subset[int(key)]
+        rows.append([unit, path, str(number), kind, old.strip(), new.strip(), unit])
+    rows.sort(key=lambda r: (r[1], int(r[2])))
+    lines = [f"M{last + i:02d}\t" + "\t".join(r) for i, r in enumerate(rows, 1)]
+    TABLE.write_text("\n".join(text) + "\n" + "\n".join(lines) + "\n")
+
+
 def main():
+    if sys.argv[1:2] == ["--add"]:
+        add(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5:])
+        return
     if TABLE.exists():
         sys.exit("dv/mutants.tsv exists: lines are drawn once")
     units = sys.argv[1:]
