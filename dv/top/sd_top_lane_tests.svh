@@ -310,11 +310,14 @@ class lane_tests extends top_tests;
     begin
       plan_gen g = new(k, env.sf_len);
       plan_bank b = g.make(env.uw);
-      int kp;
-      int ki;
-      // Carrier loop gains other than the testbench's default, on request
-      if ($value$plusargs("car_kp=%d", kp)) for (int c = 0; c < 16; c++) b.cfg[c].car_kp = kp;
-      if ($value$plusargs("car_ki=%d", ki)) for (int c = 0; c < 16; c++) b.cfg[c].car_ki = ki;
+      int kp = 5;
+      int ki = 11;
+      // Carrier loop gains for Es/N0 10 dB, or others on request. The
+      // testbench's default of 2^-4 and 2^-9 gives 3.27 degrees RMS here.
+      void'($value$plusargs("car_kp=%d", kp));
+      void'($value$plusargs("car_ki=%d", ki));
+      for (int c = 0; c < 16; c++) b.cfg[c].car_kp = kp;
+      for (int c = 0; c < 16; c++) b.cfg[c].car_ki = ki;
       $display("carrier loop gains 2^-%0d and 2^-%0d", b.cfg[1].car_kp, b.cfg[1].car_ki);
       bank_run(b, (frames > 0) ? frames : 2);
     end
