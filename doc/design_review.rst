@@ -20,17 +20,17 @@ A test named here that does not pass yet is listed in the README's known issues.
      - Back-to-back bursts k (S = 1000, length 96, A = 16) and k+1 (S = 1096) at 3.2 Msym/s. Feeding stopped at k's latest end or at k's miss, inside k+1's window, so k+1 was missed.
      - high
      - One feed-until instant per carrier, the latest need of any open burst. A detection or miss lowers only its own burst's need.
-     - btp_feed, top_smoke
+     - btp_feed, top_smoke, top_b2b, top_opening
    * - R2
      - Superframe-relative time. A window closing after the superframe count restarts never closes, and an entry at S = 0 opens without fill time.
      - high
      - Free-running 48-bit time, per-carrier symbol period, intervals counted from the opening, openings in the previous superframe, bank decided a fixed lead before the boundary.
-     - btp_plan, btp_sf_edge, top_smoke
+     - btp_plan, btp_sf_edge, top_smoke, top_early_open, top_ext_strobe, make formal (plan switch, unbounded)
    * - R3
      - Drop run not sticky. Queue holds 10 to 13, 14 joins a run, 10 is written, 15 is queued, 16 finds the queue full: a record is lost or 15 overtakes 14.
      - high
      - While a run is pending, every later ticket of the carrier joins it.
-     - make model (seq_msgs_not_sticky shows the counterexample), dma_sticky_run, make formal (dma_seq)
+     - make model (seq_msgs_not_sticky shows the counterexample), dma_sticky_run, top_drop_run, make formal (record ordering, unbounded)
    * - R4
      - Reset in mid-burst with 6 of 16 beats sent: the next record's beats complete the old burst.
      - high
@@ -40,22 +40,22 @@ A test named here that does not pass yet is listed in the README's known issues.
      - Fixed window reference drifts with a residual frequency error and then rejects every update.
      - medium
      - In fixed mode the reference advances by the loop's frequency integrator only.
-     - trk_phase_fixed, trk_walk
+     - trk_phase_fixed, trk_walk, top_walk
    * - R6
      - The eighth of eight aligned corrections lands after its payload and would act on the next burst's UW.
      - high
      - Corrections and seam flags carry the ticket. A late correction is discarded and the whole payload is interpolated.
-     - mf_late_corr, mf_back_to_back, est_discard, est_seam
+     - mf_late_corr, mf_back_to_back, est_discard, est_seam, top_seam_8psk, top_late_corr (a late correction is not reached at the top, see the README's known issues)
    * - R7
      - Gardner loop and estimator correct the same timing error, leaving up to 0.145 T.
      - high
      - The loop is held at the nominal rate from the opening or the previous payload end until the burst's correction.
-     - mf_gardner, mf_warm_open, top_ber
+     - mf_gardner, mf_warm_open, mf_level, top_ber, top_ber_d2, top_ber_d4, top_gardner_level
    * - R8
      - One threshold per carrier cannot serve UWs with two and four segments.
      - medium
      - Each UW table entry carries its own threshold.
-     - det_pd, det_fa, top_detect
+     - det_pd, det_fa, det_curve, top_detect, top_detect_d4
    * - R9
      - Recursive state never initialized, so a run from unknown state stays unknown.
      - medium
@@ -75,7 +75,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - A warm opening on a carrier still in use zeroed the tuner NCO phase and cleared the detector's power and history, turning the end of the earlier burst or its detection bad.
      - high
      - Openings are cold or warm. Only a cold opening (carrier inactive) initializes recursive state, and a warm one only queues the descriptor.
-     - tune_warm_open, tune_cold_open, det_warm, top_b2b
+     - tune_warm_open, tune_cold_open, det_warm, est_opening, top_b2b, top_opening
    * - C2
      - Tuner blocks of 8 * 2^d samples overrun the ping-pong buffer and break the latency bound when one lane mixes d = 0 and d = 4.
      - high
@@ -85,19 +85,19 @@ A test named here that does not pass yet is listed in the README's known issues.
      - A rate change after prefetch opens the next burst at a time computed from the old rate, and unbanked settings break either the old plan's last bursts or the new plan's first.
      - high
      - Carrier settings are banked with the plan, captured at prefetch and carried in the descriptor. An entry whose chain settings differ while the carrier is still active is dropped as a plan conflict.
-     - btp_rate_switch, top_plan_switch
+     - btp_rate_switch, top_plan_switch, top_switch_mid, top_rates
    * - C4
      - In external strobe mode an entry at S = 0 at 200 ksym/s must open 6,720 clocks before a strobe that has not arrived.
      - high
      - The strobe is advance notice. The superframe starts SF_DELAY clocks after it, and SF_DELAY is at least the bank lead time.
-     - btp_ext_strobe (internal mode only in make formal)
+     - btp_ext_strobe, top_ext_strobe, make formal (plan switch in both superframe modes, unbounded)
    * - C5
      - The ring space of a burst dropped after allocation is never freed, so every later burst of the carrier is dropped for LLR space.
      - high
      - Every record carries RING_NEXT, the ring offset after the carrier's last allocation, and software copies it to LLR_RD.
-     - dma_ring_next, top_axi_drop
+     - dma_ring_next, top_axi_drop, top_axi_stall_all, top_drop_run
    * - C6
      - A drop run that spans a plan switch cannot rebuild superframe and entry numbers for its records.
      - medium
      - Drop-run records carry ID_VALID = 0. Software identifies those bursts by sequence number.
-     - dma_sticky_run
+     - dma_sticky_run, top_drop_run
