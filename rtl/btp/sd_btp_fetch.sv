@@ -479,8 +479,13 @@ module sd_btp_fetch
       i_sf_table[scan_tag].known && scan_start >= i_sf_table[scan_tag].start;
 
   // lateness in the clock the candidate is presented
+  // A due slot is presented within the few clocks that the carriers ahead of
+  // it take, so the low bits of the two instants hold the difference and the
+  // 48-bit subtract is avoided.
+  localparam int unsigned LATE_LOW_W = 8;
+
   time_t open_sel;
-  time_t late_full;
+  logic [LATE_LOW_W-1:0] late_low;
   logic [OPEN_LATE_W-1:0] late_sel;
 
   always_comb begin
@@ -490,8 +495,8 @@ module sd_btp_fetch
     end
   end
 
-  assign late_full = i_time_ahead - TIME_W'(1) - open_sel;
-  assign late_sel  = (late_full > TIME_W'({OPEN_LATE_W{1'b1}})) ? '1 : late_full[OPEN_LATE_W-1:0];
+  assign late_low = i_time_ahead[LATE_LOW_W-1:0] - LATE_LOW_W'(1) - open_sel[LATE_LOW_W-1:0];
+  assign late_sel = (late_low > LATE_LOW_W'({OPEN_LATE_W{1'b1}})) ? '1 : late_low[OPEN_LATE_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -737,6 +742,10 @@ module sd_btp_fetch
 
   // a picked job still holds the pointer of its carrier
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job |-> job_ptr == ptr_r[job_carrier]);
+
+  // the presented candidate is late by less than the low bits can hold
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_valid_r |-> i_time_ahead - TIME_W'(1) - open_sel < TIME_W'(2 ** LATE_LOW_W));
 `endif
 
 endmodule
