@@ -138,15 +138,19 @@ A wrapper of fewer than 64 words keeps the flop model, because no macro is that 
      - 1
      - 2 x 2P 64x32 (29 bits unused)
    * - ``sd_dma`` pack entry tables
-     - 32 x 115, 32 x 64
+     - 64 x 115, 64 x 64
      - 2 each
-     - flops
+     - 4 x 2P 64x32 (13 bits unused), 2 x 2P 64x32
+   * - ``sd_btp`` carrier settings of both banks
+     - 64 x 64
+     - 1
+     - 1 x 1P 64x64
    * - ``sd_tune`` NCO phase
      - 8 x 32
      - 2
      - flops
 
-In all, 6 1P 1024x64, 34 2P 64x32 and 8 2P 256x32 macros.
+In all, 6 1P 1024x64, 1 1P 64x64, 46 2P 64x32 and 8 2P 256x32 macros.
 
 The 2P 64x32 macro has no bit mask, so a 64-word ``sd_ram_tp`` must write whole words.
 The 2P macros have no collision logic either, so a read of the word being written in the same clock would return an undefined value on silicon, where the model returns the old word.
@@ -166,11 +170,14 @@ Every chain that counts two or more is listed in ``build/synth/arith_paths.txt``
 Results
 -------
 
-The figures below were measured by ``make synth`` (units run one by one, slow corner, 15.625 ns). The RTL of several units changed while it ran, so a unit's row is for the sources at the time its run started.
+Each unit was synthesized on its own with ``syn/synth_unit.sh`` (flow synthesis, unbuffered netlist, OpenSTA at the slow corner, 15.625 ns), before and after this revision's area and timing work.
+"Before" is the design as it stood before that work, and "after" is the unit's sources at the end of its own changes.
+Later merges touched two of them (the opening delay in ``sd_btp`` and ``sd_tune``, the seam rule in ``sd_est``) and were not synthesized again.
 Cells and area are for one instance, so the lane units (``sd_tune`` to ``sd_map``) appear twice in the chip.
 Area is standard-cell area only, and the macro column gives the Liberty area of the unit's SRAM macros.
+The run of ``make synth`` that joins and times the whole chip did not finish on this machine (see below), so no row here includes paths between units.
 
-.. list-table:: Cells, area and slack per unit (``make synth``)
+.. list-table:: Cells, flops, area and slack per unit, before and after (``syn/synth_unit.sh``, slow corner, unbuffered)
    :header-rows: 1
 
    * - unit
@@ -179,144 +186,130 @@ Area is standard-cell area only, and the macro column gives the Liberty area of 
      - cell area (um2)
      - macros (um2)
      - worst setup slack (ns)
-     - failing endpoints
    * - sd_fe
-     - 9,430
-     - 505
-     - 116,438
+     - 9,430 / 10,080
+     - 505 / 658
+     - 116,438 / 128,210
      - 0
-     - 8.99
-     - 0
+     - 8.99 / 8.39
    * - sd_chan
-     - 316,212
-     - 11,880
-     - 3,383,199
+     - 316,212 / 291,420
+     - 11,880 / 11,944
+     - 3,383,199 / 3,179,402
      - 0
-     - -31.56
-     - 2,460
+     - -31.56 / 2.74
    * - sd_tune
-     - 73,726
-     - 8,651
-     - 1,109,978
+     - 73,726 / 73,390
+     - 8,651 / 8,651
+     - 1,109,978 / 1,105,735
      - 16 (841,934)
-     - 6.86
-     - 0
+     - 6.86 / 6.86
    * - sd_mf
-     - 351,022
-     - 18,934
-     - 4,579,614
+     - 351,022 / 296,937
+     - 18,934 / 18,401
+     - 4,579,614 / 3,953,103
      - 0
-     - 2.79
-     - 0
+     - 2.79 / 3.88
    * - sd_det
-     - 654,442
-     - 48,517
-     - 7,773,856
+     - 654,442 / 350,308
+     - 48,517 / 29,243
+     - 7,773,856 / 5,295,616
      - 0
-     - -333.03
-     - 44,247
+     - -333.03 / -18.16
    * - sd_est
-     - 223,719
-     - 13,194
-     - 2,965,862
+     - 277,677 / 266,390
+     - 14,889 / 12,665
+     - 3,307,507 / 3,068,027
      - 2 (527,892)
-     - 0.55
-     - 0
+     - -39.44 / -5.01
    * - sd_trk
-     - 104,762
-     - 4,675
-     - 1,292,771
+     - 104,762 / 98,230
+     - 4,675 / 3,965
+     - 1,292,771 / 1,220,123
      - 0
-     - 2.56
-     - 0
+     - 2.56 / 3.13
    * - sd_map
-     - 33,847
-     - 3,554
-     - 494,061
+     - 33,847 / 31,041
+     - 3,554 / 2,149
+     - 494,061 / 405,185
      - 0
-     - 5.80
-     - 0
+     - 5.80 / 6.94
    * - sd_btp
-     - 188,604
-     - 17,330
-     - 2,514,234
-     - 2 (527,892)
-     - -55.81
-     - 358
+     - 188,604 / 148,666
+     - 17,330 / 14,560
+     - 2,514,234 / 2,076,812
+     - 2 (527,892) / 3 (578,381)
+     - -55.81 / 3.08
    * - sd_dma
-     - 166,844
-     - 22,535
-     - 2,732,490
-     - 10 (875,375)
-     - 3.14
-     - 0
+     - 166,844 / 74,386
+     - 22,535 / 10,209
+     - 2,732,490 / 1,183,791
+     - 10 (875,375) / 22 (1,506,825)
+     - 3.14 / 4.59
    * - sd_regs
      - 16,126
      - 2,905
      - 287,863
      - 0
      - 9.08
-     - 0
 
-The three failing units fail on unbuffered nets of very high fanout, which the netlist has before placement.
-The delay of such a net comes from extrapolated Liberty tables, so the slack is not a measure of logic depth, and their timing is open until a buffered netlist is timed.
+Counting the lane units twice, the standard cells went from 3.69 million cells, 254,000 flops and 46.1 mm2 to 2.77 million cells, 190,000 flops and 37.0 mm2.
+The "before" row of ``sd_est`` is our own rerun of the sources before the change, and it differs from the earlier figure of 223,719 cells and 0.55 ns that an older revision gave.
 
-.. list-table:: Worst path of the failing units (``make synth``)
+Where the area went:
+
+* ``sd_det`` correlates on 9-bit samples with a per-carrier scale instead of 16-bit samples, and reads its history through a one-hot select (``doc/units/det.rst``).
+* ``sd_dma`` keeps its pack entry tables in macros and forms the LLR address at issue, so 12,000 flops left it for 12 more 2P 64x32 macros.
+* ``sd_btp`` keeps both banks' carrier settings in a 64x64 macro.
+* ``sd_mf`` takes its offset reciprocal from the symbol period and uses 14-bit taps.
+* ``sd_trk`` and ``sd_map`` carry a one-bit tag down their pipelines and keep the burst header in a two-entry FIFO.
+
+Two units still fail setup on the unbuffered netlist.
+``sd_det`` fails by 18.16 ns from its decision-stage channel register ``ctrl_r``, whose fanout of 1,009 is unbuffered (21.2 ns of the path); the fix is a registered, replicated one-hot decode of that channel, which is not built yet.
+``sd_est`` fails by 5.01 ns at 53 endpoints into ``blk_cross_re_r``, ``blk_cross_im_r`` and ``cordic_angle_r``, where a multiplexer indexed by ``rot_count_r`` sits in front of a multiply.
+Neither was timed after buffering.
+
+Buffered timing (``syn/buffer_sta.tcl``, the flow's ``repair_design`` on the unplaced netlist, slow corner) was run on three units only:
+
+.. list-table:: Buffered timing (``syn/buffer_sta.tcl``)
    :header-rows: 1
 
    * - unit
-     - start, end
-     - slack (ns)
-     - net that dominates
-   * - sd_det
-     - ``i_item[68]`` to ``u_hist/o_window[686]``
-     - -333.03
-     - ``i_item[68]``, fanout 16,433 (92.8 ns), then 2,079
-   * - sd_btp
-     - ``u_fetch/c5[0]`` to ``u_fetch/errors_r[14]``
-     - -55.81
-     - ``u_fetch/c5[0]`` and ``c5[1]``, fanout 1,228 each (49.4 ns)
-   * - sd_chan
-     - ``u_poly/o_valid`` to ``u_mac/product_r[0][351]``
-     - -31.56
-     - ``u_poly/o_valid``, fanout 2,091 (34.2 ns), ``u_mac/valid_r[0]`` 1,172
-
-The eight other units meet setup with the same unbuffered netlist.
-The tightest are ``sd_est`` (0.55 ns, ``u_calc/u_post/p_count_r[0]`` to ``xm_ii_r[49]``), ``sd_trk`` (2.56 ns, to ``s10_tan_re_r[37]``) and ``sd_mf`` (2.79 ns).
-Hold at the slow corner fails by up to 0.96 ns, mostly on flops that drive an output port directly, where the SDC asks for 0.3 ns of hold beyond the 0.3 ns uncertainty.
-Hold is a layout figure (fast corner, propagated clocks) and is not judged here.
-Paths between units, paths from ``i_rst_n``, the whole design in one run and the fast corner were not timed.
-
-The word-level check found 17 chains through two counts or more.
-Most are sums of three terms of 32 bits or more in one expression, which may synthesize to one carry-save stage and one adder.
-
-.. list-table:: Arithmetic chains over budget (``make synth``, lane 0 shown)
-   :header-rows: 1
-
-   * - unit
-     - source line
-     - chain
+     - cells
+     - buffers added
+     - worst setup slack (ns)
    * - sd_fe
-     - sd_fe.sv:92
-     - three 32-bit adds in the DC loop recursion (count 3)
-   * - sd_det
-     - sd_det_corr.sv:167-168, sd_det_power.sv:62
-     - two adds of 43 to 44 bits, an add and a subtract of 38 bits
-   * - sd_est
-     - sd_est_calc.sv:152
-     - two subtracts of 46 to 47 bits
-   * - sd_mf
-     - sd_mf_loop.sv:399-400
-     - 53-bit multiply then 54-bit add
-   * - sd_trk
-     - sd_trk.sv:242-243, sd_trk.sv:604
-     - three-term sums of 33 bits, two 32-bit adds into ``theta_r``
-   * - sd_tune
-     - sd_tune_mix.sv:263-266
-     - three-term sums of 33 bits
-   * - sd_btp
-     - sd_btp_fetch.sv:195-196, sd_btp_frame.sv:59 and 210
-     - adds of 46 to 47 bits, two 32-bit subtracts
-   * - sd_chan
-     - sd_chan_fft_stage.sv:179-180
-     - three-term sums of 33 to 34 bits after the twiddle products
+     - 9,430
+     - 84
+     - 8.676
+   * - sd_map
+     - 33,847
+     - 8
+     - 5.798
+   * - sd_regs
+     - 16,126
+     - 54
+     - 8.691
+
+The whole design
+^^^^^^^^^^^^^^^^
+
+A single flow run of ``sd_bdm`` (``ABC_AREA = 1``) was stopped after 2 h 15 min in its second coarse pass, before ABC, on a machine shared with other jobs.
+The unit-by-unit ``make synth`` was started on the design before this revision's area work; three units were stopped when free memory fell to 1 GB, so the joined chip netlist and its timing were not produced.
+The joining and whole-chip timing steps (``syn/stitch.py``, ``syn/sta.tcl`` on the joined netlist) were checked with placeholder netlists only.
+
+Layout
+^^^^^^
+
+``make pnr`` was started on ``sd_fe``, ``sd_regs`` and ``sd_map``.
+None finished.
+``sd_fe`` was timed after global routing with its parasitics: setup slack 5.973 ns at the slow corner and 9.970 ns at the fast corner, hold slack 0.377 ns and 0.207 ns, 10,561 cells (1,031 of them hold buffers), 133,854 um2 at 46.3 % utilization.
+``sd_regs`` passed clock tree synthesis with 5,259 hold buffers (28,058 cells from 16,126), setup slack 2.882 ns and hold slack 0.200 ns, and was stopped in global routing.
+Every APB-written register has an input path that needs hold buffers against the 0.5 ns minimum input delay and the propagated clock latency, which is where that cost comes from.
+``sd_map`` was stopped in clock tree synthesis.
+
+Arithmetic depth
+^^^^^^^^^^^^^^^^
+
+The word-level check (``syn/arith.ys`` and ``syn/arith_paths.py``, part of ``make synth``) was run on this revision's whole design and finds no chain through more than one multiply or 32-bit add.
+The earlier revision had 17 such chains, in ``sd_fe``, ``sd_det``, ``sd_est``, ``sd_mf``, ``sd_trk``, ``sd_tune``, ``sd_btp`` and ``sd_chan``, and each was split into stages in the RTL.
