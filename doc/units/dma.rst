@@ -158,5 +158,4 @@ Drops that depend on bus timing (LLR overflow, bus error) are accepted only wher
      - records of one carrier back to back with and without allocation
 
 All ten pass (``make test-<name> BUILD=build/dma``).
-The SymbiYosys run in ``formal/dma`` is a bounded check of depth 12 of the sequencer at two carriers: records leave in sequence order, the queue and run account for every ticket without a record, open tickets stay in the queue, and a ready head leaves when the ring has room.
-It passes in about 110 s. Deeper runs did not finish within ten minutes.
+The SymbiYosys run in ``formal/dma`` proves the sequencer at two carriers without a bound (k-induction with strengthening invariants, see the verification plan): records leave in sequence order, the queue and run account for every ticket without a record, open tickets stay in the queue, and a ready head leaves when the ring has room.

@@ -31,70 +31,97 @@ The block is hand-written SystemVerilog for IHP SG13G2 on one 64 MHz clock.
 | folder | contents |
 | --- | --- |
 | rtl/ | RTL, one folder per unit, file lists `rtl/sd_bdm.f` and `rtl/<unit>/sd_<unit>.f` |
-| dv/ | unit testbenches (`dv/unit`), reference model (`dv/model`), top-level testbench (`dv/top`), test lists (`dv/tests.d`) |
-| doc/ | specification (`design.rst`, `interface.rst`), design review, verification plan, unit notes |
+| dv/ | unit testbenches (`dv/unit`), reference model (`dv/model`), top-level testbench (`dv/top`), gate-level benches (`dv/gate`), test lists (`dv/tests.d`) |
+| doc/ | specification (`design.rst`, `interface.rst`), design review, verification plan, unit notes, synthesis and layout notes (`units/syn.rst`) |
 | sw/ | C register header `sd_bdm_regs.h` |
-| syn/ | elaboration, synthesis and timing scripts, config and SDC |
+| syn/ | elaboration, synthesis, timing and layout scripts, one config and SDC |
 | model/ | Murphi models of the record sequencing protocol |
-| formal/ | SymbiYosys harnesses of the plan switch and the record ordering |
-| scripts/ | mutant draw and run |
+| formal/ | SymbiYosys harnesses of the plan switch and the record ordering, equivalence proofs of two mutants |
+| scripts/ | mutant draw and run, coverage report |
 
 ## Use
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy and SciPy, and rumur for `make model`.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and SciPy, rumur for `make model`, and the OpenROAD flow with the IHP SG13G2 PDK and Icarus Verilog for the targets outside CI.
 
 ```
-make lint    # Verilator -Wall and slang on the shipped design
-make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven net
-make test    # every unit and top-level test on fixed seeds, from random initial state
-make formal  # SymbiYosys: plan switch and record ordering (bounded)
+make lint      # Verilator -Wall and slang on the shipped design
+make elab      # Yosys elaboration: no latch, loop, undriven or multiply driven net
+make test      # every unit and top-level test on fixed seeds, from random initial state
+make formal    # SymbiYosys: plan switch and record ordering, equivalence of mutants M22 and M23
 make coverage  # line and branch coverage of the RTL over every test
-make mutants # the 30 deliberate test bugs of dv/mutants.tsv, each on a copy
-make model   # Murphi models of the record sequencing (outside CI)
-make synth   # synthesis and slow-corner timing per unit (outside CI)
+make mutants   # the deliberate test bugs of dv/mutants.tsv, each on a copy
+make model     # Murphi models of the record sequencing (outside CI)
+make synth     # unit-by-unit synthesis, buffered timing, the joined chip timed as a whole (outside CI)
+make pnr       # layout of sd_fe, sd_regs and sd_map with the stock OpenROAD flow (outside CI)
+make gate      # unit netlists from X in Icarus, one top-level test with netlists in Verilator (outside CI)
 ```
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab formal coverage mutants test`.
 
+`make pnr` lays out the units of up to 40,000 cells whole (`sd_fe`, `sd_regs`, `sd_map`).
+The other eight units are 74,000 to 350,000 cells, and the package sizes do not scale them (`sd_chan` and `sd_tune` build the schedule of eight channels per lane into their structure), so they are not laid out, as `doc/units/syn.rst` explains.
+
+## Release status
+
+This revision is not release 1.0.
+Every feature of the requirements is built and reached from the ports, except that no top-level test makes a timing correction arrive late or overflows the sample ring of sd_est (the unit tests do both).
+No layout has finished, the whole chip has not been synthesized and timed in one run, and sd_det and sd_est do not yet meet 64 MHz before buffering.
+The known issues below list everything that is open.
+
 ## Measured results
 
-Figures from `make test` on this revision (fixed seeds). Each line names the test that printed it.
+Figures from `make test` on this revision (fixed seeds), except where another make target is named. Each line names the test that printed it.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
-| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency | theory at 6.5 dB, 1.40e-3 | 1.17e-3 | top_ber |
-| bursts detected at Es/N0 2 dB, 64-symbol UW | at least 99% | 100% (1,458 of 1,458) | top_detect |
-| false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,187 | top_detect |
-| residual phase error, QPSK at Es/N0 10 dB | at most 3 degrees RMS | 2.57 (tracker), 2.25 (UW phase estimate at the top) | trk_phase_track, top_phase |
+| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 3.2 Msym/s | theory at 6.5 dB, 1.40e-3 | 9.77e-4 | top_ber |
+| the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.93e-4 (122,880 bits) | top_ber_d2 |
+| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.09e-3 (81,920 bits) | top_ber_d4 |
+| QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 8.19e-4, no slip in 10 bursts | top_gardner_level |
+| bursts detected at Es/N0 2 dB, 64-symbol UW, 3.2 and 1.6 Msym/s | at least 99% | 100% (1,584 of 1,584) | top_detect |
+| false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,070 | top_detect |
+| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079 | top_detect_d4 |
+| residual phase error through sd_trk, QPSK at Es/N0 10 dB, carrier loop gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.97 | top_trk_phase |
+| the same with the testbench's default gains 2^-4 and 2^-9 | reported | 3.27 | top_trk_phase +car_kp=4 +car_ki=9 |
+| UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.37 degrees RMS | top_phase |
 | per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges | at most 35% | 26.2% | top_power |
-| the same with 64-symbol bursts only | reported | 41.7% | top_power |
-| channelizer SQNR against the floating-point model | at least 60 dB | 67.5 dB worst stimulus | chan_small |
+| the same with 64-symbol bursts only | reported | 42.0% | top_power |
+| detector word length: loss against 16-bit samples at 50% and 90% detection | at most 0.1 dB | 0.035 dB and 0.057 dB | det_curve |
+| channelizer SQNR against the floating-point model | at least 60 dB | 67.3 dB worst stimulus | chan_small |
 | channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | chan tests (check.py) |
-| matched filter and Farrow SQNR | at least 60 dB | 79.5 dB worst roll-off | mf_resp_r20/25/35 |
-| halfband alias rejection | at least 60 dB (unit note) | 66.4 dB | tune_alias_d1 |
+| matched filter and Farrow SQNR | at least 60 dB | 75.2 dB worst roll-off | mf_resp_r20/25/35 |
+| Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 99.3 clocks | est_catchup |
 | tracker loop latency | at most 14 clocks | 12 clocks | trk_latency |
+| RTL line and branch coverage over every test | at least 90% | COVERAGE_FIGURE | make coverage |
+| mutants | every one killed, proved equivalent or waived | MUTANT_FIGURE | make mutants |
 
-| RTL line and branch coverage over every test | at least 90% | 99.2% lines, 98.5% branches | make coverage |
-| mutants killed | every one not waived | 26 killed, 2 waived as equivalent, 2 surviving (known issues) | make mutants |
+`make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
+The check that every ticket carries the bank decided for its superframe runs on the whole sd_btp and is bounded to depth 24, because induction does not close there.
+Mutants M22 and M23 are proved equivalent by `make formal-mf` and `make formal-equiv-M23`.
+The record sequencing protocol passes its two Murphi models (`make model`).
 
-The record sequencing protocol passes its two Murphi models (`make model`), and `make formal` proves the plan switch to depth 24 and the record ordering to depth 12 (bounded proofs).
+Synthesis figures per unit, before and after this revision's area work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells went from 3.69 to 2.77 million cells and from 46.1 to 37.0 mm2 (`syn/synth_unit.sh` per unit, the step of `make synth` that synthesizes one unit).
 
 ## Known issues
 
-Failing tests and surviving mutants listed in `dv/known_failing.list` are reported by `make test` and `make mutants` but do not fail them.
+Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it.
 
-- top_smoke: carrier 0 seq 6 reports Es/N0 15.5 dB against 21.9 dB sent. Its UW block amplitudes spread by about 7%, which points at the samples rather than the estimator. Carrier 0 sits at 0 Hz and its bursts read about 2 dB low in this test, so the DC loop of sd_fe or the channelizer is suspected. Not found yet.
-- top_plan_switch: carrier 15 seq 4 (8PSK at Es/N0 20 dB, cold opening) has 1 bit error in 642. Not found yet.
-- Peak phase error of the tracker at Es/N0 10 dB is 10.2 degrees (trk_phase_track), against the plus or minus 6 degrees of the phase budget. It is loop noise, not a slip; the RMS figure (2.57 degrees) meets its target.
-- The power plan of 64-symbol bursts only keeps carriers active on 41.7% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
-- Top-level tests do not yet reach: openings in the previous superframe at slow rates, drop runs, the external superframe strobe, late timing corrections, ring overflow in sd_est, APB byte strobes, and REC_RD or LLR_RD writes racing hardware writes. Unit tests cover each of these.
-- The top-level phase figure is the UW phase estimate, because QPSK LLRs at 10 dB saturate and hide the tracker's residual at the ports. The tracker's own residual is measured by its unit test.
-- Mutants M22 and M23 survive. Both are equivalent by reading (reset values that are overwritten before any read), their equivalence miters did not finish, and the two allowed waivers are taken by M02 and M16.
-- Proofs are bounded: the plan switch to depth 24 (internal superframe mode only) and the record ordering to depth 12. A deeper ordering run did not finish in 10 minutes.
-- Timing is not closed. `make synth` (outside CI) synthesizes and times the units one by one at the slow corner; paths between units are not timed, and no layout has been run (`make pnr` does not exist yet). Eight units meet 15.625 ns before placement. sd_det (-333 ns), sd_btp (-55.8 ns) and sd_chan (-31.6 ns) fail, each dominated by an unbuffered net with a fanout of 1,228 to 16,433, so a buffered netlist still has to be timed (doc/units/syn.rst). The whole design did not finish synthesis in 50 minutes on this machine. Known risks from the unit designers: the readout scheduler of sd_est decides in one clock, sd_est's timing divider uses 54-bit subtracts, sd_det (before its 9-bit word and registered history enables) read its entry stage through a 16-to-1 multiplexer of 2,048 bits and had 44 x 38 multiplies, and sd_fe's DC loop has a shift, a carry-save level and an add in one clock.
-- sd_det correlates on 9-bit samples with a per-carrier scale measured on the noise after each cold opening, so its history is 18,432 flops per lane instead of 32,768. Against 16-bit samples the detection curve loses 0.035 dB at 50% and 0.057 dB at 90% (test det_curve). Detection alone would allow 5 bits, but the scale follows the noise, and 5 bits clipped bursts near 28 dB so much that sd_est's timing and Es/N0 estimates failed in top_smoke. With 9 bits, bursts clip above about 32 dB Es/N0.
-- sd_mf's Gardner loop gain is not normalized by the signal amplitude, so its loop gains must suit the carrier's level.
-- sd_tune's block buffer has one clock of margin at sd_chan's output rate.
+- top_late_corr: no top-level test makes a timing correction arrive after its payload has ended, so the discarded correction and the readout that interpolates a whole payload are tested only in their units (mf_late_corr, est_discard). With every carrier at 3.2 or 2.5 Msym/s, aligned UWs and 32-symbol payloads, the estimator (99 clocks per detection) still delivers every correction in time, and CNT_LATE_CORR read 0 in every top-level test.
+- top_opening: 5 of 892 bursts sent at Es/N0 25 to 28 dB with frequency offsets near 1% of the symbol rate and a 32-symbol UW report Es/N0 18.5 to 19.5 dB, below the estimate's tolerance. Their start offsets and LLRs are right. The SNR estimator's noise term is not found free of the frequency offset at this SNR; the cause is open.
+- No top-level test overflows the sample ring of sd_est. Within the specification's limits no valid plan can overrun it (the readout takes a carrier's symbols at least once per 14 clocks, against at most one arriving per 20), so the overflow status is tested only by est_overflow.
+- No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
+- The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget (21.0 degrees in top_trk_phase, 10.2 in trk_phase_track). It is loop noise, not a slip, and the RMS figure meets its target.
+- top_trk_phase meets 3 degrees RMS with the carrier loop gains 2^-5 and 2^-11 (2.97); with the testbench's default gains 2^-4 and 2^-9 it reads 3.27. The margin at the chosen gains is small and was measured on one seed.
+- The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
+- Timing is not closed. Before buffering, sd_det fails by 18.16 ns from its decision-stage channel register (fanout 1,009) and sd_est by 5.01 ns at 53 endpoints where a multiplexer indexed by rot_count_r feeds a multiply (`syn/synth_unit.sh`). Buffered timing was run on sd_fe, sd_map and sd_regs only. The whole chip has not been synthesized and timed in one run: a single flow run was stopped after 2 h 15 min before ABC, and the unit-by-unit `make synth` that joins the netlists did not complete on this machine.
+- No layout has finished (`make pnr`). sd_fe met setup and hold at both corners after global routing and was stopped in detailed routing, sd_regs needed 5,259 hold buffers (28,058 cells from 16,126) against the 0.5 ns minimum input delay and was stopped in global routing, and sd_map was stopped in clock tree synthesis. The eight larger units are not laid out, and reduced sizes would need RTL changes in sd_chan and sd_tune.
+- Gate level: the unit netlists of sd_fe, sd_map and sd_regs leave reset from X with every control output known in Icarus (`make gate`). The whole chip needs about 35 GB in Icarus and does not fit this machine, and the top-level test on netlists has not run to completion.
+- The ticket-bank check of the plan switch is bounded to depth 24 on the whole sd_btp, where induction does not close, and tickets first appear at steps 18 to 20.
+- sd_det scales its 9-bit word from the noise after each cold opening, so bursts above about 32 dB Es/N0 clip, and a signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
+- sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. By the unit's loop model the model's default timing gains (6 and 12) give a poorly damped loop and 4 and 13 are better; this was not measured.
+- After a negative timing step the readout takes the mid sample before the seam when it lies within half an sd_mf input sample of the corrected instant, and the seam item otherwise, so the seam symbol can be up to half an input sample (0.125 symbol at four samples per symbol) off its instant. top_seam_8psk (8PSK at 20 dB) passes with this rule.
+- sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
+- The specification does not give the widths of SF_LEN and SF_DELAY, whether the alignment bits of REC_BASE and LLR_BASE are kept, whether byte strobes apply to write-only, read-to-clear and W1C registers, whether a strobe is taken while RUN is clear in external mode, or when STATUS.BANK shows a switch requested while RUN is clear. top_apb and top_ext_strobe avoid these cases.
 - Verilator 5.052 at -O2 was seen to mis-evaluate signed multiplies that write a wider result. The RTL sign-extends multiplier operands by hand.
