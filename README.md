@@ -65,7 +65,7 @@ The other eight units are 74,000 to 350,000 cells, and the package sizes do not 
 
 This revision is not release 1.0.
 Every feature of the requirements is built and reached from the ports, except that no top-level test makes a timing correction arrive late or overflows the sample ring of sd_est (the unit tests do both).
-No layout has finished, the whole chip has not been synthesized and timed in one run, and sd_det and sd_est do not yet meet 64 MHz before buffering.
+Only sd_fe has been laid out, the whole chip has not been synthesized and timed in one run, and sd_det and sd_est do not yet meet 64 MHz before buffering.
 The known issues below list everything that is open.
 
 ## Measured results
@@ -93,8 +93,8 @@ Figures from `make test` on this revision (fixed seeds), except where another ma
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 99.3 clocks | est_catchup |
 | tracker loop latency | at most 14 clocks | 12 clocks | trk_latency |
-| RTL line and branch coverage over every test | at least 90% | COVERAGE_FIGURE | make coverage |
-| mutants | every one killed, proved equivalent or waived | MUTANT_FIGURE | make mutants |
+| RTL line and branch coverage over every test | at least 90% | 99.2% lines (4,332 of 4,365), 98.5% branches (5,340 of 5,419) | make coverage |
+| mutants (30 rows, M31 to M34 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M16) | make mutants |
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
 The check that every ticket carries the bank decided for its superframe runs on the whole sd_btp and is bounded to depth 24, because induction does not close there.
@@ -115,7 +115,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - top_trk_phase meets 3 degrees RMS with the carrier loop gains 2^-5 and 2^-11 (2.97); with the testbench's default gains 2^-4 and 2^-9 it reads 3.27. The margin at the chosen gains is small and was measured on one seed.
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Timing is not closed. Before buffering, sd_det fails by 18.16 ns from its decision-stage channel register (fanout 1,009) and sd_est by 5.01 ns at 53 endpoints where a multiplexer indexed by rot_count_r feeds a multiply (`syn/synth_unit.sh`). Buffered timing was run on sd_fe, sd_map and sd_regs only. The whole chip has not been synthesized and timed in one run: a single flow run was stopped after 2 h 15 min before ABC, and the unit-by-unit `make synth` that joins the netlists did not complete on this machine.
-- No layout has finished (`make pnr`). sd_fe met setup and hold at both corners after global routing and was stopped in detailed routing, sd_regs needed 5,259 hold buffers (28,058 cells from 16,126) against the 0.5 ns minimum input delay and was stopped in global routing, and sd_map was stopped in clock tree synthesis. The eight larger units are not laid out, and reduced sizes would need RTL changes in sd_chan and sd_tune.
+- One layout has finished (`make pnr`). sd_fe, on its sources before this revision's DC loop change, routes every net with no router DRC violation and no negative setup or hold slack at the slow and fast corners (setup 6.848 ns and 10.068 ns, hold 0.466 ns and 0.081 ns). sd_regs needed 5,259 hold buffers (28,058 cells from 16,126) against the 0.5 ns minimum input delay and was stopped in global routing, and sd_map was stopped in clock tree synthesis. The eight larger units are not laid out, and reduced sizes would need RTL changes in sd_chan and sd_tune.
 - Gate level: the unit netlists of sd_fe, sd_map and sd_regs leave reset from X with every control output known in Icarus (`make gate`). The whole chip needs about 35 GB in Icarus and does not fit this machine, and the top-level test on netlists has not run to completion.
 - The ticket-bank check of the plan switch is bounded to depth 24 on the whole sd_btp, where induction does not close, and tickets first appear at steps 18 to 20.
 - sd_det scales its 9-bit word from the noise after each cold opening, so bursts above about 32 dB Es/N0 clip, and a signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
