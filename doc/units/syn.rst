@@ -302,10 +302,10 @@ Layout
 ^^^^^^
 
 ``make pnr`` was started on ``sd_fe``, ``sd_regs`` and ``sd_map``.
-The layout of ``sd_fe`` finished, on its sources before this revision's change of the DC loop and with this revision's config and SDC.
-Every one of its 10,569 nets is routed and the router reports no DRC violation.
-Setup slack is 6.848 ns at the slow corner and 10.068 ns at the fast corner, hold slack 0.466 ns and 0.081 ns, with no negative slack anywhere.
-It has 10,561 cells (1,031 of them hold buffers) and 133,854 um2 of cells at 46.3 % utilization in a 579.5 um square die, and the flow took 54 minutes.
+The layout of ``sd_fe`` on this revision finished.
+Every one of its 11,569 nets is routed and the router reports no DRC violation.
+Setup slack is 5.953 ns at the slow corner and 10.192 ns at the fast corner, hold slack 0.556 ns and 0.037 ns, with no negative slack anywhere.
+It has 11,568 cells and 152,716 um2 of cells at 47.9 % utilization in a 606.2 um square die, and the flow took 43 minutes.
 ``syn/pnr_check.py`` passes on it.
 ``sd_regs`` passed clock tree synthesis with 5,259 hold buffers (28,058 cells from 16,126), setup slack 2.882 ns and hold slack 0.200 ns, and was stopped in global routing.
 Every APB-written register has an input path that needs hold buffers against the 0.5 ns minimum input delay and the propagated clock latency, which is where that cost comes from.

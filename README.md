@@ -115,7 +115,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - top_trk_phase meets 3 degrees RMS with the carrier loop gains 2^-5 and 2^-11 (2.97); with the testbench's default gains 2^-4 and 2^-9 it reads 3.27. The margin at the chosen gains is small and was measured on one seed.
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Timing is not closed. Before buffering, sd_det fails by 18.16 ns from its decision-stage channel register (fanout 1,009) and sd_est by 5.01 ns at 53 endpoints where a multiplexer indexed by rot_count_r feeds a multiply (`syn/synth_unit.sh`). Buffered timing was run on sd_fe, sd_map and sd_regs only. The whole chip has not been synthesized and timed in one run: a single flow run was stopped after 2 h 15 min before ABC, and the unit-by-unit `make synth` that joins the netlists did not complete on this machine.
-- One layout has finished (`make pnr`). sd_fe, on its sources before this revision's DC loop change, routes every net with no router DRC violation and no negative setup or hold slack at the slow and fast corners (setup 6.848 ns and 10.068 ns, hold 0.466 ns and 0.081 ns). sd_regs needed 5,259 hold buffers (28,058 cells from 16,126) against the 0.5 ns minimum input delay and was stopped in global routing, and sd_map was stopped in clock tree synthesis. The eight larger units are not laid out, and reduced sizes would need RTL changes in sd_chan and sd_tune.
+- One layout has finished (`make pnr`). sd_fe routes every net with no router DRC violation and no negative setup or hold slack at the slow and fast corners (setup 5.953 ns and 10.192 ns, hold 0.556 ns and 0.037 ns, 11,568 cells at 47.9% utilization). sd_regs needed 5,259 hold buffers (28,058 cells from 16,126) against the 0.5 ns minimum input delay and was stopped in global routing, and sd_map was stopped in clock tree synthesis. The eight larger units are not laid out, and reduced sizes would need RTL changes in sd_chan and sd_tune.
 - Gate level: the unit netlists of sd_fe, sd_map and sd_regs leave reset from X with every control output known in Icarus (`make gate`). The whole chip needs about 35 GB in Icarus and does not fit this machine, and the top-level test on netlists has not run to completion.
 - The ticket-bank check of the plan switch is bounded to depth 24 on the whole sd_btp, where induction does not close, and tickets first appear at steps 18 to 20.
 - sd_det scales its 9-bit word from the noise after each cold opening, so bursts above about 32 dB Es/N0 clip, and a signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
