@@ -94,6 +94,7 @@ Figures from `make test` on this revision (fixed seeds), except where another ma
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 99.3 clocks | est_catchup |
 | tracker loop latency | at most 14 clocks | 12 clocks | trk_latency |
 | RTL line and branch coverage over every test | at least 90% | 99.2% lines (4,332 of 4,365), 98.5% branches (5,340 of 5,419) | make coverage |
+| layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
 | mutants (30 rows, M31 to M34 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M16) | make mutants |
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
