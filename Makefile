@@ -132,6 +132,11 @@ synth: synth-tools
 	python3 syn/report.py $(SYNTH_BUILD) $(SYNTH_BUILD)/arith_paths.txt $(SYNTH_BUILD)/summary.txt \
 	  $(SYNTH_UNITS) sd_tune_lane1 -- $(SYNTH_SRAM_LIBS)
 
+# One unit alone, for example make synth-sd_det
+synth-%: synth-tools
+	mkdir -p $(SYNTH_BUILD)/units
+	nice bash syn/synth_unit.sh $* $(SYNTH_BUILD)/units "$(SYNTH_SLOW_LIBS)" "$(SYNTH_LEFS)"
+
 # Layout (outside CI)
 # Units of up to 40,000 cells are laid out whole. The others are listed in
 # the synthesis notes with the reason they are not laid out here.
