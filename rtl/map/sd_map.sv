@@ -87,7 +87,7 @@ module sd_map
   // ---------------------------------------------------------------------------
   logic [LANE_CH_W-1:0] in_channel;
   tag_t in_tag;
-  logic [HDR_PTR_W-1:0] hdr_wr_r;
+  logic [HDR_PTR_W-1:0] hdr_wr;
   mod_t mod_r[LANE_CHANNELS];
   logic [LANE_CHANNELS-1:0] llr6_r;
   logic [MANT_W-1:0] mant_r[LANE_CHANNELS];
@@ -100,7 +100,7 @@ module sd_map
     in_tag.first = i_sym.first;
     in_tag.last = i_sym.last;
     in_tag.dropped = i_sym.dropped;
-    in_tag.hdr_slot = hdr_wr_r;
+    in_tag.hdr_slot = hdr_wr;
     if (i_sym.first) begin
       in_tag.modulation = i_hdr.desc.modulation;
       in_tag.llr6 = i_hdr.desc.cfg.llr6;
@@ -129,12 +129,8 @@ module sd_map
   // The header waits in a FIFO beside the pipeline, and the item carries its slot.
   logic [STAGES-1:0] valid_r;
   tag_t tag_r[STAGES-1];
-  burst_hdr_t hdr_mem_r[HDR_DEPTH];
-  logic [HDR_PTR_W-1:0] hdr_rd_r;
-  logic [HDR_PTR_W:0] hdr_count_r;
   logic hdr_push;
   logic hdr_pop;
-  burst_hdr_t out_hdr_r;
 
   assign hdr_push = i_sym.valid && i_sym.first;
   assign hdr_pop  = valid_r[STAGES-2] && tag_r[STAGES-2].first;
@@ -151,22 +147,19 @@ module sd_map
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hdr_wr_r <= '0;
-      hdr_rd_r <= '0;
-      hdr_count_r <= '0;
-    end else begin
-      if (hdr_push) hdr_wr_r <= hdr_wr_r + 1'b1;
-      if (hdr_pop) hdr_rd_r <= hdr_rd_r + 1'b1;
-      hdr_count_r <= hdr_count_r + (HDR_PTR_W + 1)'(hdr_push) - (HDR_PTR_W + 1)'(hdr_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (hdr_push) hdr_mem_r[hdr_wr_r] <= i_hdr;
-    if (hdr_pop) out_hdr_r <= hdr_mem_r[tag_r[STAGES-2].hdr_slot];
-  end
+  sd_hdr_fifo #(
+      .DEPTH    (HDR_DEPTH),
+      .FIRST_GAP(FIRST_GAP)
+  ) u_hdr_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (hdr_push),
+      .i_hdr     (i_hdr),
+      .o_slot    (hdr_wr),
+      .i_pop     (hdr_pop),
+      .i_pop_slot(tag_r[STAGES-2].hdr_slot),
+      .o_hdr     (o_hdr)
+  );
 
   // ---------------------------------------------------------------------------
   // M1, M2: DIAGONAL PROJECTIONS
@@ -335,7 +328,6 @@ module sd_map
   end
 
   assign o_llr = llr_r;
-  assign o_hdr = out_hdr_r;
   assign o_end = end_r;
 
   logic unused;
@@ -386,31 +378,6 @@ module sd_map
   a_end_with_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_end.valid == (o_llr.valid && o_llr.last) && (!o_end.valid || o_end.carrier == o_llr.carrier));
-
-  // Header FIFO
-  logic [FIRST_GAP-2:0] recent_first_r;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) recent_first_r <= '0;
-    else recent_first_r <= {recent_first_r[FIRST_GAP-3:0], hdr_push};
-  end
-
-  a_first_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_push |-> recent_first_r == '0);
-
-  a_hdr_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_push |-> hdr_count_r < (HDR_PTR_W + 1)'(HDR_DEPTH) || hdr_pop);
-
-  a_hdr_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_pop |-> hdr_count_r != '0);
-
-  a_hdr_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_pop |-> tag_r[STAGES-2].hdr_slot == hdr_rd_r);
-
-  a_hdr_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_count_r <= (HDR_PTR_W + 1)'(HDR_DEPTH) && hdr_wr_r == hdr_rd_r + HDR_PTR_W'(hdr_count_r));
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym.valid |-> ##(STAGES) o_llr.valid);

@@ -130,19 +130,17 @@ module sd_trk
     endcase
   end
 
-  // Header FIFO pointers, advanced below
-  logic [HDR_PTR_W-1:0] hdr_wr_r;
-  logic [HDR_PTR_W-1:0] hdr_rd_r;
-  logic [HDR_PTR_W:0] hdr_count_r;
+  // Slot of the next header, from the FIFO below
+  logic [HDR_PTR_W-1:0] hdr_wr;
 
   // ---------------------------------------------------------------------------
   // S1: PHASE INDICES
   // ---------------------------------------------------------------------------
-  logic  s1_valid_r;
-  tag_t  s1_tag_r;
+  logic s1_valid_r;
+  tag_t s1_tag_r;
   cplx_t s1_data_r;
-  idx_t  s1_theta_idx_r;
-  idx_t  s1_offset_idx_r;
+  idx_t s1_theta_idx_r;
+  idx_t s1_offset_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
@@ -158,7 +156,7 @@ module sd_trk
       s1_tag_r.index <= i_sym.index;
       s1_tag_r.update <= !i_sym.dropped && (i_sym.first || open_r[in_channel]);
       s1_tag_r.modulation <= in_mod;
-      s1_tag_r.hdr_slot <= hdr_wr_r;
+      s1_tag_r.hdr_slot <= hdr_wr;
       s1_data_r <= i_sym.data;
       s1_theta_idx_r <= phase_index(in_theta) + in_quarter;
       s1_offset_idx_r <= phase_index(in_offset);
@@ -277,31 +275,26 @@ module sd_trk
   // OUTPUT
   // ---------------------------------------------------------------------------
   // The header waits in a FIFO beside the pipeline, and the item carries its slot.
-  burst_hdr_t hdr_mem_r[HDR_DEPTH];
   logic hdr_push;
   logic hdr_pop;
   sym_item_t sym_r;
-  burst_hdr_t out_hdr_r;
 
   assign hdr_push = in_start;
   assign hdr_pop  = s4_valid_r && s4_tag_r.first;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hdr_wr_r <= '0;
-      hdr_rd_r <= '0;
-      hdr_count_r <= '0;
-    end else begin
-      if (hdr_push) hdr_wr_r <= hdr_wr_r + 1'b1;
-      if (hdr_pop) hdr_rd_r <= hdr_rd_r + 1'b1;
-      hdr_count_r <= hdr_count_r + (HDR_PTR_W + 1)'(hdr_push) - (HDR_PTR_W + 1)'(hdr_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (hdr_push) hdr_mem_r[hdr_wr_r] <= i_hdr;
-    if (hdr_pop) out_hdr_r <= hdr_mem_r[s4_tag_r.hdr_slot];
-  end
+  sd_hdr_fifo #(
+      .DEPTH    (HDR_DEPTH),
+      .FIRST_GAP(FIRST_GAP)
+  ) u_hdr_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (hdr_push),
+      .i_hdr     (i_hdr),
+      .o_slot    (hdr_wr),
+      .i_pop     (hdr_pop),
+      .i_pop_slot(s4_tag_r.hdr_slot),
+      .o_hdr     (o_hdr)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) sym_r.valid <= 1'b0;
@@ -321,7 +314,6 @@ module sd_trk
   end
 
   assign o_sym = sym_r;
-  assign o_hdr = out_hdr_r;
 
   // ---------------------------------------------------------------------------
   // S5: SLICER PRODUCTS
@@ -582,7 +574,7 @@ module sd_trk
   freq_t s11_ki_error_r;
   freq_t s11_step_r;
 
-  assign in_window = $signed({3'b0, s10_abs_im_r, {TAN_FRAC{1'b0}}}) <= s10_tan_re_r;
+  assign in_window   = $signed({3'b0, s10_abs_im_r, {TAN_FRAC{1'b0}}}) <= s10_tan_re_r;
   assign step_accept = freq_r[s10_channel_r] + s10_sum_error_r;
 
   always_ff @(posedge i_clk) begin
@@ -748,30 +740,6 @@ module sd_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s11_valid_r && !s11_accept_r
     |-> s11_kp_error_r == '0 && s11_ki_error_r == '0 && s11_step_r == freq_r[s11_channel_r]);
-
-  // Header FIFO
-  logic [FIRST_GAP-2:0] recent_first_r;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) recent_first_r <= '0;
-    else recent_first_r <= {recent_first_r[FIRST_GAP-3:0], in_start};
-  end
-
-  a_first_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_start |-> recent_first_r == '0);
-
-  a_hdr_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_push |-> hdr_count_r < (HDR_PTR_W + 1)'(HDR_DEPTH) || hdr_pop);
-
-  a_hdr_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_pop |-> hdr_count_r != '0);
-
-  a_hdr_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_pop |-> s4_tag_r.hdr_slot == hdr_rd_r);
-
-  a_hdr_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_count_r <= (HDR_PTR_W + 1)'(HDR_DEPTH) && hdr_wr_r == hdr_rd_r + HDR_PTR_W'(hdr_count_r));
 
   logic window_clamped;
   always_comb begin
