@@ -42,10 +42,12 @@ formal: formal-btp formal-dma formal-equiv formal-mf
 # ordering: unbounded (k-induction). Each harness first runs its properties as
 # concurrent assertions in Verilator under random stimulus.
 FORMAL_SIM = verilator --binary --timing --assert -O1 -Wno-fatal
-BTP_FRAME_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/btp/sd_btp_pkg.sv \
+BTP_FRAME_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/common/sd_ram_model.sv \
+  rtl/btp/sd_btp_pkg.sv \
   rtl/btp/sd_btp_time_add.sv rtl/btp/sd_btp_frame.sv rtl/btp/sd_btp_bank.sv \
   formal/btp/btp_frame_fv.sv formal/btp/btp_frame_sim.sv
-SEQ_FILES = rtl/pkg/sd_pkg.sv rtl/dma/sd_dma_pkg.sv rtl/common/sd_ram_tp.sv rtl/dma/sd_dma_seq.sv \
+SEQ_FILES = rtl/pkg/sd_pkg.sv rtl/dma/sd_dma_pkg.sv rtl/common/sd_ram_tp.sv rtl/common/sd_ram_model.sv \
+  rtl/dma/sd_dma_seq.sv \
   formal/dma/seq_harness.sv formal/dma/seq_sim.sv
 
 formal-btp:
@@ -168,7 +170,7 @@ GATE_SRAM_MODELS = $(foreach m,$(SYNTH_MACROS),$(SYNTH_SRAM)/verilog/$(m).v) \
   $(SYNTH_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_ideal.v
 GATE_MODELS = $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_SRAM_MODELS)
 
-.PHONY: gate-tools gate-chip
+.PHONY: gate-tools gate-chip gate-ram
 
 gate-tools: synth-tools
 	@for tool in iverilog vvp verilator; do command -v $$tool > /dev/null || { echo "$$tool not found"; exit 1; }; done
@@ -201,3 +203,9 @@ gate-chip: gate-tools
 	  $(WHOLE)/sd_bdm.v $(GATE_MODELS) > $(GATE_BUILD)/chip/build.log 2>&1 || { echo 'gate-chip: Icarus build failed'; exit 1; }
 	vvp -n $(GATE_BUILD)/chip/reset.vvp > $(GATE_BUILD)/chip/reset.log 2>&1; grep -q '^TEST PASSED' $(GATE_BUILD)/chip/reset.log \
 	  || { echo "gate-chip: reset from X failed, see $(GATE_BUILD)/chip/reset.log"; exit 1; }
+
+# RAM wrappers mapped onto the PDK's functional macro models against the flop model
+gate-ram:
+	@command -v iverilog > /dev/null || { echo 'iverilog not found'; exit 1; }
+	@for file in $(GATE_SRAM_MODELS); do test -f $$file || { echo "$$file missing"; exit 1; }; done
+	bash dv/gate/ram_map.sh $(GATE_BUILD)/ram_map $(GATE_SRAM_MODELS)

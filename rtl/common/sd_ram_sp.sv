@@ -21,27 +21,19 @@ module sd_ram_sp #(
 `endif
 
   if (!USE_MACROS) begin : g_model
-
-    // Behavioural model of the macro array. Read data leaves the macro one
-    // clock after the request and is registered once more here, because the
-    // macro's clock-to-out leaves no room for logic in the same cycle.
-    logic [WIDTH-1:0] mem[WORDS];
-    logic [WIDTH-1:0] macro_dout_r;
-
-    always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          mem[i_addr] <= (mem[i_addr] & ~i_wmask) | (i_wdata & i_wmask);
-        end else begin
-          macro_dout_r <= mem[i_addr];
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      o_rdata <= macro_dout_r;
-    end
-
+    sd_ram_model #(
+        .WORDS(WORDS),
+        .WIDTH(WIDTH)
+    ) u_model (
+        .i_clk  (i_clk),
+        .i_wen  (i_en && i_we),
+        .i_waddr(i_addr),
+        .i_wdata(i_wdata),
+        .i_wmask(i_wmask),
+        .i_ren  (i_en && !i_we),
+        .i_raddr(i_addr),
+        .o_rdata(o_rdata)
+    );
   end
 
 `ifdef SYNTHESIS
@@ -59,142 +51,77 @@ module sd_ram_sp #(
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [PAD_W-1:0] wdata_pad;
     logic [PAD_W-1:0] wmask_pad;
+    logic [ROWS-1:0] row_wen;
+    logic [ROWS-1:0] row_ren;
     logic [ROWS-1:0] row_en;
     logic [ROWS-1:0][PAD_W-1:0] row_dout;
-    logic [PAD_W-1:0] dout;
 
-    always_comb begin
-      wdata_pad = '0;
-      wmask_pad = '0;
-      wdata_pad[WIDTH-1:0] = i_wdata;
-      wmask_pad[WIDTH-1:0] = i_wmask;
-    end
+    // One address serves the write and the read side of the row logic.
+    sd_ram_rows #(
+        .WORDS      (WORDS),
+        .WIDTH      (WIDTH),
+        .MACRO_WORDS(MACRO_WORDS),
+        .ROWS       (ROWS),
+        .PAD_W      (PAD_W)
+    ) u_rows (
+        .i_clk        (i_clk),
+        .i_wen        (i_en && i_we),
+        .i_waddr      (i_addr),
+        .i_wdata      (i_wdata),
+        .i_wmask      (i_wmask),
+        .i_ren        (i_en && !i_we),
+        .i_raddr      (i_addr),
+        .o_row_wen    (row_wen),
+        .o_row_ren    (row_ren),
+        .o_macro_waddr(macro_addr),
+        .o_macro_raddr(),
+        .o_wdata      (wdata_pad),
+        .o_wmask      (wmask_pad),
+        .i_row_rdata  (row_dout),
+        .o_rdata      (o_rdata)
+    );
 
-    // ROW SELECT
-    // Each macro holds its output until its next read, like the model, so
-    // only the row of the last read has to be kept.
-    if (ROWS > 1) begin : g_rows
-      localparam int unsigned ROW_W = ADDR_W - MACRO_ADDR_W;
-
-      logic [ROW_W-1:0] row_sel;
-      logic [ROW_W-1:0] row_r;
-
-      assign macro_addr = i_addr[MACRO_ADDR_W-1:0];
-      assign row_sel = i_addr[ADDR_W-1:MACRO_ADDR_W];
-
-      for (genvar r = 0; r < ROWS; r++) begin : g_enable
-        assign row_en[r] = i_en && (row_sel == ROW_W'(r));
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (i_en && !i_we) begin
-          row_r <= row_sel;
-        end
-      end
-
-      assign dout = row_dout[row_r];
-    end else begin : g_one_row
-      always_comb begin
-        macro_addr = '0;
-        macro_addr[ADDR_W-1:0] = i_addr;
-      end
-
-      assign row_en = i_en;
-      assign dout   = row_dout[0];
-    end
-
-    always_ff @(posedge i_clk) begin
-      o_rdata <= dout[WIDTH-1:0];
-    end
+    assign row_en = row_wen | row_ren;
 
     // MACRO ARRAY
+    // The depths differ only in the cell name.
+    `define SD_RAM_1P_MACRO(CELL) \
+    CELL u_macro ( \
+        .A_CLK      (i_clk), \
+        .A_MEN      (row_en[r]), \
+        .A_WEN      (i_we), \
+        .A_REN      (!i_we), \
+        .A_ADDR     (macro_addr), \
+        .A_DIN      (wdata_pad[LSB+:MACRO_W]), \
+        .A_DLY      (1'b1), \
+        .A_DOUT     (row_dout[r][LSB+:MACRO_W]), \
+        .A_BM       (wmask_pad[LSB+:MACRO_W]), \
+        .A_BIST_CLK (1'b0), \
+        .A_BIST_EN  (1'b0), \
+        .A_BIST_MEN (1'b0), \
+        .A_BIST_WEN (1'b0), \
+        .A_BIST_REN (1'b0), \
+        .A_BIST_ADDR('0), \
+        .A_BIST_DIN ('0), \
+        .A_BIST_BM  ('0) \
+    );
+
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         localparam int unsigned LSB = c * MACRO_W;
 
         if (MACRO_WORDS == 64) begin : g_64
-          RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
-              .A_CLK      (i_clk),
-              .A_MEN      (row_en[r]),
-              .A_WEN      (i_we),
-              .A_REN      (!i_we),
-              .A_ADDR     (macro_addr),
-              .A_DIN      (wdata_pad[LSB+:MACRO_W]),
-              .A_DLY      (1'b1),
-              .A_DOUT     (row_dout[r][LSB+:MACRO_W]),
-              .A_BM       (wmask_pad[LSB+:MACRO_W]),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `SD_RAM_1P_MACRO(RM_IHPSG13_1P_64x64_c2_bm_bist)
         end else if (MACRO_WORDS == 256) begin : g_256
-          RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
-              .A_CLK      (i_clk),
-              .A_MEN      (row_en[r]),
-              .A_WEN      (i_we),
-              .A_REN      (!i_we),
-              .A_ADDR     (macro_addr),
-              .A_DIN      (wdata_pad[LSB+:MACRO_W]),
-              .A_DLY      (1'b1),
-              .A_DOUT     (row_dout[r][LSB+:MACRO_W]),
-              .A_BM       (wmask_pad[LSB+:MACRO_W]),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `SD_RAM_1P_MACRO(RM_IHPSG13_1P_256x64_c2_bm_bist)
         end else if (MACRO_WORDS == 512) begin : g_512
-          RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
-              .A_CLK      (i_clk),
-              .A_MEN      (row_en[r]),
-              .A_WEN      (i_we),
-              .A_REN      (!i_we),
-              .A_ADDR     (macro_addr),
-              .A_DIN      (wdata_pad[LSB+:MACRO_W]),
-              .A_DLY      (1'b1),
-              .A_DOUT     (row_dout[r][LSB+:MACRO_W]),
-              .A_BM       (wmask_pad[LSB+:MACRO_W]),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `SD_RAM_1P_MACRO(RM_IHPSG13_1P_512x64_c2_bm_bist)
         end else begin : g_1024
-          RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
-              .A_CLK      (i_clk),
-              .A_MEN      (row_en[r]),
-              .A_WEN      (i_we),
-              .A_REN      (!i_we),
-              .A_ADDR     (macro_addr),
-              .A_DIN      (wdata_pad[LSB+:MACRO_W]),
-              .A_DLY      (1'b1),
-              .A_DOUT     (row_dout[r][LSB+:MACRO_W]),
-              .A_BM       (wmask_pad[LSB+:MACRO_W]),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0)
-          );
+          `SD_RAM_1P_MACRO(RM_IHPSG13_1P_1024x64_c2_bm_bist)
         end
       end
     end
+    `undef SD_RAM_1P_MACRO
 
   end
 `endif

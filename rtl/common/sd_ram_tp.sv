@@ -22,27 +22,19 @@ module sd_ram_tp #(
 `endif
 
   if (!USE_MACROS) begin : g_model
-
-    // A read of the address written in the same clock returns the old word.
-    logic [WIDTH-1:0] mem[WORDS];
-    logic [WIDTH-1:0] macro_dout_r;
-
-    always_ff @(posedge i_clk) begin
-      if (i_wen) begin
-        mem[i_waddr] <= (mem[i_waddr] & ~i_wmask) | (i_wdata & i_wmask);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_ren) begin
-        macro_dout_r <= mem[i_raddr];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      o_rdata <= macro_dout_r;
-    end
-
+    sd_ram_model #(
+        .WORDS(WORDS),
+        .WIDTH(WIDTH)
+    ) u_model (
+        .i_clk  (i_clk),
+        .i_wen  (i_wen),
+        .i_waddr(i_waddr),
+        .i_wdata(i_wdata),
+        .i_wmask(i_wmask),
+        .i_ren  (i_ren),
+        .i_raddr(i_raddr),
+        .o_rdata(o_rdata)
+    );
   end
 
 `ifdef SYNTHESIS
@@ -65,59 +57,72 @@ module sd_ram_tp #(
     logic [ROWS-1:0] row_wen;
     logic [ROWS-1:0] row_ren;
     logic [ROWS-1:0][PAD_W-1:0] row_dout;
-    logic [PAD_W-1:0] dout;
 
-    always_comb begin
-      wdata_pad = '0;
-      wmask_pad = '0;
-      wdata_pad[WIDTH-1:0] = i_wdata;
-      wmask_pad[WIDTH-1:0] = i_wmask;
-    end
-
-    // ROW SELECT
-    if (ROWS > 1) begin : g_rows
-      localparam int unsigned ROW_W = ADDR_W - MACRO_ADDR_W;
-
-      logic [ROW_W-1:0] wrow_sel;
-      logic [ROW_W-1:0] rrow_sel;
-      logic [ROW_W-1:0] row_r;  // row of the last read
-
-      assign macro_waddr = i_waddr[MACRO_ADDR_W-1:0];
-      assign macro_raddr = i_raddr[MACRO_ADDR_W-1:0];
-      assign wrow_sel = i_waddr[ADDR_W-1:MACRO_ADDR_W];
-      assign rrow_sel = i_raddr[ADDR_W-1:MACRO_ADDR_W];
-
-      for (genvar r = 0; r < ROWS; r++) begin : g_enable
-        assign row_wen[r] = i_wen && (wrow_sel == ROW_W'(r));
-        assign row_ren[r] = i_ren && (rrow_sel == ROW_W'(r));
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (i_ren) begin
-          row_r <= rrow_sel;
-        end
-      end
-
-      assign dout = row_dout[row_r];
-    end else begin : g_one_row
-      always_comb begin
-        macro_waddr = '0;
-        macro_raddr = '0;
-        macro_waddr[ADDR_W-1:0] = i_waddr;
-        macro_raddr[ADDR_W-1:0] = i_raddr;
-      end
-
-      assign row_wen = i_wen;
-      assign row_ren = i_ren;
-      assign dout = row_dout[0];
-    end
-
-    always_ff @(posedge i_clk) begin
-      o_rdata <= dout[WIDTH-1:0];
-    end
+    sd_ram_rows #(
+        .WORDS      (WORDS),
+        .WIDTH      (WIDTH),
+        .MACRO_WORDS(MACRO_WORDS),
+        .ROWS       (ROWS),
+        .PAD_W      (PAD_W)
+    ) u_rows (
+        .i_clk        (i_clk),
+        .i_wen        (i_wen),
+        .i_waddr      (i_waddr),
+        .i_wdata      (i_wdata),
+        .i_wmask      (i_wmask),
+        .i_ren        (i_ren),
+        .i_raddr      (i_raddr),
+        .o_row_wen    (row_wen),
+        .o_row_ren    (row_ren),
+        .o_macro_waddr(macro_waddr),
+        .o_macro_raddr(macro_raddr),
+        .o_wdata      (wdata_pad),
+        .o_wmask      (wmask_pad),
+        .i_row_rdata  (row_dout),
+        .o_rdata      (o_rdata)
+    );
 
     // MACRO ARRAY
     // The 64-word macro has no bit mask, so writes to it take the whole word.
+    // The deeper ones differ only in the cell name.
+    `define SD_RAM_2P_MACRO(CELL) \
+    CELL u_macro ( \
+        .A_CLK      (i_clk), \
+        .A_MEN      (row_wen[r]), \
+        .A_WEN      (1'b1), \
+        .A_REN      (1'b0), \
+        .A_ADDR     (macro_waddr), \
+        .A_DIN      (wdata_pad[LSB+:MACRO_W]), \
+        .A_DLY      (1'b1), \
+        .A_DOUT     (), \
+        .A_BM       (wmask_pad[LSB+:MACRO_W]), \
+        .A_BIST_CLK (1'b0), \
+        .A_BIST_EN  (1'b0), \
+        .A_BIST_MEN (1'b0), \
+        .A_BIST_WEN (1'b0), \
+        .A_BIST_REN (1'b0), \
+        .A_BIST_ADDR('0), \
+        .A_BIST_DIN ('0), \
+        .A_BIST_BM  ('0), \
+        .B_CLK      (i_clk), \
+        .B_MEN      (row_ren[r]), \
+        .B_WEN      (1'b0), \
+        .B_REN      (1'b1), \
+        .B_ADDR     (macro_raddr), \
+        .B_DIN      ('0), \
+        .B_DLY      (1'b1), \
+        .B_DOUT     (row_dout[r][LSB+:MACRO_W]), \
+        .B_BM       ('0), \
+        .B_BIST_CLK (1'b0), \
+        .B_BIST_EN  (1'b0), \
+        .B_BIST_MEN (1'b0), \
+        .B_BIST_WEN (1'b0), \
+        .B_BIST_REN (1'b0), \
+        .B_BIST_ADDR('0), \
+        .B_BIST_DIN ('0), \
+        .B_BIST_BM  ('0) \
+    );
+
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         localparam int unsigned LSB = c * MACRO_W;
@@ -142,119 +147,15 @@ module sd_ram_tp #(
               .B_DOUT(row_dout[r][LSB+:MACRO_W])
           );
         end else if (MACRO_WORDS == 256) begin : g_256
-          RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
-              .A_CLK      (i_clk),
-              .A_MEN      (row_wen[r]),
-              .A_WEN      (1'b1),
-              .A_REN      (1'b0),
-              .A_ADDR     (macro_waddr),
-              .A_DIN      (wdata_pad[LSB+:MACRO_W]),
-              .A_DLY      (1'b1),
-              .A_DOUT     (),
-              .A_BM       (wmask_pad[LSB+:MACRO_W]),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0),
-              .B_CLK      (i_clk),
-              .B_MEN      (row_ren[r]),
-              .B_WEN      (1'b0),
-              .B_REN      (1'b1),
-              .B_ADDR     (macro_raddr),
-              .B_DIN      ('0),
-              .B_DLY      (1'b1),
-              .B_DOUT     (row_dout[r][LSB+:MACRO_W]),
-              .B_BM       ('0),
-              .B_BIST_CLK (1'b0),
-              .B_BIST_EN  (1'b0),
-              .B_BIST_MEN (1'b0),
-              .B_BIST_WEN (1'b0),
-              .B_BIST_REN (1'b0),
-              .B_BIST_ADDR('0),
-              .B_BIST_DIN ('0),
-              .B_BIST_BM  ('0)
-          );
+          `SD_RAM_2P_MACRO(RM_IHPSG13_2P_256x32_c2_bm_bist)
         end else if (MACRO_WORDS == 512) begin : g_512
-          RM_IHPSG13_2P_512x32_c2_bm_bist u_macro (
-              .A_CLK      (i_clk),
-              .A_MEN      (row_wen[r]),
-              .A_WEN      (1'b1),
-              .A_REN      (1'b0),
-              .A_ADDR     (macro_waddr),
-              .A_DIN      (wdata_pad[LSB+:MACRO_W]),
-              .A_DLY      (1'b1),
-              .A_DOUT     (),
-              .A_BM       (wmask_pad[LSB+:MACRO_W]),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0),
-              .B_CLK      (i_clk),
-              .B_MEN      (row_ren[r]),
-              .B_WEN      (1'b0),
-              .B_REN      (1'b1),
-              .B_ADDR     (macro_raddr),
-              .B_DIN      ('0),
-              .B_DLY      (1'b1),
-              .B_DOUT     (row_dout[r][LSB+:MACRO_W]),
-              .B_BM       ('0),
-              .B_BIST_CLK (1'b0),
-              .B_BIST_EN  (1'b0),
-              .B_BIST_MEN (1'b0),
-              .B_BIST_WEN (1'b0),
-              .B_BIST_REN (1'b0),
-              .B_BIST_ADDR('0),
-              .B_BIST_DIN ('0),
-              .B_BIST_BM  ('0)
-          );
+          `SD_RAM_2P_MACRO(RM_IHPSG13_2P_512x32_c2_bm_bist)
         end else begin : g_1024
-          RM_IHPSG13_2P_1024x32_c2_bm_bist u_macro (
-              .A_CLK      (i_clk),
-              .A_MEN      (row_wen[r]),
-              .A_WEN      (1'b1),
-              .A_REN      (1'b0),
-              .A_ADDR     (macro_waddr),
-              .A_DIN      (wdata_pad[LSB+:MACRO_W]),
-              .A_DLY      (1'b1),
-              .A_DOUT     (),
-              .A_BM       (wmask_pad[LSB+:MACRO_W]),
-              .A_BIST_CLK (1'b0),
-              .A_BIST_EN  (1'b0),
-              .A_BIST_MEN (1'b0),
-              .A_BIST_WEN (1'b0),
-              .A_BIST_REN (1'b0),
-              .A_BIST_ADDR('0),
-              .A_BIST_DIN ('0),
-              .A_BIST_BM  ('0),
-              .B_CLK      (i_clk),
-              .B_MEN      (row_ren[r]),
-              .B_WEN      (1'b0),
-              .B_REN      (1'b1),
-              .B_ADDR     (macro_raddr),
-              .B_DIN      ('0),
-              .B_DLY      (1'b1),
-              .B_DOUT     (row_dout[r][LSB+:MACRO_W]),
-              .B_BM       ('0),
-              .B_BIST_CLK (1'b0),
-              .B_BIST_EN  (1'b0),
-              .B_BIST_MEN (1'b0),
-              .B_BIST_WEN (1'b0),
-              .B_BIST_REN (1'b0),
-              .B_BIST_ADDR('0),
-              .B_BIST_DIN ('0),
-              .B_BIST_BM  ('0)
-          );
+          `SD_RAM_2P_MACRO(RM_IHPSG13_2P_1024x32_c2_bm_bist)
         end
       end
     end
+    `undef SD_RAM_2P_MACRO
 
   end
 `endif
