@@ -155,13 +155,14 @@ pnr: synth-tools
 	  python3 syn/pnr_check.py $(PNR_BUILD) $(PNR_UNITS)
 
 # Gate-level checks (outside CI, after make synth)
-# Each unit netlist leaves reset from X with known control outputs in Icarus.
-# Verilator runs one top-level test with the listed units taken from their
-# synthesized netlists and the rest from RTL. gate-chip runs the reset check
-# on the whole netlist, which needs about 10 KB per cell in Icarus's compiler.
+# Each unit netlist leaves reset from X with known control outputs in Icarus,
+# with the PDK's cell models. Verilator runs one top-level test with the
+# listed units taken from their synthesized netlists and the rest from RTL.
+# gate-chip runs the reset check on the whole netlist with the cell models
+# inlined as primitives, because Icarus needs about 10 KB per cell instance.
 GATE_BUILD ?= $(BUILD)/gate
 GATE_X_UNITS ?= $(SYNTH_UNITS)
-GATE_UNITS ?= sd_fe sd_regs sd_map
+GATE_UNITS ?= $(SYNTH_UNITS)
 GATE_TEST ?= smoke
 GATE_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_SRAM_MODELS = $(foreach m,$(SYNTH_MACROS),$(SYNTH_SRAM)/verilog/$(m).v) \
@@ -169,39 +170,51 @@ GATE_SRAM_MODELS = $(foreach m,$(SYNTH_MACROS),$(SYNTH_SRAM)/verilog/$(m).v) \
   $(SYNTH_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
   $(SYNTH_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_ideal.v
 GATE_MODELS = $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_SRAM_MODELS)
+# sd_tune brings the netlist of the second lane along
+GATE_NETLISTS = $(foreach u,$(GATE_UNITS) $(if $(filter sd_tune,$(GATE_UNITS)),sd_tune_lane1),\
+  $(u)=$(SYNTH_BUILD)/units/$(u)/buffered.v)
 
-.PHONY: gate-tools gate-chip gate-ram
+.PHONY: gate-tools gate-reset gate-top gate-chip gate-ram
 
 gate-tools: synth-tools
 	@for tool in iverilog vvp verilator; do command -v $$tool > /dev/null || { echo "$$tool not found"; exit 1; }; done
 	@for file in $(GATE_MODELS); do test -f $$file || { echo "$$file missing"; exit 1; }; done
 
-gate: gate-tools
-	@for unit in $(GATE_X_UNITS) $(GATE_UNITS); do test -f $(SYNTH_BUILD)/units/$$unit/buffered.v \
+gate: gate-reset gate-top
+
+# Reset from X, unit by unit
+gate-reset: gate-tools
+	@for unit in $(GATE_X_UNITS); do test -f $(SYNTH_BUILD)/units/$$unit/buffered.v \
 	  || { echo "gate: no netlist of $$unit, run make synth first"; exit 1; }; done
 	mkdir -p $(GATE_BUILD)/reset
-	@# reset from X, unit by unit
 	@status=0; for unit in $(GATE_X_UNITS); do \
 	  python3 dv/gate/unit_reset.py . $(SYNTH_BUILD)/units/$$unit/buffered.v $$unit $(GATE_BUILD)/reset/tb_$$unit.sv \
-	  && nice iverilog -g2012 -gno-specify -DFUNCTIONAL -o $(GATE_BUILD)/reset/$$unit.vvp -s tb_unit_reset \
+	  && /usr/bin/time -f "%e s, %M KB" -o $(GATE_BUILD)/reset/$$unit.build.time \
+	    nice iverilog -g2012 -gno-specify -DFUNCTIONAL -o $(GATE_BUILD)/reset/$$unit.vvp -s tb_unit_reset \
 	    $(GATE_BUILD)/reset/tb_$$unit.sv $(SYNTH_BUILD)/units/$$unit/buffered.v $(GATE_MODELS) \
 	    > $(GATE_BUILD)/reset/$$unit.build.log 2>&1 \
-	  && nice vvp -n $(GATE_BUILD)/reset/$$unit.vvp > $(GATE_BUILD)/reset/$$unit.log 2>&1 \
+	  && /usr/bin/time -f "%e s, %M KB" -o $(GATE_BUILD)/reset/$$unit.time \
+	    nice vvp -n $(GATE_BUILD)/reset/$$unit.vvp > $(GATE_BUILD)/reset/$$unit.log 2>&1 \
 	  && grep -q '^TEST PASSED' $(GATE_BUILD)/reset/$$unit.log \
 	  && echo "gate: $$unit leaves reset with known control outputs" \
 	  || { echo "gate: reset from X failed for $$unit, see $(GATE_BUILD)/reset/$$unit.log"; status=1; }; \
 	done; exit $$status
-	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func $(SYNTH_PLATFORM)/lib/sg13g2_stdcell_typ_1p20V_25C.lib; \
-	  write_verilog -noattr $(GATE_BUILD)/cells.v"
-	bash dv/gate/run_top.sh $(GATE_BUILD)/top $(GATE_TEST) $(GATE_BUILD)/cells.v \
-	  $(foreach u,$(GATE_UNITS),$(u)=$(SYNTH_BUILD)/units/$(u)/buffered.v)
+
+# One top-level test with the units of GATE_UNITS from their netlists
+gate-top: gate-tools
+	nice bash dv/gate/run_top.sh $(GATE_BUILD)/top $(GATE_TEST) $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_SRAM_MODELS) \
+	  $(GATE_NETLISTS)
 
 gate-chip: gate-tools
 	@test -f $(WHOLE)/sd_bdm.v || { echo "gate-chip: no whole netlist, run make synth first"; exit 1; }
 	mkdir -p $(GATE_BUILD)/chip
-	iverilog -g2012 -gno-specify -DFUNCTIONAL -o $(GATE_BUILD)/chip/reset.vvp -s tb_reset dv/gate/tb_reset.sv \
-	  $(WHOLE)/sd_bdm.v $(GATE_MODELS) > $(GATE_BUILD)/chip/build.log 2>&1 || { echo 'gate-chip: Icarus build failed'; exit 1; }
-	vvp -n $(GATE_BUILD)/chip/reset.vvp > $(GATE_BUILD)/chip/reset.log 2>&1; grep -q '^TEST PASSED' $(GATE_BUILD)/chip/reset.log \
+	python3 dv/gate/inline_cells.py $(GATE_CELLS)/sg13g2_stdcell.v $(WHOLE)/sd_bdm.v $(GATE_BUILD)/chip/sd_bdm.v
+	/usr/bin/time -f "%e s, %M KB" -o $(GATE_BUILD)/chip/build.time \
+	  nice iverilog -g2012 -gno-specify -DFUNCTIONAL -o $(GATE_BUILD)/chip/reset.vvp -s tb_reset dv/gate/tb_reset.sv \
+	  $(GATE_BUILD)/chip/sd_bdm.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_SRAM_MODELS) > $(GATE_BUILD)/chip/build.log 2>&1 \
+	  || { echo 'gate-chip: Icarus build failed'; exit 1; }
+	/usr/bin/time -f "%e s, %M KB" -o $(GATE_BUILD)/chip/reset.time nice vvp -n $(GATE_BUILD)/chip/reset.vvp \
+	  > $(GATE_BUILD)/chip/reset.log 2>&1; grep -q '^TEST PASSED' $(GATE_BUILD)/chip/reset.log \
 	  || { echo "gate-chip: reset from X failed, see $(GATE_BUILD)/chip/reset.log"; exit 1; }
 
 # RAM wrappers mapped onto the PDK's functional macro models against the flop model

@@ -1,10 +1,14 @@
 #!/usr/bin/env bash
 # Top-level test in Verilator with some units taken from synthesized netlists.
-# usage: run_top.sh BUILD TEST CELLS.v UNIT=NETLIST...
+# usage: run_top.sh BUILD TEST CELLS.v [MODEL.v | UNIT=NETLIST]...
+# CELLS.v is the PDK's cell library and the models are its functional SRAM
+# models, read with FUNCTIONAL. sd_tune takes two netlists, sd_tune=LANE0.v
+# and sd_tune_lane1=LANE1.v.
 #
-# The cells are the functions of the Liberty file, written out by Yosys,
-# because Verilator leaves the delayed clock and data nets of the PDK's
-# Verilog flops undriven once it drops their specify blocks.
+# Each netlist has its cells replaced by their primitives, with the flops
+# written as always blocks (inline_cells.py --two-state). Verilator needs
+# about 9 KB per cell instance of a cell library, which is more than this
+# machine has for the whole chip, and it cannot run the PDK's flop UDPs.
 set -euo pipefail
 build=$(realpath -m "$1")
 test=$2
@@ -15,12 +19,23 @@ cd "$root"
 
 # RTL of every unit that is not replaced, packages of all of them
 declare -A netlist
+models=()
 for pair in "$@"; do
+  if [[ $pair != *=* ]]; then
+    test -f "$pair" || { echo "run_top.sh: $pair missing"; exit 1; }
+    models+=("$(realpath "$pair")")
+    continue
+  fi
   unit=${pair%%=*}
   netlist[$unit]=$(realpath "${pair#*=}")
   test -f "${netlist[$unit]}" || { echo "run_top.sh: ${netlist[$unit]} missing"; exit 1; }
 done
-mkdir -p "$build"
+names="${!netlist[*]}"
+mkdir -p "$build/netlists"
+for unit in "${!netlist[@]}"; do
+  python3 dv/gate/inline_cells.py --two-state "$cells" "${netlist[$unit]}" "$build/netlists/$unit.v" >/dev/null
+  netlist[$unit]=$build/netlists/$unit.v
+done
 files=$build/files.f
 : >"$files"
 for file in $(syn/flist.sh rtl/sd_bdm.f); do
@@ -33,23 +48,34 @@ for file in $(syn/flist.sh rtl/sd_bdm.f); do
   done
   [ $keep = 1 ] && echo "$file" >>"$files"
 done
+if [ -n "${netlist[sd_tune]:-}" ] || [ -n "${netlist[sd_tune_lane1]:-}" ]; then
+  [ -n "${netlist[sd_tune]:-}" ] && [ -n "${netlist[sd_tune_lane1]:-}" ] || {
+    echo "run_top.sh: sd_tune needs the netlists of both lanes"
+    exit 1
+  }
+  python3 dv/gate/tune_lanes.py "${netlist[sd_tune]}" "${netlist[sd_tune_lane1]}" "$build/sd_tune_lanes.v"
+  unset 'netlist[sd_tune]' 'netlist[sd_tune_lane1]'
+  echo "$build/sd_tune_lanes.v" >>"$files"
+fi
 for unit in "${!netlist[@]}"; do
   echo "${netlist[$unit]}" >>"$files"
 done
-echo "$cells" >>"$files"
+printf '%s\n' "${models[@]}" >>"$files"
 grep -v '^-f rtl/sd_bdm.f' dv/top/files.f >>"$files"
 
-verilator --binary --timing --assert -O2 -j 4 --x-assign unique --x-initial unique \
+# Wall time and peak memory of the build and of the run go to *.time
+/usr/bin/time -f "%e s, %M KB" -o "$build/build.time" \
+  verilator --binary --timing --assert -O2 -j 4 --x-assign unique --x-initial unique -DFUNCTIONAL \
   -Wno-fatal -Wno-lint -Wno-style --top-module tb -Mdir "$build/obj" -o Vtb \
   -f "$files" >"$build/build.log" 2>&1 || {
   echo "run_top.sh: build failed, see $build/build.log"
   exit 1
 }
 mkdir -p "$build/out"
-(cd "$build/out" && timeout 3600 "$build/obj/Vtb" +verilator+rand+reset+2 +verilator+seed+7 "+test=$test") \
-  >"$build/$test.log" 2>&1 || true
+(cd "$build/out" && /usr/bin/time -f "%e s, %M KB" -o "$build/$test.time" timeout "${GATE_TIMEOUT:-14400}" \
+  "$build/obj/Vtb" +verilator+rand+reset+2 +verilator+seed+7 "+test=$test") >"$build/$test.log" 2>&1 || true
 if grep -q "^TEST PASSED" "$build/$test.log"; then
-  echo "run_top.sh: $test passed with netlists of ${!netlist[*]}"
+  echo "run_top.sh: $test passed with netlists of $names (build $(cat "$build/build.time"), run $(cat "$build/$test.time"))"
 else
   echo "run_top.sh: $test failed, see $build/$test.log"
   exit 1

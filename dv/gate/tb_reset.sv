@@ -80,17 +80,17 @@ module tb_reset;
   );
 
   // CONTROL OUTPUTS
-  // Data outputs (awaddr, wdata and the like) may stay unknown while their
-  // valid is low, so they are only listed.
-  wire [31+1+1+1+1+1+1+16+1:0] control = {
-    prdata, pready, pslverr, awvalid, wvalid, wlast, bready, carrier_active, irq
-  };
-  wire [4+32+8+3+2+4+3+64+8-1:0] data = {awid, awaddr, awlen, awsize, awburst, awcache, awprot, wdata, wstrb};
+  // The AXI payloads (awaddr, wdata, wlast and the like) may stay unknown
+  // while their valid is low, as AXI allows, so they are checked only while
+  // it is high.
+  wire [32+5+16+1-1:0] control = {prdata, pready, pslverr, awvalid, wvalid, bready, carrier_active, irq};
+  wire [4+32+8+3+2+4+3-1:0] aw_payload = {awid, awaddr, awlen, awsize, awburst, awcache, awprot};
+  wire [64+8+1-1:0] w_payload = {wdata, wstrb, wlast};
 
   int errors = 0;
 
   task automatic check_known(input string phase);
-    if ($isunknown(control)) begin
+    if ($isunknown(control) || awvalid && $isunknown(aw_payload) || wvalid && $isunknown(w_payload)) begin
       errors++;
       $display("ERROR %s at %0t: prdata=%h pready=%b pslverr=%b awvalid=%b wvalid=%b wlast=%b bready=%b carrier_active=%b irq=%b",
                phase, $time, prdata, pready, pslverr, awvalid, wvalid, wlast, bready, carrier_active, irq);
@@ -146,7 +146,8 @@ module tb_reset;
       check_known("after reads");
     end
 
-    if ($isunknown(data)) $display("note: data outputs unknown with valid low: awaddr=%h wdata=%h", awaddr, wdata);
+    if ($isunknown({aw_payload, w_payload}))
+      $display("note: AXI payload unknown with valid low: awaddr=%h wdata=%h wlast=%b", awaddr, wdata, wlast);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d checks saw unknown control outputs", errors);
     $finish;

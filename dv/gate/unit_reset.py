@@ -4,7 +4,8 @@
 # Control bits are read from the unit's RTL ports: every one-bit output, the
 # valid bit of every struct whose first field is valid (one per element of a
 # packed array), and every other logic vector except the AXI address and
-# write channel payloads, which may stay unknown while their valid is low.
+# write channel payloads. Those may stay unknown while their valid is low, as
+# AXI allows, and are checked only while it is high. WLAST counts as payload.
 import glob
 import re
 import sys
@@ -30,7 +31,18 @@ def ports(netlist, top):
     return found
 
 
-AXI_PAYLOAD = {"o_awid", "o_awaddr", "o_awlen", "o_awsize", "o_awburst", "o_awcache", "o_awprot", "o_wdata", "o_wstrb"}
+AXI_PAYLOAD = {
+    "o_awid": "o_awvalid",
+    "o_awaddr": "o_awvalid",
+    "o_awlen": "o_awvalid",
+    "o_awsize": "o_awvalid",
+    "o_awburst": "o_awvalid",
+    "o_awcache": "o_awvalid",
+    "o_awprot": "o_awvalid",
+    "o_wdata": "o_wvalid",
+    "o_wstrb": "o_wvalid",
+    "o_wlast": "o_wvalid",
+}
 
 
 def package_facts(root):
@@ -70,7 +82,11 @@ def control_bits(root, top, port_list):
             checks.append((name, [k * element + element - 1 for k in range(count)]))
         elif kind == "logic" and name not in AXI_PAYLOAD:
             checks.append((name, None))
-    return checks
+    payloads = [(name, AXI_PAYLOAD[name]) for name in widths if name in AXI_PAYLOAD]
+    for name, valid in payloads:
+        if valid not in widths:
+            sys.exit(f"unit_reset.py: {name} has no {valid}")
+    return checks, payloads
 
 
 def main():
@@ -78,7 +94,7 @@ def main():
         sys.exit("usage: unit_reset.py ROOT NETLIST TOP OUT.sv")
     root, netlist, top, out_path = sys.argv[1:]
     port_list = ports(netlist, top)
-    checks = control_bits(root, top, port_list)
+    checks, payloads = control_bits(root, top, port_list)
     lines = ["`timescale 1ns / 1ps", "", "module tb_unit_reset;", "  logic i_clk = 1'b0;",
              "  always #7.8125 i_clk = !i_clk;", "  logic i_rst_n = 1'b0;"]
     outputs = []
@@ -101,6 +117,11 @@ def main():
         lines.append(f"    if ((^{terms}) === 1'bx) begin")
         lines.append(f"      bad++;")
         lines.append(f"      $display(\"X %s at %0t: {name} = %b\", phase, $time, {terms});")
+        lines.append("    end")
+    for name, valid in payloads:
+        lines.append(f"    if ({valid} === 1'b1 && (^{name}) === 1'bx) begin")
+        lines.append(f"      bad++;")
+        lines.append(f"      $display(\"X %s at %0t: {name} = %b with {valid} high\", phase, $time, {name});")
         lines.append("    end")
     for name in outputs:
         if name not in {check[0] for check in checks} or any(check[0] == name and check[1] for check in checks):
