@@ -161,7 +161,7 @@ pnr: synth-tools
 # gate-chip runs the reset check on the whole netlist with the cell models
 # inlined as primitives, because Icarus needs about 10 KB per cell instance.
 GATE_BUILD ?= $(BUILD)/gate
-GATE_X_UNITS ?= $(SYNTH_UNITS)
+GATE_X_UNITS ?= $(SYNTH_UNITS) sd_tune_lane1
 GATE_UNITS ?= $(SYNTH_UNITS)
 GATE_TEST ?= smoke
 GATE_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
@@ -182,22 +182,30 @@ gate-tools: synth-tools
 
 gate: gate-reset gate-top
 
-# Reset from X, unit by unit
+# Reset from X, unit by unit. GATE_INLINE=1 runs the netlists with the cells
+# inlined as for gate-chip, as a cross-check of the inlining.
+GATE_RESET = $(GATE_BUILD)/reset$(if $(GATE_INLINE),_inline)
+
 gate-reset: gate-tools
 	@for unit in $(GATE_X_UNITS); do test -f $(SYNTH_BUILD)/units/$$unit/buffered.v \
 	  || { echo "gate: no netlist of $$unit, run make synth first"; exit 1; }; done
-	mkdir -p $(GATE_BUILD)/reset
+	mkdir -p $(GATE_RESET)
 	@status=0; for unit in $(GATE_X_UNITS); do \
-	  python3 dv/gate/unit_reset.py . $(SYNTH_BUILD)/units/$$unit/buffered.v $$unit $(GATE_BUILD)/reset/tb_$$unit.sv \
-	  && /usr/bin/time -f "%e s, %M KB" -o $(GATE_BUILD)/reset/$$unit.build.time \
-	    nice iverilog -g2012 -gno-specify -DFUNCTIONAL -o $(GATE_BUILD)/reset/$$unit.vvp -s tb_unit_reset \
-	    $(GATE_BUILD)/reset/tb_$$unit.sv $(SYNTH_BUILD)/units/$$unit/buffered.v $(GATE_MODELS) \
-	    > $(GATE_BUILD)/reset/$$unit.build.log 2>&1 \
-	  && /usr/bin/time -f "%e s, %M KB" -o $(GATE_BUILD)/reset/$$unit.time \
-	    nice vvp -n $(GATE_BUILD)/reset/$$unit.vvp > $(GATE_BUILD)/reset/$$unit.log 2>&1 \
-	  && grep -q '^TEST PASSED' $(GATE_BUILD)/reset/$$unit.log \
+	  netlist=$(SYNTH_BUILD)/units/$$unit/buffered.v; models="$(GATE_MODELS)"; \
+	  if [ -n "$(GATE_INLINE)" ]; then \
+	    python3 dv/gate/inline_cells.py $(GATE_CELLS)/sg13g2_stdcell.v $$netlist $(GATE_RESET)/$$unit.v > /dev/null \
+	      || { status=1; continue; }; \
+	    netlist=$(GATE_RESET)/$$unit.v; models="$(GATE_CELLS)/sg13g2_udp.v $(GATE_SRAM_MODELS)"; \
+	  fi; \
+	  python3 dv/gate/unit_reset.py . $$netlist $${unit%_lane1} $(GATE_RESET)/tb_$$unit.sv \
+	  && /usr/bin/time -f "%e s, %M KB" -o $(GATE_RESET)/$$unit.build.time \
+	    nice iverilog -g2012 -gno-specify -DFUNCTIONAL -o $(GATE_RESET)/$$unit.vvp -s tb_unit_reset \
+	    $(GATE_RESET)/tb_$$unit.sv $$netlist $$models > $(GATE_RESET)/$$unit.build.log 2>&1 \
+	  && /usr/bin/time -f "%e s, %M KB" -o $(GATE_RESET)/$$unit.time \
+	    nice vvp -n $(GATE_RESET)/$$unit.vvp > $(GATE_RESET)/$$unit.log 2>&1 \
+	  && grep -q '^TEST PASSED' $(GATE_RESET)/$$unit.log \
 	  && echo "gate: $$unit leaves reset with known control outputs" \
-	  || { echo "gate: reset from X failed for $$unit, see $(GATE_BUILD)/reset/$$unit.log"; status=1; }; \
+	  || { echo "gate: reset from X failed for $$unit, see $(GATE_RESET)/$$unit.log"; status=1; }; \
 	done; exit $$status
 
 # One top-level test with the units of GATE_UNITS from their netlists
