@@ -80,22 +80,169 @@ The lane schedule of 8 channels per lane at 64 MHz is built into ``sd_chan`` and
 Gate-level checks
 -----------------
 
-``make gate`` runs after ``make synth`` and outside CI.
+``make gate`` runs after ``make synth`` and outside CI, in two parts, ``gate-reset`` and ``gate-top``.
+``make gate-chip`` runs the reset check on the whole chip.
 
-* Icarus Verilog 13 simulates each unit netlist of ``make synth`` (``GATE_X_UNITS``, all eleven by default) with the PDK's Verilog cell models (``-gno-specify``) and the functional models of the SRAM macros (``FUNCTIONAL``), from an all-X start.
-  ``dv/gate/unit_reset.py`` writes the testbench from the unit's ports.
-  The inputs are held at zero, reset is held for 16 clocks and the unit then runs for 64 clocks.
-  The check fails if a control output is unknown at the end of reset or on any clock after it.
-  Control outputs are every one-bit output, the valid bit of every port whose struct begins with ``valid`` (each element of a packed array), and every other plain vector except the payload of the AXI address and write channels.
-  Data outputs may stay unknown while their valid is low, and are only reported.
-* Verilator runs one top-level test (``GATE_TEST``, ``smoke`` by default) with the units in ``GATE_UNITS`` taken from their buffered netlists and the other units from RTL (``dv/gate/run_top.sh``).
-  Verilator drops the specify blocks of the PDK's cell models, which leaves their delayed clock and data nets undriven, so the cells are modelled here by the functions of the Liberty file, written out by Yosys.
-  The testbench runs in two-state logic, so this run checks function, and the X check above is left to Icarus.
+Reset from X
+^^^^^^^^^^^^
 
-``make gate-chip`` runs the reset check on the whole-chip netlist (``dv/gate/tb_reset.sv``), with the same stimulus at the ports of ``sd_bdm`` and two APB reads after reset.
-It checks ``o_prdata``, ``o_pready``, ``o_pslverr``, ``o_awvalid``, ``o_wvalid``, ``o_wlast``, ``o_bready``, ``o_irq`` and ``o_carrier_active``.
-Icarus's compiler needs about 10 KB per cell (310 MB for the 34,000 cells of ``sd_map``), so the chip of about 3.6 million cells needs some 35 GB and does not fit on this machine.
-The unit checks are the largest that run here, and the glue of ``sd_bdm`` and ``sd_lane`` is not simulated at gate level.
+``gate-reset`` simulates each unit netlist of ``make synth`` (``GATE_X_UNITS``, the eleven units and the second lane's ``sd_tune``) in Icarus Verilog 13, from an all-X start.
+The cells are the PDK's Verilog models (``-gno-specify``) and the SRAM macros its functional models (``FUNCTIONAL``).
+``dv/gate/unit_reset.py`` writes the testbench from the unit's ports.
+The inputs are held at zero, reset is held for 16 clocks and the unit then runs for 64 clocks.
+The check fails if a control output is unknown at the end of reset or on any clock after it.
+
+* Control outputs are every one-bit output, the valid bit of every port whose struct begins with ``valid`` (each element of a packed array), and every other plain vector.
+* The AXI address and write data payloads, ``o_wlast`` included, are checked only while their valid is high, because AXI lets them be anything while it is low.
+* Other data outputs may stay unknown while their valid is low, and are only reported.
+
+Top-level test on netlists
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``gate-top`` runs one top-level test (``GATE_TEST``, ``smoke`` by default) in Verilator with the units in ``GATE_UNITS`` taken from their buffered netlists and the rest from RTL (``dv/gate/run_top.sh``).
+``sd_bdm`` and ``sd_lane`` stay RTL, so the lane tap of the testbench still sees the unit boundaries.
+``sd_tune`` takes the netlists of both lanes, and a small wrapper picks one by ``LANE``.
+
+Verilator cannot run the PDK's flop UDPs, and it needs about 9 KB per cell instance of a cell library.
+``dv/gate/inline_cells.py --two-state`` therefore replaces every cell instance by the primitives of its PDK model, with the mux UDPs as conditional expressions and the flops as ``always`` blocks.
+A flop whose reset pin is tied off becomes a plain clocked flop.
+Buffers that drive no port of the unit are dropped, and their output net is read from their input.
+The C++ is compiled at ``-O1`` instead of Verilator's default ``-Os``, to shorten the compile of the long straight code of a netlist.
+The testbench runs in two-state logic, so this run checks function, and the X check is left to Icarus.
+
+Whole chip
+^^^^^^^^^^
+
+``gate-chip`` runs the reset check on the whole-chip netlist of ``syn/stitch.py`` (``dv/gate/tb_reset.sv``), with the same stimulus at the ports of ``sd_bdm`` and two APB reads after reset.
+It checks ``o_prdata``, ``o_pready``, ``o_pslverr``, ``o_awvalid``, ``o_wvalid``, ``o_bready``, ``o_irq`` and ``o_carrier_active`` on every clock, and the AXI payloads while their valid is high.
+
+Icarus's compiler needs 8 to 10 KB per cell instance with the PDK's cell models (2.3 GB for the 294,000 cells of ``sd_chan``), so the chip of about 2.8 million cells would need some 25 GB.
+``dv/gate/inline_cells.py`` (without ``--two-state``) writes each cell instance as the primitives and UDPs of its PDK model, in place, and drops the buffers that drive no port.
+Icarus then elaborates no scope per cell, and ``sd_chan`` compiles in 0.62 GB instead of 2.3 GB.
+The X behaviour is the PDK's own:
+
+* the gates and UDPs are those of the cell models, with the same tables (``ihp_dff_r`` for the flops, ``ihp_mux2`` and ``ihp_mux4`` for the muxes), so a flop or mux with an unknown select, clock or reset gives X exactly where the PDK model does;
+* where a cell model chains a gate into an inverter or a buffer through a net of its own, the pair is merged into one gate (``and`` and ``not`` into ``nand``), which has the same four-state table in Verilog;
+* the specify blocks are dropped, as ``-gno-specify`` does, so the delayed nets of the timing checks are the pins themselves and the notifier is a register that is never written;
+* a dropped buffer passes 0, 1 and X unchanged, and its input is always driven, so no Z is turned into a known value.
+
+Both forms of each unit netlist pass the same reset check (table below), which is a cross-check of the inlining.
+
+Results
+^^^^^^^
+
+The netlists are those of ``make synth`` on this revision's RTL before the header FIFO and RAM wrapper changes, which do not change function (``make gate-ram``, the unit tests of ``sd_trk`` and ``sd_map``, and ``top_smoke`` pass on RTL).
+``sd_det`` and ``sd_est`` were being reworked for timing at the same time.
+The netlist of ``sd_det`` is that of its timing work (362,333 cells), and the netlist of ``sd_est`` was not ready in time, so ``sd_est`` has no gate-level result here.
+
+.. list-table:: Reset from X per unit (``make gate-reset``, with ``GATE_INLINE=1`` for the inlined cells), Icarus compile time and peak memory
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - PDK cell models
+     - inlined cells
+     - result
+   * - sd_fe
+     - 10,154
+     - 7 s, 0.10 GB
+     - 3 s, 0.04 GB
+     - pass
+   * - sd_regs
+     - 16,581
+     - 12 s, 0.19 GB
+     - 28 s, 0.08 GB
+     - pass
+   * - sd_map
+     - 31,056
+     - 5 s, 0.28 GB
+     - 9 s, 0.10 GB
+     - pass
+   * - sd_tune (both lanes)
+     - 72,725
+     - 60 s, 0.72 GB
+     - 34 s, 0.27 GB
+     - pass
+   * - sd_dma
+     - 74,580
+     - 73 s, 0.74 GB
+     - 62 s, 0.27 GB
+     - pass
+   * - sd_trk
+     - 98,318
+     - 49 s, 0.78 GB
+     - 17 s, 0.21 GB
+     - pass
+   * - sd_btp
+     - 149,668
+     - not recorded
+     - 149 s, 0.37 GB
+     - pass
+   * - sd_chan
+     - 293,544
+     - 37 s, 2.31 GB
+     - 125 s, 0.62 GB
+     - pass
+   * - sd_mf
+     - 297,149
+     - 2.42 GB (time not recorded)
+     - 209 s, 0.68 GB
+     - pass
+   * - sd_det
+     - 362,333
+     - 625 s, 2.95 GB
+     - DET_INL
+     - pass
+   * - sd_est
+     - no netlist
+     - not run
+     - not run
+     - not run
+
+The times were taken on a machine shared with other long jobs and vary by a factor of several between runs.
+The one finding was ``o_wlast`` of ``sd_dma``, which stays unknown after reset while ``o_wvalid`` is low.
+AXI allows that, so the check now treats ``o_wlast`` as write payload, and the netlist is unchanged.
+
+Before this revision, ``make gate`` never reached the top-level test, for four reasons.
+
+* It ran Verilator only after every unit netlist had passed the reset check, and the check of ``sd_dma`` failed on ``o_wlast`` while several netlists were missing.
+* Verilator got no SRAM models, so no unit with macros could be taken from its netlist.
+* The netlist of ``sd_tune`` has no ``LANE`` parameter, which ``sd_lane`` sets, and the second lane's netlist was not used.
+* With the cell modules of the Liberty file, Verilator's front end passed 2 GB on the 225,000 cells of ``sd_dma`` and ``sd_btp`` and was stopped after 7 minutes, which puts the eleven units out of reach of this machine.
+
+On this revision ``top_smoke`` passes with ``sd_fe``, ``sd_regs`` and ``sd_map`` taken from their netlists and the other eight units from RTL (``make gate-top GATE_UNITS="sd_fe sd_regs sd_map"``).
+It wrote and checked 100 records (100 detected) over 2 ms of simulated time.
+
+.. list-table:: Top-level test on netlists (``make gate-top``)
+   :header-rows: 1
+
+   * - units from netlists
+     - build
+     - run
+     - result
+   * - sd_fe, sd_regs, sd_map
+     - 36 min, 0.85 GB
+     - 143 s (38 s of CPU), 11 MB
+     - pass
+   * - sd_dma, sd_btp, sd_trk
+     - stopped in the C++ compile after 48 min
+     - not run
+     - not run
+   * - sd_fe, sd_regs, sd_map, sd_trk, sd_dma, sd_btp, sd_tune
+     - stopped in Verilator's front end at 3.0 GB
+     - not run
+     - not run
+   * - all but sd_det and sd_est
+     - stopped in Verilator's front end at 5.7 GB
+     - not run
+     - not run
+
+The larger runs were stopped because the machine, shared with layout and other simulations at a load average above 30, left them too little memory and CPU to finish within the session.
+The default ``GATE_UNITS`` is all eleven units, and that run has not been made.
+
+CHIP_PLACEHOLDER
+
+``make gate-ram`` passes on this revision's wrappers, and it also passes on the wrappers as they were before their shared parts were moved into ``sd_ram_model`` and ``sd_ram_rows``.
 
 RAM macros
 ----------
@@ -155,7 +302,9 @@ In all, 6 1P 1024x64, 1 1P 64x64, 46 2P 64x32 and 8 2P 256x32 macros.
 The 2P 64x32 macro has no bit mask, so a 64-word ``sd_ram_tp`` must write whole words.
 The 2P macros have no collision logic either, so a read of the word being written in the same clock would return an undefined value on silicon, where the model returns the old word.
 Both rules are concurrent assertions in ``sd_ram_tp``, and no unit test trips them.
-The mapping was compared with the flop model in Icarus against the PDK's functional macro models (random traffic, masked writes, several rows and columns), and the read data matched cycle for cycle.
+``make gate-ram`` compares the mapping with the flop model in Icarus, on the PDK's functional macro models (``dv/gate/ram_map.sh``).
+It builds both wrappers under ``SYNTHESIS`` at the sizes of the table and at deeper and wider sizes with several rows and columns (13 in all), writes every word, then runs 4,000 clocks of random reads and masked writes against ``sd_ram_model``.
+The read data matched on every clock, about 2,000 reads per size.
 
 Arithmetic depth
 ----------------

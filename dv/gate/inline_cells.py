@@ -93,6 +93,15 @@ def buffer_aliases(module, cells, instance):
     # x, and their inputs are never left floating, so no value changes.
     ports = {name for decl in re.findall(r"^\s*output\s+(?:\[[^\]]*\]\s*)?([^;]*);", module, re.M)
              for name in re.split(r"\s*,\s*", decl.strip())}
+    # Nets that anything but a standard cell reads (macros, submodules,
+    # assignments) keep their buffer.
+    rest = instance.sub("", module)
+    rest = re.sub(r"^\s*(?:input|output|inout|wire|reg)\b[^;]*;", "", rest, flags=re.M)
+    rest = re.sub(r"^module\b[^;]*;", "", rest, flags=re.M)
+    read = set()
+    for token in re.findall(r"\\\S+(?:\s\[\d+\])?|[A-Za-z_][\w$]*(?:\[\d+\])?", rest):
+        read.add(token.strip())
+        read.add(token.split("[")[0].strip() if not token.startswith("\\") else token.split()[0])
     alias = {}
     for match in instance.finditer(module):
         model = cells.get(match.group(1))
@@ -102,8 +111,8 @@ def buffer_aliases(module, cells, instance):
         out, source = pins.get(model[3][0][1][0]), pins.get(model[3][0][1][1])
         if not out or not source:
             continue
-        base = out.strip().split("[")[0].strip()
-        if base.lstrip("\\") in ports or base in ports:
+        base = out.strip().split()[0] if out.startswith("\\") else out.strip().split("[")[0]
+        if base.lstrip("\\") in ports or base in ports or out.strip() in read or base in read:
             continue
         alias[out.strip()] = source
     for net in list(alias):

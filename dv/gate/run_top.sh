@@ -64,8 +64,8 @@ printf '%s\n' "${models[@]}" >>"$files"
 grep -v '^-f rtl/sd_bdm.f' dv/top/files.f >>"$files"
 
 # Wall time and peak memory of the build and of the run go to *.time. The
-# C++ of a netlist is long straight code that gcc takes hours over at -Os,
-# so it is compiled at -O1.
+# C++ of a netlist is long straight code, so it is compiled at -O1 rather
+# than -Os to shorten the build.
 /usr/bin/time -f "%e s, %M KB" -o "$build/build.time" \
   verilator --binary --timing --assert -O2 -j 4 --x-assign unique --x-initial unique -DFUNCTIONAL \
   -MAKEFLAGS "OPT_FAST=-O1" \
