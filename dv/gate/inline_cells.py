@@ -96,7 +96,7 @@ def buffer_aliases(module, cells, instance):
     # Nets that anything but a standard cell reads (macros, submodules,
     # assignments) keep their buffer.
     rest = instance.sub("", module)
-    rest = re.sub(r"^\s*(?:input|output|inout|wire|reg)\b[^;]*;", "", rest, flags=re.M)
+    rest = re.sub(r"^[ \t]*(?:input|output|inout|wire|reg)\b[^;]*;", "", rest, flags=re.M)
     rest = re.sub(r"^module\b[^;]*;", "", rest, flags=re.M)
     read = set()
     for token in re.findall(r"\\\S+(?:\s\[\d+\])?|[A-Za-z_][\w$]*(?:\[\d+\])?", rest):
