@@ -828,8 +828,15 @@ class feature_tests extends lane_tests;
     end
   endtask
 
+  `include "sd_top_port_tests.svh"
+
   virtual task automatic run();
+    require_plan_covers(name);
     case (name)
+      "apb_access": apb_access();
+      "ring_race": ring_race();
+      "reset_access": reset_access();
+      "reg_rules": reg_rules();
       "rates": rates();
       "early_open": early_open();
       "drop_run": drop_run();
