@@ -424,7 +424,10 @@ The scoreboard counts cover points and prints them as ``COVER name count``:
 * detected bursts back to back, after a plan switch, and straddling a superframe boundary;
 * LLR ring wrap and record ring wrap;
 * detected bursts per rate, beside a strong neighbour, at S = 0 with A = 16, opening in the previous superframe, opening under the new bank in the last superframe of the old one, and running across a plan switch;
-* a phase walk of more than pi/M in total, a drop run that takes tickets of both banks, drop runs on three or more carriers, late corrections, same-clock REC_RD and LLR_RD writes, strobed APB writes and accesses in the first clock after each kind of reset.
+* a phase walk of more than pi/M in total, a drop run that takes tickets of both banks, drop runs on three or more carriers, late corrections, same-clock REC_RD and LLR_RD writes, strobed APB writes and accesses in the first clock after each kind of reset;
+* a full record ring, LLR-space drops on a full ring and on a ring that the burst never fits, and the switch and strobe rules of ``interface.rst`` (Run, superframes and plan switch).
+
+The tests name their own points from ``dv/top/sd_top_port_tests.svh`` (``require_plan_covers``), so every point below is required by the tests that exist for it.
 
 A test can require cover points, and it fails when one of them is not reached.
 The corner cases of the requirements require theirs:
@@ -451,6 +454,19 @@ The corner cases of the requirements require theirs:
      - ``top_plan_switch``, ``top_switch_mid``
      - ``detected_across_plan_switch``
 
+Cover-point audit
+-----------------
+
+We ran every top-level test except the target runs (``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_detect``, ``top_detect_d4``, ``top_phase``, ``top_trk_phase``, ``top_gardner_level``) on the default plusargs and seed, one test at a time (``bash dv/bin/run_tests build dv/tests.d 1 <test>``), and read the ``COVER`` lines.
+The table gives the tests that require each point and the counts they reached.
+Points that other tests reach by chance are only counted, as they are not required there.
+``top_reg_rules`` fails on an sd_regs without the rules of Run, superframes and plan switch, so its counts come from a run against an sd_regs that has them.
+``top_reset_access`` stops at an assertion after a one-clock reset on this revision, so its counts come from a run with ``+reset_cycles=2``.
+
+AUDIT_TABLE
+
+Two points are not reached at the top, for the reasons given below: ``status_2_reason_6`` (ring overflow in sd_est) and ``late_correction``.
+
 Not covered at the top level
 ----------------------------
 
@@ -458,6 +474,7 @@ Not covered at the top level
   Within the specification's limits a carrier's readout runs at least one symbol per 14 clocks against at most one per 20 arriving, and the estimator delays a payload's readout by far less than the ring's 256 symbols, so no valid plan overruns the ring.
   The case is left to ``est_overflow``.
 * Late timing corrections are aimed at by ``top_late_corr`` and counted by every feature test, but which correction comes late depends on the estimator's pace, which the specification bounds only on average.
+  No test reached one in the audit above, and ``top_late_corr``, which requires the point, is a known issue for that reason.
 * The record sequencer's rule that busy covers every ticket accepted before the current clock (C6) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.

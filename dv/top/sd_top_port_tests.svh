@@ -4,16 +4,26 @@
   // Points that a test exists for and reaches on its default plusargs
   function void require_plan_covers(string test);
     case (test)
-      "smoke": require('{"status_0_reason_0", "detected_back_to_back", "detected_nco_offset",
-                         "detected_beside_strong_neighbour", "detected_rate_1000ksym"});
+      "smoke":
+      require('{"status_0_reason_0", "detected_back_to_back", "detected_nco_offset",
+                "detected_beside_strong_neighbour", "detected_rate_1000ksym", "detected_rolloff_1",
+                "detected_mod_1"});
       "miss": require('{"status_1_reason_0", "status_2_reason_1", "status_2_reason_2"});
-      "axi_drop": require('{"status_2_reason_4", "status_2_reason_5", "status_2_reason_7"});
+      "axi_drop":
+      require('{"status_2_reason_4", "status_2_reason_5", "status_2_reason_7", "llr_ring_wrap"});
+      "axi_stall_all": require('{"status_2_reason_5"});
       "plan_switch": require('{"status_2_reason_1", "detected_straddles_superframe"});
       "b2b": require('{"detected_aperture_16", "detected_rate_3200ksym", "detected_rate_2000ksym"});
-      "edge": require('{"detected_decim_0", "detected_decim_1", "detected_decim_2",
-                        "detected_decim_4"});
+      "edge":
+      require('{"detected_decim_0", "detected_decim_1", "detected_decim_2", "detected_decim_4"});
       "walk": require('{"detected_phase_walk", "detected_mod_1"});
       "drop_run": require('{"record_ring_wrap"});
+      "power": require('{"detected_aperture_0", "detected_aperture_16", "detected_rate_3200ksym"});
+      "carrier0":
+      require('{"detected_mod_0", "detected_mod_1", "detected_mod_2", "detected_rate_200ksym",
+                "detected_rate_3200ksym", "detected_beside_strong_neighbour"});
+      "opening": require('{"detected_aperture_edge", "detected_back_to_back", "detected_aperture_16"});
+      "seam_8psk": require('{"detected_mod_2", "detected_uw_32"});
       "random": require('{"status_0_reason_0"});
       default: ;
     endcase
@@ -1078,6 +1088,7 @@
     longint t;
     longint t_start[4];
     int unsigned v;
+    int first = env.mon.items.size();
     env.program_common();
     env.apb.wr(REG_SF_DELAY, delay);
     env.apb.wr(REG_CTRL, 32'h2);
@@ -1125,7 +1136,7 @@
       strobe_pulse();
     end
     env.wait_idle();
-    check_epoch(0);
+    check_epoch(first);
     check_reg(REG_CNT_PLAN_ERROR, env.pred.plan_errors, "CNT_PLAN_ERROR after strobes with RUN clear");
     env.sb.hit("strobes_with_run_clear");
   endtask
