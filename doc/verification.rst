@@ -460,10 +460,259 @@ Cover-point audit
 We ran every top-level test except the target runs (``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_detect``, ``top_detect_d4``, ``top_phase``, ``top_trk_phase``, ``top_gardner_level``) on the default plusargs and seed, one test at a time (``bash dv/bin/run_tests build dv/tests.d 1 <test>``), and read the ``COVER`` lines.
 The table gives the tests that require each point and the counts they reached.
 Points that other tests reach by chance are only counted, as they are not required there.
+A point that a test checks once, such as a strobe sweep or an access after a reset, counts 1.
 ``top_reg_rules`` fails on an sd_regs without the rules of Run, superframes and plan switch, so its counts come from a run against an sd_regs that has them.
 ``top_reset_access`` stops at an assertion after a one-clock reset on this revision, so its counts come from a run with ``+reset_cycles=2``.
 
-AUDIT_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - required by
+     - reached at the top (count)
+   * - ``status_0_reason_0``
+     - ``top_random_1`` to ``top_random_8``, ``top_smoke``
+     - ``top_random_1`` to ``top_random_8`` 603 together, ``top_smoke`` 100, 24 other tests
+   * - ``status_1_reason_0``
+     - ``top_miss``
+     - ``top_miss`` 24, 10 other tests
+   * - ``status_2_reason_1``
+     - ``top_miss``, ``top_plan_switch``
+     - ``top_miss`` 10, ``top_plan_switch`` 1, 6 other tests
+   * - ``status_2_reason_2``
+     - ``top_miss``
+     - ``top_miss`` 2, 8 other tests
+   * - ``status_2_reason_3``
+     - ``top_drop_run``
+     - ``top_drop_run`` 188, 1 other test
+   * - ``status_2_reason_4``
+     - ``top_axi_drop``, ``top_ring_race``
+     - ``top_axi_drop`` 2, ``top_ring_race`` 21
+   * - ``status_2_reason_5``
+     - ``top_axi_drop``, ``top_axi_stall_all``
+     - ``top_axi_drop`` 1, ``top_axi_stall_all`` 10
+   * - ``status_2_reason_6``
+     - none
+     - not reached
+   * - ``status_2_reason_7``
+     - ``top_axi_drop``
+     - ``top_axi_drop`` 1
+   * - ``drop_run_record``
+     - ``top_drop_run``
+     - ``top_drop_run`` 188, 1 other test
+   * - ``detected_mod_0``
+     - ``top_carrier0``, ``top_rates``
+     - ``top_carrier0`` 24, ``top_rates`` 26, 27 other tests
+   * - ``detected_mod_1``
+     - ``top_carrier0``, ``top_rates``, ``top_smoke``, ``top_walk``
+     - ``top_carrier0`` 25, ``top_rates`` 30, ``top_smoke`` 100, ``top_walk`` 34, 27 other tests
+   * - ``detected_mod_2``
+     - ``top_carrier0``, ``top_rates``, ``top_seam_8psk``
+     - ``top_carrier0`` 27, ``top_rates`` 30, ``top_seam_8psk`` 32, 28 other tests
+   * - ``detected_decim_0``
+     - ``top_edge``, ``top_rates``
+     - ``top_edge`` 20, ``top_rates`` 24, 28 other tests
+   * - ``detected_decim_1``
+     - ``top_edge``, ``top_rates``
+     - ``top_edge`` 28, ``top_rates`` 32, 19 other tests
+   * - ``detected_decim_2``
+     - ``top_edge``, ``top_rates``
+     - ``top_edge`` 6, ``top_rates`` 22, 9 other tests
+   * - ``detected_decim_3``
+     - ``top_rates``
+     - ``top_rates`` 4, 10 other tests
+   * - ``detected_decim_4``
+     - ``top_edge``, ``top_rates``
+     - ``top_edge`` 10, ``top_rates`` 4, 10 other tests
+   * - ``detected_rolloff_0``
+     - ``top_rates``
+     - ``top_rates`` 46, 30 other tests
+   * - ``detected_rolloff_1``
+     - ``top_rates``, ``top_smoke``
+     - ``top_rates`` 24, ``top_smoke`` 100, 23 other tests
+   * - ``detected_rolloff_2``
+     - ``top_rates``
+     - ``top_rates`` 16, 20 other tests
+   * - ``detected_uw_32``
+     - ``top_late_corr``, ``top_rates``, ``top_seam_8psk``
+     - ``top_late_corr`` 16, ``top_rates`` 28, ``top_seam_8psk`` 32, 30 other tests
+   * - ``detected_uw_48``
+     - ``top_rates``
+     - ``top_rates`` 36, 29 other tests
+   * - ``detected_uw_64``
+     - ``top_rates``
+     - ``top_rates`` 22, 30 other tests
+   * - ``detected_llr4``
+     - ``top_rates``
+     - ``top_rates`` 28, 12 other tests
+   * - ``detected_llr6``
+     - ``top_rates``
+     - ``top_rates`` 58, 32 other tests
+   * - ``detected_aperture_0``
+     - ``top_power``
+     - ``top_power`` 24, 22 other tests
+   * - ``detected_aperture_16``
+     - ``top_b2b``, ``top_opening``, ``top_power``
+     - ``top_b2b`` 360, ``top_opening`` 892, ``top_power`` 34, 27 other tests
+   * - ``detected_aperture_edge``
+     - ``top_edge``, ``top_opening``
+     - ``top_edge`` 64, ``top_opening`` 568, 1 other test
+   * - ``detected_phase_walk``
+     - ``top_walk``
+     - ``top_walk`` 34
+   * - ``detected_nco_offset``
+     - ``top_smoke``
+     - ``top_smoke`` 58, 31 other tests
+   * - ``detected_window_fixed``
+     - ``top_walk``
+     - ``top_walk`` 18, 31 other tests
+   * - ``detected_back_to_back``
+     - ``top_b2b``, ``top_opening``, ``top_smoke``
+     - ``top_b2b`` 330, ``top_opening`` 698, ``top_smoke`` 50, 27 other tests
+   * - ``detected_after_plan_switch``
+     - ``top_apb_access``, ``top_early_open``, ``top_ext_strobe``, ``top_plan_switch``, ``top_switch_mid``
+     - ``top_apb_access`` 15, ``top_early_open`` 15, ``top_ext_strobe`` 13, ``top_plan_switch`` 9, ``top_switch_mid`` 15, 7 other tests
+   * - ``detected_straddles_superframe``
+     - ``top_plan_switch``
+     - ``top_plan_switch`` 6, 21 other tests
+   * - ``llr_ring_wrap``
+     - ``top_axi_drop``, ``top_ring_race``
+     - ``top_axi_drop`` 1, ``top_ring_race`` 46
+   * - ``record_ring_wrap``
+     - ``top_drop_run``, ``top_ring_race``
+     - ``top_drop_run`` 78, ``top_ring_race`` 58, 18 other tests
+   * - ``detected_rate_3200ksym``
+     - ``top_b2b``, ``top_carrier0``, ``top_power``, ``top_rates``
+     - ``top_b2b`` 168, ``top_carrier0`` 64, ``top_power`` 28, ``top_rates`` 8, 20 other tests
+   * - ``detected_rate_2500ksym``
+     - ``top_rates``
+     - ``top_rates`` 16, 1 other test
+   * - ``detected_rate_2000ksym``
+     - ``top_b2b``
+     - ``top_b2b`` 192, 16 other tests
+   * - ``detected_rate_1600ksym``
+     - ``top_rates``
+     - ``top_rates`` 16
+   * - ``detected_rate_1000ksym``
+     - ``top_rates``, ``top_smoke``
+     - ``top_rates`` 16, ``top_smoke`` 100, 14 other tests
+   * - ``detected_rate_800ksym``
+     - ``top_rates``
+     - ``top_rates`` 12
+   * - ``detected_rate_500ksym``
+     - ``top_rates``
+     - ``top_rates`` 10, 4 other tests
+   * - ``detected_rate_300ksym``
+     - ``top_rates``
+     - ``top_rates`` 4
+   * - ``detected_rate_200ksym``
+     - ``top_carrier0``, ``top_early_open``, ``top_rates``
+     - ``top_carrier0`` 12, ``top_early_open`` 20, ``top_rates`` 4, 10 other tests
+   * - ``detected_beside_strong_neighbour``
+     - ``top_carrier0``, ``top_rates``, ``top_smoke``
+     - ``top_carrier0`` 19, ``top_rates`` 40, ``top_smoke`` 42, 9 other tests
+   * - ``detected_s0_a16``
+     - ``top_early_open``
+     - ``top_early_open`` 75
+   * - ``detected_opening_prev_superframe``
+     - ``top_early_open``
+     - ``top_early_open`` 75
+   * - ``detected_opening_across_plan_switch``
+     - ``top_early_open``
+     - ``top_early_open`` 15
+   * - ``detected_across_plan_switch``
+     - ``top_plan_switch``, ``top_switch_mid``
+     - ``top_plan_switch`` 2, ``top_switch_mid`` 2, 7 other tests
+   * - ``detected_walk_past_pi_over_m``
+     - ``top_walk``
+     - ``top_walk`` 34
+   * - ``drop_run_across_plan_switch``
+     - ``top_drop_run``
+     - ``top_drop_run`` 8
+   * - ``drop_runs_on_several_carriers``
+     - ``top_drop_run``
+     - ``top_drop_run`` 1
+   * - ``late_correction``
+     - ``top_late_corr``
+     - not reached
+   * - ``rec_rd_write_at_record_response``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``llr_rd_write_at_llr_beat``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``ring_pointer_race_rec_rd``
+     - ``top_ring_race``
+     - ``top_ring_race`` 102
+   * - ``ring_pointer_race_llr_rd``
+     - ``top_ring_race``
+     - ``top_ring_race`` 3
+   * - ``record_ring_full``
+     - ``top_ring_race``
+     - ``top_ring_race`` 1
+   * - ``llr_space_ring_full``
+     - ``top_ring_race``
+     - ``top_ring_race`` 7
+   * - ``llr_space_never_fits``
+     - ``top_ring_race``
+     - ``top_ring_race`` 14
+   * - ``apb_register_strobes``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``apb_window_strobes``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``apb_read_only_strobes``
+     - ``top_apb_access``
+     - ``top_apb_access`` 1
+   * - ``apb_read_write_strobes``
+     - ``top_apb_access``
+     - ``top_apb_access`` 1
+   * - ``apb_plan_window_strobes``
+     - ``top_apb_access``
+     - ``top_apb_access`` 1
+   * - ``apb_plan_strobes_refused_pending``
+     - ``top_apb_access``
+     - ``top_apb_access`` 1
+   * - ``apb_strobed_programming``
+     - ``top_apb_access``
+     - ``top_apb_access`` 1
+   * - ``strobes_w1c_wc``
+     - ``top_reg_rules``
+     - ``top_reg_rules`` 1
+   * - ``reg_widths_and_alignment``
+     - ``top_reg_rules``
+     - ``top_reg_rules`` 1
+   * - ``apb_first_clock_after_power_on``
+     - ``top_reset_access``
+     - ``top_reset_access`` 1
+   * - ``apb_first_clock_after_reset``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``apb_first_clock_after_traffic_reset``
+     - ``top_reset_access``
+     - ``top_reset_access`` 8
+   * - ``apb_first_clock_after_block_reset``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``switch_with_run_clear``
+     - ``top_reg_rules``
+     - ``top_reg_rules`` 1
+   * - ``switch_at_run_clear``
+     - ``top_reg_rules``
+     - ``top_reg_rules`` 1
+   * - ``strobes_with_run_clear``
+     - ``top_reg_rules``
+     - ``top_reg_rules`` 1
+   * - ``ext_strobe_ignored``
+     - ``top_ext_strobe``
+     - ``top_ext_strobe`` 1
+   * - ``ext_plan_errors``
+     - ``top_ext_strobe``
+     - ``top_ext_strobe`` 1
+   * - ``axi_stall_drop_while_others_detect``
+     - ``top_axi_drop``, ``top_axi_stall_all``
+     - ``top_axi_drop`` 2, ``top_axi_stall_all`` 1
 
 Two points are not reached at the top, for the reasons given below: ``status_2_reason_6`` (ring overflow in sd_est) and ``late_correction``.
 

@@ -687,8 +687,8 @@
     check_llr_space(0);
     $display("record slots used at most %0d of %0d; %0d LLR beats checked; moving REC_RD writes meeting record writes %0d, moving LLR_RD writes meeting LLR beats of their carrier %0d",
              rec_slot_max_used, env.rec_ring_size, llr_beats_checked, moving_rec_races, moving_llr_races);
-    if (moving_rec_races > 0) env.sb.hit("ring_pointer_race_rec_rd");
-    if (moving_llr_races > 0) env.sb.hit("ring_pointer_race_llr_rd");
+    repeat (moving_rec_races) env.sb.hit("ring_pointer_race_rec_rd");
+    repeat (moving_llr_races) env.sb.hit("ring_pointer_race_llr_rd");
     if (llr_beats_checked == 0) env.error("no LLR beat checked against the ring pointers");
   endtask
 
