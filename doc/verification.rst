@@ -288,7 +288,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - SF_EXT with SF_DELAY 20,000: superframes of 65,536, 40,000 (next strobe early, entries past its end are plan errors), 95,536 (next strobe late) and 20,000 clocks (a strobe in the start clock of the previous superframe), a strobe before the announced start (ignored, one plan error), a switch requested between a strobe and its bank decision. SF_COUNT and STATUS in each superframe, CNT_PLAN_ERROR exactly
      - R2
    * - ``top_late_corr``
-     - all carriers at 3.2 and 2.5 Msym/s in groups whose UWs end together, the other bursts with 336-symbol payloads that are still read out, and two 3.2 Msym/s carriers per lane with 32-symbol payloads and UWs ending two symbols after the others, so their corrections are served last. Records must be detected with every LLR right, and CNT_LATE_CORR must count at least one discarded correction
+     - every carrier at 3.2 Msym/s (roll-off 0.2, NCO 0) with back-to-back 96-symbol QPSK bursts and the 64-symbol UW, A = 0, in 31 groups whose UWs end together, so that eight detections of lane 0 queue at its estimator and the last correction of each group arrives after its payload has ended (late corrections, below). Every record and LLR sign, and every payload symbol of sd_est (lane tap) against the tapped sd_mf items: the cubic at the header's timing for a burst without a seam and before a seam, the on-time item after it. CNT_LATE_CORR must equal the detected bursts without a seam, LATE_CORRECTION must be set and drive o_irq alone, and both are cleared by their writes
      - R6
    * - ``top_apb``
      - a write in the first clock after a reset with the memory and after a block reset alone, every strobe pattern on eleven registers (fields kept, reserved bits 0), PLAN_SWITCH without the strobe of byte 0, plan words merged by strobes, partial writes to the settings and segment windows ignored, a plan written byte by byte and run, REC_RD and LLR_RD rewritten continuously so that writes meet record responses and LLR beats in the same clock, IRQ_STATUS cleared by the strobed byte only, a counter cleared by a partial write

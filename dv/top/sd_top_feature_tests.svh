@@ -384,62 +384,6 @@ class feature_tests extends lane_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // LATE TIMING CORRECTIONS
-  // ---------------------------------------------------------------------------
-  // Carriers of each lane at 3.2 and 2.5 Msym/s in groups whose UWs end
-  // together, so detections queue at the lane's estimator while the earlier
-  // bursts' long payloads compete for the ring in readout. Two carriers per
-  // lane at 3.2 Msym/s
-  // carry 32-symbol payloads and end their UWs two symbols after the others,
-  // so their corrections come last and may reach sd_mf after the payload.
-  task automatic late_corr();
-    plan_knobs k = new();
-    plan_gen g;
-    plan_bank b = new();
-    int uw32 = -1;
-    int uw64 = -1;
-    for (int u = 0; u < 8; u++) begin
-      if (env.uw[u].length() == 32 && uw32 < 0) uw32 = u;
-      if (env.uw[u].length() == 64 && uw64 < 0) uw64 = u;
-    end
-    k.carriers = '{0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15};
-    k.periods = '{20.0, 25.6};
-    k.alternate = 1'b1;
-    k.rolloff = 0;
-    g = new(k, env.sf_len);
-    g.settings(b);
-    // Groups of UW ends every 14,720 clocks from 4,480 clocks on, whole
-    // symbols at both rates
-    for (int grp = 0; grp < 4; grp++) begin
-      int t_end = 4480 + 14720 * grp;
-      foreach (k.carriers[i]) begin
-        int c = k.carriers[i];
-        real p = b.cfg[c].period();
-        if (c == 0 || c == 4 || c == 10 || c == 14)
-          b.add(mk(c, (t_end + 40) / 20 - 32, 64, grp % 3, uw32, 0));
-        else b.add(mk(c, int'(real'(t_end) / p) - 64, 400, 1, uw64, 0));
-      end
-    end
-    b.build();
-    env.mem.aw_stall = 10;
-    env.mem.w_stall = 10;
-    env.mem.b_stall = 10;
-    require('{"late_correction", "detected_uw_32"});
-    env.reset(8, 1'b1);
-    env.program_common();
-    env.start_plan(b, 1);
-    env.stop_at_frame(1);
-    begin
-      int unsigned v;
-      env.wait_idle();
-      env.apb.rd(REG_IRQ_STATUS, v);
-      finish_run();
-      if (env.sb.cover_hits.exists("late_correction") && !v[7])
-        env.error("IRQ_STATUS.LATE_CORRECTION not set with late corrections counted");
-    end
-  endtask
-
-  // ---------------------------------------------------------------------------
   // APB BYTE STROBES, POINTER RACES, ACCESS AFTER RESET
   // ---------------------------------------------------------------------------
   function int unsigned merge(int unsigned old, int unsigned data, bit [3:0] strb);
@@ -828,6 +772,8 @@ class feature_tests extends lane_tests;
     end
   endtask
 
+  `include "sd_top_late_tests.svh"
+
   virtual task automatic run();
     case (name)
       "rates": rates();
@@ -835,6 +781,7 @@ class feature_tests extends lane_tests;
       "drop_run": drop_run();
       "ext_strobe": ext_strobe();
       "late_corr": late_corr();
+      "est_overflow": est_overflow();
       "apb": apb_test();
       "axi_stall_all": axi_stall_all();
       "switch_mid": switch_mid();
