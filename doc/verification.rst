@@ -290,6 +290,9 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_late_corr``
      - every carrier at 3.2 Msym/s (roll-off 0.2, NCO 0) with back-to-back 96-symbol QPSK bursts and the 64-symbol UW, A = 0, in 31 groups whose UWs end together, so that eight detections of lane 0 queue at its estimator and the last correction of each group arrives after its payload has ended (late corrections, below). Every record and LLR sign, and every payload symbol of sd_est (lane tap) against the tapped sd_mf items: the cubic at the header's timing for a burst without a seam and before a seam, the on-time item after it. CNT_LATE_CORR must equal the detected bursts without a seam, LATE_CORRECTION must be set and drive o_irq alone, and both are cleared by their writes
      - R6
+   * - ``top_est_overflow``
+     - past one rule of the specification, below. Carrier 3 at SYM_PERIOD 20 with SYM_INC set for 30 clocks per symbol and sent at that rate, a 1,024-symbol burst whose feed ends a third of the payload early, a 512-symbol burst that waits for its handoff, and six openings without signal. Carriers 1, 5, 6 and 7 at 3.2 Msym/s detect one burst each during the wait, and before and after it, while lane 1 runs a drawn plan. Dropped records with reason ring overflow (ID valid, modulation and width, estimates given, no LLRs, RING_NEXT kept), at least one of them on a carrier that keeps the rules, CNT_DROPPED and DROPPED. Every other record of the carriers that keep the rules is detected, with its LLR signs, estimates and sd_est payload symbols checked as in ``top_late_corr``. Carrier 3's own records are checked for order and identity only
+     - none
    * - ``top_apb``
      - a write in the first clock after a reset with the memory and after a block reset alone, every strobe pattern on eleven registers (fields kept, reserved bits 0), PLAN_SWITCH without the strobe of byte 0, plan words merged by strobes, partial writes to the settings and segment windows ignored, a plan written byte by byte and run, REC_RD and LLR_RD rewritten continuously so that writes meet record responses and LLR beats in the same clock, IRQ_STATUS cleared by the strobed byte only, a counter cleared by a partial write
      - none
@@ -324,6 +327,46 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
 It only observes unit ports, and every expected value still comes from the model.
 ``+tap`` on any top test prints this view for every burst with a bit error.
+
+Late corrections and ring overflow
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A correction comes late when the estimator's queue delays it past the payload end of its burst.
+The payload is at least 32 symbols, which at 3.2 Msym/s leaves 640 clocks after the UW end, and a lane holds at most eight carriers, so at most seven detections can be served ahead of one.
+At the specification's 160 clocks per detection the eighth correction of an aligned group would leave about 1,120 clocks after the first detection and miss any 32-symbol payload.
+The block's estimator is faster, so we measured it with the lane tap: the clock from each detection to the seam item of its burst, and to the on-time item of its payload end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plan (every carrier at 3.2 Msym/s, UWs ending together, back to back)
+     - lane 0, detection to seam of the first to the last in time
+     - detection to payload end
+     - last correction of lane 0
+   * - 64-symbol bursts, UW 32 (``top_late_corr`` with ``+late_len=64 +late_uw=0``)
+     - 51 to 501 clocks, 64 clocks per detection
+     - 626 clocks
+     - in time, seam 6 symbols before the payload end, 0 of 600 late
+   * - 96-symbol bursts, UW 64 (``top_late_corr``)
+     - 51 to 564 clocks for seven, 85 clocks per detection
+     - 627 clocks
+     - discarded in all 31 groups
+
+Lane 1 has seven carriers, and its last seam came 3 symbols before the payload end.
+The queue order follows the channel order of the lane (carriers 0, 4, 2, 6, 1, 5, 3, 7), so carrier 7 is served last.
+Eight carriers of a lane at 3.2 Msym/s and roll-off 0.2 leave 0.16 MHz between adjacent bands, less than the 0.3 MHz that the plan generator keeps, and the specification allows it.
+
+The sample ring of sd_est is not overrun by any plan within the specification's limits:
+
+* A carrier's readout takes a symbol at least every 14 clocks, and at most one arrives every 20.
+* A lane writes the ring at most 0.4 times per clock (one write per symbol, eight carriers at 20 clocks per symbol), and the readout needs one read per payload symbol plus at most 33 UW reads per detection, within the 0.6 read clocks left.
+* A handoff waits only while its carrier's previous burst is in readout. With A at most 16 and a UW of at least 32 symbols, the next UW of a carrier ends no earlier than the last symbol of the burst before it, so that wait lasts a few symbols.
+* The estimator delays a handoff by seven detections and one post-processing step at most, under 1,000 clocks in the measurements above, which is 50 of the ring's 256 symbols at 3.2 Msym/s.
+
+Going past the rate limit does not change this, because SYM_INC is below one half symbol per sd_mf input sample, so a carrier writes at most one symbol per 16 clocks and a lane 0.5 per clock.
+``top_est_overflow`` therefore breaks the rule that SYM_INC equals 16 * 2^d / SYM_PERIOD on one carrier.
+The feed after a detection is sized from SYM_PERIOD (20 clocks), so with symbols every 30 clocks it ends after about two thirds of the payload and the burst stays in readout until the carrier's next opening feeds it again.
+The carrier's next burst then waits for its handoff and holds the lane's estimator, and the bursts detected behind it are overrun.
 
 Model self-test
 ^^^^^^^^^^^^^^^
@@ -442,10 +485,7 @@ The corner cases of the requirements require theirs:
 Not covered at the top level
 ----------------------------
 
-* Ring overflow in sd_est is not reached.
-  Within the specification's limits a carrier's readout runs at least one symbol per 14 clocks against at most one per 20 arriving, and the estimator delays a payload's readout by far less than the ring's 256 symbols, so no valid plan overruns the ring.
-  The case is left to ``est_overflow``.
-* Late timing corrections are aimed at by ``top_late_corr`` and counted by every feature test, but which correction comes late depends on the estimator's pace, which the specification bounds only on average.
+* Ring overflow in sd_est is reached only past the SYM_INC consistency rule (``top_est_overflow``), because no plan within the limits overruns the ring (late corrections and ring overflow, above).
 * The record sequencer's rule that busy covers every ticket accepted before the current clock (C6) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.

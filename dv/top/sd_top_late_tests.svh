@@ -340,6 +340,7 @@
     int overflows = 0;
     int overflows_other = 0;
     int held_total = 0;
+    int readout_checked = 0;
     int unsigned v;
     longint t_done;
     void'($value$plusargs("ovf_period=%f", true_period));
@@ -441,7 +442,8 @@
       exp_record x;
       if (!carrier_valid(r.carrier) || r.seq >= env.pred.expected[r.carrier].size()) continue;
       x = env.pred.expected[r.carrier][r.seq];
-      $display("%s%s", r.describe(), (r.carrier == OVF_CARRIER) ? " (rule broken)" : "");
+      if (r.carrier < 8)
+        $display("%s%s", r.describe(), (r.carrier == OVF_CARRIER) ? " (SYM_INC inconsistent)" : "");
       if (r.status == 2 && r.reason == 6) begin
         overflows++;
         if (r.carrier != OVF_CARRIER) overflows_other++;
@@ -449,9 +451,20 @@
           env.sb.error($sformatf("%s: no estimates after a detection", r.describe()), "fields");
       end
       // Estimates of bursts delivered, except on the carrier that breaks the rule
-      if (r.status == 0 && r.carrier != OVF_CARRIER && x.burst != null && x.burst.present)
+      if (r.status == 0 && r.carrier != OVF_CARRIER && x.burst != null && x.burst.present) begin
+        int straight;
+        int seam = -1;
         env.sb.check_estimates(r, x.burst);
+        if (lane_tap::has(r.carrier, r.seq) && lane_tap::get(r.carrier, r.seq).have_hdr) begin
+          if (lane_tap::seam_sym.exists(r.carrier * 65536 + r.seq))
+            seam = lane_tap::seam_sym[r.carrier*65536+r.seq];
+          void'(check_readout(lane_tap::get(r.carrier, r.seq), x.burst, seam, straight));
+          readout_checked++;
+        end else
+          env.sb.error($sformatf("%s: no header tapped", r.describe()), "readout");
+      end
     end
+    $display("%0d delivered bursts of the other carriers checked against the ring", readout_checked);
     $display("ring overflow drops: %0d, %0d of them on carriers that keep the rules", overflows,
              overflows_other);
     if (overflows_other > 0) env.sb.hit("ring_overflow_other_carrier");
