@@ -291,7 +291,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - every carrier at 3.2 Msym/s (roll-off 0.2, NCO 0) with back-to-back 96-symbol QPSK bursts and the 64-symbol UW, A = 0, in 31 groups whose UWs end together, so that eight detections of lane 0 queue at its estimator and the last correction of each group arrives after its payload has ended (late corrections, below). Every record and LLR sign, and every payload symbol of sd_est (lane tap) against the tapped sd_mf items: the cubic at the header's timing for a burst without a seam and before a seam, the on-time item after it. CNT_LATE_CORR must equal the detected bursts without a seam, LATE_CORRECTION must be set and drive o_irq alone, and both are cleared by their writes
      - R6
    * - ``top_est_overflow``
-     - past one rule of the specification, below. Carrier 3 at SYM_PERIOD 20 with SYM_INC set for 30 clocks per symbol and sent at that rate, a 1,024-symbol burst whose feed ends a third of the payload early, a 512-symbol burst that waits for its handoff, and six openings without signal. Carriers 1, 5, 6 and 7 at 3.2 Msym/s detect one burst each during the wait, and before and after it, while lane 1 runs a drawn plan. Dropped records with reason ring overflow (ID valid, modulation and width, estimates given, no LLRs, RING_NEXT kept), at least one of them on a carrier that keeps the rules, CNT_DROPPED and DROPPED. Every other record of the carriers that keep the rules is detected, with its LLR signs, estimates and sd_est payload symbols checked as in ``top_late_corr``. Carrier 3's own records are checked for order and identity only
+     - past one rule of the specification, below. Carrier 3 at SYM_PERIOD 20 with SYM_INC set for 30 clocks per symbol and sent at that rate, a 1,024-symbol burst whose feed ends a third of the payload early, a 512-symbol burst that waits for its handoff, and six openings without signal. Carriers 1, 5, 6 and 7 at 3.2 Msym/s detect one burst each during the wait, and before and after it, while lane 1 runs a drawn plan. Dropped records with reason ring overflow (ID valid, modulation and width, estimates given, no LLRs, RING_NEXT with or without the burst's allocation), at least one of them on a carrier that keeps the rules, CNT_DROPPED and DROPPED, and CNT_LATE_CORR equal to the detected bursts without a seam. Every other record of the carriers that keep the rules is detected, with its LLR signs, estimates and sd_est payload symbols checked as in ``top_late_corr``. Carrier 3's own records are checked for order and identity only
      - none
    * - ``top_apb``
      - a write in the first clock after a reset with the memory and after a block reset alone, every strobe pattern on eleven registers (fields kept, reserved bits 0), PLAN_SWITCH without the strobe of byte 0, plan words merged by strobes, partial writes to the settings and segment windows ignored, a plan written byte by byte and run, REC_RD and LLR_RD rewritten continuously so that writes meet record responses and LLR beats in the same clock, IRQ_STATUS cleared by the strobed byte only, a counter cleared by a partial write
@@ -367,6 +367,7 @@ Going past the rate limit does not change this, because SYM_INC is below one hal
 ``top_est_overflow`` therefore breaks the rule that SYM_INC equals 16 * 2^d / SYM_PERIOD on one carrier.
 The feed after a detection is sized from SYM_PERIOD (20 clocks), so with symbols every 30 clocks it ends after about two thirds of the payload and the burst stays in readout until the carrier's next opening feeds it again.
 The carrier's next burst then waits for its handoff and holds the lane's estimator, and the bursts detected behind it are overrun.
+On this revision it gives three ring-overflow drops (the waiting burst of carrier 3 and the held bursts of carriers 6 and 7), while the held bursts of carriers 1 and 5 are still delivered and checked.
 
 Model self-test
 ^^^^^^^^^^^^^^^

@@ -341,6 +341,7 @@
     int overflows_other = 0;
     int held_total = 0;
     int readout_checked = 0;
+    int no_seam = 0;
     int unsigned v;
     longint t_done;
     void'($value$plusargs("ovf_period=%f", true_period));
@@ -468,7 +469,19 @@
     $display("ring overflow drops: %0d, %0d of them on carriers that keep the rules", overflows,
              overflows_other);
     if (overflows_other > 0) env.sb.hit("ring_overflow_other_carrier");
+
+    // Every detection gives one correction, applied with a seam or discarded
+    for (int i = first; i < env.mon.items.size(); i++) begin
+      rec_item r = env.mon.items[i];
+      if (!(r.status == 0 || (r.status == 2 && r.reason >= 4))) continue;
+      if (!lane_tap::seam_sym.exists(r.carrier * 65536 + r.seq)) begin
+        no_seam++;
+        $display("no seam: %s", r.describe());
+      end
+    end
     env.apb.rd(REG_CNT_LATE_CORR, v);
-    $display("CNT_LATE_CORR %0d", v);
+    $display("CNT_LATE_CORR %0d, detected bursts without a seam %0d", v, no_seam);
+    if (v != no_seam)
+      env.error($sformatf("CNT_LATE_CORR %0d, but %0d detected bursts have no seam", v, no_seam));
     finish_run();
   endtask
