@@ -141,7 +141,7 @@ synth-%: synth-tools
 # Units of up to 40,000 cells are laid out whole. The others are listed in
 # the synthesis notes with the reason they are not laid out here.
 PNR_BUILD ?= $(BUILD)/pnr
-PNR_UNITS ?= sd_fe sd_regs sd_map
+PNR_UNITS ?= sd_fe sd_regs sd_map sd_tune sd_trk sd_dma sd_mf_lc2 sd_det_lc2 sd_est_lc2
 PNR_JOBS ?= 1
 PNR_CORES ?= 4
 

@@ -2,17 +2,19 @@
 SD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # SD_TOP selects a unit for a unit-by-unit run. SD_NICK names the run when
-# SD_PARAMS sets top-level parameters, and SD_BLACKBOXES leaves modules out,
-# so that the glue of sd_bdm can be synthesized around the units.
+# SD_PARAMS or SD_DEFINES size it, and SD_BLACKBOXES leaves modules out, so
+# that the glue of sd_bdm can be synthesized around the units.
 SD_TOP ?= sd_bdm
 SD_NICK ?= $(SD_TOP)
 SD_PARAMS ?=
 SD_BLACKBOXES ?=
+SD_DEFINES ?=
 export DESIGN_NAME = $(SD_TOP)
 export DESIGN_NICKNAME = $(SD_NICK)
 export PLATFORM = ihp-sg13g2
 export VERILOG_TOP_PARAMS = $(SD_PARAMS)
 export SYNTH_BLACKBOXES = $(SD_BLACKBOXES)
+export VERILOG_DEFINES = $(SD_DEFINES)
 
 # SOURCES
 SD_FILES := $(shell $(SD_ROOT)/syn/flist.sh rtl/sd_bdm.f || echo FLIST_FAILED)

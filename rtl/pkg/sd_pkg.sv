@@ -1,4 +1,11 @@
 // Shared types, stream items and event formats of the burst demodulator.
+
+// Channels per lane. The chip has 8; the reduced layouts of the lane units
+// set 2, which keeps every unit's structure and shrinks its per-channel state.
+`ifndef SD_LANE_CHANNELS
+`define SD_LANE_CHANNELS 8
+`endif
+
 package sd_pkg;
 
   // ---------------------------------------------------------------------------
@@ -6,13 +13,13 @@ package sd_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned NUM_CARRIERS = 16;  // carrier c sits in channel c, 8 is unused
   localparam int unsigned NUM_LANES = 2;
-  localparam int unsigned LANE_CHANNELS = 8;
+  localparam int unsigned LANE_CHANNELS = `SD_LANE_CHANNELS;
   localparam int unsigned UNUSED_CARRIER = 8;
 
   localparam int unsigned ADC_W = 12;
   localparam int unsigned SAMPLE_W = 16;
   localparam int unsigned CARRIER_W = 4;
-  localparam int unsigned LANE_CH_W = 3;
+  localparam int unsigned LANE_CH_W = $clog2(LANE_CHANNELS);
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned SYM_W = 16;  // per-carrier symbol number after sd_mf
   localparam int unsigned TIME_W = 48;
