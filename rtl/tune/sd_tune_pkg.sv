@@ -29,7 +29,22 @@ package sd_tune_pkg;
   localparam int unsigned MARK_WAIT_W = 8;
   localparam int unsigned CHAN_DELAY = 122;
   localparam int MARK_OFFSET[5] = '{-4, -4, 12, 12, 76};
-  localparam int unsigned CHAN_SLOT[LANE_CHANNELS] = '{0, 4, 2, 6, 1, 5, 3, 7};
+
+  typedef int unsigned chan_slot_t[LANE_CHANNELS];
+
+  // Dispatch slot of a channel, its number bit-reversed (0, 4, 2, 6, 1, 5, 3, 7)
+  function automatic chan_slot_t chan_slots();
+    chan_slot_t slots;
+    for (int channel = 0; channel < LANE_CHANNELS; channel++) begin
+      slots[channel] = 0;
+      for (int b = 0; b < LANE_CH_W; b++) begin
+        slots[channel] |= ((channel >> b) & 1) << (LANE_CH_W - 1 - b);
+      end
+    end
+    return slots;
+  endfunction
+
+  localparam chan_slot_t CHAN_SLOT = chan_slots();
 
   // Clock of each event within the block, counted from the dispatch slot
   localparam int unsigned T_NCO_READ = 2;
