@@ -347,6 +347,10 @@ The block's estimator is faster, so we measured it with the lane tap: the clock 
      - 51 to 501 clocks, 64 clocks per detection
      - 626 clocks
      - in time, seam 6 symbols before the payload end, 0 of 600 late
+   * - 80-symbol bursts, UW 48 (``top_late_corr`` with ``+late_len=80 +late_uw=1``)
+     - 51 to 564 clocks, 73 clocks per detection
+     - 570 clocks
+     - in time, seam 3 symbols before the payload end, 0 of 570 late
    * - 96-symbol bursts, UW 64 (``top_late_corr``)
      - 51 to 564 clocks for seven, 85 clocks per detection
      - 627 clocks
@@ -363,7 +367,7 @@ The sample ring of sd_est is not overrun by any plan within the specification's 
 * A handoff waits only while its carrier's previous burst is in readout. With A at most 16 and a UW of at least 32 symbols, the next UW of a carrier ends no earlier than the last symbol of the burst before it, so that wait lasts a few symbols.
 * The estimator delays a handoff by seven detections and one post-processing step at most, under 1,000 clocks in the measurements above, which is 50 of the ring's 256 symbols at 3.2 Msym/s.
 
-Going past the rate limit does not change this, because SYM_INC is below one half symbol per sd_mf input sample, so a carrier writes at most one symbol per 16 clocks and a lane 0.5 per clock.
+Going past the rate limit does not change this, because SYM_INC is below one half symbol per sd_mf input sample, so a carrier writes at most one symbol per 16 clocks and a lane 0.5 per clock, which still leaves a read clock for every payload symbol.
 ``top_est_overflow`` therefore breaks the rule that SYM_INC equals 16 * 2^d / SYM_PERIOD on one carrier.
 The feed after a detection is sized from SYM_PERIOD (20 clocks), so with symbols every 30 clocks it ends after about two thirds of the payload and the burst stays in readout until the carrier's next opening feeds it again.
 The carrier's next burst then waits for its handoff and holds the lane's estimator, and the bursts detected behind it are overrun.
