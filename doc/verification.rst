@@ -303,7 +303,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2, requiring bursts that open under the old bank and end in a superframe of the new one
      - C3
    * - ``top_apb_access``
-     - writes with every strobe pattern, none included, to every read-only register (values kept, no PSLVERR, the time base runs on), to the read-write registers that ``top_apb`` leaves out, and to five plan entries. Then the whole setup, both banks and the segment and settings windows written in strobed parts with garbage in the bytes not strobed (and partial writes of garbage ahead of every window word), and a run of three superframes with a switch at superframe 2. While it runs, random writes to read-only registers and CTRL writes without the strobe of RUN, and strobed window writes while the switch is pending (PSLVERR, no effect). Every record, LLR, counter and interrupt checked
+     - writes with every strobe pattern, none included, to every global read-only register and LLR_WR of three carriers (no PSLVERR, values kept, the time base runs on; FE_POWER and FE_DC take one random strobe pattern and are not compared, as they move on their own), to the read-write registers that ``top_apb`` leaves out, and to five plan entries. Then the whole setup, both banks and the segment and settings windows written in strobed parts with garbage in the bytes not strobed (and partial writes of garbage ahead of every window word), and a run of three superframes with a switch at superframe 2. While it runs, random writes to read-only registers and CTRL writes without the strobe of RUN, and strobed window writes while the switch is pending (PSLVERR, no effect). Every record, LLR, counter and interrupt checked
      - none
    * - ``top_ring_race``
      - 15 carriers at 3.2 and 2 Msym/s, a record ring of 6 records and LLR rings of 128 bytes (carrier 12), of exactly the largest burst plus 8 bytes (carrier 6) and of 1 to 4 KB. The host moves LLR_RD of a carrier as that carrier's LLR burst is accepted on AW, and REC_RD as a record write is accepted, so the writes land among the hardware's beats, and it frees nothing in two stretches of 30,000 and 12,000 clocks. At the ports: records only into the slot after the last, never into the slot before REC_RD, no LLR beat into space held by a record in memory that software has not freed. From the records: a detected burst's allocation fits the space that LLR_RD left at its record, and a burst dropped for LLR space did not fit the space left at its opening. REC_RING_FULL set after the ring filled and not before. Records outside the stretches as predicted, inside them also queue full (drop runs)
@@ -505,7 +505,8 @@ The corner cases of the requirements require theirs:
 Cover-point audit
 -----------------
 
-We ran every top-level test except the target runs (``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_detect``, ``top_detect_d4``, ``top_phase``, ``top_trk_phase``, ``top_gardner_level``) on the default plusargs and seed, one test at a time (``bash dv/bin/run_tests build dv/tests.d 1 <test>``), and read the ``COVER`` lines.
+We ran every top-level test except the target runs (``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_detect``, ``top_detect_d4``, ``top_phase``, ``top_trk_phase``, ``top_gardner_level``) on the default plusargs and seed through ``dv/bin/run_tests``, and read the ``COVER`` lines.
+``top_late_corr`` and ``top_est_overflow`` were run on this revision and the other tests on the one before it, which differs in the tuner's slot order and in those two tests.
 The table gives the tests that require each point and the counts they reached.
 Points that other tests reach by chance are only counted, as they are not required there.
 A point that a test checks once, such as a strobe sweep or an access after a reset, counts 1.
@@ -520,10 +521,10 @@ A point that a test checks once, such as a strobe sweep or an access after a res
      - reached at the top (count)
    * - ``status_0_reason_0``
      - ``top_random_1`` to ``top_random_8``, ``top_smoke``
-     - ``top_random_1`` to ``top_random_8`` 603 together, ``top_smoke`` 100, 24 other tests
+     - ``top_random_1`` to ``top_random_8`` 603 together, ``top_smoke`` 100, 25 other tests
    * - ``status_1_reason_0``
      - ``top_miss``
-     - ``top_miss`` 24, 10 other tests
+     - ``top_miss`` 24, 11 other tests
    * - ``status_2_reason_1``
      - ``top_miss``, ``top_plan_switch``
      - ``top_miss`` 10, ``top_plan_switch`` 1, 6 other tests
@@ -540,8 +541,11 @@ A point that a test checks once, such as a strobe sweep or an access after a res
      - ``top_axi_drop``, ``top_axi_stall_all``
      - ``top_axi_drop`` 1, ``top_axi_stall_all`` 10
    * - ``status_2_reason_6``
-     - none
-     - not reached
+     - ``top_est_overflow``
+     - ``top_est_overflow`` 3
+   * - ``ring_overflow_other_carrier``
+     - ``top_est_overflow``
+     - ``top_est_overflow`` 1
    * - ``status_2_reason_7``
      - ``top_axi_drop``
      - ``top_axi_drop`` 1
@@ -553,13 +557,13 @@ A point that a test checks once, such as a strobe sweep or an access after a res
      - ``top_carrier0`` 24, ``top_rates`` 26, 27 other tests
    * - ``detected_mod_1``
      - ``top_carrier0``, ``top_rates``, ``top_smoke``, ``top_walk``
-     - ``top_carrier0`` 25, ``top_rates`` 30, ``top_smoke`` 100, ``top_walk`` 34, 27 other tests
+     - ``top_carrier0`` 25, ``top_rates`` 30, ``top_smoke`` 100, ``top_walk`` 34, 28 other tests
    * - ``detected_mod_2``
      - ``top_carrier0``, ``top_rates``, ``top_seam_8psk``
      - ``top_carrier0`` 27, ``top_rates`` 30, ``top_seam_8psk`` 32, 28 other tests
    * - ``detected_decim_0``
      - ``top_edge``, ``top_rates``
-     - ``top_edge`` 20, ``top_rates`` 24, 28 other tests
+     - ``top_edge`` 20, ``top_rates`` 24, 29 other tests
    * - ``detected_decim_1``
      - ``top_edge``, ``top_rates``
      - ``top_edge`` 28, ``top_rates`` 32, 19 other tests
@@ -574,34 +578,34 @@ A point that a test checks once, such as a strobe sweep or an access after a res
      - ``top_edge`` 10, ``top_rates`` 4, 10 other tests
    * - ``detected_rolloff_0``
      - ``top_rates``
-     - ``top_rates`` 46, 30 other tests
+     - ``top_rates`` 46, 31 other tests
    * - ``detected_rolloff_1``
      - ``top_rates``, ``top_smoke``
-     - ``top_rates`` 24, ``top_smoke`` 100, 23 other tests
+     - ``top_rates`` 24, ``top_smoke`` 100, 24 other tests
    * - ``detected_rolloff_2``
      - ``top_rates``
      - ``top_rates`` 16, 20 other tests
    * - ``detected_uw_32``
-     - ``top_late_corr``, ``top_rates``, ``top_seam_8psk``
-     - ``top_late_corr`` 16, ``top_rates`` 28, ``top_seam_8psk`` 32, 30 other tests
+     - ``top_rates``, ``top_seam_8psk``
+     - ``top_rates`` 28, ``top_seam_8psk`` 32, 31 other tests
    * - ``detected_uw_48``
      - ``top_rates``
-     - ``top_rates`` 36, 29 other tests
+     - ``top_rates`` 36, 30 other tests
    * - ``detected_uw_64``
      - ``top_rates``
-     - ``top_rates`` 22, 30 other tests
+     - ``top_rates`` 22, 31 other tests
    * - ``detected_llr4``
      - ``top_rates``
      - ``top_rates`` 28, 12 other tests
    * - ``detected_llr6``
      - ``top_rates``
-     - ``top_rates`` 58, 32 other tests
+     - ``top_rates`` 58, 33 other tests
    * - ``detected_aperture_0``
      - ``top_power``
-     - ``top_power`` 24, 22 other tests
+     - ``top_power`` 24, 23 other tests
    * - ``detected_aperture_16``
      - ``top_b2b``, ``top_opening``, ``top_power``
-     - ``top_b2b`` 360, ``top_opening`` 892, ``top_power`` 34, 27 other tests
+     - ``top_b2b`` 360, ``top_opening`` 892, ``top_power`` 34, 28 other tests
    * - ``detected_aperture_edge``
      - ``top_edge``, ``top_opening``
      - ``top_edge`` 64, ``top_opening`` 568, 1 other test
@@ -616,28 +620,28 @@ A point that a test checks once, such as a strobe sweep or an access after a res
      - ``top_walk`` 18, 31 other tests
    * - ``detected_back_to_back``
      - ``top_b2b``, ``top_opening``, ``top_smoke``
-     - ``top_b2b`` 330, ``top_opening`` 698, ``top_smoke`` 50, 27 other tests
+     - ``top_b2b`` 330, ``top_opening`` 698, ``top_smoke`` 50, 29 other tests
    * - ``detected_after_plan_switch``
      - ``top_apb_access``, ``top_early_open``, ``top_ext_strobe``, ``top_plan_switch``, ``top_switch_mid``
      - ``top_apb_access`` 15, ``top_early_open`` 15, ``top_ext_strobe`` 13, ``top_plan_switch`` 9, ``top_switch_mid`` 15, 7 other tests
    * - ``detected_straddles_superframe``
      - ``top_plan_switch``
-     - ``top_plan_switch`` 6, 21 other tests
+     - ``top_plan_switch`` 6, 22 other tests
    * - ``llr_ring_wrap``
      - ``top_axi_drop``, ``top_ring_race``
      - ``top_axi_drop`` 1, ``top_ring_race`` 46
    * - ``record_ring_wrap``
      - ``top_drop_run``, ``top_ring_race``
-     - ``top_drop_run`` 78, ``top_ring_race`` 58, 18 other tests
+     - ``top_drop_run`` 78, ``top_ring_race`` 58, 20 other tests
    * - ``detected_rate_3200ksym``
      - ``top_b2b``, ``top_carrier0``, ``top_power``, ``top_rates``
-     - ``top_b2b`` 168, ``top_carrier0`` 64, ``top_power`` 28, ``top_rates`` 8, 20 other tests
+     - ``top_b2b`` 168, ``top_carrier0`` 64, ``top_power`` 28, ``top_rates`` 8, 21 other tests
    * - ``detected_rate_2500ksym``
      - ``top_rates``
-     - ``top_rates`` 16, 1 other test
+     - ``top_rates`` 16
    * - ``detected_rate_2000ksym``
      - ``top_b2b``
-     - ``top_b2b`` 192, 16 other tests
+     - ``top_b2b`` 192, 17 other tests
    * - ``detected_rate_1600ksym``
      - ``top_rates``
      - ``top_rates`` 16
@@ -682,7 +686,7 @@ A point that a test checks once, such as a strobe sweep or an access after a res
      - ``top_drop_run`` 1
    * - ``late_correction``
      - ``top_late_corr``
-     - not reached
+     - ``top_late_corr`` 1, 1 other test
    * - ``rec_rd_write_at_record_response``
      - ``top_apb``
      - ``top_apb`` 1
@@ -762,7 +766,8 @@ A point that a test checks once, such as a strobe sweep or an access after a res
      - ``top_axi_drop``, ``top_axi_stall_all``
      - ``top_axi_drop`` 2, ``top_axi_stall_all`` 1
 
-Two points are not reached at the top, for the reasons given below: ``status_2_reason_6`` (ring overflow in sd_est) and ``late_correction``.
+Every point of the plan is reached at the top.
+``status_2_reason_6`` is reached only past the SYM_INC consistency rule (below), and ``late_correction`` counts 1 because the test reads CNT_LATE_CORR once.
 
 Not covered at the top level
 ----------------------------
