@@ -306,13 +306,13 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - writes with every strobe pattern, none included, to every global read-only register and LLR_WR of three carriers (no PSLVERR, values kept, the time base runs on; FE_POWER and FE_DC take one random strobe pattern and are not compared, as they move on their own), to the read-write registers that ``top_apb`` leaves out, and to five plan entries. Then the whole setup, both banks and the segment and settings windows written in strobed parts with garbage in the bytes not strobed (and partial writes of garbage ahead of every window word), and a run of three superframes with a switch at superframe 2. While it runs, random writes to read-only registers and CTRL writes without the strobe of RUN, and strobed window writes while the switch is pending (PSLVERR, no effect). Every record, LLR, counter and interrupt checked
      - none
    * - ``top_ring_race``
-     - 15 carriers at 3.2 and 2 Msym/s, a record ring of 6 records and LLR rings of 128 bytes (carrier 12), of exactly the largest burst plus 8 bytes (carrier 6) and of 1 to 4 KB. The host moves LLR_RD of a carrier as that carrier's LLR burst is accepted on AW, and REC_RD as a record write is accepted, so the writes land among the hardware's beats, and it frees nothing in two stretches of 30,000 and 12,000 clocks. At the ports: records only into the slot after the last, never into the slot before REC_RD, no LLR beat into space held by a record in memory that software has not freed. From the records: a detected burst's allocation fits the space that LLR_RD left at its record, and a burst dropped for LLR space did not fit the space left at its opening. REC_RING_FULL set after the ring filled and not before. Records outside the stretches as predicted, inside them also queue full (drop runs)
+     - 15 carriers at 3.2 and 2 Msym/s, a record ring of 6 records and LLR rings of 128 bytes (carrier 12), of exactly the largest burst plus 8 bytes (carrier 6) and of 1 to 4 KB. The host moves LLR_RD of a carrier as that carrier's LLR burst is accepted on AW, and REC_RD as a record write is accepted, so the writes land among the hardware's beats, and it frees nothing in two stretches of 30,000 and 12,000 clocks. At the ports: records only into the slot after the last, never into the slot before REC_RD, no LLR beat into space held by a record in memory that software has not freed. From the records: a detected burst's allocation fits the space that LLR_RD left at its record, and a burst dropped for LLR space did not fit the space left at its opening. REC_RING_FULL set after the ring filled and not before. Outcomes as predicted, except that a detected burst may instead be dropped for LLR space (checked as above) and, from 20,000 clocks before a stretch to 30,000 after it, for queue full (drop runs)
      - none
    * - ``top_reset_access``
      - TIME_LO read in the first clock after the power-on reset, then eight resets of 1 to 6 clocks in mid-traffic while a write burst is in flight (memory reset too), each with one access in the first clock after it (STATUS, REC_WR and TIME_LO reads, writes to a plan word, a settings word, IRQ_ENABLE, LLR_RD and a UW word), reset values checked after each, then a clean checked run
      - R4
    * - ``top_reg_rules``
-     - the register points of ``interface.rst`` (Register map, Run, superframes and plan switch): every bit of SF_LEN and SF_DELAY, the alignment bits of REC_BASE and of LLR_BASE, LLR_SIZE and LLR_RD reading 0, PLAN_SWITCH taking bit 0 only with its strobe and reading 0, the switch with RUN clear (STATUS set up at w + 1 and w + 2 shows SWITCH_PENDING and the old bank, at w + 3 the new one, window writes refused exactly while pending), RUN cleared with a switch pending (switch in w + 2), PLAN_SWITCHED after each. An internal-mode run with strobes on the input (ignored, not counted) and LLR bases written with their alignment bits, then W1C writes that clear only strobed bytes and counter writes with any strobes. An external-mode run with strobes while RUN is clear, a strobe in the clock of the RUN write (ignored) and one in the next clock (superframe 0), and strobes after RUN is cleared (ignored, not counted)
+     - the register points of ``interface.rst`` (Register map, Run, superframes and plan switch): every bit of SF_LEN and SF_DELAY, the alignment bits of REC_BASE and of LLR_BASE, LLR_SIZE and LLR_RD reading 0, PLAN_SWITCH taking bit 0 only with its strobe and reading 0, the switch with RUN clear (STATUS set up at w + 1 and w + 2 shows SWITCH_PENDING and the old bank, at w + 3 the new one, window writes refused exactly while pending), RUN cleared with a switch pending (switch in w + 2), PLAN_SWITCHED after a switch of each kind. An internal-mode run with strobes on the input (ignored, not counted) and LLR bases written with their alignment bits, then W1C writes that clear only strobed bytes and counter writes with any strobes. An external-mode run with strobes while RUN is clear, a strobe in the clock of the RUN write (ignored) and one in the next clock (superframe 0), and strobes after RUN is cleared (ignored, not counted)
      - none
    * - ``top_random_1`` to ``top_random_8``
      - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks (on QPSK and pi/2-BPSK payloads of 400 symbols or more, as the specification sets no walk rate for the tracker), 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
