@@ -306,7 +306,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - writes with every strobe pattern, none included, to every global read-only register and LLR_WR of three carriers (no PSLVERR, values kept, the time base runs on; FE_POWER and FE_DC take one random strobe pattern and are not compared, as they move on their own), to the read-write registers that ``top_apb`` leaves out, and to five plan entries. Then the whole setup, both banks and the segment and settings windows written in strobed parts with garbage in the bytes not strobed (and partial writes of garbage ahead of every window word), and a run of three superframes with a switch at superframe 2. While it runs, random writes to read-only registers and CTRL writes without the strobe of RUN, and strobed window writes while the switch is pending (PSLVERR, no effect). Every record, LLR, counter and interrupt checked
      - none
    * - ``top_ring_race``
-     - 15 carriers at 3.2 and 2 Msym/s, a record ring of 6 records and LLR rings of 128 bytes (carrier 12), of exactly the largest burst plus 8 bytes (carrier 6) and of 1 to 4 KB. The host moves LLR_RD of a carrier as that carrier's LLR burst is accepted on AW, and REC_RD as a record write is accepted, so the writes land among the hardware's beats, and it frees nothing in two stretches of 30,000 and 12,000 clocks. At the ports: records only into the slot after the last, never into the slot before REC_RD, no LLR beat into space held by a record in memory that software has not freed. From the records: a detected burst's allocation fits the space that LLR_RD left at its record, and a burst dropped for LLR space did not fit the space left at its opening. REC_RING_FULL set after the ring filled and not before. Outcomes as predicted, except that a detected burst may instead be dropped for LLR space (checked as above) and, from 20,000 clocks before a stretch to 30,000 after it, for queue full (drop runs)
+     - 15 carriers at 3.2 and 2 Msym/s, a record ring of 6 records and LLR rings of 128 bytes (carrier 12), of exactly the largest burst plus 8 bytes (carrier 6) and of 1 to 4 KB. The host moves LLR_RD of a carrier eight bytes per write, up to eight writes, as that carrier's LLR burst is accepted on AW, and REC_RD as a record write is accepted, so the writes land among the hardware's beats, and it frees nothing in two stretches of 30,000 and 12,000 clocks. At the ports: records only into the slot after the last, never into the slot before REC_RD, no LLR beat into space held by a record in memory that software has not freed. From the records: a detected burst's allocation fits the space that LLR_RD left at its record, and a burst dropped for LLR space did not fit the space left at its opening. REC_RING_FULL set after the ring filled and not before. Outcomes as predicted, except that a detected burst may instead be dropped for LLR space (checked as above) and, from 20,000 clocks before a stretch to 30,000 after it, for queue full (drop runs)
      - none
    * - ``top_reset_access``
      - TIME_LO read in the first clock after the power-on reset, then eight resets of 1 to 6 clocks in mid-traffic while a write burst is in flight (memory reset too), each with one access in the first clock after it (STATUS, REC_WR and TIME_LO reads, writes to a plan word, a settings word, IRQ_ENABLE, LLR_RD and a UW word), reset values checked after each, then a clean checked run
@@ -695,10 +695,10 @@ A point that a test checks once, such as a strobe sweep or an access after a res
      - ``top_apb`` 1
    * - ``ring_pointer_race_rec_rd``
      - ``top_ring_race``
-     - ``top_ring_race`` 102
+     - ``top_ring_race`` 112
    * - ``ring_pointer_race_llr_rd``
      - ``top_ring_race``
-     - ``top_ring_race`` 3
+     - ``top_ring_race`` 11
    * - ``record_ring_full``
      - ``top_ring_race``
      - ``top_ring_race`` 1

@@ -562,7 +562,8 @@
 
   // The host frees ring space itself, aimed at the hardware's writes: as an
   // LLR burst of a carrier is accepted on AW, it moves that carrier's LLR_RD
-  // to the RING_NEXT of the last record read, and as a record write is
+  // towards the RING_NEXT of the last record read, eight bytes per write for
+  // up to eight writes, and as a record write is
   // accepted, it moves REC_RD, so the writes land among the burst's beats.
   // Whatever is left is freed every 512 clocks. Nothing is freed while
   // host_free is clear.
@@ -581,9 +582,15 @@
         else if (env.axi.awaddr >= LLR_BASE_ADDR && env.axi.awaddr < LLR_BASE_ADDR + 16 * LLR_STRIDE)
           c = (env.axi.awaddr - LLR_BASE_ADDR) / LLR_STRIDE;
       end
-      if (c >= 0 && env.mon.last_next[c] != sw_llr_rd[c])
-        env.apb.wr(REG_LLR + 16 * c + 8, env.mon.last_next[c]);
-      else if (record && env.mon.rd_index != sw_rec_rd) env.apb.wr(REG_REC_RD, env.mon.rd_index);
+      if (c >= 0 && env.mon.last_next[c] != sw_llr_rd[c]) begin
+        // Eight bytes at a time while the burst's beats go by
+        repeat (8) begin
+          int size = env.llr_ring_size[c];
+          int left = ring_mod(env.mon.last_next[c] - sw_llr_rd[c], size);
+          if (left == 0) break;
+          env.apb.wr(REG_LLR + 16 * c + 8, (left > 8) ? (sw_llr_rd[c] + 8) % size : env.mon.last_next[c]);
+        end
+      end else if (record && env.mon.rd_index != sw_rec_rd) env.apb.wr(REG_REC_RD, env.mon.rd_index);
       else if (env.top.now - last_sweep >= 512) begin
         last_sweep = env.top.now;
         for (int k = 0; k < 16; k++)
