@@ -35,6 +35,7 @@ module sd_det
 
   logic t_pop;
   logic [LANE_CH_W-1:0] t_channel;
+  logic [LANE_CHANNELS-1:0] write_select;  // carrier of stage 8, one-hot
   logic unused_item_fields;  // seam and ticket serve sd_est
 
   assign unused_item_fields = ^{i_item.seam, i_item.ticket};
@@ -86,7 +87,7 @@ module sd_det
         logic push;
         logic pop;
         push = in_push && in_channel == LANE_CH_W'(c);
-        pop  = t_pop && t_channel == LANE_CH_W'(c);
+        pop  = t_pop && write_select[c];
         if (push && !pop && count_r[c] != COUNT_W'(SLOTS)) begin
           count_r[c] <= count_r[c] + 1'b1;
         end else if (pop && !push) begin
@@ -103,7 +104,7 @@ module sd_det
       logic push;
       logic pop;
       push = in_push && in_channel == LANE_CH_W'(c);
-      pop  = t_pop && t_channel == LANE_CH_W'(c);
+      pop  = t_pop && write_select[c];
       if (pop) begin
         slot_r[c][0] <= slot_r[c][1];
       end
@@ -125,40 +126,77 @@ module sd_det
   logic [STAGES:1] compute;
   cplx_t data_r1;
 
-  // History enables are decoded here and kept once per group of 16 samples,
-  // so no single flop drives the whole history.
+  // HISTORY ENABLES
+  // Decoded at the entry and registered once per group of 8 samples and phase,
+  // so no flop drives more than one group of one phase.
+  logic [LANE_CHANNELS-1:0][PHASES-1:0] in_load;
+  logic [LANE_CHANNELS-1:0] in_clear;
+  logic [LANE_CHANNELS-1:0][PHASES-1:0] in_select;
+  logic [LANE_CHANNELS-1:0][PHASES-1:0] in_blank;
   logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] load_r;
-  logic [GROUPS-1:0][LANE_CHANNELS-1:0] clear_r;
+  logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] clear_r;
   logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] select_r;
+  logic [LANE_CHANNELS-1:0][PHASES-1:0] blank_r;
   logic [GROUPS-1:0] capture_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_r <= '0;
-      capture_r <= '0;
-    end else begin
-      for (int g = 0; g < GROUPS; g++) begin
-        for (int c = 0; c < LANE_CHANNELS; c++) begin
-          for (int p = 0; p < PHASES; p++) begin
-            load_r[g][c][p] <= in_accept && in_channel == LANE_CH_W'(c) &&
-                (in_ctrl.cold || i_item.mid == p[0]);
-          end
-        end
-        capture_r[g] <= in_accept && in_ctrl.compute;
+  always_comb begin
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      in_clear[c] = in_ctrl.cold && in_channel == LANE_CH_W'(c);
+      for (int p = 0; p < PHASES; p++) begin
+        in_load[c][p] = in_accept && in_channel == LANE_CH_W'(c) &&
+            (in_ctrl.cold || i_item.mid == p[0]);
+        in_select[c][p] = !in_ctrl.cold && in_channel == LANE_CH_W'(c) && i_item.mid == p[0];
+        in_blank[c][p] = in_ctrl.cold && in_channel == LANE_CH_W'(c) && i_item.mid != p[0];
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int c = 0; c < LANE_CHANNELS; c++) begin
-        clear_r[g][c] <= in_ctrl.cold && in_channel == LANE_CH_W'(c);
-        for (int p = 0; p < PHASES; p++) begin
-          select_r[g][c][p] <= !in_ctrl.cold && in_channel == LANE_CH_W'(c) && i_item.mid == p[0];
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    for (genvar p = 0; p < PHASES; p++) begin : g_phase
+      logic [LANE_CHANNELS-1:0] load_d;
+      logic [LANE_CHANNELS-1:0] select_d;
+      logic [LANE_CHANNELS-1:0] load_q;
+      logic [LANE_CHANNELS-1:0] clear_q;
+      logic [LANE_CHANNELS-1:0] select_q;
+
+      always_comb begin
+        for (int c = 0; c < LANE_CHANNELS; c++) begin
+          load_d[c] = in_load[c][p];
+          select_d[c] = in_select[c][p];
+          load_r[g][c][p] = load_q[c];
+          clear_r[g][c][p] = clear_q[c];
+          select_r[g][c][p] = select_q[c];
         end
       end
+
+      sd_det_copy #(
+          .WIDTH(3 * LANE_CHANNELS)
+      ) u_enable (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_d    ({load_d, in_clear, select_d}),
+          .o_q    ({load_q, clear_q, select_q})
+      );
     end
+
+    sd_det_copy #(
+        .WIDTH(1)
+    ) u_capture (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (in_accept && in_ctrl.compute),
+        .o_q    (capture_r[g])
+    );
   end
+
+  sd_det_copy #(
+      .WIDTH(LANE_CHANNELS * PHASES)
+  ) u_blank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (in_blank),
+      .o_q    (blank_r)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,6 +223,65 @@ module sd_det
       compute[k] = valid_r[k] && ctrl_r[k].compute;
     end
   end
+
+  // STAGE ENABLES
+  // compute[k] equals compute[k-1] one clock earlier, so the datapath registers
+  // of each stage load from registered copies of it.
+  logic [STAGES:2][ENABLE_COPIES-1:0] enable_r;
+
+  for (genvar i = 0; i < ENABLE_COPIES; i++) begin : g_enable
+    logic [STAGES:2] enable_q;
+
+    always_comb begin
+      for (int k = 2; k <= STAGES; k++) begin
+        enable_r[k][i] = enable_q[k];
+      end
+    end
+
+    sd_det_copy #(
+        .WIDTH(STAGES - 1)
+    ) u_enable (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (compute[STAGES-1:1]),
+        .o_q    (enable_q)
+    );
+  end
+
+  // CARRIER SELECTS
+  // Stages 7 and 8 read per-carrier state by AND-OR from registered one-hot
+  // copies of their item's carrier, decoded one stage earlier.
+  localparam int unsigned STATE_SELECT = 0;  // queue and search state
+  localparam int unsigned HEAD_SELECT = 1;  // head descriptor, 4 copies
+  localparam int unsigned BEST_SELECT = 5;  // best position, 4 copies
+  localparam int unsigned WRITE_SELECT = 9;
+  localparam int unsigned SELECTS = 10;
+  localparam int unsigned HEAD_COPIES = BEST_SELECT - HEAD_SELECT;
+
+  logic [LANE_CHANNELS-1:0] product_select;  // stage 7
+  logic [SELECTS-1:0][LANE_CHANNELS-1:0] select8;
+
+  sd_det_copy #(
+      .WIDTH(LANE_CHANNELS)
+  ) u_product_select (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (onehot_of(valid_r[6], ctrl_r[6].channel)),
+      .o_q    (product_select)
+  );
+
+  for (genvar i = 0; i < SELECTS; i++) begin : g_select
+    sd_det_copy #(
+        .WIDTH(LANE_CHANNELS)
+    ) u_select (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (onehot_of(valid_r[7], ctrl_r[7].channel)),
+        .o_q    (select8[i])
+    );
+  end
+
+  assign write_select = select8[WRITE_SELECT];
 
   // ---------------------------------------------------------------------------
   // SCALE, HISTORY, POWER AND CORRELATION
@@ -213,9 +310,9 @@ module sd_det
       .i_load   (load_r),
       .i_clear  (clear_r),
       .i_select (select_r),
+      .i_blank  (blank_r),
       .i_capture(capture_r),
       .i_valid  (valid_r[1]),
-      .i_mid    (ctrl_r[1].mid),
       .i_sample (sample_s1),
       .o_window (window_s2),
       .o_sample (sample_s2),
@@ -238,7 +335,7 @@ module sd_det
 
   sd_det_corr u_corr (
       .i_clk        (i_clk),
-      .i_compute    (compute[6:2]),
+      .i_enable     (enable_r[6:2]),
       .i_uw_table   (i_uw_table),
       .i_s2_window  (window_s2),
       .i_s2_uw_index(ctrl_r[2].uw_index),
@@ -269,16 +366,24 @@ module sd_det
   logic t_set_best;
 
   always_ff @(posedge i_clk) begin
-    if (compute[4]) begin
-      power_r[5]  <= power_s4;
-      seg_re_r[5] <= seg_re_s4;
-      seg_im_r[5] <= seg_im_s4;
+    if (enable_r[4][0]) begin
+      power_r[5] <= power_s4;
     end
     for (int k = 6; k <= STAGES; k++) begin
-      if (compute[k-1]) begin
-        power_r[k]  <= power_r[k-1];
-        seg_re_r[k] <= seg_re_r[k-1];
-        seg_im_r[k] <= seg_im_r[k-1];
+      if (enable_r[k-1][0]) begin
+        power_r[k] <= power_r[k-1];
+      end
+    end
+    for (int j = 0; j < MAX_SEGS; j++) begin
+      if (enable_r[4][j%ENABLE_COPIES]) begin
+        seg_re_r[5][j] <= seg_re_s4[j];
+        seg_im_r[5][j] <= seg_im_s4[j];
+      end
+      for (int k = 6; k <= STAGES; k++) begin
+        if (enable_r[k-1][j%ENABLE_COPIES]) begin
+          seg_re_r[k][j] <= seg_re_r[k-1][j];
+          seg_im_r[k][j] <= seg_im_r[k-1][j];
+        end
       end
     end
   end
@@ -289,11 +394,11 @@ module sd_det
 
   // C >= T * L * P with T in 4.12 and L = 16 * segments is 256 * C >= T * segments * P.
   always_ff @(posedge i_clk) begin
-    if (compute[6]) begin
+    if (enable_r[6][1]) begin
       tn_s7 <= TN_W'(i_uw_table[ctrl_r[6].uw_index].threshold) *
           TN_W'(segments_of(ctrl_r[6].length));
     end
-    if (compute[7]) begin
+    if (enable_r[7][0]) begin
       metric_s8 <= metric_s7;
     end
   end
@@ -301,13 +406,33 @@ module sd_det
   // PRODUCTS
   // The best of a carrier can change in the clock before its next item reaches
   // stage 8, so that item is also compared with the one ahead of it.
+  logic [METRIC_W-1:0] product_metric;  // best of the stage-7 carrier
+  logic [ POWER_W-1:0] product_power;
+
+  always_comb begin
+    product_metric = '0;
+    product_power  = '0;
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      if (product_select[c]) begin
+        product_metric = product_metric | best_metric_r[c];
+        product_power  = product_power | best_power_r[c];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (compute[7]) begin
-      thresh_prod_s8 <= THRESH_PROD_W'(tn_s7) * THRESH_PROD_W'(power_r[7]);
-      new_by_best_s8 <= CROSS_W'(metric_s7) * CROSS_W'(best_power_r[ctrl_r[7].channel]);
-      best_by_new_s8 <= CROSS_W'(best_metric_r[ctrl_r[7].channel]) * CROSS_W'(power_r[7]);
+    if (enable_r[7][0]) begin
+      new_by_best_s8 <= CROSS_W'(metric_s7) * CROSS_W'(product_power);
+    end
+    if (enable_r[7][1]) begin
+      best_by_new_s8 <= CROSS_W'(product_metric) * CROSS_W'(power_r[7]);
+    end
+    if (enable_r[7][2]) begin
       new_by_prev_s8 <= CROSS_W'(metric_s7) * CROSS_W'(power_r[8]);
+    end
+    if (enable_r[7][3]) begin
       prev_by_new_s8 <= CROSS_W'(metric_s8) * CROSS_W'(power_r[7]);
+      thresh_prod_s8 <= THRESH_PROD_W'(tn_s7) * THRESH_PROD_W'(power_r[7]);
     end
   end
 
@@ -350,9 +475,42 @@ module sd_det
   logic [METRIC_W-1:0] late_metric_r[LANE_CHANNELS];
   logic [METRIC_W-1:0] prev_metric_r[LANE_CHANNELS];
 
+  localparam int unsigned SLOT_W = $bits(det_slot_t);
+
+  logic head_queued;
+  logic [SEARCH_COUNT_W-1:0] search_count;
+  logic late_pending;
+  logic [METRIC_W-1:0] late_metric;
+
+  // STAGE-8 CARRIER STATE
+  always_comb begin
+    logic [SLOT_W-1:0] head;
+    head = '0;
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      for (int b = 0; b < SLOT_W; b++) begin
+        head[b] = head[b] | (select8[HEAD_SELECT+b*HEAD_COPIES/SLOT_W][c] && slot_r[c][0][b]);
+      end
+    end
+    t_head = head;
+
+    head_queued = 1'b0;
+    t_searching = 1'b0;
+    search_count = '0;
+    late_pending = 1'b0;
+    late_metric = '0;
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      if (select8[STATE_SELECT][c]) begin
+        head_queued  = head_queued | (count_r[c] != '0);
+        t_searching  = t_searching | search_r[c];
+        search_count = search_count | search_count_r[c];
+        late_pending = late_pending | late_pending_r[c];
+        late_metric  = late_metric | late_metric_r[c];
+      end
+    end
+  end
+
   assign t_channel = ctrl_r[STAGES].channel;
-  assign t_head = slot_r[t_channel][0];
-  assign t_head_valid = valid_r[STAGES] && count_r[t_channel] != '0;
+  assign t_head_valid = valid_r[STAGES] && head_queued;
   assign t_offset = {ctrl_r[STAGES].sym, ctrl_r[STAGES].mid} - {t_head.s0, 1'b0};
   assign t_after = !t_offset[POSITION_W-1];
   assign t_in_window = t_after && t_offset >= POSITION_W'(t_head.first) &&
@@ -360,8 +518,7 @@ module sd_det
   assign t_closed = t_after && t_offset >= POSITION_W'(t_head.last);
   assign t_pass = compute[STAGES] &&
       PASS_W'({metric_s8, THRESH_FRAC'(0)}) >= PASS_W'(thresh_prod_s8);
-  assign t_searching = search_r[t_channel];
-  assign t_count = search_count_r[t_channel] + 1'b1;
+  assign t_count = search_count + 1'b1;
   assign t_greater = forward_r ? new_by_prev_s8 > prev_by_new_s8 : new_by_best_s8 > best_by_new_s8;
 
   assign t_start = t_head_valid && !t_searching && t_in_window && t_pass;
@@ -372,7 +529,7 @@ module sd_det
   assign t_done = t_step && ((t_count == SEARCH_COUNT_W'(SEARCH_SAMPLES) && !t_better) ||
                              t_count == SEARCH_COUNT_W'(SEARCH_SAMPLES + 1));
   assign t_pop = t_miss || t_done;
-  assign t_late = late_pending_r[t_channel] ? metric_s8 : late_metric_r[t_channel];
+  assign t_late = late_pending ? metric_s8 : late_metric;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -382,34 +539,76 @@ module sd_det
         search_count_r[c] <= '0;
       end
     end else begin
-      if (t_start) begin
-        search_r[t_channel] <= 1'b1;
-        search_count_r[t_channel] <= '0;
-      end else if (t_step) begin
-        search_r[t_channel] <= !t_done;
-        search_count_r[t_channel] <= t_count;
-      end
-      if (t_start || t_step) begin
-        late_pending_r[t_channel] <= t_set_best;
+      for (int c = 0; c < LANE_CHANNELS; c++) begin
+        if (write_select[c]) begin
+          if (t_start) begin
+            search_r[c] <= 1'b1;
+            search_count_r[c] <= '0;
+          end else if (t_step) begin
+            search_r[c] <= !t_done;
+            search_count_r[c] <= t_count;
+          end
+          if (t_start || t_step) begin
+            late_pending_r[c] <= t_set_best;
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (t_set_best) begin
-      best_sym_r[t_channel] <= ctrl_r[STAGES].sym;
-      best_mid_r[t_channel] <= ctrl_r[STAGES].mid;
-      best_seg_re_r[t_channel] <= seg_re_r[STAGES];
-      best_seg_im_r[t_channel] <= seg_im_r[STAGES];
-      best_metric_r[t_channel] <= metric_s8;
-      best_power_r[t_channel] <= power_r[STAGES];
-      early_metric_r[t_channel] <= prev_metric_r[t_channel];
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      if (t_set_best && write_select[c]) begin
+        best_sym_r[c] <= ctrl_r[STAGES].sym;
+        best_mid_r[c] <= ctrl_r[STAGES].mid;
+        best_seg_re_r[c] <= seg_re_r[STAGES];
+        best_seg_im_r[c] <= seg_im_r[STAGES];
+        best_metric_r[c] <= metric_s8;
+        best_power_r[c] <= power_r[STAGES];
+        early_metric_r[c] <= prev_metric_r[c];
+      end
+      if (t_step && write_select[c] && late_pending_r[c]) begin
+        late_metric_r[c] <= metric_s8;
+      end
+      if (compute[STAGES] && write_select[c]) begin
+        prev_metric_r[c] <= metric_s8;
+      end
     end
-    if (t_step && late_pending_r[t_channel]) begin
-      late_metric_r[t_channel] <= metric_s8;
-    end
-    if (compute[STAGES]) begin
-      prev_metric_r[t_channel] <= metric_s8;
+  end
+
+  // BEST OF THE STAGE-8 CARRIER
+  sym_num_t peak_sym;
+  logic peak_mid;
+  logic signed [MAX_SEGS-1:0][SEG_W-1:0] peak_seg_re;
+  logic signed [MAX_SEGS-1:0][SEG_W-1:0] peak_seg_im;
+  logic [METRIC_W-1:0] peak_early;
+  logic [METRIC_W-1:0] peak_metric;
+  logic [POWER_W-1:0] peak_power;
+
+  always_comb begin
+    peak_sym = '0;
+    peak_mid = 1'b0;
+    peak_seg_re = '0;
+    peak_seg_im = '0;
+    peak_early = '0;
+    peak_metric = '0;
+    peak_power = '0;
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      if (select8[BEST_SELECT][c]) begin
+        peak_seg_re = peak_seg_re | best_seg_re_r[c];
+        peak_mid = peak_mid | best_mid_r[c];
+      end
+      if (select8[BEST_SELECT+1][c]) begin
+        peak_seg_im = peak_seg_im | best_seg_im_r[c];
+      end
+      if (select8[BEST_SELECT+2][c]) begin
+        peak_sym   = peak_sym | best_sym_r[c];
+        peak_early = peak_early | early_metric_r[c];
+      end
+      if (select8[BEST_SELECT+3][c]) begin
+        peak_metric = peak_metric | best_metric_r[c];
+        peak_power  = peak_power | best_power_r[c];
+      end
     end
   end
 
@@ -428,14 +627,14 @@ module sd_det
     end
     if (t_done) begin
       det_r.open_sym <= t_head.s0;
-      det_r.peak_sym <= best_sym_r[t_channel];
-      det_r.peak_mid <= best_mid_r[t_channel];
-      det_r.seg_re <= best_seg_re_r[t_channel];
-      det_r.seg_im <= best_seg_im_r[t_channel];
-      det_r.metric_early <= early_metric_r[t_channel];
-      det_r.metric_peak <= best_metric_r[t_channel];
+      det_r.peak_sym <= peak_sym;
+      det_r.peak_mid <= peak_mid;
+      det_r.seg_re <= peak_seg_re;
+      det_r.seg_im <= peak_seg_im;
+      det_r.metric_early <= peak_early;
+      det_r.metric_peak <= peak_metric;
       det_r.metric_late <= t_late;
-      det_r.power <= best_power_r[t_channel];
+      det_r.power <= peak_power;
       det_r.desc <= t_head.desc;
     end
   end

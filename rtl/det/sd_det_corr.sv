@@ -3,16 +3,16 @@ module sd_det_corr
   import sd_pkg::*;
   import sd_det_pkg::*;
 (
-    input  logic                                    i_clk,
-    input  logic        [           6:2]            i_compute,      // compute item in stage k
-    input  uw_entry_t   [UW_ENTRIES-1:0]            i_uw_table,
-    input  det_cplx_t   [UW_MAX_LEN-1:0]            i_s2_window,
-    input  logic        [  UW_IDX_W-1:0]            i_s2_uw_index,
-    input  uw_len_t                                 i_s2_length,
-    input  uw_len_t                                 i_s3_length,
-    output logic signed [  MAX_SEGS-1:0][SEG_W-1:0] o_s4_seg_re,    // S_j, first UW segment at 0
-    output logic signed [  MAX_SEGS-1:0][SEG_W-1:0] o_s4_seg_im,
-    output logic        [  METRIC_W-1:0]            o_s7_metric
+    input logic i_clk,
+    input logic [6:2][ENABLE_COPIES-1:0] i_enable,  // compute item in stage k
+    input uw_entry_t [UW_ENTRIES-1:0] i_uw_table,
+    input det_cplx_t [UW_MAX_LEN-1:0] i_s2_window,
+    input logic [UW_IDX_W-1:0] i_s2_uw_index,
+    input uw_len_t i_s2_length,
+    input uw_len_t i_s3_length,
+    output logic signed [MAX_SEGS-1:0][SEG_W-1:0] o_s4_seg_re,  // S_j, first UW segment at 0
+    output logic signed [MAX_SEGS-1:0][SEG_W-1:0] o_s4_seg_im,
+    output logic [METRIC_W-1:0] o_s7_metric
 );
 
   localparam int unsigned OCTETS = UW_MAX_LEN / 8;
@@ -24,6 +24,8 @@ module sd_det_corr
   logic signed [OCTET_W-1:0] octet_im_s3[OCTETS];
   logic signed [SEG_W-1:0] age_re[MAX_SEGS];
   logic signed [SEG_W-1:0] age_im[MAX_SEGS];
+  logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_re;  // UW order
+  logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_im;
   logic [SEG_SQUARE_W-1:0] square_re_s5[MAX_SEGS];
   logic [SEG_SQUARE_W-1:0] square_im_s5[MAX_SEGS];
   logic [SEG_MAG_W-1:0] mag_s6[MAX_SEGS];
@@ -81,8 +83,8 @@ module sd_det_corr
   // OCTETS
   // The terms are short, so the eight-term sums fit one stage.
   always_ff @(posedge i_clk) begin
-    if (i_compute[2]) begin
-      for (int m = 0; m < OCTETS; m++) begin
+    for (int m = 0; m < OCTETS; m++) begin
+      if (i_enable[2][m*ENABLE_COPIES/OCTETS]) begin
         logic signed [PAIR_W-1:0] pair_re[4];
         logic signed [PAIR_W-1:0] pair_im[4];
         for (int q = 0; q < 4; q++) begin
@@ -106,41 +108,46 @@ module sd_det_corr
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_compute[3]) begin
-      for (int j = 0; j < MAX_SEGS; j++) begin
-        o_s4_seg_re[j] <= '0;
-        o_s4_seg_im[j] <= '0;
+  always_comb begin
+    seg_re = '0;
+    seg_im = '0;
+    case (i_s3_length)
+      UW_LEN_32: begin
+        seg_re[0] = age_re[1];
+        seg_im[0] = age_im[1];
+        seg_re[1] = age_re[0];
+        seg_im[1] = age_im[0];
       end
-      case (i_s3_length)
-        UW_LEN_32: begin
-          o_s4_seg_re[0] <= age_re[1];
-          o_s4_seg_im[0] <= age_im[1];
-          o_s4_seg_re[1] <= age_re[0];
-          o_s4_seg_im[1] <= age_im[0];
+      UW_LEN_48: begin
+        seg_re[0] = age_re[2];
+        seg_im[0] = age_im[2];
+        seg_re[1] = age_re[1];
+        seg_im[1] = age_im[1];
+        seg_re[2] = age_re[0];
+        seg_im[2] = age_im[0];
+      end
+      default: begin
+        for (int j = 0; j < MAX_SEGS; j++) begin
+          seg_re[j] = age_re[MAX_SEGS-1-j];
+          seg_im[j] = age_im[MAX_SEGS-1-j];
         end
-        UW_LEN_48: begin
-          o_s4_seg_re[0] <= age_re[2];
-          o_s4_seg_im[0] <= age_im[2];
-          o_s4_seg_re[1] <= age_re[1];
-          o_s4_seg_im[1] <= age_im[1];
-          o_s4_seg_re[2] <= age_re[0];
-          o_s4_seg_im[2] <= age_im[0];
-        end
-        default: begin
-          for (int j = 0; j < MAX_SEGS; j++) begin
-            o_s4_seg_re[j] <= age_re[MAX_SEGS-1-j];
-            o_s4_seg_im[j] <= age_im[MAX_SEGS-1-j];
-          end
-        end
-      endcase
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < MAX_SEGS; j++) begin
+      if (i_enable[3][j%ENABLE_COPIES]) begin
+        o_s4_seg_re[j] <= seg_re[j];
+        o_s4_seg_im[j] <= seg_im[j];
+      end
     end
   end
 
   // SQUARES
   always_ff @(posedge i_clk) begin
-    if (i_compute[4]) begin
-      for (int j = 0; j < MAX_SEGS; j++) begin
+    for (int j = 0; j < MAX_SEGS; j++) begin
+      if (i_enable[4][j%ENABLE_COPIES]) begin
         square_re_s5[j] <= square(o_s4_seg_re[j]);
         square_im_s5[j] <= square(o_s4_seg_im[j]);
       end
@@ -149,15 +156,15 @@ module sd_det_corr
 
   // METRIC
   always_ff @(posedge i_clk) begin
-    if (i_compute[5]) begin
-      for (int j = 0; j < MAX_SEGS; j++) begin
+    for (int j = 0; j < MAX_SEGS; j++) begin
+      if (i_enable[5][j%ENABLE_COPIES]) begin
         mag_s6[j] <= SEG_MAG_W'(square_re_s5[j]) + SEG_MAG_W'(square_im_s5[j]);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_compute[6]) begin
+    if (i_enable[6][0]) begin
       o_s7_metric <= (METRIC_W'(mag_s6[0]) + METRIC_W'(mag_s6[1])) +
           (METRIC_W'(mag_s6[2]) + METRIC_W'(mag_s6[3]));
     end

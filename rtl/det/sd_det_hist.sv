@@ -5,11 +5,11 @@ module sd_det_hist
 (
     input logic i_clk,
     input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_load,  // shift, per group
-    input logic [GROUPS-1:0][LANE_CHANNELS-1:0] i_clear,  // cold opening
+    input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_clear,  // cold opening
     input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_select,  // row read, zero when cold
+    input logic [LANE_CHANNELS-1:0][PHASES-1:0] i_blank,  // cold opening, other phase
     input logic [GROUPS-1:0] i_capture,  // item is correlated
     input logic i_valid,
-    input logic i_mid,
     input det_cplx_t i_sample,
     output det_cplx_t [UW_MAX_LEN-1:0] o_window,  // age 0 is the newest
     output det_cplx_t o_sample,
@@ -40,11 +40,11 @@ module sd_det_hist
   always_comb begin
     window[0] = i_sample;
     for (int k = 1; k < UW_MAX_LEN; k++) begin
-      window[k] = row_read(k - 1, i_select[(k-1)/SEG_LEN]);
+      window[k] = row_read(k - 1, i_select[(k-1)/GROUP_LEN]);
     end
-    leaving[0] = row_read(31, i_select[31/SEG_LEN]);
-    leaving[1] = row_read(47, i_select[47/SEG_LEN]);
-    leaving[2] = row_read(63, i_select[63/SEG_LEN]);
+    leaving[0] = row_read(31, i_select[31/GROUP_LEN]);
+    leaving[1] = row_read(47, i_select[47/GROUP_LEN]);
+    leaving[2] = row_read(63, i_select[63/GROUP_LEN]);
   end
 
   // HISTORY
@@ -53,11 +53,11 @@ module sd_det_hist
     for (int c = 0; c < LANE_CHANNELS; c++) begin
       for (int p = 0; p < PHASES; p++) begin
         if (i_load[0][c][p]) begin
-          history[c][p][0] <= (i_mid == p[0]) ? i_sample : '0;
+          history[c][p][0] <= i_blank[c][p] ? '0 : i_sample;
         end
         for (int k = 1; k < DEPTH; k++) begin
-          if (i_load[k/SEG_LEN][c][p]) begin
-            history[c][p][k] <= i_clear[k/SEG_LEN][c] ? '0 : history[c][p][k-1];
+          if (i_load[k/GROUP_LEN][c][p]) begin
+            history[c][p][k] <= i_clear[k/GROUP_LEN][c][p] ? '0 : history[c][p][k-1];
           end
         end
       end
@@ -71,7 +71,7 @@ module sd_det_hist
       o_leaving <= leaving;
     end
     for (int k = 0; k < UW_MAX_LEN; k++) begin
-      if (i_capture[k/SEG_LEN]) begin
+      if (i_capture[k/GROUP_LEN]) begin
         o_window[k] <= window[k];
       end
     end

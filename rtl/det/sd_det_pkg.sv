@@ -9,7 +9,9 @@ package sd_det_pkg;
   localparam int unsigned BOUND_W = 8;  // window bounds in half symbols from 2*s0
   localparam int unsigned PHASES = 2;
   localparam int unsigned LENGTHS = 3;  // running power sums over 32, 48 and 64 samples
-  localparam int unsigned GROUPS = UW_MAX_LEN / SEG_LEN;  // history enables, one copy per group
+  localparam int unsigned GROUP_LEN = 8;  // history samples per enable copy
+  localparam int unsigned GROUPS = UW_MAX_LEN / GROUP_LEN;
+  localparam int unsigned ENABLE_COPIES = 4;  // copies of each stage's compute enable
   localparam int unsigned TERM_W = DET_SAMPLE_W + 1;  // r * conj(u) per rail
   localparam int unsigned PAIR_W = TERM_W + 1;
   localparam int unsigned OCTET_W = PAIR_W + 2;
@@ -79,6 +81,14 @@ package sd_det_pkg;
       UW_LEN_48: return 2'd1;
       default:   return 2'd2;
     endcase
+  endfunction
+
+  function automatic logic [LANE_CHANNELS-1:0] onehot_of(input logic valid,
+                                                         input logic [LANE_CH_W-1:0] channel);
+    logic [LANE_CHANNELS-1:0] value;
+    value = '0;
+    value[channel] = valid;
+    return value;
   endfunction
 
   // First armed position 2*(F + L - 1 - M)
