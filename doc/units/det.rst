@@ -82,7 +82,7 @@ Pipeline
 
 The correlator is shared by the eight carriers and takes one item per clock with no stall.
 Stage k holds the item k clocks after it was presented.
-The entry decodes the history enables of the item's carrier and phase and registers them four times, once per group of 16 history samples, so no flop drives the whole history.
+The entry decodes the history enables (shift, clear and row select) of the item's carrier and phase and registers one copy per group of 8 history samples and per phase, so no enable flop drives more than 144 history bits.
 
 .. list-table::
    :header-rows: 1
@@ -117,6 +117,15 @@ The entry decodes the history enables of the item's carrier and phase and regist
    * - 8
      - pass, window and search decision, best update
      - queue pop, outcome registers loaded
+
+High-fanout controls are registered and replicated so that every flop drives a few dozen to 144 loads:
+
+* Stages 7 and 8 read per-carrier state (the best C and P for the products, the head descriptor, the search state and the best position for the detection) by AND-OR from one-hot copies of their item's carrier.
+  The copies are decoded from the carrier of the stage before and registered, 1 for stage 7 and 10 for stage 8.
+  Writes to per-carrier state are enabled by a one-hot copy and the decision.
+* The compute flag of stage k equals that of stage k - 1 one clock earlier, so the datapath registers of stages 2 to 8 load from four registered copies of it.
+
+Synthesis merges identical flops of one module, so every copy is its own instance of ``sd_det_copy``, and the flow keeps the hierarchy.
 
 The power sums are updated in one stage by all items in order, so back-to-back items of one carrier never see a stale sum.
 The best position of a carrier is updated in the decision stage, one clock after its cross products were formed.
@@ -180,8 +189,8 @@ Storage and power
      - 3,776
    * - search state, 8 carriers
      - about 2,200
-   * - history enables, window and pipeline registers
-     - about 2,500
+   * - history enables, carrier selects, window and pipeline registers
+     - about 2,900
 
 The histories dominate the area.
 Every history row, power sum and pipeline register loads only for an accepted item of its carrier, and the correlator stages load only for items in a correlation range.
@@ -234,10 +243,12 @@ The UW table of the tests uses T = 608, 960 and 1861 for 64, 48 and 32 symbols, 
      - false detections, 2,000 noise-only apertures
    * - test-det_curve
      - detection rate at Es/N0 -6 to 2 dB (800 bursts per step) and false detections in 2,000 noise-only apertures at T = 400, against full precision
+   * - test-det_strong
+     - single bursts on cold openings at Es/N0 20 to 45 dB in steps of 5 dB (320 bursts per step, noise rms 20 to 120 LSB so that no sample clips at 16 bits), against full precision
 
 Every test also drives items of inactive carriers, with random flags, which must be ignored.
-In test-det_pd, test-det_fa and test-det_curve the testbench also runs reference models with 16-bit samples (full precision), with other word lengths, and with 16-bit samples and T moved by 0.1 dB up and down, on the same stream.
-They only count outcomes.
+In test-det_pd, test-det_fa, test-det_curve and test-det_strong the testbench also runs reference models with 16-bit samples (full precision), with other word lengths, and with 16-bit samples and T moved by 0.1 dB up and down, on the same stream.
+They only count outcomes, except in test-det_strong, where the detections of full precision also give the C/P ratio and the parabola vertex through the three metrics around the peak, which sd_est reads.
 The burst detection of test-det_warm includes bursts whose opening is not the carrier's latest (32-symbol UW and 32-symbol payload back to back, A = 16, UW on the late edge), and the scoreboard checks ``open_sym`` against the generator's opening.
 
 Results
@@ -306,5 +317,43 @@ The word is 9 bits because the scale follows the noise measured after the cold o
 With 9 bits a sample saturates at 51 to 102 times the noise rms per rail, which leaves bursts up to about 32 dB Es/N0 unclipped.
 C and P of a clipped burst still detect it, but sd_est derives its fractional timing from them.
 With 5 bits, ``top_smoke`` reported Es/N0 about 9 dB low on two carriers sent at 28 dB (their timing came from clipped metrics), and with 9 bits those records pass.
+
+The clip level follows the Es/N0 of the burst and nothing else.
+The scale is set by the carrier's own noise after the channelizer and matched filter, which an adjacent carrier 10 dB stronger reaches only through the channelizer's stopband of at least 80 dB.
+A gain step moves the burst against that noise, so it changes only the burst's Es/N0.
+test-det_strong measures detection above the clip level:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - detected, of 320
+     - full precision
+     - vertex against full precision (symbols RMS)
+     - C/P against full precision (dB RMS)
+   * - 20, 25, 30 dB
+     - 320 each, all on the peak
+     - 320 each
+     - 0.0002 or less
+     - 0.002 or less
+   * - 35 dB
+     - 320, all on the peak
+     - 320
+     - 0.0012
+     - 0.026
+   * - 40 dB
+     - 320, all on the peak
+     - 320
+     - 0.0054
+     - 0.082
+   * - 45 dB
+     - 320, all on the peak
+     - 320
+     - 0.0091
+     - 0.200
+
+Detection is not affected up to 45 dB, the highest step, and the requirements' targets lie at 2 to 10 dB.
+The metrics that sd_est reads move by less than 0.01 symbols of timing up to 45 dB on this stream.
+Its samples have no pulse shaping, so a matched-filter output with its overshoot will clip a few dB earlier, which this test does not measure.
 
 The synthetic stream has no pulse shaping and perfect symbol timing on the UW's phase, so the detection figure does not include the matched filter's timing loss.

@@ -48,6 +48,11 @@ class det_env;
   int pd_total;
   int pd_hits;
   int pd_exact;
+  int bin_exact[CURVE_BINS];
+  det_event_t strong_ref[int];  // full-precision detections of the strong run
+  real vertex_square[CURVE_BINS];  // parabola vertex against full precision
+  real ratio_square[CURVE_BINS];  // C/P against full precision, in dB
+  int vertex_count[CURVE_BINS];
   int fa_total;
   int fa_count;
 
@@ -86,6 +91,7 @@ class det_env;
     end
     setup_table();
     if (mode == "pd" || mode == "fa" || mode == "curve") setup_compare();
+    if (mode == "strong") add_compare("full precision", 0, 0.0);
   endfunction
 
   function void add_compare(string name, int bits, real threshold_db);
@@ -491,6 +497,24 @@ class det_env;
     end
   endfunction
 
+  // Single bursts on cold openings far above the noise that sets the scale.
+  // The noise stays small enough that no burst clips at 16 bits.
+  function void build_strong(int c, int runs);
+    for (int bin = 0; bin < STRONG_BINS; bin++) begin
+      for (int r = 0; r < runs; r++) begin
+        burst_spec_t run[$];
+        burst_spec_t b = spec();
+        real sigma = 20.0 * $pow(10.0, urand() * $log10(6.0));
+        b.esn0_db = real'(STRONG_FIRST_DB + STRONG_STEP_DB * bin);
+        b.bin = bin;
+        b.stats = STATS_PD;
+        b.tag = "strong";
+        run.push_back(b);
+        build_run(c, run, sigma);
+      end
+    end
+  endfunction
+
   function void build();
     case (mode)
       "edges": for (int c = 0; c < LANE_CHANNELS; c++) if (used[c]) build_edges(c);
@@ -508,6 +532,7 @@ class det_env;
           build_statistics(c, 250, STATS_FA);
         end
       end
+      "strong": for (int c = 0; c < LANE_CHANNELS; c++) if (used[c]) build_strong(c, 40);
       "reset": for (int c = 0; c < LANE_CHANNELS; c++) build_random(c, 6);
       default: for (int c = 0; c < LANE_CHANNELS; c++) if (used[c]) build_random(c, 12);
     endcase
@@ -541,6 +566,31 @@ class det_env;
       if (truth[k].bin >= 0) bin_compare[i][truth[k].bin]++;
     end
     if (truth[k].stats == STATS_FA && ev.detected) compare_fa[i]++;
+    if (mode == "strong" && i == 0 && ev.detected) strong_ref[k] = ev;
+  endfunction
+
+  // Vertex of the parabola through the metrics around the peak, in symbols,
+  // as the estimator takes its fractional timing
+  static function real vertex_of(real early, real peak, real late);
+    real curve = early - 2.0 * peak + late;
+    if (curve >= 0.0) return 0.0;
+    return 0.25 * (early - late) / curve;
+  endfunction
+
+  // Effect of the detector word on the values that sd_est reads, per step
+  function void score_strong(int k, detection_t d);
+    det_event_t f;
+    real vertex;
+    real ratio;
+    if (!strong_ref.exists(k) || truth[k].bin < 0) return;
+    f = strong_ref[k];
+    if (f.det.peak_sym != d.peak_sym || f.det.peak_mid != d.peak_mid) return;
+    vertex = vertex_of(real'(d.metric_early), real'(d.metric_peak), real'(d.metric_late)) -
+        vertex_of(f.metric_early, f.metric_peak, f.metric_late);
+    ratio = 10.0 * $log10((real'(d.metric_peak) / real'(d.power)) / (f.metric_peak / f.power));
+    vertex_square[truth[k].bin] += vertex ** 2;
+    ratio_square[truth[k].bin] += ratio ** 2;
+    vertex_count[truth[k].bin]++;
   endfunction
 
   function void check_event(det_event_t dut);
@@ -647,6 +697,8 @@ class det_env;
           if (truth[k].bin >= 0) bin_dut[truth[k].bin]++;
         end
         if (on_peak) pd_exact++;
+        if (on_peak && truth[k].bin >= 0) bin_exact[truth[k].bin]++;
+        if (mode == "strong" && dut.detected) score_strong(k, dut.det);
       end
       if (truth[k].stats == STATS_FA) begin
         fa_total++;
@@ -923,6 +975,20 @@ class det_env;
                fa_count);
       if (fa_total < 2000) error("fewer than 2000 apertures");
       if (fa_count > 2) error("more than 2 false detections");
+    end
+    if (mode == "strong") begin
+      for (int b = 0; b < STRONG_BINS; b++) begin
+        $display(
+            "RESULT strong bursts at Es/N0 %0d dB: %0d bursts, detected %0d (%0d on the peak), full precision %0d",
+            STRONG_FIRST_DB + STRONG_STEP_DB * b, bin_total[b], bin_dut[b], bin_exact[b],
+            bin_compare[0][b]);
+        if (vertex_count[b] > 0)
+          $display(
+              "RESULT   against full precision at the same peak (%0d bursts): timing vertex %.4f symbols RMS, C/P %.3f dB RMS",
+              vertex_count[b], $sqrt(vertex_square[b] / vertex_count[b]),
+              $sqrt(ratio_square[b] / vertex_count[b]));
+        if (bin_total[b] < 200) error("fewer than 200 bursts at one step");
+      end
     end
     if (mode == "curve") begin
       $display("RESULT false detections in %0d noise-only apertures at T = %0d, design: %0d", fa_total,

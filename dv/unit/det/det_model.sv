@@ -148,6 +148,10 @@ class det_model;
       ev.det.metric_peak = METRIC_W'(m.c);
       ev.det.metric_late = METRIC_W'(metrics[c][peak+1].c);
       ev.det.power = POWER_W'(m.p);
+      ev.metric_early = real'(metrics[c][peak-1].c);
+      ev.metric_peak = real'(m.c);
+      ev.metric_late = real'(metrics[c][peak+1].c);
+      ev.power = real'(m.p);
       ev.det.desc = head.desc;
     end
     expected.push_back(ev);

@@ -30,6 +30,11 @@ package det_tb_pkg;
   localparam int CURVE_LOW_UW = 1;
   localparam int CURVE_LOW_THRESHOLD = 400;
 
+  // Es/N0 steps of the strong-burst run, in dB
+  localparam int STRONG_FIRST_DB = 20;
+  localparam int STRONG_STEP_DB = 5;
+  localparam int STRONG_BINS = 6;
+
   // One burst of a run. The first burst of a run opens cold, later ones warm.
   typedef struct {
     int uw_index;
@@ -77,6 +82,10 @@ package det_tb_pkg;
     seq_t seq;
     detection_t det;
     longint cycle;
+    real metric_early;  // C and P of the model at any word length
+    real metric_peak;
+    real metric_late;
+    real power;
   } det_event_t;
 
   function automatic int uw_len(uw_len_t length);
