@@ -89,11 +89,17 @@ APB
 The APB4 slave takes 32-bit word accesses.
 Registers answer without wait states.
 The RAM-backed windows (plan bank, segment table, carrier settings) insert wait states until the RAM port is free, at most 8 clocks.
-PSLVERR is asserted for a write to the shadow windows while a plan switch is pending, and for an access outside the map.
+PSLVERR is asserted for an access outside the map and for a window write while a plan switch is pending (below).
 A write with PSLVERR has no effect.
-Byte strobes apply to the writable registers.
-The plan bank honours them too, and the other windows take only full-word writes (a partial write is ignored without error).
 Reserved bits read 0 and ignore writes.
+
+Byte strobes select the data bits that a write takes.
+A data bit is taken only when the strobe of its byte is set, and this holds for RW fields, for the W1C bits of IRQ_STATUS and for bit 0 of PLAN_SWITCH.
+A counter (access WC) is cleared by any write, whatever its data and strobes, including PSTRB = 0.
+The plan bank honours the strobes.
+The settings and segment windows take only full-word writes, and a partial write there is ignored without error.
+
+Access types: RW read and write, RO read only (writes ignored), WO write only (reads 0), W1C cleared where 1 is written, WC read only and cleared by a write.
 
 Register map
 ------------
@@ -128,12 +134,12 @@ Global registers
      - SF_LEN
      - RW
      - 0x10000
-     - superframe length in clocks (internal mode), at least 16,384 (a smaller value acts as 16,384)
+     - [31:0] superframe length in clocks (internal mode), at least 16,384 (a smaller value acts as 16,384)
    * - 0x010
      - SF_DELAY
      - RW
      - 0x4000
-     - clocks from a strobe to its superframe start (external mode), at least 16,384 (a smaller value acts as 16,384)
+     - [31:0] clocks from a strobe to its superframe start (external mode), at least 16,384 (a smaller value acts as 16,384)
    * - 0x014
      - SF_COUNT
      - RO
@@ -188,7 +194,7 @@ Global registers
      - REC_BASE
      - RW
      - 0
-     - record ring base address, 32-byte aligned
+     - [31:5] record ring base address, [4:0] read 0 (32-byte aligned)
    * - 0x044
      - REC_SIZE
      - RW
@@ -206,38 +212,37 @@ Global registers
      - [15:0] hardware write index
    * - 0x050
      - CNT_DETECTED
-     - RC
+     - WC
      - 0
      - records with status detected
    * - 0x054
      - CNT_MISSED
-     - RC
+     - WC
      - 0
      - records with status missed
    * - 0x058
      - CNT_DROPPED
-     - RC
+     - WC
      - 0
      - records with status dropped
    * - 0x05C
      - CNT_PLAN_ERROR
-     - RC
+     - WC
      - 0
      - plan errors
    * - 0x060
      - CNT_LATE_CORR
-     - RC
+     - WC
      - 0
      - timing corrections discarded by sd_mf
    * - 0x064
      - CNT_BUS_ERROR
-     - RC
+     - WC
      - 0
      - write responses with SLVERR or DECERR
 
 Counters saturate at 2^32 - 1.
-RC counters are cleared by a write of any value.
-An event in the same clock as the clearing write is counted, so the counter then reads 1.
+A write clears a counter, and an event in the clock of the access phase of that write is counted, so the counter then reads 1.
 
 IRQ_STATUS and IRQ_ENABLE bits: [0] REC_WRITTEN, [1] REC_RING_FULL, [2] PLAN_SWITCHED, [3] PLAN_ERROR, [4] DROPPED, [5] BUS_ERROR, [6] POWER_READY, [7] LATE_CORRECTION, [8] MISSED, [9] DETECTED.
 A status bit is set by its event and cleared by writing 1.
@@ -260,17 +265,17 @@ Carrier c has four registers at 0x100 + 16 * c.
      - LLR_BASE
      - RW
      - 0
-     - ring base address, 8-byte aligned
+     - [31:3] ring base address, [2:0] read 0 (8-byte aligned)
    * - 0x4
      - LLR_SIZE
      - RW
      - 0
-     - [23:0] ring size in bytes, multiple of 8, at least 64 or 0 (no ring: every detected burst is dropped for LLR space)
+     - [23:3] ring size in bytes, [2:0] read 0 (a multiple of 8), at least 64 or 0 (no ring: every detected burst is dropped for LLR space)
    * - 0x8
      - LLR_RD
      - RW
      - 0
-     - [23:0] software read offset, multiple of 8
+     - [23:3] software read offset, [2:0] read 0 (a multiple of 8)
    * - 0xC
      - LLR_WR
      - RO
@@ -360,6 +365,31 @@ Plan entry e occupies 0x2000 + 8 * e (bits 31:0) and 0x2004 + 8 * e (bits 63:32)
 
 Entries of one carrier must lie in time order within its segment.
 Reads of the windows return the shadow bank.
+
+Run, superframes and plan switch
+--------------------------------
+
+Below, clock w is the access phase of the APB write named (the clock in which PREADY is high).
+A register write takes effect from clock w + 1.
+SF_LEN, SF_DELAY and SF_EXT should be changed only while RUN is clear.
+
+In external mode a strobe is taken in a clock where RUN is in effect, that is from clock w + 1 of the CTRL write that sets RUN up to clock w of the write that clears it.
+A strobe outside that span is ignored and is not counted as a plan error, and so is every strobe in internal mode.
+The first strobe taken after RUN is set announces superframe 0.
+
+A PLAN_SWITCH write with bit 0 set requests a switch.
+The clock of the switch is the first clock in which the new bank is active.
+From clock w + 1 of the request until the clock before the switch, STATUS.SWITCH_PENDING reads 1 and the shadow bank is locked.
+A window write gets PSLVERR, and has no effect, exactly when a STATUS read with its setup phase in the same clock would show SWITCH_PENDING.
+BANK shows the new bank, and SWITCH_PENDING is clear, in STATUS reads whose setup phase is in the clock of the switch or later.
+
+* While RUN is set, the switch takes place at a superframe start, as the design note gives under Plan and apertures.
+* While RUN is clear, the switch takes place in clock w + 3 of the PLAN_SWITCH write, so STATUS reads with their setup phase in clock w + 1 or w + 2 show SWITCH_PENDING and the old bank.
+* When RUN is cleared while a switch is pending, the switch takes place in clock w + 2 of that CTRL write.
+
+Every switch sets IRQ_STATUS.PLAN_SWITCHED, which shows in reads whose setup phase is at least one clock after the clock of the switch.
+A switch made while RUN is clear applies from superframe 0 of the next run.
+A window read whose setup phase lies in the four clocks before the switch may return the word of either bank.
 
 Signals
 -------
@@ -492,7 +522,7 @@ Ordering and races
   The order between carriers is free.
 * An LLR_RD or REC_RD write in the same clock as a hardware allocation or record write takes effect either before or after it.
   Both orders are safe, because the pointer only moves forward and frees space.
-* A write to the shadow windows between PLAN_SWITCH and the switch gets PSLVERR and is ignored.
+* A write to the shadow windows between PLAN_SWITCH and the switch gets PSLVERR and is ignored (Run, superframes and plan switch).
   A switch requested while one is pending has no further effect.
 * A write to a carrier's LLR_BASE or LLR_SIZE, or to REC_BASE or REC_SIZE, while the block is not idle gives undefined data placement for the bursts in flight, but never a hang or a lost record.
 * Clearing RUN stops new openings at once.
