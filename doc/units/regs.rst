@@ -11,6 +11,12 @@ APB transfer
 A transfer starts in the clock where PSEL is high and no transfer is under way, which is the setup phase.
 PREADY, PRDATA and PSLVERR are registered.
 
+The request (word address, write data and strobes) is registered in the setup phase, which APB holds stable into the access phase.
+A register write lands at the end of the access phase, as before, but it is driven from these flops and from a one-clock write flag decided in the setup phase.
+So no APB port reaches the D input of the register bank, and the layout does not need hold buffers on every register against the 0.5 ns minimum input delay.
+The window request takes its address and data from the same flops, and a partial plan write merges the old word into the registered data.
+The ports still reach the read data, the answer flags, the transfer state and the TIME_HI latch, all of which are decided in the setup phase (about 60 flops).
+
 .. list-table::
    :header-rows: 1
 
@@ -60,7 +66,7 @@ Addresses outside the map are 0x03C, 0x068 to 0x0FF, 0x200 to 0x3FF, 0x500 to 0x
 Assertions
 ----------
 
-Concurrent assertions check the APB protocol (access phase after setup, address, direction, data and strobes stable while waiting, PREADY only in an access phase, every access answered within 12 clocks), the window handshake (fields stable until acknowledged, an acknowledge only for a request, an answer within 8 clocks), and that an IRQ status bit only falls by its own clearing write.
+Concurrent assertions check the APB protocol (access phase after setup, address, direction, data and strobes stable while waiting, PREADY only in an access phase, every access answered within 12 clocks), the request stage (a register write only in the access phase of a write without error, with the address, data and strobes still on the ports, for one clock, and the registered address stable while a transfer is under way and equal to PADDR while a window request is out), the window handshake (fields stable until acknowledged, an acknowledge only for a request, an answer within 8 clocks), and that an IRQ status bit only falls by its own clearing write.
 
 Verification
 ------------

@@ -53,9 +53,9 @@ module sd_regs
   // ---------------------------------------------------------------------------
   // DECODE
   // ---------------------------------------------------------------------------
+  // Reads decode the address of the setup phase, writes the registered one.
   logic [APB_ADDR_W-1:0] addr;
   area_t area;
-  logic global_mapped;
   carrier_t llr_carrier;
   logic [1:0] llr_word;
   logic [UW_IDX_W-1:0] uw_entry;
@@ -63,26 +63,27 @@ module sd_regs
   logic plan_area;
 
   assign addr = {i_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign area = decode_area(addr);
   assign llr_carrier = addr[7:4];
   assign llr_word = addr[3:2];
   assign uw_entry = addr[7:5];
   assign uw_word = addr[4:2];
   assign plan_area = addr[15:13] == 3'b001;
-  assign global_mapped = addr <= ADDR_CNT_LAST && addr != 16'h03C;
 
-  always_comb begin
-    if (addr[15:8] == 8'h00) begin
-      area = global_mapped ? AREA_GLOBAL : AREA_NONE;
-    end else if (addr[15:8] == 8'h01) begin
-      area = AREA_LLR;
-    end else if (addr[15:8] == 8'h04) begin
-      area = AREA_UW;
-    end else if (addr[15:9] == 7'h04 || addr[15:6] == 10'h030 || plan_area) begin
-      area = AREA_WINDOW;
-    end else begin
-      area = AREA_NONE;
-    end
-  end
+  logic [APB_ADDR_W-1:2] req_addr_r;
+  logic [APB_ADDR_W-1:0] wr_addr;
+  area_t wr_area;
+  carrier_t wr_llr_carrier;
+  logic [1:0] wr_llr_word;
+  logic [UW_IDX_W-1:0] wr_uw_entry;
+  logic [2:0] wr_uw_word;
+
+  assign wr_addr = {req_addr_r, 2'b00};
+  assign wr_area = decode_area(wr_addr);
+  assign wr_llr_carrier = wr_addr[7:4];
+  assign wr_llr_word = wr_addr[3:2];
+  assign wr_uw_entry = wr_addr[7:5];
+  assign wr_uw_word = wr_addr[4:2];
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -96,12 +97,30 @@ module sd_regs
   logic [IRQ_W-1:0] irq_status_r;
   logic [IRQ_W-1:0] irq_enable_r;
   logic [15:0] time_hi_r;
-  rec_ring_cfg_t rec_ring_r;
-  llr_ring_cfg_t [NUM_CARRIERS-1:0] llr_ring_r;
+  logic [AXI_ADDR_W-1:0] rec_base_r;
+  logic [15:0] rec_size_r;
+  logic [15:0] rec_rd_r;
+  logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] llr_base_r;
+  logic [NUM_CARRIERS-1:0][RING_OFS_W-1:0] llr_size_r;
+  logic [NUM_CARRIERS-1:0][RING_OFS_W-1:0] llr_rd_r;
   uw_entry_t [UW_ENTRIES-1:0] uw_r;
   logic [NUM_COUNTERS-1:0][CNT_W-1:0] count_r;
   logic run_seen_r;
   logic running_r;
+
+  rec_ring_cfg_t rec_ring;
+  llr_ring_cfg_t [NUM_CARRIERS-1:0] llr_ring;
+
+  always_comb begin
+    rec_ring.base = rec_base_r;
+    rec_ring.size = rec_size_r;
+    rec_ring.rd   = rec_rd_r;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      llr_ring[c].base = llr_base_r[c];
+      llr_ring[c].size = llr_size_r[c];
+      llr_ring[c].rd   = llr_rd_r[c];
+    end
+  end
 
   logic [IRQ_W-1:0] irq_event;
   logic [NUM_COUNTERS-1:0] count_event;
@@ -160,9 +179,9 @@ module sd_regs
             ADDR_IRQ_STATUS: reg_rdata = APB_DATA_W'(irq_status_r);
             ADDR_IRQ_ENABLE: reg_rdata = APB_DATA_W'(irq_enable_r);
             ADDR_CARRIER_ACTIVE: reg_rdata = APB_DATA_W'(i_active);
-            ADDR_REC_BASE: reg_rdata = rec_ring_r.base;
-            ADDR_REC_SIZE: reg_rdata = {16'd0, rec_ring_r.size};
-            ADDR_REC_RD: reg_rdata = {16'd0, rec_ring_r.rd};
+            ADDR_REC_BASE: reg_rdata = rec_ring.base;
+            ADDR_REC_SIZE: reg_rdata = {16'd0, rec_size_r};
+            ADDR_REC_RD: reg_rdata = {16'd0, rec_rd_r};
             ADDR_REC_WR: reg_rdata = {16'd0, i_rec_wr};
             default: reg_rdata = '0;
           endcase
@@ -170,9 +189,9 @@ module sd_regs
       end
       AREA_LLR: begin
         case (llr_word)
-          2'd0: reg_rdata = llr_ring_r[llr_carrier].base;
-          2'd1: reg_rdata = APB_DATA_W'(llr_ring_r[llr_carrier].size);
-          2'd2: reg_rdata = APB_DATA_W'(llr_ring_r[llr_carrier].rd);
+          2'd0: reg_rdata = llr_ring[llr_carrier].base;
+          2'd1: reg_rdata = APB_DATA_W'(llr_ring[llr_carrier].size);
+          2'd2: reg_rdata = APB_DATA_W'(llr_ring[llr_carrier].rd);
           default: reg_rdata = APB_DATA_W'(i_llr_wr[llr_carrier]);
         endcase
       end
@@ -196,20 +215,37 @@ module sd_regs
   logic pready_r;
   logic pslverr_r;
   logic [APB_DATA_W-1:0] prdata_r;
-  win_req_t win_r;
+  logic win_req_r;
+  logic win_write_r;
+  logic reg_write_r;  // register write, in its access phase
+  logic [APB_DATA_W-1:0] req_wdata_r;
+  logic [3:0] req_strb_r;
   logic [APB_DATA_W-1:0] strb_mask;
   logic start;
   logic complete;
-  logic reg_write;
 
   assign start = i_psel && (xfer_r == XFER_IDLE);
   assign complete = i_psel && i_penable && pready_r;
-  assign reg_write = complete && i_pwrite && !pslverr_r && area != AREA_WINDOW;
 
   always_comb begin
     strb_mask = '0;
     for (int b = 0; b < 4; b++) begin
-      strb_mask[8*b+:8] = {8{i_pstrb[b]}};
+      strb_mask[8*b+:8] = {8{req_strb_r[b]}};
+    end
+  end
+
+  // Address, data and strobes are taken in the setup phase, which APB holds
+  // into the access phase. Every register write and window request is driven
+  // from these flops, to keep the ports off the register bank.
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      req_addr_r <= i_paddr[APB_ADDR_W-1:2];
+    end
+    if (start && i_pwrite) begin
+      req_wdata_r <= i_pwdata;
+      req_strb_r  <= i_pstrb;
+    end else if (xfer_r == XFER_RMW && i_win.ack) begin
+      req_wdata_r <= (i_win.rdata & ~strb_mask) | (req_wdata_r & strb_mask);
     end
   end
 
@@ -218,29 +254,30 @@ module sd_regs
       xfer_r <= XFER_IDLE;
       pready_r <= 1'b0;
       pslverr_r <= 1'b0;
-      win_r.req <= 1'b0;
+      win_req_r <= 1'b0;
+      win_write_r <= 1'b0;
+      reg_write_r <= 1'b0;
     end else begin
       pready_r <= 1'b0;
+      reg_write_r <= start && i_pwrite && area != AREA_NONE && area != AREA_WINDOW;
       case (xfer_r)
         XFER_IDLE: begin
           if (start) begin
             pslverr_r <= 1'b0;
             if (area == AREA_WINDOW) begin
-              win_r.req  <= 1'b1;
-              win_r.addr <= i_paddr[APB_ADDR_W-1:2];
+              win_req_r <= 1'b1;
               if (!i_pwrite) begin
-                win_r.write <= 1'b0;
+                win_write_r <= 1'b0;
                 xfer_r <= XFER_WIN;
               end else if (i_pstrb == 4'hF) begin
-                win_r.write <= 1'b1;
-                win_r.wdata <= i_pwdata;
+                win_write_r <= 1'b1;
                 xfer_r <= XFER_WIN;
               end else if (plan_area) begin
-                win_r.write <= 1'b0;
+                win_write_r <= 1'b0;
                 xfer_r <= XFER_RMW;
               end else begin
                 // partial writes to the settings and segment windows are dropped
-                win_r.req <= 1'b0;
+                win_req_r <= 1'b0;
                 pready_r <= 1'b1;
                 pslverr_r <= i_switch_pending;
                 xfer_r <= XFER_DONE;
@@ -254,7 +291,7 @@ module sd_regs
         end
         XFER_WIN: begin
           if (i_win.ack) begin
-            win_r.req <= 1'b0;
+            win_req_r <= 1'b0;
             pready_r <= 1'b1;
             pslverr_r <= i_win.err;
             xfer_r <= XFER_DONE;
@@ -263,13 +300,12 @@ module sd_regs
         XFER_RMW: begin
           if (i_win.ack) begin
             if (i_win.err) begin
-              win_r.req <= 1'b0;
+              win_req_r <= 1'b0;
               pready_r <= 1'b1;
               pslverr_r <= 1'b1;
               xfer_r <= XFER_DONE;
             end else begin
-              win_r.write <= 1'b1;
-              win_r.wdata <= (i_win.rdata & ~strb_mask) | (i_pwdata & strb_mask);
+              win_write_r <= 1'b1;
               xfer_r <= XFER_WIN;
             end
           end
@@ -291,24 +327,36 @@ module sd_regs
     if (start) begin
       prdata_r <= (area == AREA_WINDOW || i_pwrite) ? '0 : reg_rdata;
     end else if (xfer_r == XFER_WIN && i_win.ack) begin
-      prdata_r <= (win_r.write || i_win.err) ? '0 : i_win.rdata;
+      prdata_r <= (win_write_r || i_win.err) ? '0 : i_win.rdata;
     end
   end
 
-  assign o_pready = pready_r;
+  assign o_pready  = pready_r;
   assign o_pslverr = pslverr_r && pready_r;
-  assign o_prdata = pready_r ? prdata_r : '0;
-  assign o_win = win_r;
+  assign o_prdata  = pready_r ? prdata_r : '0;
+
+  always_comb begin
+    o_win.req   = win_req_r;
+    o_win.write = win_write_r;
+    o_win.addr  = req_addr_r;
+    o_win.wdata = req_wdata_r;
+  end
 
   // ---------------------------------------------------------------------------
   // REGISTER WRITES
   // ---------------------------------------------------------------------------
+  logic global_write;
   logic clear_write;
+  logic [2:0] clear_counter;
   logic [IRQ_W-1:0] irq_clear;
 
-  assign clear_write = reg_write && area == AREA_GLOBAL && addr >= ADDR_CNT_FIRST;
-  assign irq_clear = (reg_write && area == AREA_GLOBAL && addr == ADDR_IRQ_STATUS) ?
-      IRQ_W'(i_pwdata & strb_mask) : '0;
+  assign global_write = reg_write_r && wr_area == AREA_GLOBAL;
+  assign clear_write = global_write && wr_addr >= ADDR_CNT_FIRST;
+  assign clear_counter = 3'((wr_addr - ADDR_CNT_FIRST) >> 2);
+  assign irq_clear = (global_write && wr_addr == ADDR_IRQ_STATUS) ?
+      IRQ_W'(req_wdata_r & strb_mask) : '0;
+
+
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -320,79 +368,90 @@ module sd_regs
       fe_cfg_r <= '{dc_shift: 5'd21, dc_freeze: 1'b0, power_log2: 5'd12};
       irq_enable_r <= '0;
       time_hi_r <= '0;
-      rec_ring_r <= '0;
-      llr_ring_r <= '0;
+      rec_base_r <= '0;
+      rec_size_r <= '0;
+      rec_rd_r <= '0;
+      llr_base_r <= '0;
+      llr_size_r <= '0;
+      llr_rd_r <= '0;
       uw_r <= '0;
     end else begin
       switch_req_r <= 1'b0;
       if (start && !i_pwrite && area == AREA_GLOBAL && addr == ADDR_TIME_LO) begin
         time_hi_r <= i_time[47:32];
       end
-      if (reg_write) begin
-        case (area)
+      if (reg_write_r) begin
+        case (wr_area)
           AREA_GLOBAL: begin
-            case (addr)
+            case (wr_addr)
               ADDR_CTRL: begin
-                if (i_pstrb[0]) begin
-                  run_r <= i_pwdata[0];
-                  sf_ext_r <= i_pwdata[1];
+                if (req_strb_r[0]) begin
+                  run_r <= req_wdata_r[0];
+                  sf_ext_r <= req_wdata_r[1];
                 end
               end
-              ADDR_SF_LEN: sf_len_r <= merge_bytes(sf_len_r, i_pwdata, i_pstrb);
-              ADDR_SF_DELAY: sf_delay_r <= merge_bytes(sf_delay_r, i_pwdata, i_pstrb);
-              ADDR_PLAN_SWITCH: switch_req_r <= i_pwdata[0] && i_pstrb[0];
+              ADDR_SF_LEN: sf_len_r <= merge_bytes(sf_len_r, req_wdata_r, req_strb_r);
+              ADDR_SF_DELAY: sf_delay_r <= merge_bytes(sf_delay_r, req_wdata_r, req_strb_r);
+              ADDR_PLAN_SWITCH: switch_req_r <= req_wdata_r[0] && req_strb_r[0];
               ADDR_FE_CTRL: begin
-                if (i_pstrb[0]) begin
-                  fe_cfg_r.dc_shift  <= i_pwdata[4:0];
-                  fe_cfg_r.dc_freeze <= i_pwdata[5];
+                if (req_strb_r[0]) begin
+                  fe_cfg_r.dc_shift  <= req_wdata_r[4:0];
+                  fe_cfg_r.dc_freeze <= req_wdata_r[5];
                 end
-                if (i_pstrb[1]) begin
-                  fe_cfg_r.power_log2 <= i_pwdata[12:8];
+                if (req_strb_r[1]) begin
+                  fe_cfg_r.power_log2 <= req_wdata_r[12:8];
                 end
               end
               ADDR_IRQ_ENABLE: begin
-                irq_enable_r <= IRQ_W'(merge_bytes(APB_DATA_W'(irq_enable_r), i_pwdata, i_pstrb));
+                irq_enable_r <=
+                    IRQ_W'(merge_bytes(APB_DATA_W'(irq_enable_r), req_wdata_r, req_strb_r));
               end
-              ADDR_REC_BASE: rec_ring_r.base <= merge_bytes(rec_ring_r.base, i_pwdata, i_pstrb);
+              ADDR_REC_BASE: begin
+                rec_base_r <= (rec_base_r & ~strb_mask[AXI_ADDR_W-1:0]) |
+                    (req_wdata_r[AXI_ADDR_W-1:0] & strb_mask[AXI_ADDR_W-1:0]);
+              end
               ADDR_REC_SIZE: begin
-                rec_ring_r.size <= 16'(merge_bytes({16'd0, rec_ring_r.size}, i_pwdata, i_pstrb));
+                rec_size_r <= 16'(merge_bytes({16'd0, rec_size_r}, req_wdata_r, req_strb_r));
               end
               ADDR_REC_RD: begin
-                rec_ring_r.rd <= 16'(merge_bytes({16'd0, rec_ring_r.rd}, i_pwdata, i_pstrb));
+                rec_rd_r <= 16'(merge_bytes({16'd0, rec_rd_r}, req_wdata_r, req_strb_r));
               end
               default: ;
             endcase
           end
           AREA_LLR: begin
-            case (llr_word)
+            case (wr_llr_word)
               2'd0: begin
-                llr_ring_r[llr_carrier].base <=
-                    merge_bytes(llr_ring_r[llr_carrier].base, i_pwdata, i_pstrb);
+                llr_base_r[wr_llr_carrier] <=
+                    (llr_base_r[wr_llr_carrier] & ~strb_mask[AXI_ADDR_W-1:0]) |
+                    (req_wdata_r[AXI_ADDR_W-1:0] & strb_mask[AXI_ADDR_W-1:0]);
               end
               2'd1: begin
-                llr_ring_r[llr_carrier].size <= RING_OFS_W
-                    '(merge_bytes(APB_DATA_W'(llr_ring_r[llr_carrier].size), i_pwdata, i_pstrb));
+                llr_size_r[wr_llr_carrier] <=
+                    (llr_size_r[wr_llr_carrier] & ~strb_mask[RING_OFS_W-1:0]) |
+                    (req_wdata_r[RING_OFS_W-1:0] & strb_mask[RING_OFS_W-1:0]);
               end
               2'd2: begin
-                llr_ring_r[llr_carrier].rd <= RING_OFS_W
-                    '(merge_bytes(APB_DATA_W'(llr_ring_r[llr_carrier].rd), i_pwdata, i_pstrb));
+                llr_rd_r[wr_llr_carrier] <=
+                    (llr_rd_r[wr_llr_carrier] & ~strb_mask[RING_OFS_W-1:0]) |
+                    (req_wdata_r[RING_OFS_W-1:0] & strb_mask[RING_OFS_W-1:0]);
               end
               default: ;
             endcase
           end
           AREA_UW: begin
-            if (uw_word[2] == 1'b0) begin
-              uw_r[uw_entry].symbols[32*uw_word[1:0]+:32] <=
-                  merge_bytes(uw_r[uw_entry].symbols[32*uw_word[1:0]+:32], i_pwdata, i_pstrb);
-            end else if (uw_word == 3'd4) begin
-              if (i_pstrb[0]) begin
-                uw_r[uw_entry].length <= uw_len_t'(i_pwdata[1:0]);
+            if (wr_uw_word[2] == 1'b0) begin
+              uw_r[wr_uw_entry].symbols[32*wr_uw_word[1:0]+:32] <= merge_bytes(
+                  uw_r[wr_uw_entry].symbols[32*wr_uw_word[1:0]+:32], req_wdata_r, req_strb_r);
+            end else if (wr_uw_word == 3'd4) begin
+              if (req_strb_r[0]) begin
+                uw_r[wr_uw_entry].length <= uw_len_t'(req_wdata_r[1:0]);
               end
-              if (i_pstrb[2]) begin
-                uw_r[uw_entry].threshold[7:0] <= i_pwdata[23:16];
+              if (req_strb_r[2]) begin
+                uw_r[wr_uw_entry].threshold[7:0] <= req_wdata_r[23:16];
               end
-              if (i_pstrb[3]) begin
-                uw_r[uw_entry].threshold[15:8] <= i_pwdata[31:24];
+              if (req_strb_r[3]) begin
+                uw_r[wr_uw_entry].threshold[15:8] <= req_wdata_r[31:24];
               end
             end
           end
@@ -418,7 +477,7 @@ module sd_regs
     end else begin
       irq_status_r <= irq_status_nxt;
       for (int k = 0; k < NUM_COUNTERS; k++) begin
-        if (clear_write && counter == 3'(k)) begin
+        if (clear_write && clear_counter == 3'(k)) begin
           count_r[k] <= CNT_W'(count_event[k]);
         end else if (count_event[k] && count_r[k] != '1) begin
           count_r[k] <= count_r[k] + 1'b1;
@@ -453,8 +512,8 @@ module sd_regs
   assign o_switch_req = switch_req_r;
   assign o_fe_cfg = fe_cfg_r;
   assign o_uw_table = uw_r;
-  assign o_llr_ring = llr_ring_r;
-  assign o_rec_ring = rec_ring_r;
+  assign o_llr_ring = llr_ring;
+  assign o_rec_ring = rec_ring;
   assign o_irq = |(irq_status_r & irq_enable_r);
 
   // ---------------------------------------------------------------------------
@@ -479,6 +538,27 @@ module sd_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_psel && !i_penable |-> ##[1:12] o_pready);
+
+  // request stage: a register write lands in the access phase of its own
+  // transfer, with the address, direction, data and strobes of its setup
+  // phase, and is answered without error
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reg_write_r |-> i_psel && i_penable && i_pwrite && o_pready && !o_pslverr);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reg_write_r |-> req_addr_r == i_paddr[APB_ADDR_W-1:2] && req_wdata_r == i_pwdata &&
+      req_strb_r == i_pstrb);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_write_r |=> !reg_write_r);
+
+  // the request holds from its setup phase until the transfer ends
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) xfer_r != XFER_IDLE && !$past(
+      start
+  ) |-> $stable(
+      req_addr_r
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_win.req |-> o_win.addr == i_paddr[APB_ADDR_W-1:2]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_win.req && o_win.write && xfer_r == XFER_WIN && i_pstrb == 4'hF |-> o_win.wdata == i_pwdata);
 
   // window: a request holds its fields until acknowledged, and an
   // acknowledge only answers a request

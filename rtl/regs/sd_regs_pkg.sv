@@ -61,6 +61,19 @@ package sd_regs_pkg;
     AREA_WINDOW
   } area_t;
 
+  function automatic area_t decode_area(input logic [APB_ADDR_W-1:0] addr);
+    if (addr[15:8] == 8'h00) begin
+      return (addr <= ADDR_CNT_LAST && addr != 16'h03C) ? AREA_GLOBAL : AREA_NONE;
+    end else if (addr[15:8] == 8'h01) begin
+      return AREA_LLR;
+    end else if (addr[15:8] == 8'h04) begin
+      return AREA_UW;
+    end else if (addr[15:9] == 7'h04 || addr[15:6] == 10'h030 || addr[15:13] == 3'b001) begin
+      return AREA_WINDOW;
+    end
+    return AREA_NONE;
+  endfunction
+
   function automatic logic [APB_DATA_W-1:0] merge_bytes(
       input logic [APB_DATA_W-1:0] old, input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb);
     logic [APB_DATA_W-1:0] value;
