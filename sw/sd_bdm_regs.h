@@ -71,13 +71,14 @@
 #define SD_CARRIER_ACTIVE         0x038u
 #define SD_CARRIER_ACTIVE_MASK    0x0000FFFFu
 
-#define SD_REC_BASE               0x040u   /* 32-byte aligned */
+#define SD_REC_BASE               0x040u   /* bits 4:0 read 0 */
+#define SD_REC_BASE_MASK          0xFFFFFFE0u
 #define SD_REC_SIZE               0x044u   /* records, at least 2 */
 #define SD_REC_RD                 0x048u
 #define SD_REC_WR                 0x04Cu
 #define SD_REC_INDEX_MASK         0x0000FFFFu
 
-/* Saturating counters, cleared by a write of any value */
+/* Saturating counters, cleared by any write, whatever its data and strobes */
 #define SD_CNT_DETECTED           0x050u
 #define SD_CNT_MISSED             0x054u
 #define SD_CNT_DROPPED            0x058u
@@ -89,11 +90,13 @@
 #define SD_NUM_CARRIERS           16u
 #define SD_UNUSED_CARRIER         8u
 #define SD_LLR_RING(c)            (0x100u + 16u * (uint32_t)(c))
-#define SD_LLR_BASE(c)            (SD_LLR_RING(c) + 0x0u)   /* 8-byte aligned */
-#define SD_LLR_SIZE(c)            (SD_LLR_RING(c) + 0x4u)   /* bytes, multiple of 8 */
-#define SD_LLR_RD(c)              (SD_LLR_RING(c) + 0x8u)
+#define SD_LLR_BASE(c)            (SD_LLR_RING(c) + 0x0u)   /* bits 2:0 read 0 */
+#define SD_LLR_SIZE(c)            (SD_LLR_RING(c) + 0x4u)   /* bytes, bits 2:0 read 0 */
+#define SD_LLR_RD(c)              (SD_LLR_RING(c) + 0x8u)   /* bits 2:0 read 0 */
 #define SD_LLR_WR(c)              (SD_LLR_RING(c) + 0xCu)
 #define SD_LLR_OFFSET_MASK        0x00FFFFFFu
+#define SD_LLR_BASE_MASK          0xFFFFFFF8u
+#define SD_LLR_ALIGNED_MASK       0x00FFFFF8u   /* SD_LLR_SIZE, SD_LLR_RD */
 
 /* UW TABLE */
 #define SD_UW_ENTRIES             8u

@@ -15,7 +15,7 @@ The request (word address, write data and strobes) is registered in the setup ph
 A register write lands at the end of the access phase, as before, but it is driven from these flops and from a one-clock write flag decided in the setup phase.
 So no APB port reaches the D input of the register bank, and the layout does not need hold buffers on every register against the 0.5 ns minimum input delay.
 The window request takes its address and data from the same flops, and a partial plan write merges the old word into the registered data.
-The ports still reach the read data, the answer flags, the transfer state and the TIME_HI latch, all of which are decided in the setup phase (about 60 flops).
+The ports still reach the request flops themselves, the read data, the answer flags, the transfer state and the TIME_HI latch, all of which are loaded in the setup phase (106 flops, against every one of the 2,900 flops of the bank before).
 
 .. list-table::
    :header-rows: 1
@@ -34,7 +34,10 @@ The ports still reach the read data, the answer flags, the transfer state and th
      - ``err`` of either answer
    * - partial write to the settings or segment window
      - first access clock, nothing written
-     - while SWITCH_PENDING
+     - never
+   * - window write while SWITCH_PENDING
+     - first access clock, no window request
+     - always
    * - reserved UW words, write-only and read-only registers
      - first access clock
      - never
@@ -51,13 +54,16 @@ Registers
 ---------
 
 * Writable registers keep only their defined fields, and byte strobes select the bytes written.
+  The alignment bits of the ring registers (REC_BASE[4:0], LLR_BASE, LLR_SIZE and LLR_RD [2:0]) have no flops and read 0.
   PLAN_SWITCH needs bit 0 and its strobe, and gives a one-clock ``o_switch_req`` in the clock after the write.
 * The counters (CNT_DETECTED, CNT_MISSED, CNT_DROPPED, CNT_PLAN_ERROR, CNT_LATE_CORR, CNT_BUS_ERROR) count ``i_events`` and saturate at 2^32 - 1.
   Any write clears a counter, whatever its data and strobes, and an event in the clock of the clearing write leaves it at 1.
 * IRQ_STATUS bits are set by their events and cleared by writing 1 with the byte strobe.
   An event in the clock of the clearing write leaves its bit set.
   ``o_irq`` is the OR of the status bits masked by IRQ_ENABLE, taken from the registers.
-* STATUS.IDLE, BANK and SWITCH_PENDING are the inputs of the same clock.
+* STATUS.IDLE and BANK are the inputs of the same clock.
+  SWITCH_PENDING is ``i_switch_pending`` or ``o_switch_req``, because sd_btp sets its flag one clock after the request.
+  The same signal locks the windows, so a window write is refused exactly when a STATUS read in its setup clock shows SWITCH_PENDING, and sd_btp never sees a write while its own flag is set.
   STATUS.RUNNING is set once sd_btp shows a superframe number other than 2^24 - 1 in a clock after RUN was set, and it is cleared with RUN, so it follows the first superframe start by two clocks.
 * The UW table and the ring registers are flops with reset value 0 and drive ``o_uw_table``, ``o_llr_ring`` and ``o_rec_ring`` directly.
 
@@ -73,6 +79,7 @@ Verification
 
 ``dv/unit/regs`` drives APB transfers and stands in for sd_btp with a window responder that answers after 0 to 8 clocks and refuses writes while its lock is set.
 Expected values come from the register list of the interface note, kept in the testbench.
+``dv/unit/regs/btp`` joins sd_regs to sd_btp for the rules of the interface note under Run, superframes and plan switch, with the clocks given there as expected values.
 
 .. list-table::
    :header-rows: 1
@@ -81,5 +88,8 @@ Expected values come from the register list of the interface note, kept in the t
      - case
      - status
    * - regs_map
-     - reset value of every register, three rounds of random writes with random strobes and readback of every register and output, status inputs, TIME latch, holes in the map with PSLVERR, PLAN_SWITCH pulses, 300 clocks of random events against the counters, every IRQ bit and every counter cleared in the clock of an event, interrupt masking, saturation from a value placed at 2^32 - 3, window reads and writes with wait states, merged partial plan write, dropped partial segment write, refused writes while locked, RUNNING, an access in the first clock after reset, reset during a window access and during a register write, an access phase across the end of reset
+     - reset value of every register, three rounds of random writes with random strobes and readback of every register and output (all 32 bits of SF_LEN and SF_DELAY, alignment bits of the rings reading 0), status inputs, TIME latch, holes in the map with PSLVERR, PLAN_SWITCH pulses and its strobe, SWITCH_PENDING and the window lock in the clock after PLAN_SWITCH, 300 clocks of random events against the counters, IRQ_STATUS cleared byte by byte, every IRQ bit and every counter cleared in the clock of an event, counters cleared with PSTRB = 0, interrupt masking, saturation from a value placed at 2^32 - 3, window reads and writes with wait states, merged partial plan write, dropped partial segment write, refused writes while a switch is pending, refusal by the window passed on, RUNNING, an access in the first clock after reset, reset during a window access and during a register write, an access phase across the end of reset
+     - pass
+   * - regs_btp
+     - ``dv/unit/regs/btp``, sd_regs joined to sd_btp as in sd_bdm with idle lanes: strobes while RUN is clear, in clock w of the CTRL write that sets RUN, in clock w + 1 of the write that clears it and in internal mode are ignored and not counted, a strobe in clock w + 1 of the setting write starts superframe 0 SF_DELAY clocks later, STATUS and IRQ_STATUS read in clocks w + 1 to w + 6 of a PLAN_SWITCH write while RUN is clear, window writes in clocks w + 1 to w + 4, SWITCH_PENDING in clock w + 1 while running, RUN cleared with a switch pending and STATUS read in clocks w + 1 to w + 3
      - pass

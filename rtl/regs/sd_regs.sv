@@ -88,6 +88,8 @@ module sd_regs
   // ---------------------------------------------------------------------------
   // REGISTERS
   // ---------------------------------------------------------------------------
+  localparam int unsigned LLR_OFS_W = RING_OFS_W - LLR_ALIGN_W;
+
   logic run_r;
   logic sf_ext_r;
   logic [31:0] sf_len_r;
@@ -97,12 +99,12 @@ module sd_regs
   logic [IRQ_W-1:0] irq_status_r;
   logic [IRQ_W-1:0] irq_enable_r;
   logic [15:0] time_hi_r;
-  logic [AXI_ADDR_W-1:0] rec_base_r;
+  logic [AXI_ADDR_W-1:REC_ALIGN_W] rec_base_r;
   logic [15:0] rec_size_r;
   logic [15:0] rec_rd_r;
-  logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] llr_base_r;
-  logic [NUM_CARRIERS-1:0][RING_OFS_W-1:0] llr_size_r;
-  logic [NUM_CARRIERS-1:0][RING_OFS_W-1:0] llr_rd_r;
+  logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:LLR_ALIGN_W] llr_base_r;
+  logic [NUM_CARRIERS-1:0][LLR_OFS_W-1:0] llr_size_r;
+  logic [NUM_CARRIERS-1:0][LLR_OFS_W-1:0] llr_rd_r;
   uw_entry_t [UW_ENTRIES-1:0] uw_r;
   logic [NUM_COUNTERS-1:0][CNT_W-1:0] count_r;
   logic run_seen_r;
@@ -112,15 +114,21 @@ module sd_regs
   llr_ring_cfg_t [NUM_CARRIERS-1:0] llr_ring;
 
   always_comb begin
-    rec_ring.base = rec_base_r;
+    rec_ring.base = {rec_base_r, REC_ALIGN_W'(0)};
     rec_ring.size = rec_size_r;
     rec_ring.rd   = rec_rd_r;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      llr_ring[c].base = llr_base_r[c];
-      llr_ring[c].size = llr_size_r[c];
-      llr_ring[c].rd   = llr_rd_r[c];
+      llr_ring[c].base = {llr_base_r[c], LLR_ALIGN_W'(0)};
+      llr_ring[c].size = {llr_size_r[c], LLR_ALIGN_W'(0)};
+      llr_ring[c].rd   = {llr_rd_r[c], LLR_ALIGN_W'(0)};
     end
   end
+
+  // A request is pending for the status and the window lock from the clock
+  // after its write, one clock before sd_btp shows it.
+  logic switch_pending;
+
+  assign switch_pending = i_switch_pending || switch_req_r;
 
   logic [IRQ_W-1:0] irq_event;
   logic [NUM_COUNTERS-1:0] count_event;
@@ -165,7 +173,7 @@ module sd_regs
           case (addr)
             ADDR_ID: reg_rdata = ID_VALUE;
             ADDR_CTRL: reg_rdata = {30'd0, sf_ext_r, run_r};
-            ADDR_STATUS: reg_rdata = {28'd0, running_r, i_switch_pending, i_bank, i_idle};
+            ADDR_STATUS: reg_rdata = {28'd0, running_r, switch_pending, i_bank, i_idle};
             ADDR_SF_LEN: reg_rdata = sf_len_r;
             ADDR_SF_DELAY: reg_rdata = sf_delay_r;
             ADDR_SF_COUNT: reg_rdata = {8'd0, i_sf_count};
@@ -264,7 +272,7 @@ module sd_regs
         XFER_IDLE: begin
           if (start) begin
             pslverr_r <= 1'b0;
-            if (area == AREA_WINDOW) begin
+            if (area == AREA_WINDOW && !(i_pwrite && switch_pending)) begin
               win_req_r <= 1'b1;
               if (!i_pwrite) begin
                 win_write_r <= 1'b0;
@@ -279,12 +287,11 @@ module sd_regs
                 // partial writes to the settings and segment windows are dropped
                 win_req_r <= 1'b0;
                 pready_r <= 1'b1;
-                pslverr_r <= i_switch_pending;
                 xfer_r <= XFER_DONE;
               end
             end else begin
               pready_r <= 1'b1;
-              pslverr_r <= area == AREA_NONE;
+              pslverr_r <= area == AREA_NONE || area == AREA_WINDOW;
               xfer_r <= XFER_DONE;
             end
           end
@@ -407,8 +414,8 @@ module sd_regs
                     IRQ_W'(merge_bytes(APB_DATA_W'(irq_enable_r), req_wdata_r, req_strb_r));
               end
               ADDR_REC_BASE: begin
-                rec_base_r <= (rec_base_r & ~strb_mask[AXI_ADDR_W-1:0]) |
-                    (req_wdata_r[AXI_ADDR_W-1:0] & strb_mask[AXI_ADDR_W-1:0]);
+                rec_base_r <= (rec_base_r & ~strb_mask[AXI_ADDR_W-1:REC_ALIGN_W]) |
+                    (req_wdata_r[AXI_ADDR_W-1:REC_ALIGN_W] & strb_mask[AXI_ADDR_W-1:REC_ALIGN_W]);
               end
               ADDR_REC_SIZE: begin
                 rec_size_r <= 16'(merge_bytes({16'd0, rec_size_r}, req_wdata_r, req_strb_r));
@@ -423,18 +430,18 @@ module sd_regs
             case (wr_llr_word)
               2'd0: begin
                 llr_base_r[wr_llr_carrier] <=
-                    (llr_base_r[wr_llr_carrier] & ~strb_mask[AXI_ADDR_W-1:0]) |
-                    (req_wdata_r[AXI_ADDR_W-1:0] & strb_mask[AXI_ADDR_W-1:0]);
+                    (llr_base_r[wr_llr_carrier] & ~strb_mask[AXI_ADDR_W-1:LLR_ALIGN_W]) |
+                    (req_wdata_r[AXI_ADDR_W-1:LLR_ALIGN_W] & strb_mask[AXI_ADDR_W-1:LLR_ALIGN_W]);
               end
               2'd1: begin
                 llr_size_r[wr_llr_carrier] <=
-                    (llr_size_r[wr_llr_carrier] & ~strb_mask[RING_OFS_W-1:0]) |
-                    (req_wdata_r[RING_OFS_W-1:0] & strb_mask[RING_OFS_W-1:0]);
+                    (llr_size_r[wr_llr_carrier] & ~strb_mask[RING_OFS_W-1:LLR_ALIGN_W]) |
+                    (req_wdata_r[RING_OFS_W-1:LLR_ALIGN_W] & strb_mask[RING_OFS_W-1:LLR_ALIGN_W]);
               end
               2'd2: begin
                 llr_rd_r[wr_llr_carrier] <=
-                    (llr_rd_r[wr_llr_carrier] & ~strb_mask[RING_OFS_W-1:0]) |
-                    (req_wdata_r[RING_OFS_W-1:0] & strb_mask[RING_OFS_W-1:0]);
+                    (llr_rd_r[wr_llr_carrier] & ~strb_mask[RING_OFS_W-1:LLR_ALIGN_W]) |
+                    (req_wdata_r[RING_OFS_W-1:LLR_ALIGN_W] & strb_mask[RING_OFS_W-1:LLR_ALIGN_W]);
               end
               default: ;
             endcase
@@ -559,6 +566,10 @@ module sd_regs
       o_win.req |-> o_win.addr == i_paddr[APB_ADDR_W-1:2]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_win.req && o_win.write && xfer_r == XFER_WIN && i_pstrb == 4'hF |-> o_win.wdata == i_pwdata);
+
+  // no window write while a switch is pending
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && i_pwrite && area == AREA_WINDOW && switch_pending |=> !o_win.req);
 
   // window: a request holds its fields until acknowledged, and an
   // acknowledge only answers a request

@@ -61,6 +61,9 @@ package sd_regs_pkg;
     AREA_WINDOW
   } area_t;
 
+  localparam int unsigned REC_ALIGN_W = 5;  // record ring base, 32 bytes
+  localparam int unsigned LLR_ALIGN_W = 3;  // LLR ring base, size and pointer, 8 bytes
+
   function automatic area_t decode_area(input logic [APB_ADDR_W-1:0] addr);
     if (addr[15:8] == 8'h00) begin
       return (addr <= ADDR_CNT_LAST && addr != 16'h03C) ? AREA_GLOBAL : AREA_NONE;

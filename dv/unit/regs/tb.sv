@@ -246,13 +246,13 @@ module tb;
     map.push_back('{16'h018, ACC_WO, 32'h0, 32'h0});
     map.push_back('{16'h024, ACC_RW, 32'h0000_0C15, 32'h0000_1F3F});
     map.push_back('{16'h034, ACC_RW, 32'h0, 32'h0000_03FF});
-    map.push_back('{16'h040, ACC_RW, 32'h0, 32'hFFFF_FFFF});
+    map.push_back('{16'h040, ACC_RW, 32'h0, 32'hFFFF_FFE0});
     map.push_back('{16'h044, ACC_RW, 32'h0, 32'h0000_FFFF});
     map.push_back('{16'h048, ACC_RW, 32'h0, 32'h0000_FFFF});
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      map.push_back('{16'h100 + 16'(16 * c), ACC_RW, 32'h0, 32'hFFFF_FFFF});
-      map.push_back('{16'h104 + 16'(16 * c), ACC_RW, 32'h0, 32'h00FF_FFFF});
-      map.push_back('{16'h108 + 16'(16 * c), ACC_RW, 32'h0, 32'h00FF_FFFF});
+      map.push_back('{16'h100 + 16'(16 * c), ACC_RW, 32'h0, 32'hFFFF_FFF8});
+      map.push_back('{16'h104 + 16'(16 * c), ACC_RW, 32'h0, 32'h00FF_FFF8});
+      map.push_back('{16'h108 + 16'(16 * c), ACC_RW, 32'h0, 32'h00FF_FFF8});
     end
     for (int u = 0; u < UW_ENTRIES; u++) begin
       for (int w = 0; w < 4; w++) begin
@@ -407,6 +407,7 @@ module tb;
 
   task automatic test_plan_switch();
     int pulses;
+    logic [31:0] data;
     pulses = 0;
     fork
       begin
@@ -425,6 +426,19 @@ module tb;
       end
     join
     if (pulses != 2) fail($sformatf("PLAN_SWITCH pulses %0d", pulses));
+
+    // SWITCH_PENDING and the window lock from the clock after the request,
+    // before sd_btp shows the request
+    wr(16'h018, 32'h1);
+    check(16'h008, 32'h5, "STATUS in the clock after PLAN_SWITCH");
+    check(16'h008, 32'h1, "STATUS two clocks after PLAN_SWITCH, pending input low");
+    wr(16'h018, 32'h1);
+    wr(16'h2008, 32'h1234_5678, 4'hF, 1'b1);
+    if (window_writes != 0 && last_window_addr == 16'h2008) fail("window write in the clock after PLAN_SWITCH");
+    wr(16'h018, 32'h1);
+    wr(16'h0C04, 32'h1234_5678, 4'h1, 1'b1);
+    wr(16'h018, 32'h1);
+    rd(16'h2008, data);
   endtask
 
   // A status bit set by an event in the clock of its clearing write stays
@@ -453,6 +467,18 @@ module tb;
     for (int k = 0; k < 6; k++) check(16'h050 + 16'(4 * k), 32'(expected[k]), "counter");
     check(16'h030, 32'h3FF, "all status bits");
     if (irq !== 1'b1) fail("IRQ low with enabled status");
+
+    // a status bit is cleared only with the strobe of its byte
+    wr(16'h030, 32'h3FF, 4'b0001);
+    check(16'h030, 32'h300, "status bits of an unstrobed byte");
+    wr(16'h030, 32'h3FF, 4'b1100);
+    check(16'h030, 32'h300, "status bits with no data bit strobed");
+    wr(16'h030, 32'h3FF, 4'b0010);
+    check(16'h030, 32'h0, "status bits cleared byte by byte");
+    @(negedge clk);
+    events = '1;
+    @(negedge clk);
+    events = '0;
 
     // clear with an event in the same clock
     for (int b = 0; b < IRQ_W; b++) begin
@@ -597,6 +623,12 @@ module tb;
           "read while locked");
     window_lock = 1'b0;
     switch_pending = 1'b0;
+
+    // a refusal by the window itself is passed on
+    window_lock = 1'b1;
+    wr(16'h2018, 32'h5555_5555, 4'hF, 1'b1);
+    wr(16'h2018, 32'h5555_5555, 4'h3, 1'b1);
+    window_lock = 1'b0;
 
     // slowest responder: ack after 8 clocks
     max_wait = 8;
