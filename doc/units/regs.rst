@@ -12,10 +12,9 @@ A transfer starts in the clock where PSEL is high and no transfer is under way, 
 PREADY, PRDATA and PSLVERR are registered.
 
 The request (word address, write data and strobes) is registered in the setup phase, which APB holds stable into the access phase.
-A register write lands at the end of the access phase, as before, but it is driven from these flops and from a one-clock write flag decided in the setup phase.
-So no APB port reaches the D input of the register bank, and the layout does not need hold buffers on every register against the 0.5 ns minimum input delay.
+A register write lands at the end of the access phase, driven from these flops and from a one-clock write flag decided in the setup phase, so no APB port reaches the D input of the register bank.
+Only the 107 flops loaded in the setup phase (the request itself, the read data, TIME_HI, the answer flags and the transfer state) then need hold repair against the 0.5 ns minimum input delay of the ports.
 The window request takes its address and data from the same flops, and a partial plan write merges the old word into the registered data.
-The ports still reach the request flops themselves, the read data, the answer flags, the transfer state and the TIME_HI latch, all of which are loaded in the setup phase (106 flops, against every one of the 2,900 flops of the bank before).
 
 .. list-table::
    :header-rows: 1
@@ -72,7 +71,39 @@ Addresses outside the map are 0x03C, 0x068 to 0x0FF, 0x200 to 0x3FF, 0x500 to 0x
 Assertions
 ----------
 
-Concurrent assertions check the APB protocol (access phase after setup, address, direction, data and strobes stable while waiting, PREADY only in an access phase, every access answered within 12 clocks), the request stage (a register write only in the access phase of a write without error, with the address, data and strobes still on the ports, for one clock, and the registered address stable while a transfer is under way and equal to PADDR while a window request is out), the window handshake (fields stable until acknowledged, an acknowledge only for a request, an answer within 8 clocks), and that an IRQ status bit only falls by its own clearing write.
+Concurrent assertions check the APB protocol (access phase after setup, address, direction, data and strobes stable while waiting, PREADY only in an access phase, every access answered within 12 clocks), the request stage (a register write only in the access phase of a write without error, with the address, data and strobes still on the ports, for one clock, and the registered address stable while a transfer is under way and equal to PADDR while a window request is out), the window handshake (fields stable until acknowledged, an acknowledge only for a request, an answer within 8 clocks, no write request while a switch is pending), and that an IRQ status bit only falls by its own clearing write.
+
+Synthesis
+---------
+
+``make synth-sd_regs`` (flow synthesis, then the slow corner with ideal clocks) on this revision and, for comparison, on the revision before the request stage and the ring alignment change:
+
+.. list-table::
+   :header-rows: 1
+
+   * - revision
+     - cells
+     - flops
+     - area (um2)
+     - setup slack, unbuffered (ns)
+     - setup slack after repair_design (ns)
+   * - before
+     - 16,540
+     - 2,906
+     - 291,074
+     - 8.987
+     - 8.384 (41 buffers)
+   * - this revision
+     - 15,657
+     - 2,762
+     - 277,737
+     - 9.194
+     - 9.031 (17 buffers)
+
+The 144 flops fewer are the ring alignment bits less the request stage.
+The LLR ring and UW writes merge each register with its own old value instead of reading the old word back through the carrier or entry select, which in a first version of the request stage gave 16,257 cells and 298,950 um2.
+The worst hold slack with ideal clocks is -0.263 ns (-0.272 ns before), on outputs driven straight from flops against the -0.3 ns minimum output delay; the layout times these with propagated clocks.
+The layout has not been rerun on this revision.
 
 Verification
 ------------

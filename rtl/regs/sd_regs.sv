@@ -426,39 +426,52 @@ module sd_regs
               default: ;
             endcase
           end
+          // Each register merges its own bytes, so no word is read back
+          // through the carrier or entry select.
           AREA_LLR: begin
-            case (wr_llr_word)
-              2'd0: begin
-                llr_base_r[wr_llr_carrier] <=
-                    (llr_base_r[wr_llr_carrier] & ~strb_mask[AXI_ADDR_W-1:LLR_ALIGN_W]) |
-                    (req_wdata_r[AXI_ADDR_W-1:LLR_ALIGN_W] & strb_mask[AXI_ADDR_W-1:LLR_ALIGN_W]);
+            for (int c = 0; c < NUM_CARRIERS; c++) begin
+              if (wr_llr_carrier == carrier_t'(c)) begin
+                case (wr_llr_word)
+                  2'd0: begin
+                    llr_base_r[c] <= (llr_base_r[c] & ~strb_mask[AXI_ADDR_W-1:LLR_ALIGN_W]) |
+                        (req_wdata_r[AXI_ADDR_W-1:LLR_ALIGN_W] &
+                         strb_mask[AXI_ADDR_W-1:LLR_ALIGN_W]);
+                  end
+                  2'd1: begin
+                    llr_size_r[c] <= (llr_size_r[c] & ~strb_mask[RING_OFS_W-1:LLR_ALIGN_W]) |
+                        (req_wdata_r[RING_OFS_W-1:LLR_ALIGN_W] &
+                         strb_mask[RING_OFS_W-1:LLR_ALIGN_W]);
+                  end
+                  2'd2: begin
+                    llr_rd_r[c] <= (llr_rd_r[c] & ~strb_mask[RING_OFS_W-1:LLR_ALIGN_W]) |
+                        (req_wdata_r[RING_OFS_W-1:LLR_ALIGN_W] &
+                         strb_mask[RING_OFS_W-1:LLR_ALIGN_W]);
+                  end
+                  default: ;
+                endcase
               end
-              2'd1: begin
-                llr_size_r[wr_llr_carrier] <=
-                    (llr_size_r[wr_llr_carrier] & ~strb_mask[RING_OFS_W-1:LLR_ALIGN_W]) |
-                    (req_wdata_r[RING_OFS_W-1:LLR_ALIGN_W] & strb_mask[RING_OFS_W-1:LLR_ALIGN_W]);
-              end
-              2'd2: begin
-                llr_rd_r[wr_llr_carrier] <=
-                    (llr_rd_r[wr_llr_carrier] & ~strb_mask[RING_OFS_W-1:LLR_ALIGN_W]) |
-                    (req_wdata_r[RING_OFS_W-1:LLR_ALIGN_W] & strb_mask[RING_OFS_W-1:LLR_ALIGN_W]);
-              end
-              default: ;
-            endcase
+            end
           end
           AREA_UW: begin
-            if (wr_uw_word[2] == 1'b0) begin
-              uw_r[wr_uw_entry].symbols[32*wr_uw_word[1:0]+:32] <= merge_bytes(
-                  uw_r[wr_uw_entry].symbols[32*wr_uw_word[1:0]+:32], req_wdata_r, req_strb_r);
-            end else if (wr_uw_word == 3'd4) begin
-              if (req_strb_r[0]) begin
-                uw_r[wr_uw_entry].length <= uw_len_t'(req_wdata_r[1:0]);
-              end
-              if (req_strb_r[2]) begin
-                uw_r[wr_uw_entry].threshold[7:0] <= req_wdata_r[23:16];
-              end
-              if (req_strb_r[3]) begin
-                uw_r[wr_uw_entry].threshold[15:8] <= req_wdata_r[31:24];
+            for (int u = 0; u < UW_ENTRIES; u++) begin
+              if (wr_uw_entry == UW_IDX_W'(u)) begin
+                for (int w = 0; w < 4; w++) begin
+                  if (wr_uw_word == 3'(w)) begin
+                    uw_r[u].symbols[32*w+:32] <=
+                        merge_bytes(uw_r[u].symbols[32*w+:32], req_wdata_r, req_strb_r);
+                  end
+                end
+                if (wr_uw_word == 3'd4) begin
+                  if (req_strb_r[0]) begin
+                    uw_r[u].length <= uw_len_t'(req_wdata_r[1:0]);
+                  end
+                  if (req_strb_r[2]) begin
+                    uw_r[u].threshold[7:0] <= req_wdata_r[23:16];
+                  end
+                  if (req_strb_r[3]) begin
+                    uw_r[u].threshold[15:8] <= req_wdata_r[31:24];
+                  end
+                end
               end
             end
           end
