@@ -89,7 +89,7 @@ APB
 The APB4 slave takes 32-bit word accesses.
 Registers answer without wait states.
 The RAM-backed windows (plan bank, segment table, carrier settings) insert wait states until the RAM port is free, at most 8 clocks.
-PSLVERR is asserted for an access outside the map and for a window write while a plan switch is pending (below).
+PSLVERR is asserted for an access outside the map and for a window write while a plan switch is pending (Run, superframes and plan switch).
 A write with PSLVERR has no effect.
 Reserved bits read 0 and ignore writes.
 
@@ -97,9 +97,15 @@ Byte strobes select the data bits that a write takes.
 A data bit is taken only when the strobe of its byte is set, and this holds for RW fields, for the W1C bits of IRQ_STATUS and for bit 0 of PLAN_SWITCH.
 A counter (access WC) is cleared by any write, whatever its data and strobes, including PSTRB = 0.
 The plan bank honours the strobes.
-The settings and segment windows take only full-word writes, and a partial write there is ignored without error.
+The settings and segment windows take only full-word writes, and a partial write there is ignored, without error unless a switch is pending.
 
-Access types: RW read and write, RO read only (writes ignored), WO write only (reads 0), W1C cleared where 1 is written, WC read only and cleared by a write.
+The access types of the tables below are:
+
+* RW: read and write,
+* RO: read only, writes ignored,
+* WO: write only, reads 0,
+* W1C: a bit is cleared where 1 is written,
+* WC: read only, and any write clears the register.
 
 Register map
 ------------
