@@ -334,6 +334,8 @@ They take effect with the plan switch.
 The settings must be consistent.
 With d = 0 for SYM_PERIOD below 40, 1 below 80, 2 below 160, 3 below 320 and 4 at 320, SYM_INC must equal 16 * 2^d / SYM_PERIOD within 2^-20.
 The carrier's occupied band, Rs (1 + roll-off) wide around its offset, must lie within 2.4 MHz of the channel centre.
+After reset every settings word of both banks reads 0 until it is written, and words 6 and 7 always read 0.
+Zero is no working value of SYM_PERIOD, SYM_INC or GAINS (every loop gain 2^0), so software writes all six words of every carrier that it enables.
 
 Shadow plan bank and segment table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
