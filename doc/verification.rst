@@ -506,11 +506,10 @@ Cover-point audit
 -----------------
 
 We ran every top-level test except the target runs (``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_detect``, ``top_detect_d4``, ``top_phase``, ``top_trk_phase``, ``top_gardner_level``) on the default plusargs and seed through ``dv/bin/run_tests``, and read the ``COVER`` lines.
-``top_late_corr`` and ``top_est_overflow`` were run on this revision and the other tests on the one before it, which differs in ``sd_pkg``, ``sd_tune_pkg`` and those two tests.
+Most counts were taken on revisions from before the last merges of this branch (``top_late_corr`` and ``top_est_overflow`` on a later one than the rest), and ``top_reg_rules`` and ``top_apb_access`` were run on this revision, which has the register rules of Run, superframes and plan switch.
 The table gives the tests that require each point and the counts they reached.
 Points that other tests reach by chance are only counted, as they are not required there.
 A point that a test checks once, such as a strobe sweep or an access after a reset, counts 1.
-``top_reg_rules`` fails on an sd_regs without the rules of Run, superframes and plan switch, so its counts come from a run against an sd_regs that has them.
 ``top_reset_access`` stops at an assertion after a one-clock reset on this revision, so its counts come from a run with ``+reset_cycles=2``.
 
 .. list-table::
