@@ -506,7 +506,7 @@ Cover-point audit
 -----------------
 
 We ran every top-level test except the target runs (``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_detect``, ``top_detect_d4``, ``top_phase``, ``top_trk_phase``, ``top_gardner_level``) on the default plusargs and seed through ``dv/bin/run_tests``, and read the ``COVER`` lines.
-Most counts were taken on revisions from before the last merges of this branch (``top_late_corr`` and ``top_est_overflow`` on a later one than the rest), and ``top_reg_rules`` and ``top_apb_access`` were run on this revision, which has the register rules of Run, superframes and plan switch.
+Most counts were taken on revisions from before the last merges of this branch (``top_late_corr`` and ``top_est_overflow`` on a later one than the rest), and ``top_reg_rules``, ``top_apb_access`` and ``top_ring_race`` were run on this revision, which has the register rules of Run, superframes and plan switch.
 The table gives the tests that require each point and the counts they reached.
 Points that other tests reach by chance are only counted, as they are not required there.
 A point that a test checks once, such as a strobe sweep or an access after a reset, counts 1.
