@@ -106,7 +106,7 @@ Top-level test on netlists
 Verilator cannot run the PDK's flop UDPs, and it needs about 9 KB per cell instance of a cell library.
 ``dv/gate/inline_cells.py --two-state`` therefore replaces every cell instance by the primitives of its PDK model, with the mux UDPs as conditional expressions and the flops as ``always`` blocks.
 A flop whose reset pin is tied off becomes a plain clocked flop.
-Buffers that drive no port of the unit are dropped, and their output net is read from their input.
+Buffers that drive only standard cells are dropped, and their output net is read from their input.
 The C++ is compiled at ``-O1`` instead of Verilator's default ``-Os``, to shorten the compile of the long straight code of a netlist.
 The testbench runs in two-state logic, so this run checks function, and the X check is left to Icarus.
 
@@ -117,7 +117,7 @@ Whole chip
 It checks ``o_prdata``, ``o_pready``, ``o_pslverr``, ``o_awvalid``, ``o_wvalid``, ``o_bready``, ``o_irq`` and ``o_carrier_active`` on every clock, and the AXI payloads while their valid is high.
 
 Icarus's compiler needs 8 to 10 KB per cell instance with the PDK's cell models (2.3 GB for the 294,000 cells of ``sd_chan``), so the chip of about 2.8 million cells would need some 25 GB.
-``dv/gate/inline_cells.py`` (without ``--two-state``) writes each cell instance as the primitives and UDPs of its PDK model, in place, and drops the buffers that drive no port.
+``dv/gate/inline_cells.py`` (without ``--two-state``) writes each cell instance as the primitives and UDPs of its PDK model, in place, and drops the buffers that drive only standard cells.
 Icarus then elaborates no scope per cell, and ``sd_chan`` compiles in 0.62 GB instead of 2.3 GB.
 The X behaviour is the PDK's own:
 
@@ -131,7 +131,7 @@ Both forms of each unit netlist pass the same reset check (table below), which i
 Results
 ^^^^^^^
 
-The netlists are those of ``make synth`` on this revision's RTL before the header FIFO and RAM wrapper changes, which do not change function (``make gate-ram``, the unit tests of ``sd_trk`` and ``sd_map``, and ``top_smoke`` pass on RTL).
+The netlists are those of ``make synth`` on the RTL before the header FIFO and RAM wrapper changes of this revision, which do not change function (``make gate-ram``, the unit tests of ``sd_trk`` and ``sd_map``, and ``top_smoke`` pass on RTL), and before the later changes to ``sd_regs``.
 ``sd_det`` and ``sd_est`` were being reworked for timing at the same time.
 The netlist of ``sd_det`` is that of its timing work (362,333 cells), and the netlist of ``sd_est`` was not ready in time, so ``sd_est`` has no gate-level result here.
 
@@ -161,12 +161,12 @@ The netlist of ``sd_det`` is that of its timing work (362,333 cells), and the ne
    * - sd_tune (both lanes)
      - 72,725
      - 60 s, 0.72 GB
-     - 34 s, 0.27 GB
+     - 184 s, 0.27 GB
      - pass
    * - sd_dma
      - 74,580
      - 73 s, 0.74 GB
-     - 62 s, 0.27 GB
+     - 136 s, 0.27 GB
      - pass
    * - sd_trk
      - 98,318
@@ -176,7 +176,7 @@ The netlist of ``sd_det`` is that of its timing work (362,333 cells), and the ne
    * - sd_btp
      - 149,668
      - not recorded
-     - 149 s, 0.37 GB
+     - 80 s, 0.37 GB
      - pass
    * - sd_chan
      - 293,544
@@ -191,7 +191,7 @@ The netlist of ``sd_det`` is that of its timing work (362,333 cells), and the ne
    * - sd_det
      - 362,333
      - 625 s, 2.95 GB
-     - DET_INL
+     - 816 s, 0.83 GB
      - pass
    * - sd_est
      - no netlist
@@ -240,7 +240,12 @@ It wrote and checked 100 records (100 detected) over 2 ms of simulated time.
 The larger runs were stopped because the machine, shared with layout and other simulations at a load average above 30, left them too little memory and CPU to finish within the session.
 The default ``GATE_UNITS`` is all eleven units, and that run has not been made.
 
-CHIP_PLACEHOLDER
+The netlist of ``sd_est`` was not ready, so the whole chip has not been checked from X.
+The largest run is the chip with ``sd_est`` replaced by an empty module of the same ports, whose outputs are tied to 0 (``syn/stitch.py`` on the glue, the other ten unit netlists and both lanes of ``sd_tune``, then ``make gate-chip``).
+It holds 2.27 million cells once both lanes are elaborated.
+The netlist holds each lane unit once, 1.48 million cells, and 0.62 million of them are buffers that the inlining drops.
+Its Icarus compile had not finished when these notes were written, so its result is not recorded here.
+With ``sd_est`` the chip is about 2.8 million cells, and at the 0.2 to 0.4 GB per 100,000 cells that the inlined unit runs took, it should compile in 6 to 11 GB.
 
 ``make gate-ram`` passes on this revision's wrappers, and it also passes on the wrappers as they were before their shared parts were moved into ``sd_ram_model`` and ``sd_ram_rows``.
 
