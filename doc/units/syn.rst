@@ -240,14 +240,13 @@ It wrote and checked 100 records (100 detected) over 2 ms of simulated time.
 The larger runs were stopped because the machine, shared with layout and other simulations at a load average above 30, left them too little memory and CPU to finish within the session.
 The default ``GATE_UNITS`` is all eleven units, and that run has not been made.
 
-The netlist of ``sd_est`` was not ready, so the whole chip has not been checked from X.
-The largest run here is the chip with ``sd_est`` replaced by an empty module of the same ports, whose outputs are tied to 0 (``syn/stitch.py`` on the glue, the other ten unit netlists and both lanes of ``sd_tune``, then ``make gate-chip``).
+The netlist of ``sd_est`` came late, so the chip was first checked with ``sd_est`` replaced by an empty module of the same ports, whose outputs are tied to 0 (``syn/stitch.py`` on the glue, the other ten unit netlists and both lanes of ``sd_tune``, then ``make gate-chip``).
 It holds 2.27 million cells once both lanes are elaborated.
 The netlist holds each lane unit once, 1.48 million cells, and 0.62 million of them are buffers that the inlining drops.
 It passes, with every checked output known at the end of reset, on every clock after it and in both APB reads (``ID`` reads 0x53440100 and ``STATUS`` reads 1).
 Because the stand-in drives 0, the units behind ``sd_est`` in each lane get no X from it, which the full chip still has to show.
 Icarus compiled it in 630 s with a peak of 4.68 GB and ran it in 79 s with 1.52 GB.
-With ``sd_est`` the chip is about 2.8 million cells, and at the 0.21 GB per 100,000 cells of this run it should compile in about 6 GB.
+The whole chip with the netlist of ``sd_est`` (3.14 million cells) was started last, and its Icarus compile had passed 6 GB without finishing when these notes were written, so the whole chip has not been checked from X.
 
 ``make gate-ram`` passes on this revision's wrappers, and it also passes on the wrappers as they were before their shared parts were moved into ``sd_ram_model`` and ``sd_ram_rows``.
 
