@@ -246,7 +246,8 @@ The netlist holds each lane unit once, 1.48 million cells, and 0.62 million of t
 It passes, with every checked output known at the end of reset, on every clock after it and in both APB reads (``ID`` reads 0x53440100 and ``STATUS`` reads 1).
 Because the stand-in drives 0, the units behind ``sd_est`` in each lane get no X from it, which the full chip still has to show.
 Icarus compiled it in 630 s with a peak of 4.68 GB and ran it in 79 s with 1.52 GB.
-The whole chip with the netlist of ``sd_est`` (3.14 million cells) was started last, and its Icarus compile had passed 6 GB without finishing when these notes were written, so the whole chip has not been checked from X.
+The whole chip with the netlist of ``sd_est`` (3.14 million cells once both lanes are elaborated) passes the same check (``make gate-chip``).
+Icarus compiled it in 721 s with a peak of 6.11 GB and ran it in 97 s with 2.01 GB, so ``make gate-chip`` fits this machine with the inlined cells.
 
 ``make gate-ram`` passes on this revision's wrappers, and it also passes on the wrappers as they were before their shared parts were moved into ``sd_ram_model`` and ``sd_ram_rows``.
 
