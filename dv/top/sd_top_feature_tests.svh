@@ -828,8 +828,13 @@ class feature_tests extends lane_tests;
     end
   endtask
 
+  `include "sd_top_loop_tests.svh"
+
   virtual task automatic run();
     case (name)
+      "loop_trk": loop_trk();
+      "loop_gardner": loop_gardner();
+      "loop_ber": loop_ber();
       "rates": rates();
       "early_open": early_open();
       "drop_run": drop_run();
