@@ -307,10 +307,10 @@ package sd_model_pkg;
     int nco_freq;  // signed 0.32 of 8 MHz
     int unsigned sym_period;  // 16.16 clocks
     int unsigned sym_inc;  // 0.24 half symbols per sd_mf input sample
-    int tim_kp = 6;
-    int tim_ki = 12;
-    int car_kp = 4;
-    int car_ki = 9;
+    int tim_kp = 4;
+    int tim_ki = 13;
+    int car_kp = 5;
+    int car_ki = 10;
     int win_tan = 9459;  // tan(30 degrees), 2.14
     bit win_track = 1'b1;
     bit llr6 = 1'b1;
