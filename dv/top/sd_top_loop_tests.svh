@@ -104,8 +104,8 @@
       for (int s = t[i].uw_len; s < t[i].nsym; s++) begin
         real yr;
         real yi;
-        real pr;
-        real pi_;
+        real prod_re;
+        real prod_im;
         real e;
         real w;
         if (!tb.trk_re.exists(s)) begin
@@ -113,9 +113,9 @@
           break;
         end
         ideal_demod::kept_symbol(env.sig, t[i], s, yr, yi);
-        pr = tb.trk_re[s] * yr + tb.trk_im[s] * yi;
-        pi_ = tb.trk_im[s] * yr - tb.trk_re[s] * yi;
-        e = $atan2(pi_, pr) * 180.0 / PI;
+        prod_re = tb.trk_re[s] * yr + tb.trk_im[s] * yi;
+        prod_im = tb.trk_im[s] * yr - tb.trk_re[s] * yi;
+        e = $atan2(prod_im, prod_re) * 180.0 / PI;
         w = yr * yr + yi * yi;
         sum += e * e;
         sum_weighted += w * e * e;
@@ -136,10 +136,10 @@
         sum_noise += e * e;
 
         // Phase of the last WINDOW products, weighted by their magnitude
-        window_re.push_back(pr);
-        window_im.push_back(pi_);
-        sum_re += pr;
-        sum_im += pi_;
+        window_re.push_back(prod_re);
+        window_im.push_back(prod_im);
+        sum_re += prod_re;
+        sum_im += prod_im;
         if (window_re.size() > WINDOW) begin
           sum_re -= window_re.pop_front();
           sum_im -= window_im.pop_front();
@@ -225,20 +225,20 @@
         real zi;
         real mr;
         real mi;
-        real pr;
-        real pi_;
-        real nr;
-        real ni;
+        real late_re;  // model at +0.02 and -0.02 symbols
+        real late_im;
+        real early_re;
+        real early_im;
         real dr;
         real di;
         if (!lane_tap::mf_re.exists(key)) continue;
         zr = lane_tap::mf_re[key] * $cos(ph) - lane_tap::mf_im[key] * $sin(ph);
         zi = lane_tap::mf_re[key] * $sin(ph) + lane_tap::mf_im[key] * $cos(ph);
         ideal_demod::kept_at(env.sig, b, real'(s), mr, mi);
-        ideal_demod::kept_at(env.sig, b, real'(s) + 0.02, pr, pi_);
-        ideal_demod::kept_at(env.sig, b, real'(s) - 0.02, nr, ni);
-        dr = (pr - nr) / 0.04;
-        di = (pi_ - ni) / 0.04;
+        ideal_demod::kept_at(env.sig, b, real'(s) + 0.02, late_re, late_im);
+        ideal_demod::kept_at(env.sig, b, real'(s) - 0.02, early_re, early_im);
+        dr = (late_re - early_re) / 0.04;
+        di = (late_im - early_im) / 0.04;
         smm += mr * mr + mi * mi;
         sdd += dr * dr + di * di;
         cmd_re += mr * dr + mi * di;
@@ -284,7 +284,7 @@
     real spread;
     int n = 0;
     loop_seed();
-    // The symbol numbers of sd_mf wrap at 65,536, which 13 bursts reach
+    // Tap keys hold 65,536 symbol numbers of sd_mf, about 14 bursts
     if (bursts > 12) env.error("at most 12 bursts, because the tap keys wrap");
     b.cfg[c].enable = 1'b1;
     b.cfg[c].set_period(20.0);
