@@ -71,7 +71,7 @@ Plans
   A chosen share of entries breaks the payload rule or overlaps its predecessor, and a chosen share carries no signal.
 * The first aperture of every carrier opens at least 1,024 clocks after the superframe start.
 * Loop gains are TIM_KP 4, TIM_KI 13, CAR_KP 5 and CAR_KI 10 on every carrier (see Loop gains below), and the window is 30 degrees, clamped by the block for 8PSK.
-  ``interface.rst`` gives GAINS no reset value, and an unwritten settings word reads 0, which is a gain of 1 in all four loops.
+  ``interface.rst`` has GAINS read 0 after reset, a gain of 1 in all four loops and no working value, and it names no value to write.
   WIN_TRACK and the LLR width are drawn where a test asks for it.
 
 The UW thresholds follow from the false-detection target.
@@ -474,7 +474,7 @@ Its 64-symbol carriers run at 2 Msym/s, because two adjacent carriers at 3.2 Msy
 Loop gains
 ----------
 
-``interface.rst`` gives GAINS no reset value, so we chose the model's gains by measurement at the top level.
+``interface.rst`` has GAINS read 0 after reset and names no working value, so we chose the model's gains by measurement at the top level.
 Each loop test row adds ``+seed=N +verilator+seed+N``, so the plan, the bursts and the noise all follow N.
 The same rows with ``+car_kp``, ``+car_ki``, ``+tim_kp`` and ``+tim_ki`` appended give the other settings below.
 Seeds 1 and 4 are not used, because the port checker's ``in_reset`` flag is not reset and those simulator seeds start it at 1, so ``a_reset_quiet`` fails in the first clock before any stimulus (seeds 11 and 12 as well).
