@@ -424,7 +424,7 @@ The measured column gives the figure of the last run of the named make target on
    * - uncoded QPSK BER at Eb/N0 7 dB no worse than theory at 6.5 dB (1.40e-3)
      - ``top_ber_qpsk_ebn0_7db``, ``make test-top_ber``
      - 15 carriers at 2 Msym/s, 64-symbol UW and 512-symbol payloads, random phase, fractional timing and offset within 1% of Rs. The odd carriers are measured at Es/N0 10.01 dB while the even ones are 10 dB stronger. Two superframes of 131,072 clocks give about 100,000 measured bits
-     - 9.77e-4
+     - 1.02e-3 at the model's gains (9.77e-4 at the previous gains 6, 12, 4 and 9)
    * - 99% detection at Es/N0 2 dB with a 64-symbol UW, at most 2 false detections in 2,000 noise-only apertures
      - ``top_detect_pd_esn0_2db`` and ``top_detect_false`` (per 2,000), ``make test-top_detect``
      - 96-symbol bursts back to back with A = 16 at 3.2 and 2 Msym/s on all carriers, 60% of the apertures without signal, nine superframes giving 1,584 bursts and 2,070 noise-only apertures on this revision. A run with fewer than 2,000 noise-only apertures fails
@@ -436,7 +436,7 @@ The measured column gives the figure of the last run of the named make target on
    * - residual phase error at most 3 degrees RMS on QPSK at Es/N0 10 dB
      - ``top_trk_phase_rms_deg_esn0_10db``, ``make test-top_trk_phase``
      - the plan of ``top_phase`` (FE_CTRL at its reset value) with the carrier loop gains 2^-5 and 2^-11, chosen for this SNR (``+car_kp`` and ``+car_ki`` set others). Every payload symbol leaving sd_trk (lane tap) against the model's matched filter output at the true timing, frequency and phase from the same ADC samples, which is the sent symbol plus the same noise, so the angle between them is the chain's phase error without the noise's own angle (13.2 degrees RMS at this SNR). The UW figure of ``top_phase`` is printed beside it as ``top_trk_phase_uw_rms_deg_esn0_10db``
-     - 2.97, UW figure 2.35, at timing gains 2^-6 and 2^-12; with carrier gains 2^-4 and 2^-9 (``+car_kp=4 +car_ki=9``) it read 3.27 (every carrier 2.9 to 3.7)
+     - 2.95, UW figure 2.36, peak 15.3 degrees, at the model's timing gains 4 and 13. At timing gains 6 and 12 it read 2.97 (peak 21.0), and 3.27 with carrier gains 2^-4 and 2^-9 as well (every carrier 2.9 to 3.7)
    * - residual phase error at most 3 degrees RMS on QPSK at Es/N0 10 dB, at the model's loop gains
      - ``top_loop_trk_rms_deg_esn0_10db``, ``make test-top_loop_trk_N`` for N = 2, 3, 5, 6, 8, 9
      - as ``top_trk_phase``, with the plan and the noise drawn from the seed. The peak, the share of symbols beyond 6 degrees and the largest phase over 16 symbols are reported (Loop gains)
@@ -456,7 +456,7 @@ The measured column gives the figure of the last run of the named make target on
    * - uncoded QPSK BER over levels with a symbol clock offset
      - ``top_gardner_level_ber_qpsk_ebn0_7db`` and ``top_gardner_level_slips``, ``make test-top_gardner_level``
      - see the test list. 80,640 measured bits, every burst checked for slips
-     - 8.19e-4, 0 slips in 10 bursts
+     - 7.56e-4, 0 slips in 10 bursts, at the model's gains (8.19e-4 at the previous gains)
    * - detection at d = 4
      - ``top_detect_d4_pd_esn0_2db`` and ``top_detect_d4_false``, ``make test-top_detect_d4``
      - as ``top_detect`` at 0.2 Msym/s on all carriers, 70% of the apertures without signal, three superframes of 2,097,152 clocks. ``top_detect_d4_bursts`` and ``top_detect_d4_noise_apertures`` give the counts, and fewer than 2,000 noise-only apertures fail. This is the longest test (about 400 s of one core), because 2,000 noise-only apertures at this rate take 6 M clocks
