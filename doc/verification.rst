@@ -452,7 +452,7 @@ The measured column gives the figure of the last run of the named make target on
    * - uncoded QPSK BER at d = 2 and d = 4
      - ``top_ber_d2_qpsk_ebn0_7db``, ``make test-top_ber_d2``; ``top_ber_d4_qpsk_ebn0_7db``, ``make test-top_ber_d4``
      - as ``top_ber`` at 0.8 Msym/s (three superframes of 262,144 clocks) and at 0.2 Msym/s (five superframes of 524,288 clocks), through the halfband cascade. ``top_ber_dN_bits`` gives the measured bits
-     - 9.93e-4 over 122,880 bits; 1.09e-3 over 81,920 bits
+     - 9.36e-4 over 122,880 bits; 1.00e-3 over 81,920 bits, at the model's gains (9.93e-4 and 1.09e-3 at the previous gains)
    * - uncoded QPSK BER over levels with a symbol clock offset
      - ``top_gardner_level_ber_qpsk_ebn0_7db`` and ``top_gardner_level_slips``, ``make test-top_gardner_level``
      - see the test list. 80,640 measured bits, every burst checked for slips
