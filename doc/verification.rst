@@ -566,7 +566,7 @@ Carrier loop, RMS phase error in degrees (``top_loop_trk_N``):
 * CAR_KP 5 with CAR_KI 10 is the only setting within 3 degrees on all six seeds, and its margin is small (2.65 to 2.97 at the model's gains).
   The previous default of 4 and 9 misses the target on every seed.
 * At the model's gains ``top_seam_8psk`` loses one bit, which it did not at 4 and 9.
-  The seam symbol of its carrier 4 seq 2 leaves sd_est 18 degrees off the model, on the 8PSK decision boundary, and the smaller proportional gain no longer pulls it back in time.
+  The seam symbol of its carrier 4 seq 2 leaves sd_est 18 degrees off the model, on the 8PSK decision boundary, and sd_trk leaves it there (-22.5 degrees against -4.5).
   The test is listed as known failing, and the cause lies in the seam symbol.
 * Narrower loops fail by slipping: at 5, 12 and at 6, 13 carrier 6 of seed 3 turns by a quarter cycle, because the integrator pulls in the estimator's residual frequency error too slowly.
 * The figure is phase error and not an artefact of the metric.
