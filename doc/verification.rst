@@ -303,6 +303,18 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_switch_mid``
      - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2, requiring bursts that open under the old bank and end in a superframe of the new one
      - C3
+   * - ``top_apb_access``
+     - writes with every strobe pattern, none included, to every global read-only register and LLR_WR of three carriers (no PSLVERR, values kept, the time base runs on; FE_POWER and FE_DC take one random strobe pattern and are not compared, as they move on their own), to the read-write registers that ``top_apb`` leaves out, and to five plan entries. Then the whole setup, both banks and the segment and settings windows written in strobed parts with garbage in the bytes not strobed (and partial writes of garbage ahead of every window word), and a run of three superframes with a switch at superframe 2. While it runs, random writes to read-only registers and CTRL writes without the strobe of RUN, and strobed window writes while the switch is pending (PSLVERR, no effect). Every record, LLR, counter and interrupt checked
+     - none
+   * - ``top_ring_race``
+     - 15 carriers at 3.2 and 2 Msym/s, a record ring of 6 records and LLR rings of 128 bytes (carrier 12), of exactly the largest burst plus 8 bytes (carrier 6) and of 1 to 4 KB. The host moves LLR_RD of a carrier eight bytes per write, up to eight writes, as that carrier's LLR burst is accepted on AW, and REC_RD as a record write is accepted, so the writes land among the hardware's beats, and it frees nothing in two stretches of 30,000 and 12,000 clocks. At the ports: records only into the slot after the last, never into the slot before REC_RD, no LLR beat into space held by a record in memory that software has not freed. From the records: a detected burst's allocation fits the space that LLR_RD left at its record, and a burst dropped for LLR space did not fit the space left at its opening. REC_RING_FULL set after the ring filled and not before. Outcomes as predicted, except that a detected burst may instead be dropped for LLR space (checked as above) and, from 20,000 clocks before a stretch to 30,000 after it, for queue full (drop runs)
+     - none
+   * - ``top_reset_access``
+     - TIME_LO read in the first clock after the power-on reset, then eight resets of 1 to 6 clocks in mid-traffic while a write burst is in flight (memory reset too), each with one access in the first clock after it (STATUS, REC_WR and TIME_LO reads, writes to a plan word, a settings word, IRQ_ENABLE, LLR_RD and a UW word), reset values checked after each, then a clean checked run
+     - R4
+   * - ``top_reg_rules``
+     - the register points of ``interface.rst`` (Register map, Run, superframes and plan switch): every bit of SF_LEN and SF_DELAY, the alignment bits of REC_BASE and of LLR_BASE, LLR_SIZE and LLR_RD reading 0, PLAN_SWITCH taking bit 0 only with its strobe and reading 0, the switch with RUN clear (STATUS set up at w + 1 and w + 2 shows SWITCH_PENDING and the old bank, at w + 3 the new one, window writes refused exactly while pending), RUN cleared with a switch pending (switch in w + 2), PLAN_SWITCHED after a switch of each kind. An internal-mode run with strobes on the input (ignored, not counted) and LLR bases written with their alignment bits, then W1C writes that clear only strobed bytes and counter writes with any strobes. An external-mode run with strobes while RUN is clear, a strobe in the clock of the RUN write (ignored) and one in the next clock (superframe 0), and strobes after RUN is cleared (ignored, not counted)
+     - none
    * - ``top_random_1`` to ``top_random_8``
      - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks (on QPSK and pi/2-BPSK payloads of 400 symbols or more, as the specification sets no walk rate for the tracker), 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
      - none
@@ -614,7 +626,10 @@ The scoreboard counts cover points and prints them as ``COVER name count``:
 * detected bursts back to back, after a plan switch, and straddling a superframe boundary;
 * LLR ring wrap and record ring wrap;
 * detected bursts per rate, beside a strong neighbour, at S = 0 with A = 16, opening in the previous superframe, opening under the new bank in the last superframe of the old one, and running across a plan switch;
-* a phase walk of more than pi/M in total, a drop run that takes tickets of both banks, drop runs on three or more carriers, late corrections, same-clock REC_RD and LLR_RD writes, strobed APB writes and accesses in the first clock after each kind of reset.
+* a phase walk of more than pi/M in total, a drop run that takes tickets of both banks, drop runs on three or more carriers, late corrections, same-clock REC_RD and LLR_RD writes, strobed APB writes and accesses in the first clock after each kind of reset;
+* a full record ring, LLR-space drops on a full ring and on a ring that the burst never fits, and the switch and strobe rules of ``interface.rst`` (Run, superframes and plan switch).
+
+The tests name their own points from ``dv/top/sd_top_port_tests.svh`` (``require_plan_covers``), so every point below is required by the tests that exist for it.
 
 A test can require cover points, and it fails when one of them is not reached.
 The corner cases of the requirements require theirs:
@@ -641,6 +656,272 @@ The corner cases of the requirements require theirs:
      - ``top_plan_switch``, ``top_switch_mid``
      - ``detected_across_plan_switch``
 
+Cover-point audit
+-----------------
+
+We ran every top-level test except the target runs (``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_detect``, ``top_detect_d4``, ``top_phase``, ``top_trk_phase``, ``top_gardner_level``) on the default plusargs and seed through ``dv/bin/run_tests``, and read the ``COVER`` lines.
+Most counts were taken on revisions from before the last merges of this branch (``top_late_corr`` and ``top_est_overflow`` on a later one than the rest), and ``top_reg_rules``, ``top_apb_access`` and ``top_ring_race`` were run on this revision, which has the register rules of Run, superframes and plan switch.
+The table gives the tests that require each point and the counts they reached.
+Points that other tests reach by chance are only counted, as they are not required there.
+A point that a test checks once, such as a strobe sweep or an access after a reset, counts 1.
+``top_reset_access`` stops at an assertion after a one-clock reset on this revision, so its counts come from a run with ``+reset_cycles=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - required by
+     - reached at the top (count)
+   * - ``status_0_reason_0``
+     - ``top_random_1`` to ``top_random_8``, ``top_smoke``
+     - ``top_random_1`` to ``top_random_8`` 603 together, ``top_smoke`` 100, 25 other tests
+   * - ``status_1_reason_0``
+     - ``top_miss``
+     - ``top_miss`` 24, 11 other tests
+   * - ``status_2_reason_1``
+     - ``top_miss``, ``top_plan_switch``
+     - ``top_miss`` 10, ``top_plan_switch`` 1, 6 other tests
+   * - ``status_2_reason_2``
+     - ``top_miss``
+     - ``top_miss`` 2, 8 other tests
+   * - ``status_2_reason_3``
+     - ``top_drop_run``
+     - ``top_drop_run`` 188, 1 other test
+   * - ``status_2_reason_4``
+     - ``top_axi_drop``, ``top_ring_race``
+     - ``top_axi_drop`` 2, ``top_ring_race`` 21
+   * - ``status_2_reason_5``
+     - ``top_axi_drop``, ``top_axi_stall_all``
+     - ``top_axi_drop`` 1, ``top_axi_stall_all`` 10
+   * - ``status_2_reason_6``
+     - ``top_est_overflow``
+     - ``top_est_overflow`` 3
+   * - ``ring_overflow_other_carrier``
+     - ``top_est_overflow``
+     - ``top_est_overflow`` 1
+   * - ``status_2_reason_7``
+     - ``top_axi_drop``
+     - ``top_axi_drop`` 1
+   * - ``drop_run_record``
+     - ``top_drop_run``
+     - ``top_drop_run`` 188, 1 other test
+   * - ``detected_mod_0``
+     - ``top_carrier0``, ``top_rates``
+     - ``top_carrier0`` 24, ``top_rates`` 26, 27 other tests
+   * - ``detected_mod_1``
+     - ``top_carrier0``, ``top_rates``, ``top_smoke``, ``top_walk``
+     - ``top_carrier0`` 25, ``top_rates`` 30, ``top_smoke`` 100, ``top_walk`` 34, 28 other tests
+   * - ``detected_mod_2``
+     - ``top_carrier0``, ``top_rates``, ``top_seam_8psk``
+     - ``top_carrier0`` 27, ``top_rates`` 30, ``top_seam_8psk`` 32, 28 other tests
+   * - ``detected_decim_0``
+     - ``top_edge``, ``top_rates``
+     - ``top_edge`` 20, ``top_rates`` 24, 29 other tests
+   * - ``detected_decim_1``
+     - ``top_edge``, ``top_rates``
+     - ``top_edge`` 28, ``top_rates`` 32, 19 other tests
+   * - ``detected_decim_2``
+     - ``top_edge``, ``top_rates``
+     - ``top_edge`` 6, ``top_rates`` 22, 9 other tests
+   * - ``detected_decim_3``
+     - ``top_rates``
+     - ``top_rates`` 4, 10 other tests
+   * - ``detected_decim_4``
+     - ``top_edge``, ``top_rates``
+     - ``top_edge`` 10, ``top_rates`` 4, 10 other tests
+   * - ``detected_rolloff_0``
+     - ``top_rates``
+     - ``top_rates`` 46, 31 other tests
+   * - ``detected_rolloff_1``
+     - ``top_rates``, ``top_smoke``
+     - ``top_rates`` 24, ``top_smoke`` 100, 24 other tests
+   * - ``detected_rolloff_2``
+     - ``top_rates``
+     - ``top_rates`` 16, 20 other tests
+   * - ``detected_uw_32``
+     - ``top_rates``, ``top_seam_8psk``
+     - ``top_rates`` 28, ``top_seam_8psk`` 32, 31 other tests
+   * - ``detected_uw_48``
+     - ``top_rates``
+     - ``top_rates`` 36, 30 other tests
+   * - ``detected_uw_64``
+     - ``top_rates``
+     - ``top_rates`` 22, 31 other tests
+   * - ``detected_llr4``
+     - ``top_rates``
+     - ``top_rates`` 28, 12 other tests
+   * - ``detected_llr6``
+     - ``top_rates``
+     - ``top_rates`` 58, 33 other tests
+   * - ``detected_aperture_0``
+     - ``top_power``
+     - ``top_power`` 24, 23 other tests
+   * - ``detected_aperture_16``
+     - ``top_b2b``, ``top_opening``, ``top_power``
+     - ``top_b2b`` 360, ``top_opening`` 892, ``top_power`` 34, 28 other tests
+   * - ``detected_aperture_edge``
+     - ``top_edge``, ``top_opening``
+     - ``top_edge`` 64, ``top_opening`` 568, 1 other test
+   * - ``detected_phase_walk``
+     - ``top_walk``
+     - ``top_walk`` 34
+   * - ``detected_nco_offset``
+     - ``top_smoke``
+     - ``top_smoke`` 58, 31 other tests
+   * - ``detected_window_fixed``
+     - ``top_walk``
+     - ``top_walk`` 18, 31 other tests
+   * - ``detected_back_to_back``
+     - ``top_b2b``, ``top_opening``, ``top_smoke``
+     - ``top_b2b`` 330, ``top_opening`` 698, ``top_smoke`` 50, 29 other tests
+   * - ``detected_after_plan_switch``
+     - ``top_apb_access``, ``top_early_open``, ``top_ext_strobe``, ``top_plan_switch``, ``top_switch_mid``
+     - ``top_apb_access`` 15, ``top_early_open`` 15, ``top_ext_strobe`` 13, ``top_plan_switch`` 9, ``top_switch_mid`` 15, 7 other tests
+   * - ``detected_straddles_superframe``
+     - ``top_plan_switch``
+     - ``top_plan_switch`` 6, 22 other tests
+   * - ``llr_ring_wrap``
+     - ``top_axi_drop``, ``top_ring_race``
+     - ``top_axi_drop`` 1, ``top_ring_race`` 46
+   * - ``record_ring_wrap``
+     - ``top_drop_run``, ``top_ring_race``
+     - ``top_drop_run`` 78, ``top_ring_race`` 58, 20 other tests
+   * - ``detected_rate_3200ksym``
+     - ``top_b2b``, ``top_carrier0``, ``top_power``, ``top_rates``
+     - ``top_b2b`` 168, ``top_carrier0`` 64, ``top_power`` 28, ``top_rates`` 8, 21 other tests
+   * - ``detected_rate_2500ksym``
+     - ``top_rates``
+     - ``top_rates`` 16
+   * - ``detected_rate_2000ksym``
+     - ``top_b2b``
+     - ``top_b2b`` 192, 17 other tests
+   * - ``detected_rate_1600ksym``
+     - ``top_rates``
+     - ``top_rates`` 16
+   * - ``detected_rate_1000ksym``
+     - ``top_rates``, ``top_smoke``
+     - ``top_rates`` 16, ``top_smoke`` 100, 14 other tests
+   * - ``detected_rate_800ksym``
+     - ``top_rates``
+     - ``top_rates`` 12
+   * - ``detected_rate_500ksym``
+     - ``top_rates``
+     - ``top_rates`` 10, 4 other tests
+   * - ``detected_rate_300ksym``
+     - ``top_rates``
+     - ``top_rates`` 4
+   * - ``detected_rate_200ksym``
+     - ``top_carrier0``, ``top_early_open``, ``top_rates``
+     - ``top_carrier0`` 12, ``top_early_open`` 20, ``top_rates`` 4, 10 other tests
+   * - ``detected_beside_strong_neighbour``
+     - ``top_carrier0``, ``top_rates``, ``top_smoke``
+     - ``top_carrier0`` 19, ``top_rates`` 40, ``top_smoke`` 42, 9 other tests
+   * - ``detected_s0_a16``
+     - ``top_early_open``
+     - ``top_early_open`` 75
+   * - ``detected_opening_prev_superframe``
+     - ``top_early_open``
+     - ``top_early_open`` 75
+   * - ``detected_opening_across_plan_switch``
+     - ``top_early_open``
+     - ``top_early_open`` 15
+   * - ``detected_across_plan_switch``
+     - ``top_plan_switch``, ``top_switch_mid``
+     - ``top_plan_switch`` 2, ``top_switch_mid`` 2, 7 other tests
+   * - ``detected_walk_past_pi_over_m``
+     - ``top_walk``
+     - ``top_walk`` 34
+   * - ``drop_run_across_plan_switch``
+     - ``top_drop_run``
+     - ``top_drop_run`` 8
+   * - ``drop_runs_on_several_carriers``
+     - ``top_drop_run``
+     - ``top_drop_run`` 1
+   * - ``late_correction``
+     - ``top_late_corr``
+     - ``top_late_corr`` 1, 1 other test
+   * - ``rec_rd_write_at_record_response``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``llr_rd_write_at_llr_beat``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``ring_pointer_race_rec_rd``
+     - ``top_ring_race``
+     - ``top_ring_race`` 112
+   * - ``ring_pointer_race_llr_rd``
+     - ``top_ring_race``
+     - ``top_ring_race`` 11
+   * - ``record_ring_full``
+     - ``top_ring_race``
+     - ``top_ring_race`` 1
+   * - ``llr_space_ring_full``
+     - ``top_ring_race``
+     - ``top_ring_race`` 7
+   * - ``llr_space_never_fits``
+     - ``top_ring_race``
+     - ``top_ring_race`` 14
+   * - ``apb_register_strobes``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``apb_window_strobes``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``apb_read_only_strobes``
+     - ``top_apb_access``
+     - ``top_apb_access`` 1
+   * - ``apb_read_write_strobes``
+     - ``top_apb_access``
+     - ``top_apb_access`` 1
+   * - ``apb_plan_window_strobes``
+     - ``top_apb_access``
+     - ``top_apb_access`` 1
+   * - ``apb_plan_strobes_refused_pending``
+     - ``top_apb_access``
+     - ``top_apb_access`` 1
+   * - ``apb_strobed_programming``
+     - ``top_apb_access``
+     - ``top_apb_access`` 1
+   * - ``strobes_w1c_wc``
+     - ``top_reg_rules``
+     - ``top_reg_rules`` 1
+   * - ``reg_widths_and_alignment``
+     - ``top_reg_rules``
+     - ``top_reg_rules`` 1
+   * - ``apb_first_clock_after_power_on``
+     - ``top_reset_access``
+     - ``top_reset_access`` 1
+   * - ``apb_first_clock_after_reset``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``apb_first_clock_after_traffic_reset``
+     - ``top_reset_access``
+     - ``top_reset_access`` 8
+   * - ``apb_first_clock_after_block_reset``
+     - ``top_apb``
+     - ``top_apb`` 1
+   * - ``switch_with_run_clear``
+     - ``top_reg_rules``
+     - ``top_reg_rules`` 1
+   * - ``switch_at_run_clear``
+     - ``top_reg_rules``
+     - ``top_reg_rules`` 1
+   * - ``strobes_with_run_clear``
+     - ``top_reg_rules``
+     - ``top_reg_rules`` 1
+   * - ``ext_strobe_ignored``
+     - ``top_ext_strobe``
+     - ``top_ext_strobe`` 1
+   * - ``ext_plan_errors``
+     - ``top_ext_strobe``
+     - ``top_ext_strobe`` 1
+   * - ``axi_stall_drop_while_others_detect``
+     - ``top_axi_drop``, ``top_axi_stall_all``
+     - ``top_axi_drop`` 2, ``top_axi_stall_all`` 1
+
+Every point of the plan is reached at the top.
+``status_2_reason_6`` is reached only past the SYM_INC consistency rule (below), and ``late_correction`` counts 1 because the test reads CNT_LATE_CORR once.
+
 Not covered at the top level
 ----------------------------
 
@@ -648,7 +929,6 @@ Not covered at the top level
 * The record sequencer's rule that busy covers every ticket accepted before the current clock (C6) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
-* STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.
 
 Formal
 ------
@@ -693,4 +973,3 @@ The bounded run reaches a ticket of each bank (first at steps 18 and 20) and a s
 
 Each harness also has a cover task or statements that show its properties are not vacuous: a switch in internal and in external mode, a switch while RUN is clear, a strobe error and a refused window write are reached by ``sby -f btp_frame.sby cover``.
 The mutant equivalence flow was checked against a mutant that is not equivalent (reset value of ``running_r``), for which PDR finds a counterexample in two clocks.
-* The widths of SF_LEN and SF_DELAY and whether the alignment bits of REC_BASE and LLR_BASE are kept are not stated, so ``top_apb`` writes neither the top byte of the former nor the alignment bits of the latter.

@@ -772,11 +772,17 @@ class feature_tests extends lane_tests;
     end
   endtask
 
+  `include "sd_top_port_tests.svh"
   `include "sd_top_late_tests.svh"
   `include "sd_top_loop_tests.svh"
 
   virtual task automatic run();
+    require_plan_covers(name);
     case (name)
+      "apb_access": apb_access();
+      "ring_race": ring_race();
+      "reset_access": reset_access();
+      "reg_rules": reg_rules();
       "loop_trk": loop_trk();
       "loop_gardner": loop_gardner();
       "loop_ber": loop_ber();
