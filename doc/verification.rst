@@ -491,7 +491,7 @@ Each loop test row adds ``+seed=N +verilator+seed+N``, so the plan, the bursts a
 The same rows with ``+car_kp``, ``+car_ki``, ``+tim_kp`` and ``+tim_ki`` appended give the other settings below.
 Seeds 1 and 4 are not used, because the port checker's ``in_reset`` flag is not reset and those simulator seeds start it at 1, so ``a_reset_quiet`` fails in the first clock before any stimulus (seeds 11 and 12 as well).
 A ``top_loop_trk_N`` or ``top_loop_ber_N`` row takes one to two minutes, and a ``top_loop_gardner_N`` row 3.5 to 9 minutes of one core on a loaded machine, like ``top_gardner_level``.
-With GAINS at 0, the value an unwritten settings word reads, every burst of ``top_loop_trk_2`` slips (103 degrees RMS, 6 of 26 bursts missed).
+With GAINS at 0, the value an unwritten settings word reads, ``top_loop_trk_2`` detects 20 of 26 bursts, every one of them slips, and the phase error is 103 degrees RMS.
 
 Carrier loop, RMS phase error in degrees (``top_loop_trk_N``):
 
