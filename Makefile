@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 
 LINT_WAIVERS := dv/lint_waivers.vlt
 
-.PHONY: all lint elab test test-% coverage model formal formal-btp formal-dma formal-equiv formal-mf mutants clean
+.PHONY: all lint elab test test-% coverage model formal formal-btp formal-dma formal-equiv mutants clean
 
 all: lint elab test
 
@@ -35,7 +35,7 @@ coverage:
 	@# a shortfall listed in dv/known_failing.list is reported but does not fail the target
 	python3 scripts/coverage_report.py $(BUILD)/cov/merged.info dv/coverage_exclusions.list || grep -q '^coverage ' dv/known_failing.list
 
-formal: formal-btp formal-dma formal-equiv formal-mf
+formal: formal-btp formal-dma formal-equiv
 
 # Plan switch: unbounded (PDR) on the superframe timer and bank window in both
 # modes, and the ticket banks on the whole unit bounded to depth 24. Record
@@ -63,17 +63,11 @@ formal-dma:
 	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/seq_sim/Vsim +seed=$$seed || exit 1; done
 	cd formal/dma && sby -f -d $(abspath $(BUILD))/formal/dma_seq seq.sby
 
-# Mutant M22 equivalent to sd_mf_loop by induction (unbounded). The mutant is
-# applied to a copy in the build folder; an undecided proof fails.
-formal-mf:
-	mkdir -p $(BUILD)/formal/mf_m22
-	python3 formal/mf/mutant_copy.py dv/mutants.tsv M22 sd_mf_loop _m22 $(BUILD)/formal/mf_m22/sd_mf_loop_m22.sv
-	sed -e 's|@ROOT@|$(CURDIR)|' -e 's|@GATE@|$(abspath $(BUILD))/formal/mf_m22/sd_mf_loop_m22.sv|' \
-	  formal/mf/m22.sby > $(BUILD)/formal/mf_m22/m22.sby
-	cd $(BUILD)/formal/mf_m22 && sby -f -d run m22.sby
+# Equivalence proofs of surviving mutants, one folder each under formal/equiv,
+# for every row of dv/mutants_proved.list that names a formal-equiv target
+EQUIV_IDS = $(patsubst formal-equiv-%,%,$(filter formal-equiv-%,$(shell awk '{print $$2}' dv/mutants_proved.list)))
 
-# Equivalence proofs of surviving mutants, one folder each under formal/equiv
-formal-equiv: formal-equiv-M23
+formal-equiv: $(addprefix formal-equiv-,$(EQUIV_IDS))
 
 formal-equiv-%:
 	bash formal/equiv/run $* $(BUILD)/formal/equiv

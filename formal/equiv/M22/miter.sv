@@ -1,5 +1,5 @@
-// Equivalence miter of sd_mf_loop against mutant M22 (reset value of mark_cold_r).
-module m22_harness
+// Miter of sd_mf_loop and its M22 mutant (reset value of mark_cold_r), with the state correspondence that induction needs.
+module miter
   import sd_pkg::*;
   import sd_mf_pkg::*;
 (
@@ -35,7 +35,7 @@ module m22_harness
       .o_late_corr(gold_late)
   );
 
-  sd_mf_loop_m22 u_gate (
+  sd_mf_loop_mutant u_gate (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_fir      (i_fir),

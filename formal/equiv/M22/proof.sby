@@ -6,8 +6,8 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS --top m22_harness sd_pkg.sv sd_mf_coeffs_pkg.sv sd_mf_pkg.sv sd_mf_loop.sv sd_mf_loop_m22.sv m22_harness.sv
-prep -top m22_harness
+read_slang -D SYNTHESIS --top miter sd_pkg.sv sd_mf_coeffs_pkg.sv sd_mf_pkg.sv sd_mf_loop.sv mutant.sv miter.sv
+prep -top miter
 memory_map
 opt -fast
 
@@ -16,5 +16,5 @@ opt -fast
 @ROOT@/rtl/mf/sd_mf_coeffs_pkg.sv
 @ROOT@/rtl/mf/sd_mf_pkg.sv
 @ROOT@/rtl/mf/sd_mf_loop.sv
-@ROOT@/formal/mf/m22_harness.sv
-@GATE@
+mutant.sv
+miter.sv

@@ -99,7 +99,7 @@ Figures from `make test` on this revision (fixed seeds), except where another ma
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
 The check that every ticket carries the bank decided for its superframe runs on the whole sd_btp and is bounded to depth 24, because induction does not close there.
-Mutants M22 and M23 are proved equivalent by `make formal-mf` and `make formal-equiv-M23`.
+Mutants M22 and M23 are proved equivalent by `make formal-equiv-M22` and `make formal-equiv-M23`.
 The record sequencing protocol passes its two Murphi models (`make model`).
 
 Synthesis figures per unit, before and after this revision's area work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells went from 3.69 to 2.77 million cells and from 46.1 to 37.0 mm2 (`syn/synth_unit.sh` per unit, the step of `make synth` that synthesizes one unit).
