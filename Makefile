@@ -54,7 +54,7 @@ formal-btp:
 	  > $(BUILD)/formal/btp_frame_sim.log 2>&1
 	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/btp_frame_sim/Vsim +seed=$$seed || exit 1; done
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_frame btp_frame.sby prove
-	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch btp_switch.sby bmc
+	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch btp_switch.sby prove
 
 formal-dma:
 	mkdir -p $(BUILD)/formal
