@@ -23,7 +23,7 @@ module btp_switch_fv
   // two entries per superframe. The other 14 pointers still walk every
   // superframe behind them. LEAD and the entry count are chosen so that a
   // pointer keeps up with the decisions (see LAG below).
-  localparam int unsigned LEAD = 32;
+  localparam int unsigned LEAD = 64;
   localparam int unsigned USED = 2;
   localparam int unsigned COUNT_MAX = 2;
   localparam int unsigned LAG_MAX = 2;
@@ -98,11 +98,16 @@ module btp_switch_fv
     len_q   <= len_in;
     delay_q <= delay_in;
     k_q     <= sf_k;
-    if (run_in && !first) running <= 1'b1;
+    running <= !first && (running || run_in);
   end
+
+  // The settings reach the superframe timer two clocks after they are set.
+  logic [1:0] settle = '0;
+  always_ff @(posedge clk) settle <= first ? 2'd0 : settle + 2'(settle != 2'd3);
 
   always_comb begin
     if (first) assume (!run_in && !switch_in && !win_in.req);
+    if (settle != 2'd3) assume (!run_in);
     if (running) assume (run_in);
     if (!first) assume (ext_in == ext_q && len_in == len_q && delay_in == delay_q && sf_k == k_q);
     if (!first && win_q.req && !ack_q) assume (win_in == win_q);
@@ -133,7 +138,10 @@ module btp_switch_fv
   assign lag_k  = dec_sf - sf_k;
 
   always_ff @(posedge clk) begin
-    if (!first && u_btp.u_frame.decide) begin
+    if (first) begin
+      decisions <= '0;
+      k_valid   <= 1'b0;
+    end else if (u_btp.u_frame.decide) begin
       if (decisions != 3'd4) decisions <= decisions + 1'b1;
       if (u_btp.u_frame.dec_k == sf_k) begin
         k_valid <= 1'b1;
@@ -146,7 +154,9 @@ module btp_switch_fv
   logic [NUM_CARRIERS-1:0] entered = '0;
 
   always_ff @(posedge clk) begin
-    if (!first && u_btp.u_fetch.job &&
+    if (first) begin
+      entered <= '0;
+    end else if (u_btp.u_fetch.job &&
         u_btp.u_fetch.job_ptr_nxt.superframe != u_btp.u_fetch.job_ptr.superframe) begin
       entered[u_btp.u_fetch.job_carrier] <= 1'b1;
     end
@@ -171,6 +181,7 @@ module btp_switch_fv
   always_comb begin
     if (!first) assume (&lag_ok);
   end
+`elsif ADV_ONLY
 `else
   always_comb begin
     if (!first) assert (&lag_ok);
@@ -188,19 +199,9 @@ module btp_switch_fv
   assign cand = u_btp.u_fetch.cand_r;
   assign cand_lag = dec_sf - cand.ptr.superframe;
 
+  // Shape of the pointers, the pipeline and the selects
   always_comb begin
     if (!first) begin
-      // decisions since RUN, and the reference of superframe K
-      assert (u_btp.u_frame.run_r == running);
-      assert (decisions <= 3'd4);
-      if (!running) assert (decisions == 3'd0);
-      if (decisions != 3'd4) assert (dec_sf == SF_W'(decisions) - 1'b1);
-      if (lag_k < SF_W'(decisions)) assert (k_valid);
-      if (k_valid && lag_k <= SF_W'(3)) begin
-        assert (u_btp.u_frame.table_r[sf_k[SF_TAG_W-1:0]].bank == k_bank);
-      end
-
-      // pointers
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (!entered[c]) begin
           assert (ptr[c].superframe == '1 && ptr[c].left == '0);
@@ -209,9 +210,6 @@ module btp_switch_fv
         if (c >= USED) begin
           assert (ptr[c].left == '0);
           assert (state[c] == PTR_WAIT || state[c] == PTR_ADV);
-        end
-        if (entered[c] && c < USED && ptr[c].superframe == sf_k) begin
-          assert (k_valid && ptr[c].bank == k_bank);
         end
       end
 
@@ -249,8 +247,25 @@ module btp_switch_fv
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (u_btp.u_fetch.sel_ptr_r[c]) assert (c < USED && entered[c] && state[c] == PTR_ADV);
       end
+    end
+  end
 
-      // the candidate
+`ifndef ADV_ONLY
+  // Decisions since RUN, the reference of superframe K, and the banks that
+  // the pointers and the candidate hold
+  always_comb begin
+    if (!first) begin
+      assert (u_btp.u_frame.run_r == running);
+      assert (decisions <= 3'd4);
+      if (!running) assert (decisions == 3'd0);
+      if (decisions != 3'd4) assert (dec_sf == SF_W'(decisions) - 1'b1);
+      if (lag_k < SF_W'(decisions)) assert (k_valid);
+      if (k_valid && lag_k <= SF_W'(3)) begin
+        assert (u_btp.u_frame.table_r[sf_k[SF_TAG_W-1:0]].bank == k_bank);
+      end
+      for (int c = 0; c < USED; c++) begin
+        if (entered[c] && ptr[c].superframe == sf_k) assert (k_valid && ptr[c].bank == k_bank);
+      end
       if (cand.valid) begin
         assert (cand.carrier < carrier_t'(USED));
         assert (cand_lag <= SF_W'(LAG_MAX + 1) && cand_lag < SF_W'(decisions));
@@ -258,23 +273,215 @@ module btp_switch_fv
       end
     end
   end
+`endif
+
+`ifndef LAG_ASSUMED
+  // ---------------------------------------------------------------------------
+  // PROGRESS OF THE USED POINTERS
+  // ---------------------------------------------------------------------------
+  // A pointer is overdue once its superframe's successor has started. From
+  // then on every entry it still holds is due at once, so it leaves its
+  // superframe within W clocks, a budget that falls by one every clock. The
+  // budget is below the lead, so the pointer has left before the next decision.
+  localparam int unsigned ADV_MAX = 12;  // clocks in PTR_ADV before the job
+  localparam int unsigned BUDGET = LEAD - 2;
+  localparam int unsigned SCAN_MARGIN = LEAD - 17;
+
+  // Time stays below 2^47 clocks, so the 48-bit comparisons never wrap.
+  always_comb begin
+    assume (!u_btp.u_frame.time_r[TIME_W-1]);
+  end
+
+  // An entry opens no later than its start, as every legal symbol period gives.
+  always_comb begin
+    if (u_btp.u_fetch.valid_r[7]) assume (u_btp.u_fetch.t_open7 <= u_btp.u_fetch.t_start7);
+  end
+
+  logic [USED-1:0][3:0] adv_stay = '0;
+  logic [USED-1:0] due_lost = '0;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < USED; c++) begin
+      adv_stay[c] <= (!first && state[c] == PTR_ADV && adv_stay[c] != 4'hf &&
+          !(u_btp.u_fetch.job && u_btp.u_fetch.job_carrier == carrier_t'(c))) ? adv_stay[c] + 1'b1 : 4'd0;
+      due_lost[c] <= !first && state[c] == PTR_SLOT && u_btp.u_fetch.due_bits[c] && !u_btp.u_fetch.due_hot[c];
+    end
+  end
+
+  time_t now_t;
+  logic [SF_TAG_W-1:0] tag_d;
+  logic [31:0] len_c;
+  logic [31:0] delay_c;
+
+  assign now_t = u_btp.u_frame.time_r;
+  assign tag_d = dec_sf[SF_TAG_W-1:0];
+  assign len_c = u_btp.u_frame.len_m1_r + 1'b1;
+  assign delay_c = 32'(u_btp.u_frame.delay_r);
+
+  function automatic int unsigned budget(input ptr_state_t st, input logic more, input int unsigned stage,
+                                         input int unsigned stay, input logic lost);
+    int unsigned adv0;
+    int unsigned adv1;
+    adv0 = ADV_MAX + 1;
+    adv1 = 2 * ADV_MAX + 12;
+    case (st)
+      PTR_ADV: return (more ? adv1 : adv0) - stay;
+      PTR_SLOT: return 2 - 32'(lost) + (more ? adv1 : adv0);
+      PTR_BUSY: return 9 - stage + 2 + (more ? adv1 : adv0);
+      default: return 0;
+    endcase
+  endfunction
+
+  // A pointer waits in PTR_ADV for its job ADV_MAX clocks at most, because
+  // the window never takes the port in two pick clocks in a row.
+  always_comb begin
+    for (int c = 0; c < USED; c++) begin
+`ifdef ADV_ASSUMED
+      if (!first && state[c] == PTR_ADV) assume (adv_stay[c] <= 4'(ADV_MAX));
+`else
+      if (!first && state[c] == PTR_ADV) assert (adv_stay[c] <= 4'(ADV_MAX));
+`endif
+    end
+  end
+
+`ifndef ADV_ONLY
+  always_comb begin
+    if (!first) begin
+      // time base, registered settings and the start sums
+      assert (u_btp.u_frame.ahead_r == now_t + 2'd2);
+      assert (u_btp.u_frame.len_m1_r == ((len_in < LEAD) ? 32'(LEAD - 1) : 32'(len_in) - 1'b1));
+      assert (u_btp.u_frame.delay_r == ((delay_in < LEAD) ? 33'(LEAD) : 33'(delay_in)));
+      assert (u_btp.u_frame.wait_m1_r == 32'(delay_in) - 32'(LEAD + 1));
+      assert (u_btp.u_frame.wait_none_r == (delay_in <= LEAD));
+      assert (u_btp.u_frame.lead_len_r == ((len_in < LEAD) ? 33'(2 * LEAD) : 33'(len_in) + 33'(LEAD)));
+    end
+    if (!first && settle >= 2'd2) begin
+      assert (u_btp.u_frame.u_strobe_start.low_r ==
+              {1'b0, now_t[TIME_W/2-1:0]} + {1'b0, u_btp.u_frame.delay_r[TIME_W/2-1:0]});
+      assert (u_btp.u_frame.u_strobe_start.offset_high_r == u_btp.u_frame.delay_r[32:TIME_W/2]);
+      assert (u_btp.u_frame.u_lead_start.low_r == {1'b0, now_t[TIME_W/2-1:0]} + (TIME_W / 2 + 1)'(LEAD));
+      assert (u_btp.u_frame.u_lead_start.offset_high_r == '0);
+      assert (u_btp.u_frame.u_next_start.low_r ==
+              {1'b0, now_t[TIME_W/2-1:0]} + {1'b0, u_btp.u_frame.lead_len_r[TIME_W/2-1:0]});
+      assert (u_btp.u_frame.u_next_start.offset_high_r == u_btp.u_frame.lead_len_r[32:TIME_W/2]);
+    end
+    if (!first) begin
+      assert (len_c >= LEAD && delay_c >= LEAD);
+      if (!running) begin
+        assert (!u_btp.u_frame.lead_r && !u_btp.u_frame.gap_r);
+        assert (!u_btp.u_frame.announced_r && !u_btp.u_frame.wait_r);
+      end
+      if (u_btp.u_frame.lead_r) begin
+        assert (u_btp.u_frame.lead_count_r >= 1 && u_btp.u_frame.lead_count_r <= LEAD - 1);
+        assert (u_btp.u_frame.table_r[tag_d].known);
+        assert (u_btp.u_frame.table_r[tag_d].start == now_t + u_btp.u_frame.lead_count_r);
+      end
+      if (decisions != 3'd0 && !u_btp.u_frame.lead_r) begin
+        assert (u_btp.u_frame.table_r[tag_d].known && u_btp.u_frame.table_r[tag_d].start <= now_t);
+      end
+      if (decisions >= 3'd2) begin
+        assert (u_btp.u_frame.table_r[tag_d-1'b1].known);
+        assert (u_btp.u_frame.table_r[tag_d-1'b1].start < u_btp.u_frame.table_r[tag_d].start);
+        assert (u_btp.u_frame.table_r[tag_d].start - u_btp.u_frame.table_r[tag_d-1'b1].start >= LEAD);
+      end
+      if (running && !ext_in) begin
+        assert (!u_btp.u_frame.announced_r && !u_btp.u_frame.wait_r);
+        if (decisions != 3'd0) begin
+          assert (u_btp.u_frame.gap_r && u_btp.u_frame.gap_count_r <= len_c - 1);
+          assert (u_btp.u_frame.table_r[tag_d+1'b1].known);
+          assert (u_btp.u_frame.table_r[tag_d+1'b1].start == now_t + u_btp.u_frame.gap_count_r + LEAD);
+          if (u_btp.u_frame.lead_r) begin
+            assert (u_btp.u_frame.gap_count_r == u_btp.u_frame.lead_count_r + len_c - LEAD);
+          end
+        end
+      end
+      if (running && ext_in) begin
+        assert (!u_btp.u_frame.gap_r);
+        if (u_btp.u_frame.lead_r) assert (u_btp.u_frame.announced_r && !u_btp.u_frame.wait_r);
+        if (u_btp.u_frame.announced_r && !u_btp.u_frame.lead_r) assert (u_btp.u_frame.wait_r);
+        if (u_btp.u_frame.wait_r) begin
+          assert (u_btp.u_frame.announced_r);
+          assert (u_btp.u_frame.wait_count_r <= delay_c - LEAD - 1);
+          assert (u_btp.u_frame.table_r[tag_d+1'b1].known);
+          assert (u_btp.u_frame.table_r[tag_d+1'b1].start == now_t + u_btp.u_frame.wait_count_r + LEAD);
+        end else begin
+          assert (!u_btp.u_frame.table_r[tag_d+1'b1].known);
+        end
+      end
+
+      // pipeline stages follow their carriers and superframes
+      for (int s = 1; s <= 8; s++) begin
+        if (u_btp.u_fetch.valid_r[s]) begin
+          assert (u_btp.u_fetch.stage_hot_r[s] == NUM_CARRIERS'(1) << u_btp.u_fetch.stage_carrier_r[s]);
+          assert (u_btp.u_fetch.stage_tag_r[s] ==
+                  ptr[u_btp.u_fetch.stage_carrier_r[s]].superframe[SF_TAG_W-1:0]);
+        end
+      end
+      if (u_btp.u_fetch.valid_r[8]) begin
+        assert (u_btp.u_fetch.t_start8_r == u_btp.u_fetch.start_r[u_btp.u_fetch.stage_carrier_r[8]]);
+        assert (u_btp.u_fetch.open_r[u_btp.u_fetch.stage_carrier_r[8]] <=
+                u_btp.u_fetch.start_r[u_btp.u_fetch.stage_carrier_r[8]]);
+      end
+
+      // used pointers
+      for (int c = 0; c < USED; c++) begin
+        logic [SF_TAG_W-1:0] next_tag;
+        sf_info_t next_sf;
+        logic [3:0] scan_dist;
+        logic overdue;
+        next_tag = ptr[c].superframe[SF_TAG_W-1:0] + 1'b1;
+        next_sf = u_btp.u_frame.table_r[next_tag];
+        scan_dist = 4'(c) - u_btp.u_fetch.scan_r;
+        overdue = entered[c] && lag[c] != '0 && now_t + 1'b1 >= next_sf.start;
+
+        assert (ptr[c].left <= 11'(COUNT_MAX - 1));
+        if (state[c] == PTR_SLOT) begin
+          assert (u_btp.u_fetch.open_r[c] <= u_btp.u_fetch.start_r[c]);
+          if (next_sf.known && u_btp.u_fetch.start_r[c] >= next_sf.start) begin
+            assert (now_t + scan_dist + SCAN_MARGIN < next_sf.start);
+          end
+        end
+        if (entered[c] && state[c] == PTR_WAIT) assert (lag[c] == '0);
+        if (!entered[c] && decisions == 3'd0) assert (state[c] == PTR_WAIT);
+        if (!entered[c] && decisions != 3'd0) begin
+          assert (state[c] == PTR_ADV && decisions == 3'd1 && u_btp.u_frame.lead_r);
+          assert (adv_stay[c] + u_btp.u_frame.lead_count_r == LEAD - 1);
+        end
+        if (entered[c] && lag[c] != '0) assert (next_sf.known);
+        if (entered[c] && lag[c] == SF_W'(2)) assert (u_btp.u_frame.lead_r);
+        if (due_lost[c]) assert (state[c] != PTR_SLOT || u_btp.u_fetch.due_hot[c]);
+        if (overdue) begin
+          int unsigned stage;
+          stage = 0;
+          for (int s = 1; s <= 8; s++) begin
+            if (u_btp.u_fetch.valid_r[s] && u_btp.u_fetch.stage_carrier_r[s] == carrier_t'(c)) stage = s;
+          end
+          assert (now_t + 1'b1 - next_sf.start + budget(state[c], ptr[c].left != '0, stage, adv_stay[c],
+                                                        due_lost[c]) <= BUDGET);
+        end
+      end
+    end
+  end
+`endif
+`endif
 
   // PROPERTY
   // Every ticket carries the bank decided for its superframe.
+`ifndef ADV_ONLY
   always_comb begin
     if (!first && ticket.valid && ticket.superframe == sf_k) begin
       assert (k_valid && ticket.bank == k_bank);
     end
   end
+`endif
 
   // REACHABILITY
   always_comb begin
     if (!first) begin
-      cover (ticket.valid && ext_in && ticket.superframe == 24'd1 && ticket.bank);
-      cover (ticket.valid && !ext_in && ticket.superframe == 24'd1 && ticket.bank);
-      cover (ticket.valid && ticket.carrier == 4'd1 && ticket.superframe == 24'd0 && !ticket.bank);
-      cover (switched && ext_in);
-      cover (switched && !ext_in);
+      cover (ticket.valid && !ext_in && ticket.bank && ticket.carrier == 4'd1);
+      cover (ticket.valid && ext_in && ticket.bank && ticket.carrier == 4'd1);
+      cover (ticket.valid && ext_in && !ticket.bank && ticket.carrier == 4'd0);
+      cover (ticket.valid && ticket.carrier == 4'd1 && u_btp.u_fetch.sel_valid_r && u_btp.u_fetch.sel_ptr_r[0]);
     end
   end
 
