@@ -38,9 +38,11 @@ coverage:
 formal: formal-btp formal-dma formal-equiv
 
 # Plan switch: unbounded (PDR) on the superframe timer and bank window in both
-# modes, and the ticket banks on the whole unit bounded to depth 24. Record
-# ordering: unbounded (k-induction). Each harness first runs its properties as
-# concurrent assertions in Verilator under random stimulus.
+# modes, and the ticket banks on the whole unit (k-induction, both modes; tasks
+# timer and adv prove the invariants that task prove assumes).
+# Record ordering: unbounded (k-induction). The frame and ordering harnesses
+# first run their properties as concurrent assertions in Verilator under
+# random stimulus.
 FORMAL_SIM = verilator --binary --timing --assert -O1 -Wno-fatal
 BTP_FRAME_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/btp/sd_btp_pkg.sv \
   rtl/btp/sd_btp_time_add.sv rtl/btp/sd_btp_frame.sv rtl/btp/sd_btp_bank.sv \
@@ -54,6 +56,8 @@ formal-btp:
 	  > $(BUILD)/formal/btp_frame_sim.log 2>&1
 	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/btp_frame_sim/Vsim +seed=$$seed || exit 1; done
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_frame btp_frame.sby prove
+	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch_timer btp_switch.sby timer
+	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch_adv btp_switch.sby adv
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch btp_switch.sby prove
 
 formal-dma:

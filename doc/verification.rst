@@ -450,48 +450,90 @@ Not covered at the top level
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
 * STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.
+* The widths of SF_LEN and SF_DELAY and whether the alignment bits of REC_BASE and LLR_BASE are kept are not stated, so ``top_apb`` writes neither the top byte of the former nor the alignment bits of the latter.
 
 Formal
 ------
 
-``make formal`` runs three SymbiYosys jobs and the equivalence proofs of surviving mutants.
-Each harness first runs its properties as concurrent assertions in Verilator, eight seeds of 50,000 clocks under random stimulus that meets its assumptions, and any failure stops the target.
-A SymbiYosys result other than PASS (FAIL, UNKNOWN, ERROR or a time-out) fails the target too.
+``make formal`` runs the SymbiYosys proofs of sd_btp and of the record sequencer, and the equivalence proof of every mutant that ``dv/mutants_proved.list`` gives a ``formal-equiv-<id>`` target.
+The frame and ordering harnesses first run their properties as concurrent assertions in Verilator, eight seeds of 50,000 clocks under random stimulus that meets their assumptions, and any failure stops the target.
+A result other than PASS (FAIL, UNKNOWN, ERROR or a time-out) fails the target too.
+Every proof below is unbounded.
 
 .. list-table::
    :header-rows: 1
 
-   * - job
+   * - proof
      - design and sizes
      - properties
-     - method
+     - engine
+     - run time
    * - plan switch (``formal/btp/btp_frame.sby``, task ``prove``)
      - ``sd_btp_frame`` and ``sd_btp_bank``, both modes, bank lead of 4 clocks instead of 16,384, SF_LEN and SF_DELAY free below 16, plan and settings RAMs with free read data
      - decisions and starts at the reference's clocks, active bank, request flag, decided superframe and bank and its table entry equal to the reference's, a switch only at the superframe of the first decision after the request (or at once while RUN is clear), no accepted window write while the switch is pending, one announced superframe at a time
-     - unbounded, PDR (abc pdr)
-   * - ticket banks (``formal/btp/btp_switch.sby``, task ``bmc``)
-     - the whole ``sd_btp``, internal mode, lead of 4 clocks, superframes of 6 clocks, plan RAMs with free read data
-     - every ticket carries the bank decided for its superframe, and the checks above for internal mode
-     - bounded, depth 24
+     - PDR (abc pdr)
+     - @FRAME@
+   * - ticket banks (``formal/btp/btp_switch.sby``, tasks ``prove`` and ``adv``)
+     - the whole ``sd_btp`` at full widths, both modes, bank lead of 64 clocks, SF_LEN and SF_DELAY free 8-bit values, carriers 0 and 1 enabled with at most two entries per superframe and the other 14 disabled in both banks, plan and settings RAMs with free read data
+     - every ticket carries the bank decided for its superframe, a pointer of a used carrier trails the latest decision by two superframes at most, and the invariants listed below
+     - k-induction (smtbmc bitwuzla), depth 2 for ``prove`` and 11 for ``adv``
+     - @SWITCH@
    * - record ordering (``formal/dma/seq.sby``)
      - ``sd_dma_seq`` at two carriers with a full queue of 4, 16-bit sequence numbers, a record ring of 3 records, at most 7 tickets of a carrier without a record
      - records of a carrier leave in sequence order, the queue and the drop run hold every ticket without a record, an open ticket stays in its queue slot, a ready head leaves when the ring has room and the pipeline is free
-     - unbounded, k-induction of depth 4
+     - k-induction (smtbmc yices), depth 4
+     - @DMA@
+   * - mutant M22 (``formal/equiv/M22``)
+     - ``sd_mf_loop`` against its copy with the mutant applied, both started from the same unknown state under reset
+     - every register but ``mark_cold_r`` equal, ``mark_cold_r`` equal wherever ``run_r`` is set, so the outputs are equal in every clock
+     - k-induction (smtbmc bitwuzla), depth 1
+     - @M22@
    * - mutant M23 (``formal/equiv/M23``)
      - ``sd_regs`` against its copy with the mutant applied, same inputs, every output compared, reset in the first clock and free after it
      - every output equal in every clock
-     - unbounded, register correspondence and PDR (yosys-abc ``&scorr``, ``pdr``)
+     - register correspondence and PDR (yosys-abc ``&scorr``, ``pdr``)
+     - @M23@
+
+Run times are wall-clock times of the make target (for the first and third rows including the Verilator runs), measured with ``make formal-btp``, ``make formal-dma`` and ``make formal-equiv-<id>`` on the shared build machine while other jobs ran on it.
 
 The sizes keep the structure of the design.
-Two carriers are the fewest at which the sequencer's round robin and two queues meet, and a lead of 4 clocks lets decisions, starts, strobes, requests and window writes fall into the same clock in every order that the full lead allows.
+Two carriers are the fewest at which the sequencer's round robin, two queues, the prefetch engine's pick and the due selection meet, and a short lead lets decisions, starts, strobes, requests and window writes fall into the same clock in every order that the full lead allows.
 The ordering harness strengthens its properties with invariants that are proved with them: the queue count is at most 4, exactly the slots of the queue window are taken, an open ticket sits in its own slot of the window, the run and the harness's own count are bounded, and one record at most is in the record pipeline.
 The plan switch harness needs none, because PDR finds its own.
 
-The ticket bank property is the one left bounded.
-Induction on the whole unit does not close, because a ticket's bank depends on the prefetch state of 16 carriers, their 48-bit slot times and the four-entry superframe table, and with superframes of 6 clocks a pointer can trail the decisions by more superframes than the table holds.
-At full size we expect a pointer never to trail by more than one superframe, because an entry's opening lies at least 20 symbol periods (400 clocks) before its superframe ends and its ticket comes a few tens of clocks after the opening at most, but this reasoning is not proved.
-The bounded run reaches a ticket of each bank (first at steps 18 and 20) and a switch while running (the ``cover`` task of the same file), so tickets are checked in its last few steps only.
+Ticket banks
+^^^^^^^^^^^^
 
-Each harness also has a cover task or statements that show its properties are not vacuous: a switch in internal and in external mode, a switch while RUN is clear, a strobe error and a refused window write are reached by ``sby -f btp_frame.sby cover``.
+A ticket's bank is the one its carrier's pointer took from the four-entry superframe table when it moved to the ticket's superframe, so the property holds only while no pointer trails the decisions by so many superframes that the table has moved on.
+The proof therefore covers the timing of the prefetch engine as well as its bookkeeping.
+It keeps the widths of ``sd_pkg`` (16 carriers, 48-bit time, 24-bit superframe numbers, 1024-entry banks), because those are the port types of every module, and shrinks the unit through the bank lead, which is a parameter of ``sd_btp``, and through the plan that it may hold.
+No RTL was changed for it.
+A lead of 64 clocks is the smallest power of two above the longest time that a used pointer needs to leave its superframe once the next one has started (46 clocks in the budget below).
+Superframe K is a free value held for the run, and the harness keeps the bank decided at the latest decision of K, so the bank of every superframe is checked without a table of its own.
+
+The harness assumes:
+
+* RUN rises once, at least three clocks after reset, and stays set, and SF_EXT, SF_LEN and SF_DELAY hold from the start,
+* window requests hold until answered,
+* carriers 2 to 15 are disabled in both banks and the segments of carriers 0 and 1 hold at most two entries,
+* the time base stays below 2^47 clocks (about 25 days at 64 MHz),
+* every converted entry opens no later than its start, which holds for every symbol period the specification allows.
+
+These invariants are proved with the property:
+
+* decisions since RUN, the decided superframe, and the bank of K in the superframe table while K is among the four latest decided superframes,
+* the superframe timer against the time base: the registered settings and the three start sums, the start of the decided superframe equal to the time base plus the lead count while it waits, successive starts at least the lead apart, and the next start equal to the time base plus the gap count (internal mode) or the wait count (external mode, after a strobe),
+* pointers that have not yet moved since RUN, disabled carriers that never read, a pipeline that holds one entry per carrier in ``PTR_BUSY`` with matching one-hot copies and superframe tags, a picked pointer equal to its carrier's pointer, one-hot due selects, and the candidate's bank,
+* every slot opens no later than its start, and a slot whose start lies at or beyond the start of the next superframe (external mode, before the strobe) is within the scan's reach well ahead of that start,
+* once the superframe after a pointer's own has started, the pointer leaves its superframe within a budget that falls by one every clock and stays below the lead: 12 clocks at most in ``PTR_ADV`` before the job, 9 clocks through the pipeline, and 1 clock at most behind a lower carrier's due slot, for each of at most two entries,
+* a pointer trails by two superframes only while the latest decided superframe has not started, so it has left before the next decision.
+
+The wait of at most 12 clocks in ``PTR_ADV`` is proved on its own by the task ``adv`` (k-induction of depth 11 with the pointer and pipeline invariants) and assumed by the task ``prove``.
+The task ``cover`` (depth 24, not in ``make formal``) reaches a ticket of bank 1 on carrier 1 in each mode and a ticket of carrier 1 presented while carrier 0's slot is selected.
+Switches while RUN is set and tickets of later superframes lie beyond the depth that the cover task reaches in reasonable time at this lead.
+They are checked by the plan switch proof above and by the unit tests (``btp_switch``, ``btp_ext_strobe``).
+The property is also checked in simulation, because the unit testbench compares every ticket, bank included, with its reference model in every clock.
+
+The proof leaves out the time base near its wrap at 2^48 clocks, where the 48-bit comparisons of the due test and the slot checks no longer order the instants, the conversion of entry times itself, which the unit tests check, and any plan with more than two entries per superframe on a carrier.
+
 The mutant equivalence flow was checked against a mutant that is not equivalent (reset value of ``running_r``), for which PDR finds a counterexample in two clocks.
-* The widths of SF_LEN and SF_DELAY and whether the alignment bits of REC_BASE and LLR_BASE are kept are not stated, so ``top_apb`` writes neither the top byte of the former nor the alignment bits of the latter.

@@ -282,8 +282,10 @@ It checks against its own model of the decisions, starts and banks:
 
 The task ``cover`` reaches a switch in each mode, a switch while RUN is clear, a strobe error and a refused write.
 
-``formal/btp/btp_switch.sby`` (task ``bmc``) checks the whole ``sd_btp`` in internal mode with a lead of 4 clocks and superframes of 6 clocks, and adds that every ticket carries the bank decided for its superframe.
-It is bounded to depth 24, because induction on the whole unit does not close (the verification notes give the reason).
-Its ``cover`` task (depth 22) reaches a switch while running at step 6, a ticket of bank 1 after a switch at step 18, a ticket of superframe 1 in another bank than superframe 0 at step 19 and a ticket of bank 0 at step 20, so the bounded check sees tickets of both banks in its last steps only.
+``formal/btp/btp_switch.sby`` proves on the whole ``sd_btp``, in both modes and without a bound, that every ticket carries the bank decided for its superframe.
+The bank lead is 64 clocks, carriers 0 and 1 are enabled with at most two entries per superframe, the other 14 are disabled, and every width is the unit's own.
+A ticket's bank comes from the four-entry superframe table, so the proof also shows that a pointer never trails the decisions by more than two superframes, with invariants on the superframe timer, the slot times and the progress of each pointer.
+The task ``prove`` runs k-induction of depth 1, and the task ``adv`` proves on its own (k-induction of depth 11) the wait of at most 12 clocks in ``PTR_ADV`` that ``prove`` assumes.
+The verification notes (Formal) list the assumptions and the invariants.
 
 Before the proofs, the frame harness runs its properties as concurrent assertions in Verilator under random stimulus (``formal/btp/btp_frame_sim.sv``, eight seeds of 50,000 clocks).

@@ -1,11 +1,14 @@
 [tasks]
-prove
+timer
 adv
+prove
 cover
 
 [options]
+timer: mode prove
+timer: depth 1
 prove: mode prove
-prove: depth 2
+prove: depth 1
 adv: mode prove
 adv: depth 11
 cover: mode cover
@@ -15,9 +18,10 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL -D ADV_ASSUMED sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_time_add.sv sd_btp_frame.sv sd_btp_bank.sv sd_btp_fetch.sv sd_btp_issue.sv sd_btp.sv btp_switch_fv.sv --top btp_switch_fv
+timer: read_slang -D SYNTHESIS -D FORMAL -D TIMER_ONLY sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_time_add.sv sd_btp_frame.sv sd_btp_bank.sv sd_btp_fetch.sv sd_btp_issue.sv sd_btp.sv btp_switch_fv.sv --top btp_switch_fv
+prove: read_slang -D SYNTHESIS -D FORMAL -D MAIN -D TIMER_PROVED -D SHAPE_PROVED -D ADV_ASSUMED sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_time_add.sv sd_btp_frame.sv sd_btp_bank.sv sd_btp_fetch.sv sd_btp_issue.sv sd_btp.sv btp_switch_fv.sv --top btp_switch_fv
 adv: read_slang -D SYNTHESIS -D FORMAL -D ADV_ONLY sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_time_add.sv sd_btp_frame.sv sd_btp_bank.sv sd_btp_fetch.sv sd_btp_issue.sv sd_btp.sv btp_switch_fv.sv --top btp_switch_fv
-cover: read_slang -D SYNTHESIS -D FORMAL sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_time_add.sv sd_btp_frame.sv sd_btp_bank.sv sd_btp_fetch.sv sd_btp_issue.sv sd_btp.sv btp_switch_fv.sv --top btp_switch_fv
+cover: read_slang -D SYNTHESIS -D FORMAL -D MAIN sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_time_add.sv sd_btp_frame.sv sd_btp_bank.sv sd_btp_fetch.sv sd_btp_issue.sv sd_btp.sv btp_switch_fv.sv --top btp_switch_fv
 prep -top btp_switch_fv
 flatten
 memory_map

@@ -1,4 +1,14 @@
 // Ticket bank harness: the whole sd_btp with a reduced bank lead, both superframe modes.
+`ifdef TIMER_PROVED
+`define TIMER_CHECK assume
+`else
+`define TIMER_CHECK assert
+`endif
+`ifdef SHAPE_PROVED
+`define SHAPE_CHECK assume
+`else
+`define SHAPE_CHECK assert
+`endif
 module btp_switch_fv
   import sd_pkg::*;
   import sd_btp_pkg::*;
@@ -177,12 +187,7 @@ module btp_switch_fv
     end
   end
 
-`ifdef LAG_ASSUMED
-  always_comb begin
-    if (!first) assume (&lag_ok);
-  end
-`elsif ADV_ONLY
-`else
+`ifdef MAIN
   always_comb begin
     if (!first) assert (&lag_ok);
   end
@@ -199,28 +204,29 @@ module btp_switch_fv
   assign cand = u_btp.u_fetch.cand_r;
   assign cand_lag = dec_sf - cand.ptr.superframe;
 
+`ifndef TIMER_ONLY
   // Shape of the pointers, the pipeline and the selects
   always_comb begin
     if (!first) begin
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (!entered[c]) begin
-          assert (ptr[c].superframe == '1 && ptr[c].left == '0);
-          assert (state[c] == PTR_WAIT || state[c] == PTR_ADV);
+          `SHAPE_CHECK (ptr[c].superframe == '1 && ptr[c].left == '0);
+          `SHAPE_CHECK (state[c] == PTR_WAIT || state[c] == PTR_ADV);
         end
         if (c >= USED) begin
-          assert (ptr[c].left == '0);
-          assert (state[c] == PTR_WAIT || state[c] == PTR_ADV);
+          `SHAPE_CHECK (ptr[c].left == '0);
+          `SHAPE_CHECK (state[c] == PTR_WAIT || state[c] == PTR_ADV);
         end
       end
 
       // pipeline: only used carriers, one entry each, in state PTR_BUSY
       for (int s = 1; s <= 8; s++) begin
         if (u_btp.u_fetch.valid_r[s]) begin
-          assert (u_btp.u_fetch.stage_carrier_r[s] < carrier_t'(USED));
-          assert (state[u_btp.u_fetch.stage_carrier_r[s]] == PTR_BUSY);
+          `SHAPE_CHECK (u_btp.u_fetch.stage_carrier_r[s] < carrier_t'(USED));
+          `SHAPE_CHECK (state[u_btp.u_fetch.stage_carrier_r[s]] == PTR_BUSY);
           for (int t = s + 1; t <= 8; t++) begin
             if (u_btp.u_fetch.valid_r[t]) begin
-              assert (u_btp.u_fetch.stage_carrier_r[t] != u_btp.u_fetch.stage_carrier_r[s]);
+              `SHAPE_CHECK (u_btp.u_fetch.stage_carrier_r[t] != u_btp.u_fetch.stage_carrier_r[s]);
             end
           end
         end
@@ -231,38 +237,46 @@ module btp_switch_fv
         for (int s = 1; s <= 8; s++) begin
           in_pipe = in_pipe || (u_btp.u_fetch.valid_r[s] && u_btp.u_fetch.stage_carrier_r[s] == carrier_t'(c));
         end
-        assert ((state[c] == PTR_BUSY) == in_pipe);
-        if (state[c] == PTR_BUSY || state[c] == PTR_SLOT || ptr[c].left != '0) assert (entered[c]);
+        `SHAPE_CHECK ((state[c] == PTR_BUSY) == in_pipe);
+        if (state[c] == PTR_BUSY || state[c] == PTR_SLOT || ptr[c].left != '0) `SHAPE_CHECK (entered[c]);
       end
 
       // the picked pointer is a copy of its carrier's pointer
       if (u_btp.u_fetch.pick_valid_r && state[u_btp.u_fetch.pick_carrier_r] == PTR_ADV) begin
-        assert (u_btp.u_fetch.pick_ptr_r == ptr[u_btp.u_fetch.pick_carrier_r]);
+        `SHAPE_CHECK (u_btp.u_fetch.pick_ptr_r == ptr[u_btp.u_fetch.pick_carrier_r]);
       end
 
       // scan and due selection
-      assert (u_btp.u_fetch.scan_hot_r == NUM_CARRIERS'(1) << u_btp.u_fetch.scan_r);
-      assert ((u_btp.u_fetch.sel_ptr_r & (u_btp.u_fetch.sel_ptr_r - 1'b1)) == '0);
-      assert (u_btp.u_fetch.sel_valid_r == |u_btp.u_fetch.sel_ptr_r);
+      `SHAPE_CHECK (u_btp.u_fetch.scan_hot_r == NUM_CARRIERS'(1) << u_btp.u_fetch.scan_r);
+      `SHAPE_CHECK ((u_btp.u_fetch.sel_ptr_r & (u_btp.u_fetch.sel_ptr_r - 1'b1)) == '0);
+      `SHAPE_CHECK (u_btp.u_fetch.sel_valid_r == |u_btp.u_fetch.sel_ptr_r);
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (u_btp.u_fetch.sel_ptr_r[c]) assert (c < USED && entered[c] && state[c] == PTR_ADV);
+        if (u_btp.u_fetch.sel_ptr_r[c]) `SHAPE_CHECK (c < USED && entered[c] && state[c] == PTR_ADV);
       end
     end
   end
+`endif
 
 `ifndef ADV_ONLY
-  // Decisions since RUN, the reference of superframe K, and the banks that
-  // the pointers and the candidate hold
+  // Decisions since RUN, and the reference of superframe K
   always_comb begin
     if (!first) begin
-      assert (u_btp.u_frame.run_r == running);
-      assert (decisions <= 3'd4);
-      if (!running) assert (decisions == 3'd0);
-      if (decisions != 3'd4) assert (dec_sf == SF_W'(decisions) - 1'b1);
-      if (lag_k < SF_W'(decisions)) assert (k_valid);
+      `TIMER_CHECK (u_btp.u_frame.run_r == running);
+      `TIMER_CHECK (decisions <= 3'd4);
+      if (!running) `TIMER_CHECK (decisions == 3'd0);
+      if (decisions != 3'd4) `TIMER_CHECK (dec_sf == SF_W'(decisions) - 1'b1);
+      if (lag_k < SF_W'(decisions)) `TIMER_CHECK (k_valid);
       if (k_valid && lag_k <= SF_W'(3)) begin
-        assert (u_btp.u_frame.table_r[sf_k[SF_TAG_W-1:0]].bank == k_bank);
+        `TIMER_CHECK (u_btp.u_frame.table_r[sf_k[SF_TAG_W-1:0]].bank == k_bank);
       end
+    end
+  end
+`endif
+
+`ifdef MAIN
+  // Banks that the pointers and the candidate hold
+  always_comb begin
+    if (!first) begin
       for (int c = 0; c < USED; c++) begin
         if (entered[c] && ptr[c].superframe == sf_k) assert (k_valid && ptr[c].bank == k_bank);
       end
@@ -275,7 +289,6 @@ module btp_switch_fv
   end
 `endif
 
-`ifndef LAG_ASSUMED
   // ---------------------------------------------------------------------------
   // PROGRESS OF THE USED POINTERS
   // ---------------------------------------------------------------------------
@@ -334,6 +347,7 @@ module btp_switch_fv
 
   // A pointer waits in PTR_ADV for its job ADV_MAX clocks at most, because
   // the window never takes the port in two pick clocks in a row.
+`ifndef TIMER_ONLY
   always_comb begin
     for (int c = 0; c < USED; c++) begin
 `ifdef ADV_ASSUMED
@@ -343,87 +357,105 @@ module btp_switch_fv
 `endif
     end
   end
+`endif
 
 `ifndef ADV_ONLY
   always_comb begin
     if (!first) begin
       // time base, registered settings and the start sums
-      assert (u_btp.u_frame.ahead_r == now_t + 2'd2);
-      assert (u_btp.u_frame.len_m1_r == ((len_in < LEAD) ? 32'(LEAD - 1) : 32'(len_in) - 1'b1));
-      assert (u_btp.u_frame.delay_r == ((delay_in < LEAD) ? 33'(LEAD) : 33'(delay_in)));
-      assert (u_btp.u_frame.wait_m1_r == 32'(delay_in) - 32'(LEAD + 1));
-      assert (u_btp.u_frame.wait_none_r == (delay_in <= LEAD));
-      assert (u_btp.u_frame.lead_len_r == ((len_in < LEAD) ? 33'(2 * LEAD) : 33'(len_in) + 33'(LEAD)));
+      `TIMER_CHECK (u_btp.u_frame.ahead_r == now_t + 2'd2);
+      `TIMER_CHECK (u_btp.u_frame.len_m1_r == ((len_in < LEAD) ? 32'(LEAD - 1) : 32'(len_in) - 1'b1));
+      `TIMER_CHECK (u_btp.u_frame.delay_r == ((delay_in < LEAD) ? 33'(LEAD) : 33'(delay_in)));
+      `TIMER_CHECK (u_btp.u_frame.wait_m1_r == 32'(delay_in) - 32'(LEAD + 1));
+      `TIMER_CHECK (u_btp.u_frame.wait_none_r == (delay_in <= LEAD));
+      `TIMER_CHECK (u_btp.u_frame.lead_len_r == ((len_in < LEAD) ? 33'(2 * LEAD) : 33'(len_in) + 33'(LEAD)));
     end
     if (!first && settle >= 2'd2) begin
-      assert (u_btp.u_frame.u_strobe_start.low_r ==
+      `TIMER_CHECK (u_btp.u_frame.u_strobe_start.low_r ==
               {1'b0, now_t[TIME_W/2-1:0]} + {1'b0, u_btp.u_frame.delay_r[TIME_W/2-1:0]});
-      assert (u_btp.u_frame.u_strobe_start.offset_high_r == u_btp.u_frame.delay_r[32:TIME_W/2]);
-      assert (u_btp.u_frame.u_lead_start.low_r == {1'b0, now_t[TIME_W/2-1:0]} + (TIME_W / 2 + 1)'(LEAD));
-      assert (u_btp.u_frame.u_lead_start.offset_high_r == '0);
-      assert (u_btp.u_frame.u_next_start.low_r ==
+      `TIMER_CHECK (u_btp.u_frame.u_strobe_start.offset_high_r == u_btp.u_frame.delay_r[32:TIME_W/2]);
+      `TIMER_CHECK (u_btp.u_frame.u_lead_start.low_r == {1'b0, now_t[TIME_W/2-1:0]} + (TIME_W / 2 + 1)'(LEAD));
+      `TIMER_CHECK (u_btp.u_frame.u_lead_start.offset_high_r == '0);
+      `TIMER_CHECK (u_btp.u_frame.u_next_start.low_r ==
               {1'b0, now_t[TIME_W/2-1:0]} + {1'b0, u_btp.u_frame.lead_len_r[TIME_W/2-1:0]});
-      assert (u_btp.u_frame.u_next_start.offset_high_r == u_btp.u_frame.lead_len_r[32:TIME_W/2]);
+      `TIMER_CHECK (u_btp.u_frame.u_next_start.offset_high_r == u_btp.u_frame.lead_len_r[32:TIME_W/2]);
     end
     if (!first) begin
-      assert (len_c >= LEAD && delay_c >= LEAD);
+      `TIMER_CHECK (len_c >= LEAD && delay_c >= LEAD);
       if (!running) begin
-        assert (!u_btp.u_frame.lead_r && !u_btp.u_frame.gap_r);
-        assert (!u_btp.u_frame.announced_r && !u_btp.u_frame.wait_r);
+        `TIMER_CHECK (!u_btp.u_frame.lead_r && !u_btp.u_frame.gap_r);
+        `TIMER_CHECK (!u_btp.u_frame.announced_r && !u_btp.u_frame.wait_r);
       end
       if (u_btp.u_frame.lead_r) begin
-        assert (u_btp.u_frame.lead_count_r >= 1 && u_btp.u_frame.lead_count_r <= LEAD - 1);
-        assert (u_btp.u_frame.table_r[tag_d].known);
-        assert (u_btp.u_frame.table_r[tag_d].start == now_t + u_btp.u_frame.lead_count_r);
+        `TIMER_CHECK (u_btp.u_frame.lead_count_r >= 1 && u_btp.u_frame.lead_count_r <= LEAD - 1);
+        `TIMER_CHECK (u_btp.u_frame.table_r[tag_d].known);
+        `TIMER_CHECK (u_btp.u_frame.table_r[tag_d].start == now_t + u_btp.u_frame.lead_count_r);
       end
       if (decisions != 3'd0 && !u_btp.u_frame.lead_r) begin
-        assert (u_btp.u_frame.table_r[tag_d].known && u_btp.u_frame.table_r[tag_d].start <= now_t);
+        `TIMER_CHECK (u_btp.u_frame.table_r[tag_d].known && u_btp.u_frame.table_r[tag_d].start <= now_t);
       end
       if (decisions >= 3'd2) begin
-        assert (u_btp.u_frame.table_r[tag_d-1'b1].known);
-        assert (u_btp.u_frame.table_r[tag_d-1'b1].start < u_btp.u_frame.table_r[tag_d].start);
-        assert (u_btp.u_frame.table_r[tag_d].start - u_btp.u_frame.table_r[tag_d-1'b1].start >= LEAD);
+        `TIMER_CHECK (u_btp.u_frame.table_r[tag_d-1'b1].known);
+        `TIMER_CHECK (u_btp.u_frame.table_r[tag_d-1'b1].start < u_btp.u_frame.table_r[tag_d].start);
+        `TIMER_CHECK (u_btp.u_frame.table_r[tag_d].start - u_btp.u_frame.table_r[tag_d-1'b1].start >= LEAD);
       end
       if (running && !ext_in) begin
-        assert (!u_btp.u_frame.announced_r && !u_btp.u_frame.wait_r);
+        `TIMER_CHECK (!u_btp.u_frame.announced_r && !u_btp.u_frame.wait_r);
         if (decisions != 3'd0) begin
-          assert (u_btp.u_frame.gap_r && u_btp.u_frame.gap_count_r <= len_c - 1);
-          assert (u_btp.u_frame.table_r[tag_d+1'b1].known);
-          assert (u_btp.u_frame.table_r[tag_d+1'b1].start == now_t + u_btp.u_frame.gap_count_r + LEAD);
+          `TIMER_CHECK (u_btp.u_frame.gap_r && u_btp.u_frame.gap_count_r <= len_c - 1);
+          `TIMER_CHECK (u_btp.u_frame.table_r[tag_d+1'b1].known);
+          `TIMER_CHECK (u_btp.u_frame.table_r[tag_d+1'b1].start == now_t + u_btp.u_frame.gap_count_r + LEAD);
           if (u_btp.u_frame.lead_r) begin
-            assert (u_btp.u_frame.gap_count_r == u_btp.u_frame.lead_count_r + len_c - LEAD);
+            `TIMER_CHECK (u_btp.u_frame.gap_count_r == u_btp.u_frame.lead_count_r + len_c - LEAD);
           end
         end
       end
       if (running && ext_in) begin
-        assert (!u_btp.u_frame.gap_r);
-        if (u_btp.u_frame.lead_r) assert (u_btp.u_frame.announced_r && !u_btp.u_frame.wait_r);
-        if (u_btp.u_frame.announced_r && !u_btp.u_frame.lead_r) assert (u_btp.u_frame.wait_r);
+        `TIMER_CHECK (!u_btp.u_frame.gap_r);
+        if (u_btp.u_frame.lead_r) `TIMER_CHECK (u_btp.u_frame.announced_r && !u_btp.u_frame.wait_r);
+        if (u_btp.u_frame.announced_r && !u_btp.u_frame.lead_r) `TIMER_CHECK (u_btp.u_frame.wait_r);
         if (u_btp.u_frame.wait_r) begin
-          assert (u_btp.u_frame.announced_r);
-          assert (u_btp.u_frame.wait_count_r <= delay_c - LEAD - 1);
-          assert (u_btp.u_frame.table_r[tag_d+1'b1].known);
-          assert (u_btp.u_frame.table_r[tag_d+1'b1].start == now_t + u_btp.u_frame.wait_count_r + LEAD);
+          `TIMER_CHECK (u_btp.u_frame.announced_r);
+          `TIMER_CHECK (u_btp.u_frame.wait_count_r <= delay_c - LEAD - 1);
+          `TIMER_CHECK (u_btp.u_frame.table_r[tag_d+1'b1].known);
+          `TIMER_CHECK (u_btp.u_frame.table_r[tag_d+1'b1].start == now_t + u_btp.u_frame.wait_count_r + LEAD);
         end else begin
-          assert (!u_btp.u_frame.table_r[tag_d+1'b1].known);
+          `TIMER_CHECK (!u_btp.u_frame.table_r[tag_d+1'b1].known);
         end
       end
+    end
+  end
+`endif
 
-      // pipeline stages follow their carriers and superframes
+`ifndef TIMER_ONLY
+  // Pipeline stages, slot times and entry counts of the used carriers
+  always_comb begin
+    if (!first) begin
       for (int s = 1; s <= 8; s++) begin
         if (u_btp.u_fetch.valid_r[s]) begin
-          assert (u_btp.u_fetch.stage_hot_r[s] == NUM_CARRIERS'(1) << u_btp.u_fetch.stage_carrier_r[s]);
-          assert (u_btp.u_fetch.stage_tag_r[s] ==
+          `SHAPE_CHECK (u_btp.u_fetch.stage_hot_r[s] == NUM_CARRIERS'(1) << u_btp.u_fetch.stage_carrier_r[s]);
+          `SHAPE_CHECK (u_btp.u_fetch.stage_tag_r[s] ==
                   ptr[u_btp.u_fetch.stage_carrier_r[s]].superframe[SF_TAG_W-1:0]);
         end
       end
       if (u_btp.u_fetch.valid_r[8]) begin
-        assert (u_btp.u_fetch.t_start8_r == u_btp.u_fetch.start_r[u_btp.u_fetch.stage_carrier_r[8]]);
-        assert (u_btp.u_fetch.open_r[u_btp.u_fetch.stage_carrier_r[8]] <=
+        `SHAPE_CHECK (u_btp.u_fetch.t_start8_r == u_btp.u_fetch.start_r[u_btp.u_fetch.stage_carrier_r[8]]);
+        `SHAPE_CHECK (u_btp.u_fetch.open_r[u_btp.u_fetch.stage_carrier_r[8]] <=
                 u_btp.u_fetch.start_r[u_btp.u_fetch.stage_carrier_r[8]]);
       end
 
-      // used pointers
+      for (int c = 0; c < USED; c++) begin
+        `SHAPE_CHECK (ptr[c].left <= 11'(COUNT_MAX - 1));
+        if (state[c] == PTR_SLOT) `SHAPE_CHECK (u_btp.u_fetch.open_r[c] <= u_btp.u_fetch.start_r[c]);
+      end
+    end
+  end
+`endif
+
+`ifdef MAIN
+  // Lag, slot checks and progress of the used pointers
+  always_comb begin
+    if (!first) begin
       for (int c = 0; c < USED; c++) begin
         logic [SF_TAG_W-1:0] next_tag;
         sf_info_t next_sf;
@@ -434,12 +466,8 @@ module btp_switch_fv
         scan_dist = 4'(c) - u_btp.u_fetch.scan_r;
         overdue = entered[c] && lag[c] != '0 && now_t + 1'b1 >= next_sf.start;
 
-        assert (ptr[c].left <= 11'(COUNT_MAX - 1));
-        if (state[c] == PTR_SLOT) begin
-          assert (u_btp.u_fetch.open_r[c] <= u_btp.u_fetch.start_r[c]);
-          if (next_sf.known && u_btp.u_fetch.start_r[c] >= next_sf.start) begin
-            assert (now_t + scan_dist + SCAN_MARGIN < next_sf.start);
-          end
+        if (state[c] == PTR_SLOT && next_sf.known && u_btp.u_fetch.start_r[c] >= next_sf.start) begin
+          assert (now_t + scan_dist + SCAN_MARGIN < next_sf.start);
         end
         if (entered[c] && state[c] == PTR_WAIT) assert (lag[c] == '0);
         if (!entered[c] && decisions == 3'd0) assert (state[c] == PTR_WAIT);
@@ -463,11 +491,10 @@ module btp_switch_fv
     end
   end
 `endif
-`endif
 
   // PROPERTY
   // Every ticket carries the bank decided for its superframe.
-`ifndef ADV_ONLY
+`ifdef MAIN
   always_comb begin
     if (!first && ticket.valid && ticket.superframe == sf_k) begin
       assert (k_valid && ticket.bank == k_bank);

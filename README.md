@@ -98,7 +98,7 @@ Figures from `make test` on this revision (fixed seeds), except where another ma
 | mutants (30 rows, M31 to M34 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M16) | make mutants |
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
-The check that every ticket carries the bank decided for its superframe runs on the whole sd_btp and is bounded to depth 24, because induction does not close there.
+That every ticket carries the bank decided for its superframe is proved on the whole sd_btp in both modes without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
 Mutants M22 and M23 are proved equivalent by `make formal-equiv-M22` and `make formal-equiv-M23`.
 The record sequencing protocol passes its two Murphi models (`make model`).
 
