@@ -473,10 +473,10 @@ Every proof below is unbounded.
      - decisions and starts at the reference's clocks, active bank, request flag, decided superframe and bank and its table entry equal to the reference's, a switch only at the superframe of the first decision after the request (or at once while RUN is clear), no accepted window write while the switch is pending, one announced superframe at a time
      - PDR (abc pdr)
      - @FRAME@
-   * - ticket banks (``formal/btp/btp_switch.sby``, tasks ``prove`` and ``adv``)
+   * - ticket banks (``formal/btp/btp_switch.sby``, tasks ``timer``, ``adv`` and ``prove``)
      - the whole ``sd_btp`` at full widths, both modes, bank lead of 64 clocks, SF_LEN and SF_DELAY free 8-bit values, carriers 0 and 1 enabled with at most two entries per superframe and the other 14 disabled in both banks, plan and settings RAMs with free read data
      - every ticket carries the bank decided for its superframe, a pointer of a used carrier trails the latest decision by two superframes at most, and the invariants listed below
-     - k-induction (smtbmc bitwuzla), depth 2 for ``prove`` and 11 for ``adv``
+     - k-induction (smtbmc bitwuzla), depth 1 for ``timer`` and ``prove``, 11 for ``adv``
      - @SWITCH@
    * - record ordering (``formal/dma/seq.sby``)
      - ``sd_dma_seq`` at two carriers with a full queue of 4, 16-bit sequence numbers, a record ring of 3 records, at most 7 tickets of a carrier without a record
@@ -508,7 +508,7 @@ A ticket's bank is the one its carrier's pointer took from the four-entry superf
 The proof therefore covers the timing of the prefetch engine as well as its bookkeeping.
 It keeps the widths of ``sd_pkg`` (16 carriers, 48-bit time, 24-bit superframe numbers, 1024-entry banks), because those are the port types of every module, and shrinks the unit through the bank lead, which is a parameter of ``sd_btp``, and through the plan that it may hold.
 No RTL was changed for it.
-A lead of 64 clocks is the smallest power of two above the longest time that a used pointer needs to leave its superframe once the next one has started (46 clocks in the budget below).
+A lead of 64 clocks lies above the longest time that a used pointer needs to leave its superframe once the next one has started (46 clocks in the budget below).
 Superframe K is a free value held for the run, and the harness keeps the bank decided at the latest decision of K, so the bank of every superframe is checked without a table of its own.
 
 The harness assumes:
@@ -519,17 +519,26 @@ The harness assumes:
 * the time base stays below 2^47 clocks (about 25 days at 64 MHz),
 * every converted entry opens no later than its start, which holds for every symbol period the specification allows.
 
-These invariants are proved with the property:
+The invariants are proved in three tasks, so that no task assumes what a later one proves.
+The task ``timer`` (depth 1) proves those of the superframe timer alone:
 
 * decisions since RUN, the decided superframe, and the bank of K in the superframe table while K is among the four latest decided superframes,
-* the superframe timer against the time base: the registered settings and the three start sums, the start of the decided superframe equal to the time base plus the lead count while it waits, successive starts at least the lead apart, and the next start equal to the time base plus the gap count (internal mode) or the wait count (external mode, after a strobe),
-* pointers that have not yet moved since RUN, disabled carriers that never read, a pipeline that holds one entry per carrier in ``PTR_BUSY`` with matching one-hot copies and superframe tags, a picked pointer equal to its carrier's pointer, one-hot due selects, and the candidate's bank,
-* every slot opens no later than its start, and a slot whose start lies at or beyond the start of the next superframe (external mode, before the strobe) is within the scan's reach well ahead of that start,
-* once the superframe after a pointer's own has started, the pointer leaves its superframe within a budget that falls by one every clock and stays below the lead: 12 clocks at most in ``PTR_ADV`` before the job, 9 clocks through the pipeline, and 1 clock at most behind a lower carrier's due slot, for each of at most two entries,
+* the registered settings and the three start sums, the start of the decided superframe equal to the time base plus the lead count while it waits, successive starts at least the lead apart, and the next start equal to the time base plus the gap count (internal mode) or the wait count (external mode, after a strobe).
+
+The task ``adv`` (depth 11) proves the shapes of the prefetch engine and the wait before a job:
+
+* pointers that have not yet moved since RUN, disabled carriers that never read, a pipeline that holds one entry per carrier in ``PTR_BUSY`` with matching one-hot copies and superframe tags, a picked pointer equal to its carrier's pointer and one-hot due selects,
+* every slot opens no later than its start, and a used carrier has at most one entry left,
+* a used pointer waits at most 12 clocks in ``PTR_ADV`` for its job, which needs the depth of 11 because the wait is counted clock by clock.
+
+The task ``prove`` (depth 1) assumes all of these and proves the property with the rest:
+
+* the banks that the pointers and the candidate hold for K,
+* a slot whose start lies at or beyond the start of the next superframe (external mode, before the strobe) is within the scan's reach well ahead of that start,
+* once the superframe after a pointer's own has started, the pointer leaves its superframe within a budget that falls by one every clock and stays below the lead: 12 clocks at most in ``PTR_ADV``, 9 clocks through the pipeline and 1 clock at most behind a lower carrier's due slot, for each of at most two entries,
 * a pointer trails by two superframes only while the latest decided superframe has not started, so it has left before the next decision.
 
-The wait of at most 12 clocks in ``PTR_ADV`` is proved on its own by the task ``adv`` (k-induction of depth 11 with the pointer and pipeline invariants) and assumed by the task ``prove``.
-The task ``cover`` (depth 24, not in ``make formal``) reaches a ticket of bank 1 on carrier 1 in each mode and a ticket of carrier 1 presented while carrier 0's slot is selected.
+The task ``cover`` (depth 24, not in ``make formal``, 18 minutes) reaches a ticket of bank 1 on carrier 1 in each mode (step 22) and a ticket of bank 0 on carrier 0 in external mode (step 23).
 Switches while RUN is set and tickets of later superframes lie beyond the depth that the cover task reaches in reasonable time at this lead.
 They are checked by the plan switch proof above and by the unit tests (``btp_switch``, ``btp_ext_strobe``).
 The property is also checked in simulation, because the unit testbench compares every ticket, bank included, with its reference model in every clock.

@@ -285,7 +285,7 @@ The task ``cover`` reaches a switch in each mode, a switch while RUN is clear, a
 ``formal/btp/btp_switch.sby`` proves on the whole ``sd_btp``, in both modes and without a bound, that every ticket carries the bank decided for its superframe.
 The bank lead is 64 clocks, carriers 0 and 1 are enabled with at most two entries per superframe, the other 14 are disabled, and every width is the unit's own.
 A ticket's bank comes from the four-entry superframe table, so the proof also shows that a pointer never trails the decisions by more than two superframes, with invariants on the superframe timer, the slot times and the progress of each pointer.
-The task ``prove`` runs k-induction of depth 1, and the task ``adv`` proves on its own (k-induction of depth 11) the wait of at most 12 clocks in ``PTR_ADV`` that ``prove`` assumes.
+The tasks ``timer`` (superframe timer invariants, depth 1) and ``adv`` (pointer and pipeline shapes and a wait of at most 12 clocks in ``PTR_ADV``, depth 11) prove what the task ``prove`` (depth 1) assumes, and ``prove`` proves the lag, the progress of each pointer and the property.
 The verification notes (Formal) list the assumptions and the invariants.
 
 Before the proofs, the frame harness runs its properties as concurrent assertions in Verilator under random stimulus (``formal/btp/btp_frame_sim.sv``, eight seeds of 50,000 clocks).

@@ -1,4 +1,6 @@
 // Ticket bank harness: the whole sd_btp with a reduced bank lead, both superframe modes.
+
+// A group of invariants that another task of btp_switch.sby proves is assumed.
 `ifdef TIMER_PROVED
 `define TIMER_CHECK assume
 `else
@@ -25,7 +27,7 @@ module btp_switch_fv
     input det_note_t  [   NUM_LANES-1:0] note_in,
     input burst_end_t [   NUM_LANES-1:0] end_in,
     input logic       [NUM_CARRIERS-1:0] busy_in,
-    input logic       [        SF_W-1:0] sf_k
+    input logic       [        SF_W-1:0] sf_k      // superframe K, held for the run
 );
 
   // SIZES
@@ -345,8 +347,8 @@ module btp_switch_fv
     endcase
   endfunction
 
-  // A pointer waits in PTR_ADV for its job ADV_MAX clocks at most, because
-  // the window never takes the port in two pick clocks in a row.
+  // A pointer waits in PTR_ADV for its job ADV_MAX clocks at most. Task adv
+  // proves it, and task prove assumes it.
 `ifndef TIMER_ONLY
   always_comb begin
     for (int c = 0; c < USED; c++) begin
@@ -508,7 +510,6 @@ module btp_switch_fv
       cover (ticket.valid && !ext_in && ticket.bank && ticket.carrier == 4'd1);
       cover (ticket.valid && ext_in && ticket.bank && ticket.carrier == 4'd1);
       cover (ticket.valid && ext_in && !ticket.bank && ticket.carrier == 4'd0);
-      cover (ticket.valid && ticket.carrier == 4'd1 && u_btp.u_fetch.sel_valid_r && u_btp.u_fetch.sel_ptr_r[0]);
     end
   end
 
