@@ -8,7 +8,8 @@ JOBS ?= $(shell nproc)
 
 LINT_WAIVERS := dv/lint_waivers.vlt
 
-.PHONY: all lint elab test test-% coverage model formal formal-btp formal-dma formal-equiv mutants clean
+.PHONY: all lint elab test test-% coverage model formal formal-btp formal-btp-frame formal-btp-timer formal-btp-adv \
+  formal-btp-switch formal-dma formal-equiv mutants clean
 
 all: lint elab test
 
@@ -50,14 +51,26 @@ BTP_FRAME_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/btp/sd_btp_pkg.s
 SEQ_FILES = rtl/pkg/sd_pkg.sv rtl/dma/sd_dma_pkg.sv rtl/common/sd_ram_tp.sv rtl/dma/sd_dma_seq.sv \
   formal/dma/seq_harness.sv formal/dma/seq_sim.sv
 
-formal-btp:
+formal-btp: formal-btp-frame formal-btp-timer formal-btp-adv formal-btp-switch
+
+formal-btp-frame:
 	mkdir -p $(BUILD)/formal
 	$(FORMAL_SIM) --top-module btp_frame_sim -Mdir $(BUILD)/formal/btp_frame_sim -o Vsim $(BTP_FRAME_FILES) \
 	  > $(BUILD)/formal/btp_frame_sim.log 2>&1
 	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/btp_frame_sim/Vsim +seed=$$seed || exit 1; done
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_frame btp_frame.sby prove
+
+# The three tasks of the ticket bank proof are independent runs
+formal-btp-timer:
+	mkdir -p $(BUILD)/formal
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch_timer btp_switch.sby timer
+
+formal-btp-adv:
+	mkdir -p $(BUILD)/formal
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch_adv btp_switch.sby adv
+
+formal-btp-switch:
+	mkdir -p $(BUILD)/formal
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch btp_switch.sby prove
 
 formal-dma:

@@ -495,7 +495,6 @@ Not covered at the top level
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
 * STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.
-* The widths of SF_LEN and SF_DELAY and whether the alignment bits of REC_BASE and LLR_BASE are kept are not stated, so ``top_apb`` writes neither the top byte of the former nor the alignment bits of the latter.
 
 Formal
 ------
@@ -517,29 +516,31 @@ Every proof below is unbounded.
      - ``sd_btp_frame`` and ``sd_btp_bank``, both modes, bank lead of 4 clocks instead of 16,384, SF_LEN and SF_DELAY free below 16, plan and settings RAMs with free read data
      - decisions and starts at the reference's clocks, active bank, request flag, decided superframe and bank and its table entry equal to the reference's, a switch only at the superframe of the first decision after the request (or at once while RUN is clear), no accepted window write while the switch is pending, one announced superframe at a time
      - PDR (abc pdr)
-     - @FRAME@
+     - 93 s
    * - ticket banks (``formal/btp/btp_switch.sby``, tasks ``timer``, ``adv`` and ``prove``)
      - the whole ``sd_btp`` at full widths, both modes, bank lead of 64 clocks, SF_LEN and SF_DELAY free 8-bit values, carriers 0 and 1 enabled with at most two entries per superframe and the other 14 disabled in both banks, plan and settings RAMs with free read data
      - every ticket carries the bank decided for its superframe, a pointer of a used carrier trails the latest decision by two superframes at most, and the invariants listed below
      - k-induction (smtbmc bitwuzla), depth 1 for ``timer`` and ``prove``, 11 for ``adv``
-     - @SWITCH@
+     - 34 s (``timer``), 86 s (``adv``), 232 s (``prove``)
    * - record ordering (``formal/dma/seq.sby``)
      - ``sd_dma_seq`` at two carriers with a full queue of 4, 16-bit sequence numbers, a record ring of 3 records, at most 7 tickets of a carrier without a record
      - records of a carrier leave in sequence order, the queue and the drop run hold every ticket without a record, an open ticket stays in its queue slot, a ready head leaves when the ring has room and the pipeline is free
      - k-induction (smtbmc yices), depth 4
-     - @DMA@
+     - 37 s
    * - mutant M22 (``formal/equiv/M22``)
      - ``sd_mf_loop`` against its copy with the mutant applied, both started from the same unknown state under reset
      - every register but ``mark_cold_r`` equal, ``mark_cold_r`` equal wherever ``run_r`` is set, so the outputs are equal in every clock
      - k-induction (smtbmc bitwuzla), depth 1
-     - @M22@
+     - 22 s
    * - mutant M23 (``formal/equiv/M23``)
      - ``sd_regs`` against its copy with the mutant applied, same inputs, every output compared, reset in the first clock and free after it
      - every output equal in every clock
      - register correspondence and PDR (yosys-abc ``&scorr``, ``pdr``)
-     - @M23@
+     - 34 s
 
-Run times are wall-clock times of the make target (for the first and third rows including the Verilator runs), measured with ``make formal-btp``, ``make formal-dma`` and ``make formal-equiv-<id>`` on the shared build machine while other jobs ran on it.
+Run times are the wall-clock times that SymbiYosys reports for each task (for the mutants, of the whole make target), from one run of ``make formal-btp``, ``make formal-dma``, ``make formal-equiv-M22`` and ``make formal-equiv-M23`` on the shared build machine, while synthesis and layout jobs held its load average near 30 on 8 cores.
+In that run ``make formal-btp`` took 502 s and ``make formal-dma`` 89 s, each with its Verilator runs, one target after the other.
+``make -j2 formal``, as CI runs it, took 600 s under the same load, with every proof passing.
 
 The sizes keep the structure of the design.
 Two carriers are the fewest at which the sequencer's round robin, two queues, the prefetch engine's pick and the due selection meet, and a short lead lets decisions, starts, strobes, requests and window writes fall into the same clock in every order that the full lead allows.
