@@ -563,7 +563,10 @@ The harness assumes:
 * window requests hold until answered,
 * carriers 2 to 15 are disabled in both banks and the segments of carriers 0 and 1 hold at most two entries,
 * the time base stays below 2^47 clocks (about 25 days at 64 MHz),
-* every converted entry opens no later than its start, which holds for every symbol period the specification allows.
+* every converted entry opens no later than its start.
+
+The last assumption holds at the full lead for every symbol period that the specification allows, because the opening advance is at most 36 symbols of 320 clocks, 11,520 clocks, and the first superframe starts 16,384 clocks after RUN.
+At the reduced lead it also excludes an early entry of the first superframe at a slow rate, whose opening instant would lie before the time base's 0.
 
 The invariants are proved in three tasks, so that no task assumes what a later one proves.
 The task ``timer`` (depth 1) proves those of the superframe timer alone:
@@ -584,7 +587,7 @@ The task ``prove`` (depth 1) assumes all of these and proves the property with t
 * once the superframe after a pointer's own has started, the pointer leaves its superframe within a budget that falls by one every clock and stays below the lead: 12 clocks at most in ``PTR_ADV``, 9 clocks through the pipeline and 1 clock at most behind a lower carrier's due slot, for each of at most two entries,
 * a pointer trails by two superframes only while the latest decided superframe has not started, so it has left before the next decision.
 
-The task ``cover`` (depth 24, not in ``make formal``, 18 minutes) reaches a ticket of bank 1 on carrier 1 in each mode (step 22) and a ticket of bank 0 on carrier 0 in external mode (step 23).
+A run of the task ``cover`` (depth 24, not in ``make formal``) reached a ticket of bank 1 on carrier 1 in each mode (step 22) and a ticket of bank 0 on carrier 0 in external mode (step 23).
 Switches while RUN is set and tickets of later superframes lie beyond the depth that the cover task reaches in reasonable time at this lead.
 They are checked by the plan switch proof above and by the unit tests (``btp_switch``, ``btp_ext_strobe``).
 The property is also checked in simulation, because the unit testbench compares every ticket, bank included, with its reference model in every clock.
