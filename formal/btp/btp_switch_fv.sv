@@ -307,7 +307,8 @@ module btp_switch_fv
     assume (!u_btp.u_frame.time_r[TIME_W-1]);
   end
 
-  // An entry opens no later than its start, as every legal symbol period gives.
+  // An entry opens no later than its start. At the full lead every symbol
+  // period of the specification gives this, and here it restricts the plan.
   always_comb begin
     if (u_btp.u_fetch.valid_r[7]) assume (u_btp.u_fetch.t_open7 <= u_btp.u_fetch.t_start7);
   end
