@@ -587,7 +587,7 @@ The task ``prove`` (depth 1) assumes all of these and proves the property with t
 * once the superframe after a pointer's own has started, the pointer leaves its superframe within a budget that falls by one every clock and stays below the lead: 12 clocks at most in ``PTR_ADV``, 9 clocks through the pipeline and 1 clock at most behind a lower carrier's due slot, for each of at most two entries,
 * a pointer trails by two superframes only while the latest decided superframe has not started, so it has left before the next decision.
 
-A run of the task ``cover`` (depth 24, not in ``make formal``) reached a ticket of bank 1 on carrier 1 in each mode (step 22) and a ticket of bank 0 on carrier 0 in external mode (step 23).
+The task ``cover`` (depth 24, not in ``make formal``, 622 s under the same load) reaches a ticket of bank 1 on carrier 1 in each mode (step 22) and a ticket of bank 0 on carrier 0 in external mode (step 23).
 Switches while RUN is set and tickets of later superframes lie beyond the depth that the cover task reaches in reasonable time at this lead.
 They are checked by the plan switch proof above and by the unit tests (``btp_switch``, ``btp_ext_strobe``).
 The property is also checked in simulation, because the unit testbench compares every ticket, bank included, with its reference model in every clock.
