@@ -118,7 +118,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - Timing is not closed. Before buffering, sd_det fails by 18.16 ns from its decision-stage channel register (fanout 1,009) and sd_est by 5.01 ns at 53 endpoints where a multiplexer indexed by rot_count_r feeds a multiply (`syn/synth_unit.sh`). Buffered timing was run on sd_fe, sd_map and sd_regs only. The whole chip has not been synthesized and timed in one run: a single flow run was stopped after 2 h 15 min before ABC, and the unit-by-unit `make synth` that joins the netlists did not complete on this machine.
 - One layout has finished (`make pnr`). sd_fe routes every net with no router DRC violation and no negative setup or hold slack at the slow and fast corners (setup 5.953 ns and 10.192 ns, hold 0.556 ns and 0.037 ns, 11,568 cells at 47.9% utilization). sd_regs needed 5,259 hold buffers (28,058 cells from 16,126) against the 0.5 ns minimum input delay and was stopped in global routing, and sd_map was stopped in clock tree synthesis. The eight larger units are not laid out, and reduced sizes would need RTL changes in sd_chan and sd_tune.
 - Gate level: the unit netlists of sd_fe, sd_map and sd_regs leave reset from X with every control output known in Icarus (`make gate`). The whole chip needs about 35 GB in Icarus and does not fit this machine, and the top-level test on netlists has not run to completion.
-- The ticket-bank check of the plan switch is bounded to depth 24 on the whole sd_btp, where induction does not close, and tickets first appear at steps 18 to 20.
+- The ticket-bank proof of the plan switch (`make formal-btp`) is unbounded but covers two enabled carriers with at most two entries per superframe at a bank lead of 64 clocks, and assumes the time base below 2^47 clocks. Past 2^48 clocks (about 51 days at 64 MHz) the time base wraps, and the due test and slot checks of sd_btp compare instants without regard to the wrap.
 - sd_det scales its 9-bit word from the noise after each cold opening, so bursts above about 32 dB Es/N0 clip, and a signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. By the unit's loop model the model's default timing gains (6 and 12) give a poorly damped loop and 4 and 13 are better; this was not measured.
 - After a negative timing step the readout takes the mid sample before the seam when it lies within half an sd_mf input sample of the corrected instant, and the seam item otherwise, so the seam symbol can be up to half an input sample (0.125 symbol at four samples per symbol) off its instant. top_seam_8psk (8PSK at 20 dB) passes with this rule.
