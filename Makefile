@@ -8,7 +8,8 @@ JOBS ?= $(shell nproc)
 
 LINT_WAIVERS := dv/lint_waivers.vlt
 
-.PHONY: all lint elab test test-% coverage model formal formal-btp formal-dma formal-equiv formal-mf mutants clean
+.PHONY: all lint elab test test-% coverage model formal formal-btp formal-btp-frame formal-btp-timer formal-btp-adv \
+  formal-btp-switch formal-dma formal-equiv mutants clean
 
 all: lint elab test
 
@@ -35,12 +36,14 @@ coverage:
 	@# a shortfall listed in dv/known_failing.list is reported but does not fail the target
 	python3 scripts/coverage_report.py $(BUILD)/cov/merged.info dv/coverage_exclusions.list || grep -q '^coverage ' dv/known_failing.list
 
-formal: formal-btp formal-dma formal-equiv formal-mf
+formal: formal-btp formal-dma formal-equiv
 
 # Plan switch: unbounded (PDR) on the superframe timer and bank window in both
-# modes, and the ticket banks on the whole unit bounded to depth 24. Record
-# ordering: unbounded (k-induction). Each harness first runs its properties as
-# concurrent assertions in Verilator under random stimulus.
+# modes, and the ticket banks on the whole unit (k-induction, both modes; tasks
+# timer and adv prove the invariants that task prove assumes).
+# Record ordering: unbounded (k-induction). The frame and ordering harnesses
+# first run their properties as concurrent assertions in Verilator under
+# random stimulus.
 FORMAL_SIM = verilator --binary --timing --assert -O1 -Wno-fatal
 BTP_FRAME_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/btp/sd_btp_pkg.sv \
   rtl/btp/sd_btp_time_add.sv rtl/btp/sd_btp_frame.sv rtl/btp/sd_btp_bank.sv \
@@ -48,13 +51,27 @@ BTP_FRAME_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/btp/sd_btp_pkg.s
 SEQ_FILES = rtl/pkg/sd_pkg.sv rtl/dma/sd_dma_pkg.sv rtl/common/sd_ram_tp.sv rtl/dma/sd_dma_seq.sv \
   formal/dma/seq_harness.sv formal/dma/seq_sim.sv
 
-formal-btp:
+formal-btp: formal-btp-frame formal-btp-timer formal-btp-adv formal-btp-switch
+
+formal-btp-frame:
 	mkdir -p $(BUILD)/formal
 	$(FORMAL_SIM) --top-module btp_frame_sim -Mdir $(BUILD)/formal/btp_frame_sim -o Vsim $(BTP_FRAME_FILES) \
 	  > $(BUILD)/formal/btp_frame_sim.log 2>&1
 	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/btp_frame_sim/Vsim +seed=$$seed || exit 1; done
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_frame btp_frame.sby prove
-	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch btp_switch.sby bmc
+
+# The three tasks of the ticket bank proof are independent runs
+formal-btp-timer:
+	mkdir -p $(BUILD)/formal
+	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch_timer btp_switch.sby timer
+
+formal-btp-adv:
+	mkdir -p $(BUILD)/formal
+	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch_adv btp_switch.sby adv
+
+formal-btp-switch:
+	mkdir -p $(BUILD)/formal
+	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch btp_switch.sby prove
 
 formal-dma:
 	mkdir -p $(BUILD)/formal
@@ -63,17 +80,11 @@ formal-dma:
 	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/seq_sim/Vsim +seed=$$seed || exit 1; done
 	cd formal/dma && sby -f -d $(abspath $(BUILD))/formal/dma_seq seq.sby
 
-# Mutant M22 equivalent to sd_mf_loop by induction (unbounded). The mutant is
-# applied to a copy in the build folder; an undecided proof fails.
-formal-mf:
-	mkdir -p $(BUILD)/formal/mf_m22
-	python3 formal/mf/mutant_copy.py dv/mutants.tsv M22 sd_mf_loop _m22 $(BUILD)/formal/mf_m22/sd_mf_loop_m22.sv
-	sed -e 's|@ROOT@|$(CURDIR)|' -e 's|@GATE@|$(abspath $(BUILD))/formal/mf_m22/sd_mf_loop_m22.sv|' \
-	  formal/mf/m22.sby > $(BUILD)/formal/mf_m22/m22.sby
-	cd $(BUILD)/formal/mf_m22 && sby -f -d run m22.sby
+# Equivalence proofs of surviving mutants, one folder each under formal/equiv,
+# for every row of dv/mutants_proved.list that names a formal-equiv target
+EQUIV_IDS = $(patsubst formal-equiv-%,%,$(filter formal-equiv-%,$(shell awk '{print $$2}' dv/mutants_proved.list)))
 
-# Equivalence proofs of surviving mutants, one folder each under formal/equiv
-formal-equiv: formal-equiv-M23
+formal-equiv: $(addprefix formal-equiv-,$(EQUIV_IDS))
 
 formal-equiv-%:
 	bash formal/equiv/run $* $(BUILD)/formal/equiv
