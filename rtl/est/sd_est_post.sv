@@ -115,6 +115,7 @@ module sd_est_post
 
   angle_t omega_r;  // phase advance over one segment
   logic [3:0] rot_count_r;
+  logic signed [ANGLE_W+3:0] turns_r;  // rotation of the next block, 4 times its angle
   logic signed [T_W-1:0] t_re_r, t_im_r;
   angle_t center_r;
   cdata_t mag_r;
@@ -144,6 +145,13 @@ module sd_est_post
   logic [15:0] llr_mant_r;
   logic [4:0] llr_exp_r;
   logic [15:0] metric_r;
+  logic [17:0] amp_scale_r;
+  logic [LOG_W-1:0] log_length_r;
+  logic signed [15:0] omega_q16_r, center_q16_r;
+  logic signed [23:0] back_r, ahead_r;
+  logic signed [15:0] back_round_r, ahead_round_r;
+  logic signed [15:0] phase_r, phase_payload_r;
+  logic [47:0] noise_in_r;  // noise as the logarithm reads it
   logic [2:0] log_issue_r;
   logic [2:0] log_count_r;
   logic log_in_valid;
@@ -236,6 +244,8 @@ module sd_est_post
         if (p_start) begin
           p_slot_r <= i_slot;
           p_len_r <= i_len;
+          amp_scale_r <= amp_scale(i_len);
+          log_length_r <= log_length(i_len);
           p_seg_re_r <= i_seg_re;
           p_seg_im_r <= i_seg_im;
           p_mom_re_r <= i_mom_re;
@@ -272,21 +282,32 @@ module sd_est_post
         if (cordic_out_valid) begin
           omega_r <= cordic_out_angle;
           omega_pi_r <= OMEGA_PI_W'((36'(cordic_out_angle) * 36'sd51472) >>> 14);
+          turns_r <= (ANGLE_W + 4)'(cordic_out_angle) *
+              (ANGLE_W + 4)'(signed'({1'b0, p_len_r[6:3]}) - 5'sd1);
         end
         t_re_r <= '0;
         t_im_r <= '0;
       end
       P_ROT: begin
-        // sum j is centred 4 (nsub - 1 - 2j) symbols before the UW centre
+        // Block j is centred 4 (nsub - 1 - 2j) symbols before the UW centre.
+        // The blocks shift down by one per step and the angle moves by
+        // -omega / 2, so no index mux sits before the CORDIC or a multiply.
         if (rot_count_r < 4'd8) begin
-          logic signed [ANGLE_W+4:0] turns;
-          logic signed [4:0] weight;
-          weight = signed'({1'b0, p_len_r[6:3]}) - 5'sd1 - signed'({1'b0, rot_count_r[2:0], 1'b0});
-          turns  = (ANGLE_W + 5)'(omega_r) * (ANGLE_W + 5)'(weight);
           cordic_vector_r <= 1'b0;
-          cordic_x_r <= CORDIC_W'(p_seg_re_r[rot_count_r[2:0]] >>> seg_shift_r);
-          cordic_y_r <= CORDIC_W'(p_seg_im_r[rot_count_r[2:0]] >>> seg_shift_r);
-          cordic_angle_r <= ANGLE_W'(turns >>> 2);
+          cordic_x_r <= CORDIC_W'(p_seg_re_r[0] >>> seg_shift_r);
+          cordic_y_r <= CORDIC_W'(p_seg_im_r[0] >>> seg_shift_r);
+          cordic_angle_r <= ANGLE_W'(turns_r >>> 2);
+          turns_r <= turns_r - ((ANGLE_W + 4)'(omega_r) <<< 1);
+          for (int j = 0; j < SUBS - 1; j++) begin
+            p_seg_re_r[j] <= p_seg_re_r[j+1];
+            p_seg_im_r[j] <= p_seg_im_r[j+1];
+            p_mom_re_r[j] <= p_mom_re_r[j+1];
+            p_mom_im_r[j] <= p_mom_im_r[j+1];
+          end
+          p_seg_re_r[SUBS-1] <= '0;
+          p_seg_im_r[SUBS-1] <= '0;
+          p_mom_re_r[SUBS-1] <= '0;
+          p_mom_im_r[SUBS-1] <= '0;
           rot_count_r <= rot_count_r + 1'b1;
         end else begin
           rot_count_r <= '0;
@@ -335,37 +356,42 @@ module sd_est_post
         end
       end
       P_AMP1: begin
-        amp_prod_r <= 40'(unsigned'(mag_r) * amp_scale(p_len_r));
-        coherent_r <= (ENERGY_W + GAIN_SQ_W)'(blk_energy_r) * (ENERGY_W + GAIN_SQ_W)'(gain_sq_r);
+        amp_prod_r   <= 40'(unsigned'(mag_r) * amp_scale_r);
+        omega_q16_r  <= 16'((omega_r + angle_t'(2)) >>> 2);
+        center_q16_r <= 16'((center_r + angle_t'(2)) >>> 2);
+        coherent_r   <= (ENERGY_W + GAIN_SQ_W)'(blk_energy_r) * (ENERGY_W + GAIN_SQ_W)'(gain_sq_r);
       end
       P_AMP2: begin
         logic [5:0] total;
         total = seg_shift_r + t_shift_r;
         amp_r <= total >= 6'd20 ? 24'(amp_prod_r << (total - 6'd20)) :
             24'(amp_prod_r >> (6'd20 - total));
+        back_r <= 24'(omega_q16_r) * 24'(p_len_r - 1'b1);
+        ahead_r <= 24'(omega_q16_r) * 24'(p_len_r + 1'b1);
+        // The noise is taken from the block energies rather than from L a^2,
+        // because an amplitude error enters L a^2 multiplied by the SNR.
+        noise_r <= (WIDE_W'(p_pow_r) << 8) - WIDE_W'(coherent_r >> 12);
       end
-      P_AMP3:  amp_gain_r <= amp_r * sinc_gain_r;
+      P_AMP3: begin
+        amp_gain_r <= amp_r * sinc_gain_r;
+        back_round_r <= 16'((back_r + 24'sd16) >>> 5);
+        ahead_round_r <= 16'((ahead_r + 24'sd16) >>> 5);
+        noise_in_r <= noise_r <= 0 ? 48'd1 : 48'(noise_r);
+      end
       P_AMP4: begin
         amp_c_r <= 24'(amp_gain_r >> 16);
+        phase_r <= center_q16_r - back_round_r;
+        phase_payload_r <= center_q16_r + ahead_round_r;
       end
       P_NOISE: begin
         amp_sq_r <= amp_c_r * amp_c_r;
       end
-      P_LOG: begin
-        // The noise is taken from the block energies rather than from L a^2,
-        // because an amplitude error enters L a^2 multiplied by the SNR.
-        if (log_issue_r == 3'd0) begin
-          noise_r <= (WIDE_W'(p_pow_r) << 8) - WIDE_W'(coherent_r >> 12);
-        end
-      end
       P_SCALE: begin
         logic signed [LOG_W+2:0] ratio;
-        ratio = signed'((LOG_W + 3)'(log_amp_r)) + signed'((LOG_W + 3)'(log_length(p_len_r))) -
+        ratio = signed'((LOG_W + 3)'(log_amp_r)) + signed'((LOG_W + 3)'(log_length_r)) -
             signed'((LOG_W + 3)'(log_noise_r)) - (LOG_W + 3)'(LOG_DOF);
         snr_log_r <= ratio;
-        llr_log_r <= signed'((LOG_W + 3)'(log_amp_r >> 1)) + signed'((LOG_W + 3)'(log_length(
-            p_len_r
-        ))) + (LOG_W + 3)'(5 * 256 - LOG_DOF) - signed'((LOG_W + 3)'(log_noise_r)) +
+        llr_log_r <= signed'((LOG_W + 3)'(log_amp_r >> 1)) + signed'((LOG_W + 3)'(log_length_r)) + (LOG_W + 3)'(5 * 256 - LOG_DOF) - signed'((LOG_W + 3)'(log_noise_r)) +
             (p_entry.desc.cfg.llr6 ? (LOG_W + 3)'(512) : '0);
         metric_log_r <= signed'((LOG_W + 3)'(log_peak_r)) - signed'((LOG_W + 3)'(log_power_r)) +
             (LOG_W + 3)'(7 * 256);
@@ -458,10 +484,10 @@ module sd_est_post
     if (p_state_r == P_ROT && rot_count_r < 4'd8) begin
       logic signed [CROSS_W-1:0] factor;
       factor = CROSS_W'(omega_pi_r);
-      blk_cross_re_r <= CROSS_W'(p_mom_im_r[rot_count_r[2:0]]) * factor;
-      blk_cross_im_r <= CROSS_W'(p_mom_re_r[rot_count_r[2:0]]) * factor;
-      blk_sum_re_r   <= p_seg_re_r[rot_count_r[2:0]];
-      blk_sum_im_r   <= p_seg_im_r[rot_count_r[2:0]];
+      blk_cross_re_r <= CROSS_W'(p_mom_im_r[0]) * factor;
+      blk_cross_im_r <= CROSS_W'(p_mom_re_r[0]) * factor;
+      blk_sum_re_r   <= p_seg_re_r[0];
+      blk_sum_im_r   <= p_seg_im_r[0];
     end
     if (blk_valid_r[0]) begin
       blk_derot_re_r <= (ACC_W + 1)'(blk_sum_re_r) + (ACC_W + 1)'(blk_cross_re_r >>> 22);
@@ -508,7 +534,7 @@ module sd_est_post
     log_in_valid = p_state_r == P_LOG;
     case (log_issue_r)
       3'd0: log_in = amp_sq_r;
-      3'd1: log_in = noise_r <= 0 ? 48'd1 : 48'(noise_r);
+      3'd1: log_in = noise_in_r;
       3'd2: log_in = 48'(p_entry.metric_peak);
       default: log_in = 48'(p_entry.power);
     endcase
@@ -528,18 +554,10 @@ module sd_est_post
   // RESULT
   always_ff @(posedge i_clk) begin
     if (p_state_r == P_DONE && !pr_valid_r) begin
-      logic signed [15:0] omega_q16;
-      logic signed [15:0] center_q16;
-      logic signed [23:0] back;
-      logic signed [23:0] ahead;
-      omega_q16 = 16'((omega_r + angle_t'(2)) >>> 2);
-      center_q16 = 16'((center_r + angle_t'(2)) >>> 2);
-      back = 24'(omega_q16) * 24'(p_len_r - 1'b1);
-      ahead = 24'(omega_q16) * 24'(p_len_r + 1'b1);
       pr_res_r.hdr.desc <= p_entry.desc;
-      pr_res_r.hdr.freq <= (omega_q16 + 16'sd8) >>> 4;
-      pr_res_r.hdr.phase <= center_q16 - 16'((back + 24'sd16) >>> 5);
-      pr_res_r.hdr.phase_payload <= center_q16 + 16'((ahead + 24'sd16) >>> 5);
+      pr_res_r.hdr.freq <= (omega_q16_r + 16'sd8) >>> 4;
+      pr_res_r.hdr.phase <= phase_r;
+      pr_res_r.hdr.phase_payload <= phase_payload_r;
       pr_res_r.hdr.timing <= ar_tau_keep_r;
       pr_res_r.hdr.amplitude <= amp_c_r[23:20] != 0 ? 16'hFFFF : amp_c_r[19:4];
       pr_res_r.hdr.snr_db <= snr_r;
