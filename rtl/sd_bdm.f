@@ -1,6 +1,7 @@
 rtl/pkg/sd_pkg.sv
 rtl/common/sd_ram_sp.sv
 rtl/common/sd_ram_tp.sv
+rtl/common/sd_reg_copy.sv
 -f rtl/fe/sd_fe.f
 -f rtl/chan/sd_chan.f
 -f rtl/tune/sd_tune.f

@@ -125,7 +125,7 @@ High-fanout controls are registered and replicated so that every flop drives a f
   Writes to per-carrier state are enabled by a one-hot copy and the decision.
 * The compute flag of stage k equals that of stage k - 1 one clock earlier, so the datapath registers of stages 2 to 8 load from four registered copies of it.
 
-Synthesis merges identical flops of one module, so every copy is its own instance of ``sd_det_copy``, and the flow keeps the hierarchy.
+Synthesis merges identical flops of one module, so every copy is its own instance of ``sd_reg_copy``, and the flow keeps the hierarchy.
 With them, ``make synth-sd_det`` meets the 15.625 ns clock at the slow corner before and after buffering.
 The worst path runs from the UW table port through the symbol select to the sums of eight (``syn.rst`` gives the figures).
 

@@ -1,5 +1,4 @@
 rtl/det/sd_det_pkg.sv
-rtl/det/sd_det_copy.sv
 rtl/det/sd_det_scale.sv
 rtl/det/sd_det_hist.sv
 rtl/det/sd_det_power.sv

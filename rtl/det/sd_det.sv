@@ -169,7 +169,7 @@ module sd_det
         end
       end
 
-      sd_det_copy #(
+      sd_reg_copy #(
           .WIDTH(3 * LANE_CHANNELS)
       ) u_enable (
           .i_clk  (i_clk),
@@ -179,7 +179,7 @@ module sd_det
       );
     end
 
-    sd_det_copy #(
+    sd_reg_copy #(
         .WIDTH(1)
     ) u_capture (
         .i_clk  (i_clk),
@@ -189,7 +189,7 @@ module sd_det
     );
   end
 
-  sd_det_copy #(
+  sd_reg_copy #(
       .WIDTH(LANE_CHANNELS * PHASES)
   ) u_blank (
       .i_clk  (i_clk),
@@ -238,7 +238,7 @@ module sd_det
       end
     end
 
-    sd_det_copy #(
+    sd_reg_copy #(
         .WIDTH(STAGES - 1)
     ) u_enable (
         .i_clk  (i_clk),
@@ -261,7 +261,7 @@ module sd_det
   logic [LANE_CHANNELS-1:0] product_select;  // stage 7
   logic [SELECTS-1:0][LANE_CHANNELS-1:0] select8;
 
-  sd_det_copy #(
+  sd_reg_copy #(
       .WIDTH(LANE_CHANNELS)
   ) u_product_select (
       .i_clk  (i_clk),
@@ -271,7 +271,7 @@ module sd_det
   );
 
   for (genvar i = 0; i < SELECTS; i++) begin : g_select
-    sd_det_copy #(
+    sd_reg_copy #(
         .WIDTH(LANE_CHANNELS)
     ) u_select (
         .i_clk  (i_clk),

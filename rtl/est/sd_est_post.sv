@@ -89,12 +89,13 @@ module sd_est_post
   logic [DET_PTR_W-1:0] p_slot_r;
   det_entry_t p_entry;
   logic [6:0] p_len_r;
+  localparam int unsigned BLOCK_ARRAYS = 4;  // segment and moment sums, re and im
   acc_t [SUBS-1:0] p_seg_re_r;
   logic signed [ACC_W:0] seg16_re_r[MAX_SEGS + 1];
   logic signed [ACC_W:0] seg16_im_r[MAX_SEGS + 1];
   acc_t [SUBS-1:0] p_seg_im_r;
-  acc_t [SUBS-1:0] p_mom_re_r;
-  acc_t [SUBS-1:0] p_mom_im_r;
+  acc_t p_mom_re_r;  // moment of the front block
+  acc_t p_mom_im_r;
   logic [POW_W-1:0] p_pow_r;
 
   logic signed [XPROD_W-1:0] xm_rr_r, xm_ii_r, xm_ir_r, xm_ri_r;
@@ -237,6 +238,60 @@ module sd_est_post
     end
   end
 
+  // BLOCK ARRAYS
+  // The load and step enables of the block arrays reach 1,536 flops, so
+  // each word of each array has its own registered copy. busy copies
+  // p_state_r != P_IDLE, step copies a P_ROT step (rot_count_r below 8).
+  logic block_busy_d, block_step_d;
+
+  assign block_busy_d = p_start || (p_state_r != P_IDLE && !(p_state_r == P_DONE && !pr_valid_r));
+  assign block_step_d = (p_state_r == P_XWAIT && cordic_out_valid) ||
+      (p_state_r == P_ROT && rot_count_r < 4'd7);
+
+  acc_t [SUBS-1:0] block_in[BLOCK_ARRAYS];
+  acc_t [SUBS-1:0] block_r[BLOCK_ARRAYS];
+  logic [SUBS-1:0] block_busy_q[BLOCK_ARRAYS];
+  logic [SUBS-1:0] block_step_q[BLOCK_ARRAYS];
+
+  assign block_in[0] = i_seg_re;
+  assign block_in[1] = i_seg_im;
+  assign block_in[2] = i_mom_re;
+  assign block_in[3] = i_mom_im;
+
+  for (genvar array = 0; array < BLOCK_ARRAYS; array++) begin : g_block_array
+    for (genvar word = 0; word < SUBS; word++) begin : g_word
+      sd_reg_copy #(
+          .WIDTH(2)
+      ) u_enable (
+          .i_clk(i_clk),
+          .i_rst_n(i_rst_n),
+          .i_d({block_busy_d, block_step_d}),
+          .o_q({block_busy_q[array][word], block_step_q[array][word]})
+      );
+
+      acc_t next_word;
+
+      if (word < SUBS - 1) begin : g_shift
+        assign next_word = block_r[array][word+1];
+      end else begin : g_last
+        assign next_word = '0;
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!block_busy_q[array][word] && i_valid) begin
+          block_r[array][word] <= block_in[array][word];
+        end else if (block_step_q[array][word]) begin
+          block_r[array][word] <= next_word;
+        end
+      end
+    end
+  end
+
+  assign p_seg_re_r = block_r[0];
+  assign p_seg_im_r = block_r[1];
+  assign p_mom_re_r = block_r[2][0];
+  assign p_mom_im_r = block_r[3][0];
+
   // DATAPATH
   always_ff @(posedge i_clk) begin
     case (p_state_r)
@@ -246,10 +301,6 @@ module sd_est_post
           p_len_r <= i_len;
           amp_scale_r <= amp_scale(i_len);
           log_length_r <= log_length(i_len);
-          p_seg_re_r <= i_seg_re;
-          p_seg_im_r <= i_seg_im;
-          p_mom_re_r <= i_mom_re;
-          p_mom_im_r <= i_mom_im;
           p_pow_r <= i_pow;
           p_count_r <= '0;
           x_re_r <= '0;
@@ -298,16 +349,6 @@ module sd_est_post
           cordic_y_r <= CORDIC_W'(p_seg_im_r[0] >>> seg_shift_r);
           cordic_angle_r <= ANGLE_W'(turns_r >>> 2);
           turns_r <= turns_r - ((ANGLE_W + 4)'(omega_r) <<< 1);
-          for (int j = 0; j < SUBS - 1; j++) begin
-            p_seg_re_r[j] <= p_seg_re_r[j+1];
-            p_seg_im_r[j] <= p_seg_im_r[j+1];
-            p_mom_re_r[j] <= p_mom_re_r[j+1];
-            p_mom_im_r[j] <= p_mom_im_r[j+1];
-          end
-          p_seg_re_r[SUBS-1] <= '0;
-          p_seg_im_r[SUBS-1] <= '0;
-          p_mom_re_r[SUBS-1] <= '0;
-          p_mom_im_r[SUBS-1] <= '0;
           rot_count_r <= rot_count_r + 1'b1;
         end else begin
           rot_count_r <= '0;
@@ -484,8 +525,8 @@ module sd_est_post
     if (p_state_r == P_ROT && rot_count_r < 4'd8) begin
       logic signed [CROSS_W-1:0] factor;
       factor = CROSS_W'(omega_pi_r);
-      blk_cross_re_r <= CROSS_W'(p_mom_im_r[0]) * factor;
-      blk_cross_im_r <= CROSS_W'(p_mom_re_r[0]) * factor;
+      blk_cross_re_r <= CROSS_W'(p_mom_im_r) * factor;
+      blk_cross_im_r <= CROSS_W'(p_mom_re_r) * factor;
       blk_sum_re_r   <= p_seg_re_r[0];
       blk_sum_im_r   <= p_seg_im_r[0];
     end
@@ -606,6 +647,12 @@ module sd_est_post
       o_res
   ))
   else $error("result changed before it was taken");
+
+  a_block_enables :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_busy_q[0][0] == (p_state_r != P_IDLE) &&
+      block_step_q[0][0] == (p_state_r == P_ROT && rot_count_r < 4'd8))
+  else $error("block array enable copy differs from the state");
 
   a_cordic_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,4 +1,5 @@
 rtl/pkg/sd_pkg.sv
+rtl/common/sd_reg_copy.sv
 -f rtl/det/sd_det.f
 +incdir+dv/unit/det
 dv/unit/det/det_tb_pkg.sv

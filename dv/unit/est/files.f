@@ -1,4 +1,5 @@
 rtl/pkg/sd_pkg.sv
+rtl/common/sd_reg_copy.sv
 rtl/common/sd_ram_sp.sv
 -f rtl/est/sd_est.f
 dv/unit/est/est_tb_pkg.sv

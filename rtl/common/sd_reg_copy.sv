@@ -1,5 +1,5 @@
 // Register copy that synthesis keeps apart from its twins.
-module sd_det_copy #(
+module sd_reg_copy #(
     parameter int unsigned WIDTH = 1
 ) (
     input  logic             i_clk,
