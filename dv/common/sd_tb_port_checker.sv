@@ -40,7 +40,7 @@ module sd_tb_port_checker
   int   apb_wait;
   int   w_beats;
   int   aw_beats_owed;
-  logic in_reset;
+  logic in_reset = 1'b0;  // outputs are checked from the second clock of a reset
 
   always_ff @(posedge i_clk) begin
     in_reset <= !i_rst_n;
