@@ -51,6 +51,7 @@ module sd_btp
 
   cand_t cand;
   time_t [NUM_CARRIERS-1:0] last_end;
+  logic [NUM_CARRIERS-1:0] last_valid;
   chain_cfg_t [NUM_CARRIERS-1:0] chain;
 
   sd_btp_frame #(
@@ -117,26 +118,29 @@ module sd_btp
       .i_cfg_data    (cfg_data),
       .i_uw_table    (i_uw_table),
       .i_last_end    (last_end),
+      .i_last_valid  (last_valid),
       .i_chain       (chain),
       .o_cand        (cand),
       .o_plan_error  (o_plan_error)
   );
 
   sd_btp_issue u_issue (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_run     (i_run),
-      .i_cand    (cand),
-      .i_seq_busy(i_seq_busy),
-      .i_note    (i_note),
-      .i_end     (i_end),
-      .o_ticket  (o_ticket),
-      .o_open    (o_open),
-      .o_feed    (o_feed),
-      .o_active  (o_active),
-      .o_busy    (o_busy),
-      .o_last_end(last_end),
-      .o_chain   (chain)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_run       (i_run),
+      .i_time_top  (o_time[TIME_W-1-:AGE_W]),
+      .i_cand      (cand),
+      .i_seq_busy  (i_seq_busy),
+      .i_note      (i_note),
+      .i_end       (i_end),
+      .o_ticket    (o_ticket),
+      .o_open      (o_open),
+      .o_feed      (o_feed),
+      .o_active    (o_active),
+      .o_busy      (o_busy),
+      .o_last_end  (last_end),
+      .o_last_valid(last_valid),
+      .o_chain     (chain)
   );
 
 endmodule

@@ -25,6 +25,7 @@ module sd_btp_fetch
     input  uw_entry_t     [  UW_ENTRIES-1:0]                   i_uw_table,
     // previous burst of each carrier
     input  time_t         [NUM_CARRIERS-1:0]                   i_last_end,
+    input  logic          [NUM_CARRIERS-1:0]                   i_last_valid,
     input  chain_cfg_t    [NUM_CARRIERS-1:0]                   i_chain,
     // due entry
     output cand_t                                              o_cand,
@@ -393,20 +394,25 @@ module sd_btp_fetch
   logic  differ8_r;
   time_t t_start8_r;
   time_t last_end8_r;
+  logic  last_valid8_r;
 
   // The previous burst of the carrier cannot change while its next entry is
   // in the pipeline, so its end is taken late, next to its use.
   always_ff @(posedge i_clk) begin
     time_t last_end;
-    last_end = '0;
+    logic  last_valid;
+    last_end   = '0;
+    last_valid = 1'b0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      last_end = last_end | (stage_hot_r[7][c] ? i_last_end[c] : '0);
+      last_end   = last_end | (stage_hot_r[7][c] ? i_last_end[c] : '0);
+      last_valid = last_valid | (stage_hot_r[7][c] && i_last_valid[c]);
     end
     if (valid_r[7]) begin
       error8_r <= error7_r;
       differ8_r <= differ7_r;
       t_start8_r <= t_start7;
       last_end8_r <= last_end;
+      last_valid8_r <= last_valid;
     end
   end
 
@@ -420,8 +426,10 @@ module sd_btp_fetch
 
   assign c8 = stage_carrier_r[8];
   assign next_tag8 = stage_tag_r[8] + 1'b1;
-  assign beyond8 = i_sf_table[next_tag8].known && t_start8_r >= i_sf_table[next_tag8].start;
-  assign overlap8 = t_start8_r < last_end8_r;
+  assign beyond8 = i_sf_table[next_tag8].known && !time_before(
+      t_start8_r, i_sf_table[next_tag8].start
+  );
+  assign overlap8 = last_valid8_r && time_before(t_start8_r, last_end8_r);
 
   // ---------------------------------------------------------------------------
   // SCAN FOR ENTRIES BEYOND THEIR SUPERFRAME
@@ -467,7 +475,7 @@ module sd_btp_fetch
   always_comb begin
     due_hot = '0;
     for (int c = NUM_CARRIERS - 1; c >= 0; c--) begin
-      due_bits[c] = state_r[c] == PTR_SLOT && i_time_ahead >= open_r[c];
+      due_bits[c] = state_r[c] == PTR_SLOT && !time_before(i_time_ahead, open_r[c]);
       if (due_bits[c]) begin
         due_hot = NUM_CARRIERS'(1) << c;
       end
@@ -476,7 +484,9 @@ module sd_btp_fetch
 
   assign due = |due_bits && i_run;
   assign scan_beyond = scan_slot && !(due && |(due_hot & scan_hot_r)) &&
-      i_sf_table[scan_tag].known && scan_start >= i_sf_table[scan_tag].start;
+      i_sf_table[scan_tag].known && !time_before(
+      scan_start, i_sf_table[scan_tag].start
+  );
 
   // lateness in the clock the candidate is presented
   // A due slot is presented within the few clocks that the carriers ahead of

@@ -293,9 +293,16 @@ module sd_btp_frame
   logic bank_q_r;
   logic switch_q_r;
 
+  // history of the previous clock, reset with the bank so that a reset of a
+  // single clock leaves no stale copy
   always_ff @(posedge i_clk) begin
-    bank_q_r   <= cur_bank_r;
-    switch_q_r <= switch_now || idle_switch;
+    if (!i_rst_n) begin
+      bank_q_r   <= 1'b0;
+      switch_q_r <= 1'b0;
+    end else begin
+      bank_q_r   <= cur_bank_r;
+      switch_q_r <= switch_now || idle_switch;
+    end
   end
 
   // the active bank only changes at a switch

@@ -6,6 +6,7 @@ module sd_btp_issue
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_run,
+    input  logic       [       AGE_W-1:0] i_time_top,    // time base, top bits
     input  cand_t                         i_cand,
     input  logic       [NUM_CARRIERS-1:0] i_seq_busy,
     input  det_note_t  [   NUM_LANES-1:0] i_note,
@@ -16,6 +17,7 @@ module sd_btp_issue
     output logic       [NUM_CARRIERS-1:0] o_active,
     output logic                          o_busy,
     output time_t      [NUM_CARRIERS-1:0] o_last_end,
+    output logic       [NUM_CARRIERS-1:0] o_last_valid,
     output chain_cfg_t [NUM_CARRIERS-1:0] o_chain
 );
 
@@ -27,6 +29,7 @@ module sd_btp_issue
   // ---------------------------------------------------------------------------
   seq_t [NUM_CARRIERS-1:0] seq_r;
   time_t [NUM_CARRIERS-1:0] last_end_r;
+  logic [NUM_CARRIERS-1:0] last_valid_r;  // last_end_r less than 2^46 clocks old
   chain_cfg_t [NUM_CARRIERS-1:0] chain_r;
   logic [NUM_CARRIERS-1:0] active_r;
   logic [NUM_CARRIERS-1:0][LANE_COUNT_W-1:0] lane_count_r;
@@ -116,6 +119,30 @@ module sd_btp_issue
   function automatic logic [NEED_W-1:0] count_down(input logic [NEED_W-1:0] value);
     return (value != '0) ? value - 1'b1 : '0;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // END OF THE LAST BURST
+  // ---------------------------------------------------------------------------
+  // The conflict test compares instants modulo 2^48, so an end that has been
+  // kept for a quarter of the time base's range is dropped before it could
+  // read as a future instant. The top bits of the age suffice for that.
+  localparam logic [AGE_W-1:0] AGE_QUARTER = AGE_W'(2 ** (AGE_W - 2));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        logic [AGE_W-1:0] age;
+        age = i_time_top - last_end_r[c][TIME_W-1-:AGE_W];
+        if (opening && carrier == carrier_t'(c)) begin
+          last_valid_r[c] <= 1'b1;
+        end else if (age >= AGE_QUARTER && age < 2 * AGE_QUARTER) begin
+          last_valid_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,10 +238,12 @@ module sd_btp_issue
   always_comb begin
     o_feed = '0;
     o_last_end = '0;
+    o_last_valid = '0;
     o_chain = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       o_feed[c] = (unnoted_r[c] != '0 && need_left_r[c] != '0) || noted_left_r[c] != '0;
       o_last_end[c] = last_end_r[c];
+      o_last_valid[c] = last_valid_r[c];
       o_chain[c] = chain_r[c];
     end
   end
@@ -268,10 +297,17 @@ module sd_btp_issue
     )].carrier == carrier_t'(c);
 
     always_ff @(posedge i_clk) begin
-      active_q_r <= active_r[c];
-      open_q_r   <= open_here;
-      hold_q_r   <= waiting && need_left_r[c] > 1 && !open_here;
-      need_q_r   <= need_left_r[c];
+      if (!i_rst_n) begin
+        active_q_r <= 1'b0;
+        open_q_r   <= 1'b0;
+        hold_q_r   <= 1'b0;
+        need_q_r   <= '0;
+      end else begin
+        active_q_r <= active_r[c];
+        open_q_r   <= open_here;
+        hold_q_r   <= waiting && need_left_r[c] > 1 && !open_here;
+        need_q_r   <= need_left_r[c];
+      end
     end
 
     // the active bit rises only at an opening

@@ -11,6 +11,7 @@ package sd_btp_pkg;
   localparam int unsigned UNNOTED_DEPTH = 4;  // opened bursts awaiting their note
   localparam int unsigned LANE_COUNT_W = 4;
   localparam int unsigned APERTURE_MAX = 16;
+  localparam int unsigned AGE_W = 8;  // top bits of the time base that age the last burst end
 
   // Products of the time conversion, unsigned 36.16 and smaller
   localparam int unsigned PROD_S_W = START_W + PERIOD_W;
@@ -94,5 +95,13 @@ package sd_btp_pkg;
     slot_t slot;
     logic [OPEN_LATE_W-1:0] late;  // clocks after the opening instant, saturating
   } cand_t;
+
+  // Instants are compared through their difference modulo 2^48, so the order
+  // holds across the wrap of the time base for instants less than 2^47 apart.
+  function automatic logic time_before(input time_t a, input time_t b);
+    time_t difference;
+    difference = a - b;
+    return difference[TIME_W-1];
+  endfunction
 
 endpackage

@@ -4,6 +4,7 @@ module tb;
   `include "btp_model.svh"
 
   localparam int unsigned WATCHDOG = 3_000_000;
+  localparam longint WRAP = 64'd1 << TIME_W;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -78,6 +79,9 @@ module tb;
   longint window_cycles = 0;
   bit checking = 1'b0;
   string test_name;
+  longint time_start = 0;
+  bit time_preset;
+  int tickets_after_wrap = 0;
   int detect_pct = 80;
   int force_miss_seq[NUM_CARRIERS];  // -1: none
   int early_detect_seq[NUM_CARRIERS];
@@ -218,6 +222,7 @@ module tb;
       end
       if (ticket.valid) begin
         dut_tickets++;
+        if (tb_time >= WRAP) tickets_after_wrap++;
         if (ticket.dropped) dut_drops[ticket.reason]++;
         if (ticket.bank) switch_tickets_new++;
         else switch_tickets_old++;
@@ -507,11 +512,12 @@ module tb;
     switch_req = 1'b0;
   endtask
 
-  task automatic do_reset();
+  // Holds the reset for the given number of clocks.
+  task automatic do_reset(input int length = 5);
     rst_n = 1'b0;
     run = 1'b0;
     checking = 1'b0;
-    clocks(4);
+    clocks(length - 1);
     model.reset();
     for (int l = 0; l < NUM_LANES; l++) begin
       note_queue[l].delete();
@@ -524,6 +530,26 @@ module tb;
     @(negedge clk);
     rst_n = 1'b1;
     checking = 1'b1;
+  endtask
+
+  // Moves the time base to the instant given by +time_start just before the
+  // first rise of RUN, so that a run can cross the wrap at 2^48. The model
+  // keeps counting past it.
+  task automatic preset_time(input longint start);
+    @(posedge clk);
+    #1;
+    u_dut.u_frame.time_r  = time_t'(start);
+    u_dut.u_frame.ahead_r = time_t'(start + 2);
+    tb_time = start;
+    clocks(2);
+  endtask
+
+  task automatic start_run();
+    if (time_preset) begin
+      preset_time(time_start);
+      time_preset = 1'b0;
+    end
+    run = 1'b1;
   endtask
 
   // Waits until every opened burst has had its note and end.
@@ -582,7 +608,7 @@ module tb;
     int unsigned first;
     win_wait();
     win_wait();
-    run = 1'b1;
+    start_run();
     clocks(2);
     while (sf_count == '1) @(negedge clk);
     first = sf_count;
@@ -777,7 +803,7 @@ module tb;
     sf_delay = 20000;
     win_wait();
     win_wait();
-    run = 1'b1;
+    start_run();
     next_strobe = tb_time + 100;
     for (int k = 0; k < 5; k++) begin
       while (tb_time < next_strobe) @(negedge clk);
@@ -802,6 +828,7 @@ module tb;
 
   // Reset in the middle of a run, then a fresh run.
   task automatic scenario_reset();
+    int reset_clocks;
     random_setup(30000, 1'b0, 0);
     pulse_switch();
     clocks(4);
@@ -810,7 +837,8 @@ module tb;
     run = 1'b1;
     while (sf_count != 1) @(negedge clk);
     clocks(7000);
-    do_reset();
+    if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = 5;
+    do_reset(reset_clocks);
     // everything is back at its reset value, including the settings
     win_expect(16'h0C00, 32'h0);
     win_expect(16'h0800 + 16'h8, 32'h0);
@@ -964,6 +992,7 @@ module tb;
       model.uw[u] = uw_table[u];
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "plan";
+    time_preset = $value$plusargs("time_start=%d", time_start);
     do_reset();
     case (test_name)
       "plan": scenario_plan();
@@ -986,6 +1015,12 @@ module tb;
       fail($sformatf("plan errors %0d, model %0d", dut_plan_errors, model.plan_errors));
     end
     if (dut_tickets == 0) fail("no tickets");
+    if (time_start != 0) begin
+      if (time_start >= WRAP || tb_time < WRAP) fail("the run did not cross the wrap of the time base");
+      if (dut_tickets == tickets_after_wrap || tickets_after_wrap == 0)
+        fail("no tickets on both sides of the wrap");
+      $display("time base from %0d, %0d tickets after the wrap", time_start, tickets_after_wrap);
+    end
     $display("tickets %0d, openings %0d, plan errors %0d, drops conflict %0d payload %0d queue %0d",
              dut_tickets, model.openings, dut_plan_errors, dut_drops[REASON_PLAN_CONFLICT],
              dut_drops[REASON_PAYLOAD_RULE], dut_drops[REASON_QUEUE_FULL]);
