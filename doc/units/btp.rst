@@ -28,6 +28,10 @@ Time base and superframes
 
 The time base counts clocks from 0 in the first clock after reset.
 A second count runs two clocks ahead of it for the due test of the slots.
+The time base wraps after 2^48 clocks (about 51 days), and every sum of an instant and an offset wraps with it.
+Two instants are therefore never compared as plain numbers.
+Instead, a is before b when bit 47 of a - b (modulo 2^48) is set, which gives the right order for any two instants less than 2^47 clocks apart.
+Every compare in the unit meets that bound, because the instants compared are a slot's times, the time base, superframe starts and the end of the carrier's last burst, all within a few superframes of each other.
 When RUN rises in clock r, the bank of superframe 0 is decided in clock r and the superframe starts at r + 16,384.
 In internal mode every later decision follows the previous one by SF_LEN clocks.
 In external mode a strobe in clock t announces a superframe that starts at t + SF_DELAY, and its bank is decided at that start minus 16,384.
@@ -137,7 +141,7 @@ Plan errors are registered before they are added to a 16-bit saturating counter,
 Tickets and fates
 -----------------
 
-A slot is due in clock t when t_open <= t.
+A slot is due in clock t when t_open is not after t.
 The lowest due carrier is chosen in clock t - 2 from the count two clocks ahead, its slot is registered in t - 1 through one-hot selects, and its ticket is presented in clock t.
 So tickets come one per clock in carrier order, exactly at t_open when nothing else is due.
 A request presented after its t_open says how late it is in ``late``, the presentation clock minus t_open (6 bits, saturating at 63), formed in t - 1 from the selected slot's t_open.
@@ -151,13 +155,17 @@ The fate is decided in the presentation clock, in this order:
    * - reason
      - condition
    * - plan conflict
-     - t_S below the t_end of the carrier's last opened burst, or the carrier active and its chain settings (NCO frequency, symbol period, symbol increment, roll-off, timing gains) different from those of the last opened burst
+     - t_S before the t_end of the carrier's last opened burst, or the carrier active and its chain settings (NCO frequency, symbol period, symbol increment, roll-off, timing gains) different from those of the last opened burst
    * - payload rule
      - N - L < 32
    * - queue full
      - ``i_seq_busy`` of the carrier in the presentation clock
    * - none
      - the burst opens, ``o_open`` of its lane carries the descriptor, ``cold`` = carrier inactive and ``late``
+
+The end of the last opened burst is kept per carrier with a valid bit, which is cleared at reset and set by every opening.
+The bit is cleared again once the top 8 bits of the time base minus those of the end lie in 64 to 127, that is after about 2^46 clocks.
+Without it, an end kept for more than 2^47 clocks would read as a future instant and turn every later entry into a plan conflict.
 
 Every ticket takes the carrier's next 16-bit sequence number.
 ``o_ticket`` and ``o_open`` depend on ``i_seq_busy`` and RUN in the same clock, because the sequencer's busy bit covers every ticket before that clock.
@@ -207,6 +215,8 @@ Wide selections by carrier number are driven from registered one-hot copies of t
      - +3.08 ns
 
 The worst path is the 20 x 32 product S P in the fourth pipeline stage.
+These figures were measured before the wrap-safe compares and the valid bits of the last burst ends were added, and have not been measured again.
+The due test is still one 48-bit subtract per carrier in one clock, as deep as the 48-bit compare it replaced.
 Hold slack before placement is -0.84 ns, which the layout flow fixes.
 
 Verification
@@ -259,8 +269,23 @@ Each test prints the enable duty of every carrier (share of clocks with the acti
    * - btp_open_late
      - all 15 carriers due in the same clock twice per superframe at 32 clocks per symbol, over 3 superframes; besides the model's per-clock compare, every opening's ``late`` must equal the count of used carriers below its own (0 to 14)
      - pass
+   * - btp_reset_short
+     - btp_reset with the reset held for a single clock
+     - pass
+   * - btp_wrap_plan
+     - btp_plan with RUN rising 20,000 clocks before the time base wraps, so superframe 0 starts 3,616 clocks before the wrap
+     - pass
+   * - btp_wrap_ext
+     - btp_ext_strobe with RUN rising 24,000 clocks before the wrap
+     - pass
+   * - btp_wrap_open_late
+     - btp_open_late with RUN rising 20,000 clocks before the wrap
+     - pass
 
 The tests run with ``make test-<name> BUILD=<dir>``.
+For the wrap tests the testbench writes the time base registers of ``sd_btp_frame`` from outside (``+time_start``) just before RUN rises, because the unit has no port that loads the time base and the TIME registers are read-only.
+The model keeps counting past 2^48, so its instants never wrap, and each wrap test fails unless it sees tickets on both sides of the wrap.
+With the earlier plain compares, all three wrap tests fail.
 The checker was tried against faults planted in copies of the model (t_open one clock late, need one clock long) and of the RTL (the opening's need one clock long, a slot due one clock late), and each was caught by btp_plan, btp_feed or btp_sf_edge.
 
 Formal
