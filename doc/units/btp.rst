@@ -313,4 +313,11 @@ A ticket's bank comes from the four-entry superframe table, so the proof also sh
 The tasks ``timer`` (superframe timer invariants, depth 1) and ``adv`` (pointer and pipeline shapes and a wait of at most 12 clocks in ``PTR_ADV``, depth 11) prove what the task ``prove`` (depth 1) assumes, and ``prove`` proves the lag, the progress of each pointer and the property.
 The verification notes (Formal) list the assumptions and the invariants.
 
+The task ``prove`` of ``btp_switch.sby`` does not pass since the due test and the slot checks compare instants modulo 2^48.
+Its induction step fails at the harness assertion that a slot that lost the due selection to a lower carrier is picked in the next clock.
+With an unsigned compare, a slot that was due stays due because the time base (held below 2^47 by the harness) only grows.
+With the modulo compare, a slot whose opening lies just under 2^47 clocks behind the time base in an unreachable start state stops being due, and no invariant of the harness bounds how far behind the time base a waiting slot's opening can be.
+An invariant that keeps every waiting slot less than 2^46 clocks overdue was tried in the task ``adv`` and was not proved by induction at depth 11, so it is not in the harness.
+The tasks ``prove`` of ``btp_frame.sby``, ``timer`` and ``adv`` pass.
+
 Before the proofs, the frame harness runs its properties as concurrent assertions in Verilator under random stimulus (``formal/btp/btp_frame_sim.sv``, eight seeds of 50,000 clocks).

@@ -469,7 +469,8 @@ module btp_switch_fv
         scan_dist = 4'(c) - u_btp.u_fetch.scan_r;
         overdue = entered[c] && lag[c] != '0 && now_t + 1'b1 >= next_sf.start;
 
-        if (state[c] == PTR_SLOT && next_sf.known && u_btp.u_fetch.start_r[c] >= next_sf.start) begin
+        if (state[c] == PTR_SLOT && next_sf.known &&
+            !time_before(u_btp.u_fetch.start_r[c], next_sf.start)) begin
           assert (now_t + scan_dist + SCAN_MARGIN < next_sf.start);
         end
         if (entered[c] && state[c] == PTR_WAIT) assert (lag[c] == '0);
