@@ -937,7 +937,7 @@ Formal
 ``make formal`` runs the SymbiYosys proofs of sd_btp and of the record sequencer, and the equivalence proof of every mutant that ``dv/mutants_proved.list`` gives a ``formal-equiv-<id>`` target.
 The frame and ordering harnesses first run their properties as concurrent assertions in Verilator, eight seeds of 50,000 clocks under random stimulus that meets their assumptions, and any failure stops the target.
 A result other than PASS (FAIL, UNKNOWN, ERROR or a time-out) fails the target too.
-Every proof below is unbounded.
+Every proof below is unbounded, except the ticket-bank check itself, which ``make formal`` bounds to depth 24 (task ``bmc``).
 
 .. list-table::
    :header-rows: 1
@@ -952,11 +952,11 @@ Every proof below is unbounded.
      - decisions and starts at the reference's clocks, active bank, request flag, decided superframe and bank and its table entry equal to the reference's, a switch only at the superframe of the first decision after the request (or at once while RUN is clear), no accepted window write while the switch is pending, one announced superframe at a time
      - PDR (abc pdr)
      - 93 s
-   * - ticket banks (``formal/btp/btp_switch.sby``, tasks ``timer``, ``adv`` and ``prove``)
+   * - ticket banks (``formal/btp/btp_switch.sby``, tasks ``timer``, ``adv`` and ``bmc``; ``prove`` is open)
      - the whole ``sd_btp`` at full widths, both modes, bank lead of 64 clocks, SF_LEN and SF_DELAY free 8-bit values, carriers 0 and 1 enabled with at most two entries per superframe and the other 14 disabled in both banks, plan and settings RAMs with free read data
      - every ticket carries the bank decided for its superframe, a pointer of a used carrier trails the latest decision by two superframes at most, and the invariants listed below
-     - k-induction (smtbmc bitwuzla), depth 1 for ``timer`` and ``prove``, 11 for ``adv``
-     - 34 s (``timer``), 86 s (``adv``), 232 s (``prove``)
+     - k-induction (smtbmc bitwuzla), depth 1 for ``timer``, 11 for ``adv``; bounded model check to depth 24 for ``bmc``
+     - 34 s (``timer``), 86 s (``adv``), 232 s (``prove``, before the wrap-safe compares)
    * - record ordering (``formal/dma/seq.sby``)
      - ``sd_dma_seq`` at two carriers with a full queue of 4, 16-bit sequence numbers, a record ring of 3 records, at most 7 tickets of a carrier without a record
      - records of a carrier leave in sequence order, the queue and the drop run hold every ticket without a record, an open ticket stays in its queue slot, a ready head leaves when the ring has room and the pipeline is free
@@ -1015,7 +1015,7 @@ The task ``adv`` (depth 11) proves the shapes of the prefetch engine and the wai
 * every slot opens no later than its start, and a used carrier has at most one entry left,
 * a used pointer waits at most 12 clocks in ``PTR_ADV`` for its job, which needs the depth of 11 because the wait is counted clock by clock.
 
-The task ``prove`` (depth 1) assumes all of these and proves the property with the rest:
+The task ``prove`` (depth 1) assumes all of these and proved the property with the rest, until the due test and the slot checks of sd_btp became wrap-safe:
 
 * the banks that the pointers and the candidate hold for K,
 * a slot whose start lies at or beyond the start of the next superframe (external mode, before the strobe) is within the scan's reach well ahead of that start,
@@ -1027,6 +1027,11 @@ Switches while RUN is set and tickets of later superframes lie beyond the depth 
 They are checked by the plan switch proof above and by the unit tests (``btp_switch``, ``btp_ext_strobe``).
 The property is also checked in simulation, because the unit testbench compares every ticket, bank included, with its reference model in every clock.
 
-The proof leaves out the time base near its wrap at 2^48 clocks, where the 48-bit comparisons of the due test and the slot checks no longer order the instants, the conversion of entry times itself, which the unit tests check, and any plan with more than two entries per superframe on a carrier.
+sd_btp now compares two instants by the sign of their difference modulo 2^48, so that the time base may wrap (``btp_wrap_plan``, ``btp_wrap_ext`` and ``btp_wrap_open_late`` run across the wrap).
+With that compare the induction step of ``prove`` fails at the harness assertion that a slot which lost the due selection to a lower carrier is picked in the next clock, because in an unreachable start state a slot almost 2^47 clocks overdue is no longer due, and no invariant bounds how long a waiting slot is overdue.
+An invariant that keeps every waiting slot less than 2^46 clocks overdue was tried in ``adv`` and was not proved at depth 11.
+``make formal`` therefore runs the task ``bmc``, which asserts every invariant and the property from reset to depth 24 in both modes, while ``timer`` and ``adv`` still prove their invariants without a bound.
+Tickets first appear at steps 22 and 23, so the bounded check sees only the first tickets of each mode.
+The proofs also leave out the conversion of entry times, which the unit tests check, and any plan with more than two entries per superframe on a carrier.
 
 The mutant equivalence flow was checked against a mutant that is not equivalent (reset value of ``running_r``), for which PDR finds a counterexample in two clocks.

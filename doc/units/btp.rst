@@ -307,7 +307,7 @@ It checks against its own model of the decisions, starts and banks:
 
 The task ``cover`` reaches a switch in each mode, a switch while RUN is clear, a strobe error and a refused write.
 
-``formal/btp/btp_switch.sby`` proves on the whole ``sd_btp``, in both modes and without a bound, that every ticket carries the bank decided for its superframe.
+``formal/btp/btp_switch.sby`` checks on the whole ``sd_btp``, in both modes, that every ticket carries the bank decided for its superframe.
 The bank lead is 64 clocks, carriers 0 and 1 are enabled with at most two entries per superframe, the other 14 are disabled, and every width is the unit's own.
 A ticket's bank comes from the four-entry superframe table, so the proof also shows that a pointer never trails the decisions by more than two superframes, with invariants on the superframe timer, the slot times and the progress of each pointer.
 The tasks ``timer`` (superframe timer invariants, depth 1) and ``adv`` (pointer and pipeline shapes and a wait of at most 12 clocks in ``PTR_ADV``, depth 11) prove what the task ``prove`` (depth 1) assumes, and ``prove`` proves the lag, the progress of each pointer and the property.
@@ -318,6 +318,6 @@ Its induction step fails at the harness assertion that a slot that lost the due 
 With an unsigned compare, a slot that was due stays due because the time base (held below 2^47 by the harness) only grows.
 With the modulo compare, a slot whose opening lies just under 2^47 clocks behind the time base in an unreachable start state stops being due, and no invariant of the harness bounds how far behind the time base a waiting slot's opening can be.
 An invariant that keeps every waiting slot less than 2^46 clocks overdue was tried in the task ``adv`` and was not proved by induction at depth 11, so it is not in the harness.
-The tasks ``prove`` of ``btp_frame.sby``, ``timer`` and ``adv`` pass.
+The tasks ``prove`` of ``btp_frame.sby``, ``timer`` and ``adv`` pass, and ``make formal`` runs the property as the bounded task ``bmc`` (depth 24) instead of ``prove``.
 
 Before the proofs, the frame harness runs its properties as concurrent assertions in Verilator under random stimulus (``formal/btp/btp_frame_sim.sv``, eight seeds of 50,000 clocks).
