@@ -45,7 +45,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - The eighth of eight aligned corrections lands after its payload and would act on the next burst's UW.
      - high
      - Corrections and seam flags carry the ticket. A late correction is discarded and the whole payload is interpolated.
-     - mf_late_corr, mf_back_to_back, est_discard, est_seam, top_seam_8psk, top_late_corr (a late correction is not reached at the top, see the README's known issues)
+     - mf_late_corr, mf_back_to_back, est_discard, est_seam, top_b2b, top_seam_8psk, top_late_corr (every carrier at 3.2 Msym/s with aligned back-to-back 96-symbol bursts and the 64-symbol UW, where the last correction of lane 0 is discarded in all 31 groups and CNT_LATE_CORR reads 31, with every payload symbol and LLR sign checked)
    * - R7
      - Gardner loop and estimator correct the same timing error, leaving up to 0.145 T.
      - high
@@ -55,22 +55,22 @@ A test named here that does not pass yet is listed in the README's known issues.
      - One threshold per carrier cannot serve UWs with two and four segments.
      - medium
      - Each UW table entry carries its own threshold.
-     - det_pd, det_fa, det_curve, top_detect, top_detect_d4
+     - det_edges and det_random check every outcome against the model with a threshold per UW entry. det_pd, det_fa, det_curve, top_detect and top_detect_d4 measure the rates with the 64-symbol UW only, and no run measures detections or false detections of the 32-symbol UW at its own threshold
    * - R9
      - Recursive state never initialized, so a run from unknown state stays unknown.
      - medium
-     - Every recursive state is set at reset or at a cold opening. Every test starts from random initial state.
-     - all tests (random initial state)
+     - Every recursive state is set at reset or at a cold opening. Only delay lines may start unwritten.
+     - Every test starts from random initial state (``+verilator+rand+reset+2``, one seed), so state that is used before it is set shows as wrong values. ``make gate`` (reset from X in Icarus) has passed on the netlists of sd_fe, sd_map and sd_regs only, and it checks the control outputs after reset, not the states set at an opening. No run from X covers the lane units that hold the recursive states of this finding (sd_tune, sd_mf, sd_det, sd_est, sd_trk)
    * - R10
      - Enables above 35% on short bursts with a fixed 32-sample block and feeding to the latest end.
      - high
      - Fixed small tuner blocks, detection lowers the feed end, the active bit falls when the last symbol leaves sd_map.
-     - top_power
+     - top_power (active at most 0.262 of cycles against 0.35 with lengths and apertures over their full ranges, and 0.420 for the plan of 64-symbol bursts that is reported beside it)
    * - R11
      - A 27-clock tracker loop lets the ring overflow after about 950 payload symbols, and eight aligned bursts need an estimate every 160 clocks.
      - medium
      - Tracker loop latency at most 14 clocks. Estimator at most 160 clocks per detection on average.
-     - trk_latency, est_catchup
+     - trk_latency (12 clocks, and equal symbols at the minimum and at a wide spacing), est_catchup (99.3 clocks per detection), top_late_corr (85 clocks per detection with the 64-symbol UW)
    * - C1
      - A warm opening on a carrier still in use zeroed the tuner NCO phase and cleared the detector's power and history, turning the end of the earlier burst or its detection bad.
      - high

@@ -238,7 +238,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - review
    * - ``top_smoke``
      - 15 carriers at 1 Msym/s, QPSK, roll-off 0.25, 96 to 320 symbols, half of them back to back, odd carriers 10 dB up, NCO offsets on odd carriers, 30% stalls on AW, W and B, two superframes. Every record and LLR sign, ID, STATUS after reset, PSLVERR outside the map
-     - R1
+     - R1, R2
    * - ``top_reset``
      - reset during a write burst with the memory's channels reset too, an APB read of ID that starts in the first clock after reset, then a clean checked run
      - R4
@@ -277,16 +277,16 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - R10
    * - ``top_rates``
      - carrier c at rate c mod 8 of 3.2, 2.5, 1.6, 1.0, 0.8, 0.5, 0.3 and 0.2 Msym/s, so lane 0 holds all eight (d = 0 to 4) and lane 1 seven, every modulation, roll-off and UW length, 4-bit and 6-bit LLRs, odd carriers 10 dB up, gain steps, two superframes of 131,072 clocks
-     - none
+     - C3
    * - ``top_early_open``
      - an entry at S = 0 with A = 16 on every carrier at 3.2, 1.0, 0.4 and 0.2 Msym/s, which opens up to 11,520 clocks before its superframe starts. The switch applies at superframe 2, so the first entries of the new bank open during the last superframe of the old one, and the entries at S = 0 of superframe 4 open before RUN is cleared at its start and still finish
      - R2
    * - ``top_drop_run``
      - 15 carriers at 3.2 and 2 Msym/s with 64 to 128-symbol bursts, an 8-record ring, and software that stops reading records from the middle of superframe 1 to the middle of superframe 2, across a plan switch. Queues fill and drop runs form on several carriers at once. Every drop-run record is checked by sequence, status, reason and fields, none lost or repeated, and while no record can leave a carrier's tickets never leave its run once one has joined it (sticky run)
-     - R3
+     - R3, C5, C6
    * - ``top_ext_strobe``
      - SF_EXT with SF_DELAY 20,000: superframes of 65,536, 40,000 (next strobe early, entries past its end are plan errors), 95,536 (next strobe late) and 20,000 clocks (a strobe in the start clock of the previous superframe), a strobe before the announced start (ignored, one plan error), a switch requested between a strobe and its bank decision. SF_COUNT and STATUS in each superframe, CNT_PLAN_ERROR exactly
-     - R2
+     - R2, C4
    * - ``top_late_corr``
      - every carrier at 3.2 Msym/s (roll-off 0.2, NCO 0) with back-to-back 96-symbol QPSK bursts and the 64-symbol UW, A = 0, in 31 groups whose UWs end together, so that eight detections of lane 0 queue at its estimator and the last correction of each group arrives after its payload has ended (late corrections, below). Every record and LLR sign, and every payload symbol of sd_est (lane tap) against the tapped sd_mf items: the cubic at the header's timing for a burst without a seam and before a seam, the on-time item after it. CNT_LATE_CORR must equal the detected bursts without a seam, LATE_CORRECTION must be set and drive o_irq alone, and both are cleared by their writes
      - R6
@@ -310,10 +310,10 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - none (DC removal)
    * - ``top_opening``
      - carriers 3 and 12 at 3.2 Msym/s with back-to-back 64-symbol bursts (UW 32) at A = 16 and every UW at the late edge, so that two bursts of the carrier are open at each detection; then the same on every carrier but 0 (3.2 and 2 Msym/s in turn), and short bursts (64 to 100 symbols, half back to back) at random positions on the same carriers, all at Es/N0 27 dB so that any wrong bit is the chain's. Start offsets and LLRs checked against the model, detection instants printed from the lane tap
-     - C1, C2
+     - R1, C1, C2
    * - ``top_seam_8psk``
      - the bit error of ``top_plan_switch`` carrier 15 seq 4 reduced: carriers 4 and 15 at 1 Msym/s, 8PSK at Es/N0 20 dB, UW 32, A = 10, cold openings, true starts -0.42 symbol off the opening grid, so that every correction is a negative step of about 0.45 symbol. Strict bit count, and every burst with an error is printed symbol by symbol at the unit boundaries (sd_mf items around the seam, sd_est and sd_trk outputs, sd_map LLRs) against the model's matched filter
-     - none
+     - R6
    * - ``top_gardner_level``
      - carrier 5 at 3.2 Msym/s, ten 4,096-symbol QPSK bursts at levels of -10, -5, 0, 5 and 10 dB around nominal with the noise scaled alike (Es/N0 10.01 dB), the symbol clock 100 ppm off the plan's period (sign alternating), random fractional timing and frequency offset. BER against the target and no slip on any burst
      - R7
@@ -372,6 +372,24 @@ Going past the rate limit does not change this, because SYM_INC is below one hal
 The feed after a detection is sized from SYM_PERIOD (20 clocks), so with symbols every 30 clocks it ends after about two thirds of the payload and the burst stays in readout until the carrier's next opening feeds it again.
 The carrier's next burst then waits for its handoff and holds the lane's estimator, and the bursts detected behind it are overrun.
 On this revision it gives three ring-overflow drops (the waiting burst of carrier 3 and the held bursts of carriers 6 and 7), while the held bursts of carriers 1 and 5 are still delivered and checked.
+
+Unit tests
+^^^^^^^^^^
+
+The tests of each unit are listed with their stimulus and result in the Verification section of that unit's document.
+Three tests of sd_est are listed here instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs and checks
+   * - ``est_vertex``
+     - four bursts per carrier at Es/N0 20 dB with the three detection metrics moved onto a rounding tie of the vertex division, halfway between two entries of the offset table. Every timing step is checked against the testbench's own table lookup to one LSB
+   * - ``est_overrun_mix``
+     - four carriers at 8 clocks per symbol whose detections come 180 symbols late, so that their payloads are overrun in the ring, while four carriers at 40 clocks per symbol keep the estimator busy, with every correction discarded. At least one overrun carrier must wait behind a handoff or a UW read, and the slow carriers lose no burst
+   * - ``est_opening``
+     - four carriers with back-to-back 64-symbol bursts, each with a 32-symbol UW at the late edge of A = 16 and detected 40 to 130 symbols late (30 more per carrier), so that detections arrive after a later opening of their carrier. At least one such detection is required, and every payload symbol is checked as in the other tests
 
 Model self-test
 ^^^^^^^^^^^^^^^
@@ -491,7 +509,7 @@ Not covered at the top level
 ----------------------------
 
 * Ring overflow in sd_est is reached only past the SYM_INC consistency rule (``top_est_overflow``), because no plan within the limits overruns the ring (late corrections and ring overflow, above).
-* The record sequencer's rule that busy covers every ticket accepted before the current clock (C6) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
+* The record sequencer's rule that busy covers every ticket accepted before the current clock (the second counterexample of ``make model``) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
 * STATUS.BANK between a switch request and the rise of RUN is not checked, because the specification does not state when a request made while RUN is clear shows there.
