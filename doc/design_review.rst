@@ -70,7 +70,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - A 27-clock tracker loop lets the ring overflow after about 950 payload symbols, and eight aligned bursts need an estimate every 160 clocks.
      - medium
      - Tracker loop latency at most 14 clocks. Estimator at most 160 clocks per detection on average.
-     - trk_latency (12 clocks, and equal symbols at the minimum and at a wide spacing), est_catchup (99.3 clocks per detection), top_late_corr (85 clocks per detection with the 64-symbol UW)
+     - trk_latency (one carrier's symbols read every 14 clocks equal those read 40 to 90 clocks apart), est_catchup (99.3 clocks per detection), top_late_corr (85 clocks per detection with the 64-symbol UW)
    * - C1
      - A warm opening on a carrier still in use zeroed the tuner NCO phase and cleared the detector's power and history, turning the end of the earlier burst or its detection bad.
      - high
