@@ -774,6 +774,7 @@ class feature_tests extends lane_tests;
 
   `include "sd_top_port_tests.svh"
   `include "sd_top_late_tests.svh"
+  `include "sd_top_loop_tests.svh"
 
   virtual task automatic run();
     require_plan_covers(name);
@@ -782,6 +783,9 @@ class feature_tests extends lane_tests;
       "ring_race": ring_race();
       "reset_access": reset_access();
       "reg_rules": reg_rules();
+      "loop_trk": loop_trk();
+      "loop_gardner": loop_gardner();
+      "loop_ber": loop_ber();
       "rates": rates();
       "early_open": early_open();
       "drop_run": drop_run();
