@@ -52,14 +52,17 @@ make coverage  # line and branch coverage of the RTL over every test
 make mutants   # the deliberate test bugs of dv/mutants.tsv, each on a copy
 make model     # Murphi models of the record sequencing (outside CI)
 make synth     # unit-by-unit synthesis, buffered timing, the joined chip timed as a whole (outside CI)
-make pnr       # layout of sd_fe, sd_regs and sd_map with the stock OpenROAD flow (outside CI)
+make synth-sd_det  # one unit's synthesis and timing (outside CI)
+make pnr       # layout of the units in PNR_UNITS with the stock OpenROAD flow (outside CI)
 make gate      # unit netlists from X in Icarus, one top-level test with netlists in Verilator (outside CI)
+make gate-chip # the whole chip's netlist from X in Icarus (outside CI)
+make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outside CI)
 ```
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab formal coverage mutants test`.
 
-`make pnr` lays out the units of up to 40,000 cells whole (`sd_fe`, `sd_regs`, `sd_map`).
-The other eight units are 74,000 to 350,000 cells, and the package sizes do not scale them (`sd_chan` and `sd_tune` build the schedule of eight channels per lane into their structure), so they are not laid out, as `doc/units/syn.rst` explains.
+`make pnr` lays out each unit of `PNR_UNITS` on its own. A run named `<unit>_lc2` lays the unit out with two channels per lane instead of eight (`SD_LANE_CHANNELS`), which keeps its structure and shrinks its per-channel state.
+`doc/units/syn.rst` says which units have been laid out whole, which at a reduced size, and which runs did not finish on this machine.
 
 ## Release status
 
