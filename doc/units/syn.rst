@@ -70,12 +70,13 @@ After the flow, ``syn/pnr_sta.tcl`` reads the final database with the parasitics
 It also counts the cells, the area and the signal nets that have no wire.
 ``syn/pnr_check.py`` reads these figures, the router's log and its DRC report for every unit, and fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, or a slack is negative at either corner.
 
-Units of up to 40,000 cells are laid out whole: ``sd_fe``, ``sd_regs`` and ``sd_map``.
-The other units are 74,000 to 654,000 cells, and routing takes about an hour per 30,000 cells on this machine, so they are not laid out by ``make pnr``.
-They cannot be laid out at reduced sizes either, because the sizes of the package do not scale them.
-With ``LANE_CHANNELS = 2`` and ``LANE_CH_W = 1``, ``sd_chan`` no longer elaborates (its FFT emits channels as a 3-bit bit-reversed phase), and neither does ``sd_tune`` (its dispatch table has 8 fixed slots).
-The lane schedule of 8 channels per lane at 64 MHz is built into ``sd_chan`` and ``sd_tune``, so a smaller lane would change the structure rather than shrink it.
-``UW_MAX_LEN`` is tied to the unique-word lengths of 32, 48 and 64 symbols in ``sd_det``, and ``NUM_CARRIERS`` and ``NUM_LANES`` fix the carrier numbering.
+Routing takes about an hour per 30,000 cells on this machine, so only the smaller units are laid out whole: ``sd_fe``, ``sd_regs`` and ``sd_map`` (10,000 to 31,000 cells), and ``sd_tune``, ``sd_dma`` and ``sd_trk`` (72,000 to 98,000 cells), whose runs take several hours each.
+A unit can also be laid out with two channels per lane instead of eight.
+``sd_pkg`` takes ``LANE_CHANNELS`` from the define ``SD_LANE_CHANNELS`` (8 unless set), and a run named ``<unit>_lc2`` sets it to 2 through ``SD_DEFINES``.
+This shrinks the per-channel state of the lane units and keeps their structure, but it does not shrink what they do per clock.
+``sd_mf`` at two channels is still 244,190 cells after flow synthesis, because its 17 multipliers per rail serve one sample per clock at any lane size.
+``sd_chan`` has no smaller form, because its 16-point FFT fixes the channel count, and ``sd_btp`` and ``sd_dma`` serve all 16 carriers.
+``sd_tune`` elaborates at two channels, but its dispatch schedule is built for eight, so it is laid out whole.
 
 Gate-level checks
 -----------------
