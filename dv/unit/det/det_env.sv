@@ -55,6 +55,8 @@ class det_env;
   int vertex_count[CURVE_BINS];
   int fa_total;
   int fa_count;
+  int stats_length;  // UW length of the pd and fa runs
+  int stats_uw;
 
   // Reference correlators for the word-length figures: full precision, other
   // word lengths, and full precision with the threshold 0.1 dB either side.
@@ -78,6 +80,10 @@ class det_env;
     if (!$value$plusargs("lane=%d", lane)) lane = 0;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 2_000_000;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("uw=%d", stats_length)) stats_length = 64;
+    if (stats_length != 32 && stats_length != 48 && stats_length != 64)
+      $fatal(1, "+uw=%0d is no UW length", stats_length);
+    stats_uw = (stats_length == 32) ? 4 : (stats_length == 48) ? 2 : 0;
     void'($value$plusargs("seed=%d", seed));
     verbose = $test$plusargs("verbose");
     model.verbose = verbose;
@@ -138,6 +144,10 @@ class det_env;
       endcase
       if (mode == "edges" && u == TIE_UW) uw_table[u].threshold = '0;
       if (mode == "curve" && u == CURVE_LOW_UW) uw_table[u].threshold = 16'(CURVE_LOW_THRESHOLD);
+      // The rate runs of a shorter UW take the model's threshold, which the
+      // top-level plans program, instead of the lower one above.
+      if ((mode == "pd" || mode == "fa") && stats_length != 64 && u == stats_uw)
+        uw_table[u].threshold = 16'(sd_model_pkg::default_threshold(stats_length));
       model.uw_table[u] = uw_table[u];
       vif.uw_table[u]   = uw_table[u];
     end
@@ -485,7 +495,7 @@ class det_env;
     for (int r = 0; r < runs; r++) begin
       burst_spec_t run[$];
       burst_spec_t b = spec();
-      b.uw_index = (bin < 0 && stats == STATS_FA && mode == "curve") ? CURVE_LOW_UW : 0;
+      b.uw_index = (bin < 0 && stats == STATS_FA && mode == "curve") ? CURVE_LOW_UW : stats_uw;
       b.aperture = 16;
       b.offset = urange(-16, 16);
       b.esn0_db = (bin < 0) ? 2.0 : real'(CURVE_FIRST_DB + bin);
@@ -965,14 +975,28 @@ class det_env;
     if (mode == "pd") begin
       real rate = real'(pd_hits) / real'(pd_total);
       $display(
-          "RESULT detection at Es/N0 2 dB, UW 64, A 16: %0d of %0d within one half symbol (%.2f%%), %0d on the peak",
-          pd_hits, pd_total, 100.0 * rate, pd_exact);
+          "RESULT detection at Es/N0 2 dB, UW %0d, T = %0d, A 16: %0d of %0d within one half symbol (%.2f%%), %0d on the peak",
+          stats_length, uw_table[stats_uw].threshold, pd_hits, pd_total, 100.0 * rate, pd_exact);
       if (pd_total < 500) error("fewer than 500 bursts");
-      if (rate < 0.99) error("detection rate below 99%");
+      if (stats_length == 64 && rate < 0.99) error("detection rate below 99%");
+
+      // Only the 64-symbol UW has a detection target. Shorter UWs are held to
+      // full precision on the same bursts, less three binomial standard
+      // deviations of its count. The rate is taken as (count + 1) / (N + 2),
+      // so the margin stays above zero when full precision detects every burst.
+      if (stats_length != 64) begin
+        real full = real'(compare_pd[0] + 1) / real'(pd_total + 2);
+        int margin = int'($ceil(3.0 * $sqrt(real'(pd_total) * full * (1.0 - full))));
+        $display("RESULT   full precision %0d, lowest count allowed %0d", compare_pd[0],
+                 compare_pd[0] - margin);
+        if (pd_hits < compare_pd[0] - margin)
+          error($sformatf("%0d detections, full precision %0d less %0d", pd_hits, compare_pd[0],
+                          margin));
+      end
     end
     if (mode == "fa") begin
-      $display("RESULT false detections in %0d noise-only apertures (UW 64, A 16): %0d", fa_total,
-               fa_count);
+      $display("RESULT false detections in %0d noise-only apertures (UW %0d, T = %0d, A 16): %0d",
+               fa_total, stats_length, uw_table[stats_uw].threshold, fa_count);
       if (fa_total < 2000) error("fewer than 2000 apertures");
       if (fa_count > 2) error("more than 2 false detections");
     end
