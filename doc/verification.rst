@@ -79,6 +79,8 @@ For noise alone C/(2P) is Gamma(n)/n over n segments, and we program T = 2x / L 
 This gives one false pass in about 5.6e5 noise positions.
 An aperture of 16 symbols has 70 positions, so 2,000 noise-only apertures expect about 0.25 false detections, well inside the limit of 2.
 The expected count must sit that far below the limit, because a run of 2,000 apertures would otherwise fail a correct block by chance.
+No top-level run measures the rates of the 48- and 32-symbol UW.
+The unit tests ``det_pd_uw48``, ``det_fa_uw48``, ``det_pd_uw32`` and ``det_fa_uw32`` measure them at these thresholds (Results of ``units/det.rst``).
 
 Programming follows ``interface.rst``: CTRL cleared, SF_LEN, the UW table, the record ring (64 records), one LLR ring per carrier (32 KB unless the test says otherwise), IRQ_ENABLE, the counters cleared, then all 16 carrier settings, all 16 segment words and the entries of the shadow bank, PLAN_SWITCH and RUN.
 FE_CTRL is left at its reset value.

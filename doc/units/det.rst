@@ -223,6 +223,7 @@ The reference model reduces the samples by the carrier scale rule above, recompu
 The scoreboard compares each detection field and each miss with it, in order.
 Further checks are on exactly one outcome per burst, the note, the event latency (at most 16 clocks) and the intended result of the directed cases.
 The UW table of the tests uses T = 608, 960 and 1861 for 64, 48 and 32 symbols, which is 4.75, 5.63 and 7.27 times the noise mean 2P and gives about one false pass in 2,000 apertures.
+The rate runs of the 48- and 32-symbol UW (``+uw=48`` and ``+uw=32``) program that entry with the reference model's threshold instead, T = 1051 and 2056, which the top-level plans use (5.17, 6.16 and 8.03 times 2P for four, three and two segments, about 0.25 false detections expected in 2,000 apertures).
 
 .. list-table::
    :header-rows: 1
@@ -243,37 +244,70 @@ The UW table of the tests uses T = 608, 960 and 1861 for 64, 48 and 32 symbols, 
      - detection rate, 1,000 bursts
    * - test-det_fa
      - false detections, 2,000 noise-only apertures
+   * - test-det_pd_uw48, test-det_pd_uw32
+     - as test-det_pd with the 48- and 32-symbol UW
+   * - test-det_fa_uw48, test-det_fa_uw32
+     - as test-det_fa with the 48- and 32-symbol UW
    * - test-det_curve
      - detection rate at Es/N0 -6 to 2 dB (800 bursts per step) and false detections in 2,000 noise-only apertures at T = 400, against full precision
    * - test-det_strong
      - single bursts on cold openings at Es/N0 20 to 45 dB in steps of 5 dB (320 bursts per step, noise rms 20 to 120 LSB so that no sample clips at 16 bits), against full precision
 
 Every test also drives items of inactive carriers, with random flags, which must be ignored.
-In test-det_pd, test-det_fa, test-det_curve and test-det_strong the testbench also runs reference models with 16-bit samples (full precision), with other word lengths, and with 16-bit samples and T moved by 0.1 dB up and down, on the same stream.
+In the pd and fa tests, test-det_curve and test-det_strong the testbench also runs reference models with 16-bit samples (full precision), with other word lengths, and with 16-bit samples and T moved by 0.1 dB up and down, on the same stream.
 They only count outcomes, except in test-det_strong, where the detections of full precision also give the C/P ratio and the parabola vertex through the three metrics around the peak, which sd_est reads.
 The burst detection of test-det_warm includes bursts whose opening is not the carrier's latest (32-symbol UW and 32-symbol payload back to back, A = 16, UW on the late edge), and the scoreboard checks ``open_sym`` against the generator's opening.
 
 Results
 -------
 
-Both runs use a 64-symbol UW, A = 16 (the widest window, 70 armed positions), a uniform UW offset over the window, a random phase and a frequency offset within plus or minus 1% of the symbol rate.
+The rate runs use A = 16 (the widest window, 70 armed positions), a uniform UW offset over the window, a random phase and a frequency offset within plus or minus 1% of the symbol rate.
 A burst counts as detected when the reported peak lies within half a symbol of the true UW end.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
+     - UW, T
      - target
      - measured
      - make target
    * - detection at Es/N0 = 2 dB
+     - 64, 608
      - at least 99%
      - 1,000 of 1,000 (all on the peak)
      - test-det_pd
+   * - detection at Es/N0 = 2 dB
+     - 48, 1051
+     - full precision less 3 standard deviations
+     - 1,000 of 1,000 (all on the peak), full precision 1,000
+     - test-det_pd_uw48
+   * - detection at Es/N0 = 2 dB
+     - 32, 2056
+     - full precision less 3 standard deviations
+     - 953 of 1,000 (all on the peak), full precision 956, lowest count allowed 936
+     - test-det_pd_uw32
    * - false detections in 2,000 noise-only apertures
+     - 64, 608
      - at most 2
      - 0 (full precision 1)
      - test-det_fa
+   * - false detections in 2,000 noise-only apertures
+     - 48, 1051
+     - at most 2
+     - 0 (full precision 0)
+     - test-det_fa_uw48
+   * - false detections in 2,000 noise-only apertures
+     - 32, 2056
+     - at most 2
+     - 0 (full precision 0)
+     - test-det_fa_uw32
+
+The requirements set a detection rate for the 64-symbol UW only.
+For the shorter UWs the design must detect at least as many bursts as full precision on the same stream, less three standard deviations of a binomial count, sqrt(N p (1 - p)) with p = (n + 1) / (N + 2) from the full-precision count n of N bursts.
+The two detectors see the same samples, so their counts differ by far less than two independent runs would, and a correct design fails this bound with a probability well below 0.2%.
+The bound is 20 bursts at the 32-symbol UW, about the effect of moving T by 0.1 dB (full precision detected 934 and 967 bursts with T raised and lowered by 0.1 dB).
+The 32-symbol UW at its threshold detects about 95% at 2 dB, so the 99% target of the 64-symbol UW would not hold for it at that Es/N0.
 
 The word length was chosen with test-det_curve, which needs a loss of at most 0.1 dB against full precision.
 The loss is the shift of the Es/N0 at which the detection rate first reaches 50% and 90%, interpolated between steps of 1 dB.
