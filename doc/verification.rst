@@ -975,8 +975,8 @@ Every proof below is unbounded, except the ticket-bank check itself, which ``mak
    * - ticket banks (``formal/btp/btp_switch.sby``, tasks ``timer``, ``adv`` and ``bmc``; ``prove`` is open)
      - the whole ``sd_btp`` at full widths, both modes, bank lead of 64 clocks, SF_LEN and SF_DELAY free 8-bit values, carriers 0 and 1 enabled with at most two entries per superframe and the other 14 disabled in both banks, plan and settings RAMs with free read data
      - every ticket carries the bank decided for its superframe, a pointer of a used carrier trails the latest decision by two superframes at most, and the invariants listed below
-     - k-induction (smtbmc bitwuzla), depth 1 for ``timer``, 11 for ``adv``; bounded model check to depth 24 for ``bmc``
-     - 34 s (``timer``), 86 s (``adv``), 232 s (``prove``, before the wrap-safe compares)
+     - k-induction (smtbmc bitwuzla), depth 1 for ``timer``, 11 for ``adv``; bounded model check to depth 24 (abc bmc3) for ``bmc``
+     - 34 s (``timer``), 86 s (``adv``), 313 s (``bmc``, load near 15), 232 s (``prove``, before the wrap-safe compares)
    * - record ordering (``formal/dma/seq.sby``)
      - ``sd_dma_seq`` at two carriers with a full queue of 4, 16-bit sequence numbers, a record ring of 3 records, at most 7 tickets of a carrier without a record
      - records of a carrier leave in sequence order, the queue and the drop run hold every ticket without a record, an open ticket stays in its queue slot, a ready head leaves when the ring has room and the pipeline is free

@@ -18,7 +18,8 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc bitwuzla
+~bmc: smtbmc bitwuzla
+bmc: abc bmc3
 
 [script]
 timer: read_slang -D SYNTHESIS -D FORMAL -D TIMER_ONLY sd_pkg.sv sd_ram_free.sv sd_btp_pkg.sv sd_btp_time_add.sv sd_btp_frame.sv sd_btp_bank.sv sd_btp_fetch.sv sd_btp_issue.sv sd_btp.sv btp_switch_fv.sv --top btp_switch_fv
