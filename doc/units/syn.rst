@@ -421,55 +421,138 @@ Where the area went:
 * ``sd_mf`` takes its offset reciprocal from the symbol period and uses 14-bit taps.
 * ``sd_trk`` and ``sd_map`` carry a one-bit tag down their pipelines and keep the burst header in a two-entry FIFO.
 
-Two units still fail setup on the unbuffered netlist.
-``sd_det`` fails by 18.16 ns from its decision-stage channel register ``ctrl_r``, whose fanout of 1,009 is unbuffered (21.2 ns of the path); the fix is a registered, replicated one-hot decode of that channel, which is not built yet.
-``sd_est`` fails by 5.01 ns at 53 endpoints into ``blk_cross_re_r``, ``blk_cross_im_r`` and ``cordic_angle_r``, where a multiplexer indexed by ``rot_count_r`` sits in front of a multiply.
-Neither was timed after buffering.
+Timing closure
+^^^^^^^^^^^^^^
 
-Buffered timing (``syn/buffer_sta.tcl``, the flow's ``repair_design`` on the unplaced netlist, slow corner) was run on three units only:
+The table above left two units failing setup before buffering, and buffered timing had been run on three units only.
+``sd_det`` failed by 18.16 ns from its decision-stage channel register, whose fanout of 1,009 was unbuffered, and ``sd_est`` by 5.01 ns where a multiplexer indexed by ``rot_count_r`` fed a multiply.
+Both are fixed in the RTL.
 
-.. list-table:: Buffered timing (``syn/buffer_sta.tcl``)
+* ``sd_det`` decodes the channel one stage early into registered one-hot copies (1 for stage 7, 10 for stage 8), and the history's shift, clear and row selects and the stage enables are kept register copies per group of 8 samples (``sd_reg_copy``, one instance per copy, because synthesis merges identical flops of one module).
+* ``sd_est`` shifts its eight UW blocks through fixed registers and steps the block angle by -omega / 2, so no index multiplexer sits in front of the CORDIC or a multiply.
+  The load and step enables of the four block arrays (1,536 flops) are registered copies, one per word.
+  A first version drove them from one decode gate, 2,768 loads that ``repair_design`` left unbuffered (-21.59 ns after buffering).
+
+The table gives every unit at the start of this revision and now, each synthesized on its own by ``make synth`` (``syn/synth_unit.sh``), with the worst setup slack at the slow corner before and after ``repair_design``.
+The "start" figures of ``sd_det`` and ``sd_est`` are those of the table above, because their runs at the start of this revision were stopped, and they were not timed after buffering.
+Both runs of this revision were made on a machine shared with layout and simulation jobs.
+
+.. list-table:: Cells, flops, area and slack per unit, start of this revision / now (``make synth``, slow corner, 15.625 ns)
    :header-rows: 1
 
    * - unit
      - cells
-     - buffers added
-     - worst setup slack (ns)
+     - flops
+     - cell area (um2)
+     - slack unbuffered (ns)
+     - slack buffered (ns)
    * - sd_fe
-     - 9,430
-     - 84
-     - 8.676
+     - 10,080 / 10,080
+     - 658 / 658
+     - 128,210 / 128,210
+     - 8.391 / 8.391
+     - 8.071 / 8.071
+   * - sd_chan
+     - 291,420 / 291,420
+     - 11,944 / 11,944
+     - 3,179,402 / 3,179,402
+     - 2.744 / 2.744
+     - 3.166 / 3.166
+   * - sd_tune
+     - 72,546 / 73,666
+     - 8,651 / 8,651
+     - 1,113,790 / 1,121,919
+     - 6.920 / 7.286
+     - 6.925 / 6.990
+   * - sd_mf
+     - 296,937 / 296,937
+     - 18,401 / 18,401
+     - 3,953,103 / 3,953,103
+     - 3.877 / 3.877
+     - 3.877 / 3.877
+   * - sd_det
+     - 350,308 / 361,772
+     - 29,243 / 29,726
+     - 5,295,616 / 5,373,106
+     - -18.160 / 1.646
+     - not run / 1.646
+   * - sd_est
+     - 266,390 / 274,721
+     - 12,665 / 13,126
+     - 3,068,027 / 3,148,638
+     - -5.010 / 2.326
+     - not run / 2.373
+   * - sd_trk
+     - 98,230 / 93,940
+     - 3,965 / 3,979
+     - 1,220,123 / 1,205,885
+     - 3.132 / 3.940
+     - 3.132 / 3.940
    * - sd_map
-     - 33,847
-     - 8
-     - 5.798
+     - 31,041 / 24,322
+     - 2,149 / 2,149
+     - 405,185 / 348,706
+     - 6.944 / 8.267
+     - 6.928 / 7.964
+   * - sd_btp
+     - 149,489 / 151,440
+     - 14,566 / 14,583
+     - 2,105,555 / 2,115,120
+     - 4.410 / 4.416
+     - 4.492 / 4.416
+   * - sd_dma
+     - 74,386 / 75,948
+     - 10,209 / 10,209
+     - 1,183,791 / 1,195,127
+     - 4.591 / 4.591
+     - 4.447 / 4.447
    * - sd_regs
-     - 16,126
-     - 54
-     - 8.691
+     - 16,540 / 15,657
+     - 2,906 / 2,762
+     - 291,074 / 277,737
+     - 8.987 / 9.194
+     - 8.384 / 9.031
+
+Counting the lane units twice and both ``sd_tune`` lanes, the standard cells went from 2.77 to 2.80 million cells, 190,000 to 192,000 flops and 37.0 to 37.2 mm2.
+Every unit now meets 15.625 ns at the slow corner before and after buffering.
+
+The worst path of ``sd_det`` starts at its UW table input, whose 3.906 ns input delay stands for the clock-to-output and wiring of ``sd_regs``, and runs through the symbol select into the UW products.
+The worst paths of the other large units run between registers: a coefficient into a product in ``sd_chan``, the channel register into the delay-line write select in ``sd_mf``, a squarer in ``sd_est`` and a multiply of the period pipeline in ``sd_btp``.
+``sd_map`` went from 31,041 to 24,322 cells when the header FIFO of ``sd_trk`` and ``sd_map`` became one module (``sd_hdr_fifo``), and ``sd_btp`` grew by 1,500 cells for its wrap-safe instant compares.
 
 The whole design
 ^^^^^^^^^^^^^^^^
 
-A single flow run of ``sd_bdm`` (``ABC_AREA = 1``) was stopped after 2 h 15 min in its second coarse pass, before ABC, on a machine shared with other jobs.
-The unit-by-unit ``make synth`` was started on the design before this revision's area work; three units were stopped when free memory fell to 1 GB, so the joined chip netlist and its timing were not produced.
-The joining and whole-chip timing steps (``syn/stitch.py``, ``syn/sta.tcl`` on the joined netlist) were checked with placeholder netlists only.
+``make synth`` ran on this revision from 00:22 to 01:35 on the shared machine (``JOBS = 5``), with ``sd_chan``, ``sd_est`` and ``sd_mf`` the longest unit runs at about 52 minutes each.
+The wrap-safe instant compares of ``sd_btp`` came in while it ran, so ``sd_btp`` was synthesized again from the final RTL into the same folder before the join, and the joined netlist holds that version.
+``syn/stitch.py`` joined the glue and the 12 buffered unit netlists (both ``sd_tune`` lanes) into one netlist, and OpenSTA timed it as one design at the slow corner with ideal clocks.
+
+* Worst setup slack is 2.373 ns, with none of the 195,399 endpoints failing, over 2,795,278 cells, 192,222 flops and 37.2 mm2 of standard cells and 61 macros (4.8 mm2).
+  The worst path lies inside ``sd_est`` (``blk_mag_im_r`` into the squarer ``blk_sq_im_r``), so no path between units or through the glue is worse than the units' own.
+* Worst hold slack with ideal clocks is -0.908 ns, from a register of ``sd_est`` into the data input of its sample-ring macro, whose hold time is longer than a flop's.
+  Hold is repaired in layout, as in the unit runs.
+
+An earlier single flow run of the whole ``sd_bdm`` (``ABC_AREA = 1``) was stopped after 2 h 15 min before ABC, and the unit-by-unit run of the previous revision did not reach the join, so this is the first whole-design figure.
 
 Layout
 ^^^^^^
 
-``make pnr`` was started on ``sd_fe``, ``sd_regs`` and ``sd_map``.
-The layout of ``sd_fe`` on this revision finished.
-Every one of its 11,569 nets is routed and the router reports no DRC violation.
-Setup slack is 5.953 ns at the slow corner and 10.192 ns at the fast corner, hold slack 0.556 ns and 0.037 ns, with no negative slack anywhere.
-It has 11,568 cells and 152,716 um2 of cells at 47.9 % utilization in a 606.2 um square die, and the flow took 43 minutes.
+The layout of ``sd_fe`` (previous revision, whose ``sd_fe`` RTL this revision does not change) routes every one of its 11,569 nets with no router DRC violation, and its setup slack is 5.953 ns at the slow corner and 10.192 ns at the fast corner, hold slack 0.556 ns and 0.037 ns (11,568 cells, 47.9 % utilization, 43 minutes).
 ``syn/pnr_check.py`` passes on it.
-``sd_regs`` passed clock tree synthesis with 5,259 hold buffers (28,058 cells from 16,126), setup slack 2.882 ns and hold slack 0.200 ns, and was stopped in global routing.
-Every APB-written register has an input path that needs hold buffers against the 0.5 ns minimum input delay and the propagated clock latency, which is where that cost comes from.
-``sd_map`` was stopped in clock tree synthesis.
+
+This revision's runs shared the machine with synthesis and simulation jobs (load average 15 to 35 on 8 cores), which stretched every step.
+
+* ``sd_map`` (before the header FIFO became a module) passed clock tree synthesis with 5,159 hold buffers and a setup slack of 3.50 ns, and global routing after 3 hours.
+  It was still in detailed routing after 4 hours when these notes were written.
+* ``sd_regs`` with the registered APB request passed clock tree synthesis with 4,861 hold buffers and a setup slack of 4.25 ns, and was in detailed routing after 2.5 hours.
+  The request stage took the APB ports off the register bank, but the hold buffers stayed: every input of a unit feeds flops, and each such path needs about a nanosecond of delay against the 0.5 ns minimum input delay and the propagated clock, so ``sd_map`` needs as many from its lane inputs.
+* ``sd_tune`` (72,562 cells) and ``sd_dma`` (74,408 cells), whole, finished placement, clock tree synthesis (setup slack 2.04 ns and 0.03 ns, hold met) and global routing in about 2 hours each, and were stopped at the start of detailed routing to free the machine.
+  The 0.03 ns of ``sd_dma`` is a path from its ``i_llr_ring`` input, which the SDC times with the full 3.906 ns input delay.
+* ``sd_mf`` at two channels per lane was stopped after synthesis at 244,190 cells, too large to route in a working session here.
+* ``sd_chan``, ``sd_det``, ``sd_est``, ``sd_trk`` and ``sd_btp`` have not been laid out.
 
 Arithmetic depth
 ^^^^^^^^^^^^^^^^
 
-The word-level check (``syn/arith.ys`` and ``syn/arith_paths.py``, part of ``make synth``) was run on this revision's whole design and finds no chain through more than one multiply or 32-bit add.
+The word-level check (``syn/arith.ys`` and ``syn/arith_paths.py``, part of ``make synth``) was run on this revision's whole design, as it stood when the run above started (before the wrap-safe compares of ``sd_btp``), and finds no chain through more than one multiply or 32-bit add.
 The earlier revision had 17 such chains, in ``sd_fe``, ``sd_det``, ``sd_est``, ``sd_mf``, ``sd_trk``, ``sd_tune``, ``sd_btp`` and ``sd_chan``, and each was split into stages in the RTL.
