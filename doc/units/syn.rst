@@ -543,8 +543,8 @@ The layout of ``sd_fe`` (previous revision, whose ``sd_fe`` RTL this revision do
 This revision's runs shared the machine with synthesis and simulation jobs (load average 15 to 35 on 8 cores), which stretched every step.
 
 * ``sd_map`` (before the header FIFO became a module) passed clock tree synthesis with 5,159 hold buffers and a setup slack of 3.50 ns, and global routing after 3 hours.
-  It was still in detailed routing after 4 hours when these notes were written.
-* ``sd_regs`` with the registered APB request passed clock tree synthesis with 4,861 hold buffers and a setup slack of 4.25 ns, and was in detailed routing after 2.5 hours.
+  It was stopped in detailed routing after 4 h 10 min, with 14,616 violations left after the router's first optimization pass.
+* ``sd_regs`` with the registered APB request passed clock tree synthesis with 4,861 hold buffers and a setup slack of 4.25 ns, and was stopped in detailed routing after 2 h 40 min, with 35,452 violations early in the first optimization pass.
   The request stage took the APB ports off the register bank, but the hold buffers stayed: every input of a unit feeds flops, and each such path needs about a nanosecond of delay against the 0.5 ns minimum input delay and the propagated clock, so ``sd_map`` needs as many from its lane inputs.
 * ``sd_tune`` (72,562 cells) and ``sd_dma`` (74,408 cells), whole, finished placement, clock tree synthesis (setup slack 2.04 ns and 0.03 ns, hold met) and global routing in about 2 hours each, and were stopped at the start of detailed routing to free the machine.
   The 0.03 ns of ``sd_dma`` is a path from its ``i_llr_ring`` input, which the SDC times with the full 3.906 ns input delay.
