@@ -56,6 +56,9 @@ module tb;
   longint reset_at;
   bit vertex_ties;  // detection metrics moved onto a rounding tie of the vertex divider
   bit late_edge;  // 32-symbol UW at A = 16 on the late edge of its window
+  bit short_uw;  // 32-symbol UWs only
+  real freq_min;  // smallest frequency offset magnitude, cycles per symbol
+  real esn0_max;  // Es/N0 drawn per burst from esn0_db to esn0_max
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -125,6 +128,11 @@ module tb;
       b.aperture = 16;
       offset = 16;
       b.tau = uniform_in(-0.4, 0.4);
+    end else if (short_uw) begin
+      b.uw_index = 3 * int'($urandom % 3);
+      b.aperture = $urandom % 17;
+      offset = int'($urandom % (2 * b.aperture + 1)) - b.aperture;
+      b.tau = uniform_in(-0.4, 0.4);
     end else begin
       b.uw_index = $urandom % UW_ENTRIES;
       b.aperture = $urandom % 17;
@@ -136,11 +144,16 @@ module tb;
     nominal = u0_min + b.aperture;
     b.u0 = nominal + offset;
     b.open_sym = nominal - int'(FILL_SYMBOLS) - b.aperture;
-    b.freq = uniform_in(-0.01, 0.01);
+    if (freq_min > 0.0) begin
+      b.freq = uniform_in(freq_min, 0.01);
+      if ($urandom & 1) b.freq = -b.freq;
+    end else begin
+      b.freq = uniform_in(-0.01, 0.01);
+    end
     b.phase = uniform();
     b.amp = uniform_in(1500.0, 6000.0);
-    b.esn0_db = esn0_db;
-    b.n0 = b.amp * b.amp / $pow(10.0, esn0_db / 10.0);
+    b.esn0_db = esn0_max > esn0_db ? uniform_in(esn0_db, esn0_max) : esn0_db;
+    b.n0 = b.amp * b.amp / $pow(10.0, b.esn0_db / 10.0);
     b.rolloff = cars[c].alpha > 0.3 ? ROLLOFF_35 : (cars[c].alpha > 0.22 ? ROLLOFF_25 : ROLLOFF_20);
     b.alpha = cars[c].alpha;
     b.llr6 = $urandom & 1;
@@ -452,6 +465,63 @@ module tb;
     end
   endfunction
 
+  // Es/N0 of the ideal data-aided estimator on the UW, interpolated by the
+  // readout's cubic at the given timing and derotated with the true frequency and phase
+  function automatic real reference_snr(burst_c b, real tau);
+    real sr, si, pz, zr, zi, rot, cr, ci, mu, coherent;
+    carrier_c car;
+    car = cars[b.carrier];
+    sr = 0;
+    si = 0;
+    pz = 0;
+    for (int k = 0; k < b.uw_len; k++) begin
+      int m;
+      m = b.u0 + k;
+      if (tau < 0) begin
+        mu = 1.0 + 2.0 * tau;
+        zr = cubic(car.on_re[m-1], car.mid_re[m-1], car.on_re[m], car.mid_re[m], mu);
+        zi = cubic(car.on_im[m-1], car.mid_im[m-1], car.on_im[m], car.mid_im[m], mu);
+      end else begin
+        mu = 2.0 * tau;
+        zr = cubic(car.mid_re[m-1], car.on_re[m], car.mid_re[m], car.on_re[m+1], mu);
+        zi = cubic(car.mid_im[m-1], car.on_im[m], car.mid_im[m], car.on_im[m+1], mu);
+      end
+      pz += zr * zr + zi * zi;
+      rot = -2.0 * PI * (b.freq * k + b.phase);
+      // z conj(u) exp(-j rot)
+      cr  = zr * b.re[k] + zi * b.im[k];
+      ci  = zi * b.re[k] - zr * b.im[k];
+      sr += cr * $cos(rot) - ci * $sin(rot);
+      si += cr * $sin(rot) + ci * $cos(rot);
+    end
+    // the UW points have abs(u)^2 = 2
+    coherent = (sr * sr + si * si) / (2.0 * b.uw_len);
+    return 10.0 * $log10(coherent / b.uw_len / ((pz - coherent) / (b.uw_len - 1)));
+  endfunction
+
+  // Es/N0 against the specification's floor and the reference estimate
+  int high_snr_checked;
+  real high_snr_excess;  // sum of reported less reference, dB
+  real high_snr_lowest;
+  function automatic void check_high_snr(burst_c b);
+    real reported, reference, floor;
+    reported = real'(hdr.snr_db) / 256.0;
+    reference = reference_snr(b, b.tau);
+    floor = 25.0 - (1.5 + 5.0 * 4.343 / $sqrt(real'(b.uw_len)));
+    if (high_snr_checked == 0 || reported < high_snr_lowest) high_snr_lowest = reported;
+    high_snr_checked++;
+    high_snr_excess += reported - reference;
+    $display("HIGH_SNR carrier %0d ticket %0d sent %.2f reference %.2f reported %.2f (at the estimated timing %.2f) frequency %.5f timing %.4f/%.4f",
+             b.carrier, b.seq, b.esn0_db, reference, reported,
+             reference_snr(b, real'(hdr.timing) / 32768.0), b.freq, real'(hdr.timing) / 32768.0, b.tau);
+    if (reported - reference > 3.0 || reported - reference < -3.0)
+      fail($sformatf("carrier %0d ticket %0d Es/N0 %.2f dB, reference estimate %.2f dB", b.carrier,
+                     b.seq, reported, reference));
+    if (b.esn0_db > 25.0 && reported < floor)
+      fail($sformatf("carrier %0d ticket %0d Es/N0 %.2f dB, sent %.2f dB, floor %.2f dB", b.carrier,
+                     b.seq, reported, b.esn0_db, floor));
+  endfunction
+
   function automatic void check_header(burst_c b);
     real value, metric_truth, llr_truth, llr_value, snr, n, var_omega, var_center;
     int start_expected;
@@ -490,41 +560,10 @@ module tb;
         (var_center + (n + 1.0) * (n + 1.0) / 4.0 * var_omega) / (4.0 * PI * PI));
     st_amp.add_theory(real'(hdr.amplitude) / b.amp - 1.0, var_center);
     st_snr.add_theory(real'(hdr.snr_db) / 256.0 - b.esn0_db, ideal_rms(b.uw_len, 1'b0) ** 2);
-    if (trace) begin
-      // reference: UW interpolated at the true timing, derotated with the true frequency
-      real sr, si, pz, zr, zi, rot, cr, ci, tau_h, mu;
-      carrier_c car;
-      car = cars[b.carrier];
-      sr = 0;
-      si = 0;
-      pz = 0;
-      tau_h = b.tau;
-      for (int k = 0; k < b.uw_len; k++) begin
-        int m;
-        m = b.u0 + k;
-        if (tau_h < 0) begin
-          mu = 1.0 + 2.0 * tau_h;
-          zr = cubic(car.on_re[m-1], car.mid_re[m-1], car.on_re[m], car.mid_re[m], mu);
-          zi = cubic(car.on_im[m-1], car.mid_im[m-1], car.on_im[m], car.mid_im[m], mu);
-        end else begin
-          mu = 2.0 * tau_h;
-          zr = cubic(car.mid_re[m-1], car.on_re[m], car.mid_re[m], car.on_re[m+1], mu);
-          zi = cubic(car.mid_im[m-1], car.on_im[m], car.mid_im[m], car.on_im[m+1], mu);
-        end
-        pz += zr * zr + zi * zi;
-        rot = -2.0 * PI * (b.freq * k + b.phase);
-        // z conj(u) exp(-j rot)
-        cr  = zr * b.re[k] + zi * b.im[k];
-        ci  = zi * b.re[k] - zr * b.im[k];
-        sr += cr * $cos(rot) - ci * $sin(rot);
-        si += cr * $sin(rot) + ci * $cos(rot);
-      end
-      $display(
-          "TRACE ref amp %.0f rms %.0f snr %.2f", $sqrt(sr * sr + si * si) / (b.uw_len * $sqrt(2.0)
-          ), $sqrt(pz / b.uw_len), 10.0 * $log10
-          ((sr * sr + si * si) / (2.0 * b.uw_len * b.uw_len) / (pz / b.uw_len - (sr * sr + si * si) / (2.0 * b.uw_len * b.uw_len))
-              ));
-    end
+    if (test_name == "high_snr") check_high_snr(b);
+    if (trace)
+      $display("TRACE ref snr %.2f at the estimated timing %.2f", reference_snr(b, b.tau),
+               reference_snr(b, real'(hdr.timing) / 32768.0));
     if (trace)
       $display(
           "TRACE @%0d hdr c=%0d ticket=%0d L=%0d tau %.3f/%.3f f %.5f/%.5f ph %.4f/%.4f amp %0d/%.0f snr %.2f/%.2f llr %0d*2^-%0d/%.5f",
@@ -835,6 +874,9 @@ module tb;
     uw_late_burst = -1;
     vertex_ties = 1'b0;
     late_edge = 1'b0;
+    short_uw = 1'b0;
+    freq_min = 0.0;
+    esn0_max = 0.0;
     watchdog_cycles = 3_000_000;
     reset_at = -1;
     for (int c = 0; c < LANE; c++) begin
@@ -916,6 +958,18 @@ module tb;
         bursts_per_carrier = 8;
         for (int c = 0; c < LANE; c++) late_symbols[c] = 40 + 30 * c;
         esn0_db = 20.0;
+      end
+      // one carrier at high Es/N0 with offsets near 1% of the symbol rate
+      "high_snr": begin
+        carriers_used = 1;
+        short_uw = 1'b1;
+        freq_min = 0.009;
+        esn0_db = 25.0;
+        esn0_max = 28.0;
+        bursts_per_carrier = 64;
+        payload_min = 32;
+        payload_max = 64;
+        guard_min = 8;
       end
       "reset": begin
         bursts_per_carrier = 6;
@@ -1066,6 +1120,14 @@ module tb;
         if (dropped_at_first == 0 || dropped_in_payload == 0)
           fail("expected both a lost UW and a payload overrun");
         foreach (plan[1][k]) if (plan[1][k].dropped) fail("carrier 1 dropped");
+      end
+      "high_snr": begin
+        real bias;
+        bias = high_snr_excess / real'(high_snr_checked > 0 ? high_snr_checked : 1);
+        $display("HIGH_SNR %0d bursts, reported less reference %.2f dB on average, lowest reported %.2f dB",
+                 high_snr_checked, bias, high_snr_lowest);
+        if (high_snr_checked != planned_bursts) fail("not every burst gave a checked header");
+        if (bias > 0.5 || bias < -0.5) fail("Es/N0 biased against the reference estimate");
       end
       "opening": begin
         $display("OPENING detections sent after a later opening of their carrier: %0d",
