@@ -67,8 +67,10 @@ CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab 
 ## Release status
 
 This revision is not release 1.0.
-Every feature of the requirements is built and reached from the ports, except that no top-level test makes a timing correction arrive late or overflows the sample ring of sd_est (the unit tests do both).
-Only sd_fe has been laid out, the whole chip has not been synthesized and timed in one run, and sd_det and sd_est do not yet meet 64 MHz before buffering.
+Every feature of the requirements is built and reached from the ports, and every target of the results table is met.
+Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
+The layout is not complete: only sd_fe has finished `make pnr`, and five units have not been laid out.
+The top-level test on netlists has run with three units from their netlists, not the whole chip.
 The known issues below list everything that is open.
 
 ## Measured results
@@ -77,15 +79,18 @@ Figures from `make test` on this revision (fixed seeds), except where another ma
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
-| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 3.2 Msym/s | theory at 6.5 dB, 1.40e-3 | 9.77e-4 | top_ber |
-| the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.93e-4 (122,880 bits) | top_ber_d2 |
-| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.09e-3 (81,920 bits) | top_ber_d4 |
-| QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 8.19e-4, no slip in 10 bursts | top_gardner_level |
+| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 3.2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.02e-3 | top_ber |
+| the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.36e-4 (122,880 bits) | top_ber_d2 |
+| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | @@BERD4@@ | top_ber_d4 |
+| QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 7.56e-4, no slip in 10 bursts | top_gardner_level |
+| the same on four more seeds at the model's timing gains 4 and 13 | 1.40e-3, no slip | 9.55e-4 to 1.09e-3, no slip | top_loop_gardner_N |
 | bursts detected at Es/N0 2 dB, 64-symbol UW, 3.2 and 1.6 Msym/s | at least 99% | 100% (1,584 of 1,584) | top_detect |
 | false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,070 | top_detect |
-| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079 | top_detect_d4 |
-| residual phase error through sd_trk, QPSK at Es/N0 10 dB, carrier loop gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.97 | top_trk_phase |
-| the same with the testbench's default gains 2^-4 and 2^-9 | reported | 3.27 | top_trk_phase +car_kp=4 +car_ki=9 |
+| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | @@DETD4@@ | top_detect_d4 |
+| bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
+| residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.65 to 2.97 | top_loop_trk_N |
+| the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
+| the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 | top_loop_trk_N +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12 |
 | UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.37 degrees RMS | top_phase |
 | per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges | at most 35% | 26.2% | top_power |
 | the same with 64-symbol bursts only | reported | 42.0% | top_power |
@@ -95,37 +100,43 @@ Figures from `make test` on this revision (fixed seeds), except where another ma
 | matched filter and Farrow SQNR | at least 60 dB | 75.2 dB worst roll-off | mf_resp_r20/25/35 |
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 99.3 clocks | est_catchup |
-| tracker loop latency | at most 14 clocks | 12 clocks | trk_latency |
-| RTL line and branch coverage over every test | at least 90% | 99.2% lines (4,332 of 4,365), 98.5% branches (5,340 of 5,419) | make coverage |
+| tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
+| RTL line and branch coverage over every test | at least 90% | @@COV@@ | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
-| mutants (30 rows, M31 to M34 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M16) | make mutants |
+| setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.646 ns worst unit (sd_det), 2.373 ns whole design | make synth |
+| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | @@MUT@@ | make mutants |
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
-That every ticket carries the bank decided for its superframe is proved on the whole sd_btp in both modes without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
+That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
 Mutants M22 and M23 are proved equivalent by `make formal-equiv-M22` and `make formal-equiv-M23`.
 The record sequencing protocol passes its two Murphi models (`make model`).
 
-Synthesis figures per unit, before and after this revision's area work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells went from 3.69 to 2.77 million cells and from 46.1 to 37.0 mm2 (`syn/synth_unit.sh` per unit, the step of `make synth` that synthesizes one unit).
+Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.80 million cells and 37.2 mm2 with 61 SRAM macros (4.8 mm2), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`).
 
 ## Known issues
 
 Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it.
 
-- top_late_corr: no top-level test makes a timing correction arrive after its payload has ended, so the discarded correction and the readout that interpolates a whole payload are tested only in their units (mf_late_corr, est_discard). With every carrier at 3.2 or 2.5 Msym/s, aligned UWs and 32-symbol payloads, the estimator (99 clocks per detection) still delivers every correction in time, and CNT_LATE_CORR read 0 in every top-level test.
-- top_opening: 5 of 892 bursts sent at Es/N0 25 to 28 dB with frequency offsets near 1% of the symbol rate and a 32-symbol UW report Es/N0 18.5 to 19.5 dB, below the estimate's tolerance. Their start offsets and LLRs are right. The SNR estimator's noise term is not found free of the frequency offset at this SNR; the cause is open.
-- No top-level test overflows the sample ring of sd_est. Within the specification's limits no valid plan can overrun it (the readout takes a carrier's symbols at least once per 14 clocks, against at most one arriving per 20), so the overflow status is tested only by est_overflow.
+- top_opening and est_high_snr: 5 of 892 bursts sent at Es/N0 25 to 28 dB with frequency offsets near 1% of the symbol rate and a 32-symbol UW report Es/N0 18.5 to 19.5 dB, below the estimate's tolerance, and est_high_snr reproduces it in the unit (1.07 dB below the ideal estimator on average). Their start offsets and LLRs are right. The cause is the timing estimate's error (0.019 symbols RMS at this offset and UW length, against 0.010 near zero offset), whose ISI the noise term counts as noise. Fitting the residual along the slope of the UW interpolator removes it (estimate within -0.5 to +1.5 dB of the ideal estimator) but makes sd_est 432,196 cells instead of 266,390, so this revision does not carry it.
+- top_seam_8psk: at the model's carrier loop gains (2^-5 and 2^-10) one bit of carrier 4's second burst is wrong. The seam symbol after a negative timing step leaves sd_est 18 degrees off its instant's phase (the seam rule below), on the 8PSK decision boundary, and the tracker does not pull it back. The test passed at the earlier gains 2^-4 and 2^-9, which miss the phase target.
+- gate_top: the top-level test on netlists (`make gate-top`) has run with sd_fe, sd_regs and sd_map from their netlists (pass, 36 minutes to build). With all eleven units it has not run to completion on this machine.
+- The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
-- The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget (21.0 degrees in top_trk_phase, 10.2 in trk_phase_track). It is loop noise, not a slip, and the RMS figure meets its target.
-- top_trk_phase meets 3 degrees RMS with the carrier loop gains 2^-5 and 2^-11 (2.97); with the testbench's default gains 2^-4 and 2^-9 it reads 3.27. The margin at the chosen gains is small and was measured on one seed.
+- The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 14.0 to 18.1 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.3% and 4.5% of symbols lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
+- The phase target is met with a small margin: 2.65 to 2.97 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
-- Timing is not closed. Before buffering, sd_det fails by 18.16 ns from its decision-stage channel register (fanout 1,009) and sd_est by 5.01 ns at 53 endpoints where a multiplexer indexed by rot_count_r feeds a multiply (`syn/synth_unit.sh`). Buffered timing was run on sd_fe, sd_map and sd_regs only. The whole chip has not been synthesized and timed in one run: a single flow run was stopped after 2 h 15 min before ABC, and the unit-by-unit `make synth` that joins the netlists did not complete on this machine.
-- One layout has finished (`make pnr`). sd_fe routes every net with no router DRC violation and no negative setup or hold slack at the slow and fast corners (setup 5.953 ns and 10.192 ns, hold 0.556 ns and 0.037 ns, 11,568 cells at 47.9% utilization). sd_regs needed 5,259 hold buffers (28,058 cells from 16,126) against the 0.5 ns minimum input delay and was stopped in global routing, and sd_map was stopped in clock tree synthesis. The eight larger units are not laid out, and reduced sizes would need RTL changes in sd_chan and sd_tune.
-- Gate level: the unit netlists of sd_fe, sd_map and sd_regs leave reset from X with every control output known in Icarus (`make gate`). The whole chip needs about 35 GB in Icarus and does not fit this machine, and the top-level test on netlists has not run to completion.
-- The ticket-bank proof of the plan switch (`make formal-btp`) is unbounded but covers two enabled carriers with at most two entries per superframe at a bank lead of 64 clocks, and assumes the time base below 2^47 clocks. Past 2^48 clocks (about 51 days at 64 MHz) the time base wraps, and the due test and slot checks of sd_btp compare instants without regard to the wrap.
-- sd_det scales its 9-bit word from the noise after each cold opening, so bursts above about 32 dB Es/N0 clip, and a signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
-- sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. By the unit's loop model the model's default timing gains (6 and 12) give a poorly damped loop and 4 and 13 are better; this was not measured.
-- After a negative timing step the readout takes the mid sample before the seam when it lies within half an sd_mf input sample of the corrected instant, and the seam item otherwise, so the seam symbol can be up to half an input sample (0.125 symbol at four samples per symbol) off its instant. top_seam_8psk (8PSK at 20 dB) passes with this rule.
+- Hold is met only after layout repair. Every unit input that feeds a flop needs about a nanosecond of delay against the SDC's 0.5 ns minimum input delay and the propagated clock, which cost sd_regs 4,861 and sd_map 5,159 hold buffers at clock tree synthesis (doc/units/syn.rst).
+- Layout (`make pnr`): sd_fe is laid out with every check met. sd_map and sd_regs passed clock tree synthesis and global routing and were stopped in detailed routing with router violations left (14,616 and 35,452). sd_tune and sd_dma, whole, passed global routing and were stopped before detailed routing. sd_mf at two channels per lane is still 244,190 cells, and sd_chan, sd_det, sd_est, sd_trk and sd_btp have not been laid out (doc/units/syn.rst).
+- Gate level: every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`), on netlists from before this revision's last RTL changes (doc/units/syn.rst gives them).
+- `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound.
+- sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
+- sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
+- After a negative timing step the readout takes the mid sample before the seam when it lies within half an sd_mf input sample of the corrected instant, and the seam item otherwise, so the seam symbol can be up to half an input sample (0.125 symbol at four samples per symbol) off its instant (top_seam_8psk above).
+- sd_est_post holds about 20 multipliers that are each used once per detection. Sharing them would fit in the budget of 160 clocks per detection (99.3 used) and is not built.
 - sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
-- The specification does not give the widths of SF_LEN and SF_DELAY, whether the alignment bits of REC_BASE and LLR_BASE are kept, whether byte strobes apply to write-only, read-to-clear and W1C registers, whether a strobe is taken while RUN is clear in external mode, or when STATUS.BANK shows a switch requested while RUN is clear. top_apb and top_ext_strobe avoid these cases.
+- Mutant M35 (a seam valid flag of sd_est set at reset) survives and is waived as a test gap, not an equivalence (dv/mutants_waived.list).
+- The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. No top-level test measures the rates of the 32- and 48-symbol UWs.
+- The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
+- `make model` gives each Murphi model 300 s, which seq_pipe exceeds on a loaded machine (980 s when run alone, no error in 720,384 states).
 - Verilator 5.052 at -O2 was seen to mis-evaluate signed multiplies that write a wider result. The RTL sign-extends multiplier operands by hand.
