@@ -75,18 +75,18 @@ The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from `make test` on this revision (fixed seeds), except where another make target is named. Each line names the test that printed it.
+Figures from the tests' own logs on this revision (fixed seeds), most of them from the `make coverage` run of every test; top_detect_d4 and the rows of the 32- and 48-symbol UW come from their own runs, and other make targets are named. Each line names the test that printed it.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
 | uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 3.2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.02e-3 | top_ber |
 | the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.36e-4 (122,880 bits) | top_ber_d2 |
-| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | @@BERD4@@ | top_ber_d4 |
+| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits) | top_ber_d4 |
 | QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 7.56e-4, no slip in 10 bursts | top_gardner_level |
 | the same on four more seeds at the model's timing gains 4 and 13 | 1.40e-3, no slip | 9.55e-4 to 1.09e-3, no slip | top_loop_gardner_N |
 | bursts detected at Es/N0 2 dB, 64-symbol UW, 3.2 and 1.6 Msym/s | at least 99% | 100% (1,584 of 1,584) | top_detect |
 | false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,070 | top_detect |
-| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | @@DETD4@@ | top_detect_d4 |
+| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079 | top_detect_d4 |
 | bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
 | residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.65 to 2.97 | top_loop_trk_N |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
@@ -101,15 +101,15 @@ Figures from `make test` on this revision (fixed seeds), except where another ma
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 99.3 clocks | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
-| RTL line and branch coverage over every test | at least 90% | @@COV@@ | make coverage |
+| RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,424 of 4,463), 98.6% branches (5,449 of 5,525) | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.646 ns worst unit (sd_det), 2.373 ns whole design | make synth |
-| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | @@MUT@@ | make mutants |
+| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M35) | make mutants |
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
 That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
 Mutants M22 and M23 are proved equivalent by `make formal-equiv-M22` and `make formal-equiv-M23`.
-The record sequencing protocol passes its two Murphi models (`make model`).
+The record sequencing protocol passes its two Murphi models (`make model`), although seq_pipe needs longer than the script's 300 s on a loaded machine (known issues).
 
 Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.80 million cells and 37.2 mm2 with 61 SRAM macros (4.8 mm2), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`).
 
