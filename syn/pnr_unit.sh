@@ -6,11 +6,14 @@ out=$(realpath -m "$2/$name")
 root=$(cd "$(dirname "$0")/.." && pwd)
 shift 2
 
-# A run named <unit>_lc2 lays the unit out with 2 channels per lane.
-case $name in
-  *_lc2) top=${name%_lc2} flow_args=(SD_NICK=$name "SD_DEFINES=-D SD_LANE_CHANNELS=2") ;;
-  *) top=$name flow_args=() ;;
-esac
+# A reduced run takes its top and defines from syn/reduced.txt.
+reduced=$(awk -v run="$name" '$1 == run { $1 = ""; print }' "$root/syn/reduced.txt")
+if [ -n "$reduced" ]; then
+  read -r top defines <<<"$reduced"
+  flow_args=(SD_NICK=$name "SD_DEFINES=$defines")
+else
+  top=$name flow_args=()
+fi
 
 mkdir -p "$out/orfs"
 start=$(date +%s)

@@ -18,6 +18,13 @@ case $name in
   *) flow_args=(SD_TOP=$name) top=$name ;;
 esac
 
+# A reduced run takes its top and defines from syn/reduced.txt.
+reduced=$(awk -v run="$name" '$1 == run { $1 = ""; print }' "$root/syn/reduced.txt")
+if [ -n "$reduced" ]; then
+  read -r top defines <<<"$reduced"
+  flow_args=(SD_TOP=$top SD_NICK=$name "SD_DEFINES=$defines")
+fi
+
 mkdir -p "$out/orfs"
 start=$(date +%s)
 TMPDIR=/tmp make -C "$out/orfs" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
