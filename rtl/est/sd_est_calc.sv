@@ -321,10 +321,12 @@ module sd_est_calc
 
   logic uw_z_valid;
   cplx_t uw_z;
+  cplx_t uw_slope;
   logic [5:0] uw_z_k;
 
-  sd_est_interp #(
-      .TAG_W(6)
+  sd_est_cubic #(
+      .TAG_W(6),
+      .SLOPE(1'b1)
   ) u_uw_interp (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -335,6 +337,7 @@ module sd_est_calc
       .i_tag   (uw_in_k),
       .o_valid (uw_z_valid),
       .o_y     (uw_z),
+      .o_slope (uw_slope),
       .o_tag   (uw_z_k)
   );
 
@@ -354,6 +357,24 @@ module sd_est_calc
   acc_t [SUBS-1:0] mom_im_r;
   logic [POW_W-1:0] pow_r;
   logic [1:0] uw_point;
+
+  // Slope of the UW samples, for the timing term of the noise estimate
+  acc_t e_re_r;
+  acc_t e_im_r;
+  logic signed [31:0] zs_re_r;
+  logic signed [31:0] zs_im_r;
+  logic [31:0] ss_re_r;
+  logic [31:0] ss_im_r;
+  logic signed [32:0] zs_sum_r;
+  logic [32:0] ss_sum_r;
+  acc_t [SUBS-1:0] slope_re_r;  // sums of slope conj(u) over 8 symbols
+  acc_t [SUBS-1:0] slope_im_r;
+  acc_t weighted_e_re_r;
+  acc_t weighted_e_im_r;
+  acc_t [SUBS-1:0] slope_mom_re_r;  // sums of (2 (k mod 8) - 7) slope conj(u)
+  acc_t [SUBS-1:0] slope_mom_im_r;
+  logic signed [POW_W:0] zs_r;  // sum of Re(z conj(slope))
+  logic [POW_W-1:0] ss_r;  // sum of abs(slope)^2
 
   assign uw_point = i_uw_table[a_uw_r].symbols[2*uw_z_k+:2];
 
@@ -380,6 +401,31 @@ module sd_est_calc
       sq_im_r <= 32'(uw_z.im * uw_z.im);
       acc_k_r[0] <= uw_z_k;
     end
+    if (uw_z_valid) begin
+      acc_t sr, si;
+      sr = ACC_W'(uw_slope.re);
+      si = ACC_W'(uw_slope.im);
+      e_re_r  <= (uw_point[0] ? -sr : sr) + (uw_point[1] ? -si : si);
+      e_im_r  <= (uw_point[0] ? -si : si) - (uw_point[1] ? -sr : sr);
+      zs_re_r <= 32'(uw_z.re * uw_slope.re);
+      zs_im_r <= 32'(uw_z.im * uw_slope.im);
+      ss_re_r <= 32'(uw_slope.re * uw_slope.re);
+      ss_im_r <= 32'(uw_slope.im * uw_slope.im);
+    end
+    if (acc_valid_r[0]) begin
+      slope_re_r[acc_k_r[0][5:3]] <= slope_re_r[acc_k_r[0][5:3]] + e_re_r;
+      slope_im_r[acc_k_r[0][5:3]] <= slope_im_r[acc_k_r[0][5:3]] + e_im_r;
+      weighted_e_re_r <= ACC_W'(signed'({1'b0, acc_k_r[0][2:0], 1'b0}) - 5'sd7) * e_re_r;
+      weighted_e_im_r <= ACC_W'(signed'({1'b0, acc_k_r[0][2:0], 1'b0}) - 5'sd7) * e_im_r;
+      zs_sum_r <= 33'(zs_re_r) + 33'(zs_im_r);
+      ss_sum_r <= 33'(ss_re_r) + 33'(ss_im_r);
+    end
+    if (acc_valid_r[1]) begin
+      zs_r <= zs_r + (POW_W + 1)'(zs_sum_r);
+      ss_r <= ss_r + POW_W'(ss_sum_r);
+      slope_mom_re_r[acc_k_r[1][5:3]] <= slope_mom_re_r[acc_k_r[1][5:3]] + weighted_e_re_r;
+      slope_mom_im_r[acc_k_r[1][5:3]] <= slope_mom_im_r[acc_k_r[1][5:3]] + weighted_e_im_r;
+    end
     if (acc_valid_r[0]) begin
       seg_re_r[acc_k_r[0][5:3]] <= seg_re_r[acc_k_r[0][5:3]] + d_re_r;
       seg_im_r[acc_k_r[0][5:3]] <= seg_im_r[acc_k_r[0][5:3]] + d_im_r;
@@ -404,8 +450,14 @@ module sd_est_calc
         seg_im_r[j] <= '0;
         mom_re_r[j] <= '0;
         mom_im_r[j] <= '0;
+        slope_re_r[j] <= '0;
+        slope_im_r[j] <= '0;
+        slope_mom_re_r[j] <= '0;
+        slope_mom_im_r[j] <= '0;
       end
       pow_r <= '0;
+      zs_r  <= '0;
+      ss_r  <= '0;
     end
   end
 
@@ -430,6 +482,12 @@ module sd_est_calc
       .i_mom_re      (mom_re_r),
       .i_mom_im      (mom_im_r),
       .i_pow         (pow_r),
+      .i_slope_re    (slope_re_r),
+      .i_slope_im    (slope_im_r),
+      .i_slope_mom_re(slope_mom_re_r),
+      .i_slope_mom_im(slope_mom_im_r),
+      .i_zs          (zs_r),
+      .i_ss          (ss_r),
       .i_tau         (a_tau_r),
       .i_start_offset(a_start_off_r),
       .i_u0          (a_u0_r),
@@ -495,7 +553,9 @@ module sd_est_calc
   a_sums_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ar_valid_r && !p_start |=> ar_valid_r && !a_busy_r && $stable(seg_re_r) && $stable(seg_im_r)
-      && $stable(mom_re_r) && $stable(mom_im_r) && $stable(pow_r) && $stable(a_hist_r))
+      && $stable(mom_re_r) && $stable(mom_im_r) && $stable(pow_r) && $stable(a_hist_r)
+      && $stable(slope_re_r) && $stable(slope_im_r) && $stable(slope_mom_re_r)
+      && $stable(slope_mom_im_r) && $stable(zs_r) && $stable(ss_r))
   else $error("UW sums changed before post-processing took them");
 
   a_grant_only_on_request :

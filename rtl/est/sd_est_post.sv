@@ -16,6 +16,12 @@ module sd_est_post
     input  acc_t        [ EST_SUBS-1:0] i_mom_re,
     input  acc_t        [ EST_SUBS-1:0] i_mom_im,
     input  logic        [    POW_W-1:0] i_pow,
+    input  acc_t        [ EST_SUBS-1:0] i_slope_re,
+    input  acc_t        [ EST_SUBS-1:0] i_slope_im,
+    input  acc_t        [ EST_SUBS-1:0] i_slope_mom_re,
+    input  acc_t        [ EST_SUBS-1:0] i_slope_mom_im,
+    input  logic signed [      POW_W:0] i_zs,
+    input  logic        [    POW_W-1:0] i_ss,
     input  logic signed [         15:0] i_tau,
     input  logic signed [         15:0] i_start_offset,
     input  sym_num_t                    i_u0,
@@ -38,7 +44,8 @@ module sd_est_post
   localparam int unsigned BLOCK_SQ_W = 44;
   localparam int unsigned ENERGY_W = 44;
   localparam int unsigned GAIN_SQ_W = 18;
-  localparam int unsigned LOG_DOF = 49;  // log2(8/7), 6.8
+  localparam int unsigned PAIR_W = ENERGY_W + 2;  // sum of abs(D'_j + E'_j)^2
+  localparam logic signed [LOG_W+2:0] CORR_SHIFT_MAX = (LOG_W + 3)'(WIDE_W - 18);
   localparam int unsigned OMEGA_PI_W = 22;
   localparam int unsigned CROSS_W = ACC_W + OMEGA_PI_W;
 
@@ -78,6 +85,12 @@ module sd_est_post
     P_NOISE,
     P_LOG,
     P_LWAIT,
+    P_CORR1,
+    P_CORR2,
+    P_CORR3,
+    P_CORR4,
+    P_NLOG,
+    P_NWAIT,
     P_SCALE,
     P_EXP,
     P_DONE
@@ -89,14 +102,19 @@ module sd_est_post
   logic [DET_PTR_W-1:0] p_slot_r;
   det_entry_t p_entry;
   logic [6:0] p_len_r;
-  localparam int unsigned BLOCK_ARRAYS = 4;  // segment and moment sums, re and im
+  localparam int unsigned BLOCK_ARRAYS = 4;  // block and moment sums, re and im
+  localparam int unsigned BLOCK_WORDS = 2 * SUBS;  // D_j and E_j interleaved
   acc_t [SUBS-1:0] p_seg_re_r;
   logic signed [ACC_W:0] seg16_re_r[MAX_SEGS + 1];
   logic signed [ACC_W:0] seg16_im_r[MAX_SEGS + 1];
   acc_t [SUBS-1:0] p_seg_im_r;
-  acc_t p_mom_re_r;  // moment of the front block
+  acc_t p_front_re_r;  // front word of the block arrays
+  acc_t p_front_im_r;
+  acc_t p_mom_re_r;
   acc_t p_mom_im_r;
   logic [POW_W-1:0] p_pow_r;
+  logic signed [POW_W:0] p_zs_r;
+  logic [POW_W-1:0] p_ss_r;
 
   logic signed [XPROD_W-1:0] xm_rr_r, xm_ii_r, xm_ir_r, xm_ri_r;
   logic signed [XPROD_W:0] xs_re_r, xs_im_r;
@@ -115,7 +133,9 @@ module sd_est_post
   angle_t cordic_out_angle;
 
   angle_t omega_r;  // phase advance over one segment
-  logic [3:0] rot_count_r;
+  logic [4:0] rot_count_r;  // block steps, three per block
+  logic [1:0] rot_phase_r;  // D_j, E_j, then their sum
+  logic [3:0] rot_out_r;  // rotated blocks back from the CORDIC
   logic signed [ANGLE_W+3:0] turns_r;  // rotation of the next block, 4 times its angle
   logic signed [T_W-1:0] t_re_r, t_im_r;
   angle_t center_r;
@@ -128,15 +148,23 @@ module sd_est_post
   logic [23:0] amp_c_r;  // 20.4
   logic [47:0] amp_sq_r;  // 40.8
   wide_t noise_r;  // (L - L/8) N0, 8 fraction bits
-  logic [4:0] blk_valid_r;
+  logic [1:0] blk_valid_r;
+  logic [1:0] blk_slope_r;  // the item is E_j
+  logic blk_pair_valid_r;
+  logic [2:0] blk_sq_valid_r;
+  logic [1:0] blk_kind_r[3];  // D_j, E_j or D_j + E_j
   logic signed [OMEGA_PI_W-1:0] omega_pi_r;  // pi omega, omega / 2 = omega_pi 2^-22 rad/symbol
   logic signed [CROSS_W-1:0] blk_cross_re_r, blk_cross_im_r;
   acc_t blk_sum_re_r, blk_sum_im_r;
   logic signed [ACC_W:0] blk_derot_re_r, blk_derot_im_r;
+  logic signed [ACC_W:0] blk_keep_re_r, blk_keep_im_r;  // D'_j until E'_j arrives
+  logic signed [ACC_W:0] blk_pair_re_r, blk_pair_im_r;  // D'_j + E'_j
   logic [ACC_W:0] blk_mag_re_r, blk_mag_im_r;
   logic [BLOCK_SQ_W-1:0] blk_sq_re_r, blk_sq_im_r;
   logic [ENERGY_W-1:0] blk_sq_r;
   logic [ENERGY_W-1:0] blk_energy_r;  // sum of abs(D'_j)^2
+  logic [ENERGY_W-1:0] slope_energy_r;  // sum of abs(E'_j)^2
+  logic [PAIR_W-1:0] pair_energy_r;  // sum of abs(D'_j + E'_j)^2
   logic [31:0] gain_dev_sq_r;
   logic [GAIN_SQ_W-1:0] gain_sq_r;  // 1.16
   logic [ENERGY_W+GAIN_SQ_W-1:0] coherent_r;  // energy over g^2, 16 fraction bits
@@ -153,6 +181,21 @@ module sd_est_post
   logic signed [15:0] back_round_r, ahead_round_r;
   logic signed [15:0] phase_r, phase_payload_r;
   logic [47:0] noise_in_r;  // noise as the logarithm reads it
+  logic [LOG_W-1:0] dof_log_r;  // log2(L / (L - L/8 - 1/2)), 6.8
+
+  // Slope fit of the noise
+  logic signed [PAIR_W:0] pair_less_r;  // abs(D' + E')^2 less abs(D')^2
+  logic signed [PAIR_W:0] dot_twice_r;  // 2 sum of Re(D'_j conj(E'_j))
+  logic signed [POW_W+1:0] fit_num_r;  // Re(z conj(s)) left after the blocks
+  logic signed [POW_W+1:0] fit_den_r;  // abs(s)^2 left after the blocks
+  logic [47:0] fit_num_mag_r;
+  logic [47:0] fit_den_pos_r;
+  logic fit_ok_r;
+  logic [LOG_W-1:0] log_num_r, log_den_r;
+  logic signed [LOG_W+2:0] corr_log_r;
+  logic corr_ok_r;
+  wide_t corr_r;  // num^2 / den, 8 fraction bits
+  wide_t noise_fit_r;
   logic [2:0] log_issue_r;
   logic [2:0] log_count_r;
   logic log_in_valid;
@@ -182,6 +225,14 @@ module sd_est_post
     endcase
   endfunction
 
+  function automatic logic [LOG_W-1:0] dof_log(input logic [6:0] length);
+    case (length)
+      7'd32:   return LOG_W'(56);
+      7'd48:   return LOG_W'(54);
+      default: return LOG_W'(53);
+    endcase
+  endfunction
+
   function automatic logic [LOG_W-1:0] log_length(input logic [6:0] length);
     case (length)
       7'd32:   return LOG_W'(1280);
@@ -201,9 +252,12 @@ module sd_est_post
       log_issue_r <= '0;
     end else begin
       xp_valid_r <= {xp_valid_r[0], p_state_r == P_XPROD && p_count_r < 3'd3};
-      blk_valid_r <= {blk_valid_r[3:0], p_state_r == P_ROT && rot_count_r < 4'd8};
+      blk_valid_r <= {blk_valid_r[0], p_state_r == P_ROT && rot_count_r < 5'd24 && rot_phase_r != 2'd2};
+      blk_slope_r <= {blk_slope_r[0], rot_phase_r == 2'd1};
+      blk_pair_valid_r <= blk_valid_r[1] && blk_slope_r[1];
+      blk_sq_valid_r <= {blk_sq_valid_r[1:0], blk_valid_r[1] || blk_pair_valid_r};
       cordic_valid_r <= p_state_r == P_XLOAD || p_state_r == P_TLOAD ||
-          (p_state_r == P_ROT && rot_count_r < 4'd8);
+          (p_state_r == P_ROT && rot_count_r < 5'd24 && rot_phase_r == 2'd0);
       log_issue_r <= p_state_r == P_LOG ? log_issue_r + 1'b1 : '0;
       case (p_state_r)
         P_IDLE:  if (p_start) p_state_r <= P_SUM16;
@@ -212,8 +266,8 @@ module sd_est_post
         P_XNORM: p_state_r <= P_XLOAD;
         P_XLOAD: p_state_r <= P_XWAIT;
         P_XWAIT: if (cordic_out_valid) p_state_r <= P_ROT;
-        P_ROT:   if (rot_count_r == 4'd8) p_state_r <= P_RWAIT;
-        P_RWAIT: if (cordic_out_valid && rot_count_r == 4'd7) p_state_r <= P_TNORM;
+        P_ROT:   if (rot_count_r == 5'd23) p_state_r <= P_RWAIT;
+        P_RWAIT: if (cordic_out_valid && rot_out_r == 4'd7) p_state_r <= P_TNORM;
         P_TNORM: p_state_r <= P_TLOAD;
         P_TLOAD: p_state_r <= P_TWAIT;
         P_TWAIT: if (cordic_out_valid) p_state_r <= P_AMP1;
@@ -222,8 +276,14 @@ module sd_est_post
         P_AMP3:  p_state_r <= P_AMP4;
         P_AMP4:  p_state_r <= P_NOISE;
         P_NOISE: p_state_r <= P_LOG;
-        P_LOG:   if (log_issue_r == 3'd3) p_state_r <= P_LWAIT;
-        P_LWAIT: if (log_out_valid && log_count_r == 3'd3) p_state_r <= P_SCALE;
+        P_LOG:   if (log_issue_r == 3'd4) p_state_r <= P_LWAIT;
+        P_LWAIT: if (log_out_valid && log_count_r == 3'd4) p_state_r <= P_CORR1;
+        P_CORR1: p_state_r <= P_CORR2;
+        P_CORR2: p_state_r <= P_CORR3;
+        P_CORR3: p_state_r <= P_CORR4;
+        P_CORR4: p_state_r <= P_NLOG;
+        P_NLOG:  p_state_r <= P_NWAIT;
+        P_NWAIT: if (log_out_valid) p_state_r <= P_SCALE;
         P_SCALE: p_state_r <= P_EXP;
         P_EXP:   p_state_r <= P_DONE;
         P_DONE: begin
@@ -239,27 +299,35 @@ module sd_est_post
   end
 
   // BLOCK ARRAYS
-  // The load and step enables of the block arrays reach 1,536 flops, so
+  // The load and step enables of the block arrays reach 3,072 flops, so
   // each word of each array has its own registered copy. busy copies
-  // p_state_r != P_IDLE, step copies a P_ROT step (rot_count_r below 8).
+  // p_state_r != P_IDLE, step copies a P_ROT step that takes a word.
   logic block_busy_d, block_step_d;
 
   assign block_busy_d = p_start || (p_state_r != P_IDLE && !(p_state_r == P_DONE && !pr_valid_r));
   assign block_step_d = (p_state_r == P_XWAIT && cordic_out_valid) ||
-      (p_state_r == P_ROT && rot_count_r < 4'd7);
+      (p_state_r == P_ROT && rot_count_r < 5'd22 && rot_phase_r != 2'd1);
 
-  acc_t [SUBS-1:0] block_in[BLOCK_ARRAYS];
-  acc_t [SUBS-1:0] block_r[BLOCK_ARRAYS];
-  logic [SUBS-1:0] block_busy_q[BLOCK_ARRAYS];
-  logic [SUBS-1:0] block_step_q[BLOCK_ARRAYS];
+  acc_t [BLOCK_WORDS-1:0] block_in[BLOCK_ARRAYS];
+  acc_t [BLOCK_WORDS-1:0] block_r[BLOCK_ARRAYS];
+  logic [BLOCK_WORDS-1:0] block_busy_q[BLOCK_ARRAYS];
+  logic [BLOCK_WORDS-1:0] block_step_q[BLOCK_ARRAYS];
 
-  assign block_in[0] = i_seg_re;
-  assign block_in[1] = i_seg_im;
-  assign block_in[2] = i_mom_re;
-  assign block_in[3] = i_mom_im;
+  for (genvar j = 0; j < SUBS; j++) begin : g_interleave
+    assign block_in[0][2*j] = i_seg_re[j];
+    assign block_in[1][2*j] = i_seg_im[j];
+    assign block_in[2][2*j] = i_mom_re[j];
+    assign block_in[3][2*j] = i_mom_im[j];
+    assign block_in[0][2*j+1] = i_slope_re[j];
+    assign block_in[1][2*j+1] = i_slope_im[j];
+    assign block_in[2][2*j+1] = i_slope_mom_re[j];
+    assign block_in[3][2*j+1] = i_slope_mom_im[j];
+    assign p_seg_re_r[j] = block_r[0][2*j];
+    assign p_seg_im_r[j] = block_r[1][2*j];
+  end
 
   for (genvar array = 0; array < BLOCK_ARRAYS; array++) begin : g_block_array
-    for (genvar word = 0; word < SUBS; word++) begin : g_word
+    for (genvar word = 0; word < BLOCK_WORDS; word++) begin : g_word
       sd_reg_copy #(
           .WIDTH(2)
       ) u_enable (
@@ -271,7 +339,7 @@ module sd_est_post
 
       acc_t next_word;
 
-      if (word < SUBS - 1) begin : g_shift
+      if (word < BLOCK_WORDS - 1) begin : g_shift
         assign next_word = block_r[array][word+1];
       end else begin : g_last
         assign next_word = '0;
@@ -287,8 +355,8 @@ module sd_est_post
     end
   end
 
-  assign p_seg_re_r = block_r[0];
-  assign p_seg_im_r = block_r[1];
+  assign p_front_re_r = block_r[0][0];
+  assign p_front_im_r = block_r[1][0];
   assign p_mom_re_r = block_r[2][0];
   assign p_mom_im_r = block_r[3][0];
 
@@ -301,7 +369,10 @@ module sd_est_post
           p_len_r <= i_len;
           amp_scale_r <= amp_scale(i_len);
           log_length_r <= log_length(i_len);
+          dof_log_r <= dof_log(i_len);
           p_pow_r <= i_pow;
+          p_zs_r <= i_zs;
+          p_ss_r <= i_ss;
           p_count_r <= '0;
           x_re_r <= '0;
           x_im_r <= '0;
@@ -328,6 +399,8 @@ module sd_est_post
         cordic_y_r <= CORDIC_W'(x_im_r >>> down);
         cordic_angle_r <= '0;
         rot_count_r <= '0;
+        rot_phase_r <= '0;
+        rot_out_r <= '0;
       end
       P_XWAIT: begin
         if (cordic_out_valid) begin
@@ -341,42 +414,38 @@ module sd_est_post
       end
       P_ROT: begin
         // Block j is centred 4 (nsub - 1 - 2j) symbols before the UW centre.
-        // The blocks shift down by one per step and the angle moves by
-        // -omega / 2, so no index mux sits before the CORDIC or a multiply.
-        if (rot_count_r < 4'd8) begin
-          cordic_vector_r <= 1'b0;
-          cordic_x_r <= CORDIC_W'(p_seg_re_r[0] >>> seg_shift_r);
-          cordic_y_r <= CORDIC_W'(p_seg_im_r[0] >>> seg_shift_r);
-          cordic_angle_r <= ANGLE_W'(turns_r >>> 2);
-          turns_r <= turns_r - ((ANGLE_W + 4)'(omega_r) <<< 1);
+        // The words shift down by one per step and the angle moves by
+        // -omega / 2 per block, so no index mux sits before the CORDIC or a
+        // multiply. Each block takes three steps (D_j, E_j, then a free
+        // slot in which the squarer takes D'_j + E'_j).
+        if (rot_count_r < 5'd24) begin
+          if (rot_phase_r == 2'd0) begin
+            cordic_vector_r <= 1'b0;
+            cordic_x_r <= CORDIC_W'(p_front_re_r >>> seg_shift_r);
+            cordic_y_r <= CORDIC_W'(p_front_im_r >>> seg_shift_r);
+            cordic_angle_r <= ANGLE_W'(turns_r >>> 2);
+            turns_r <= turns_r - ((ANGLE_W + 4)'(omega_r) <<< 1);
+          end
           rot_count_r <= rot_count_r + 1'b1;
-        end else begin
-          rot_count_r <= '0;
+          rot_phase_r <= rot_phase_r == 2'd2 ? 2'd0 : rot_phase_r + 1'b1;
         end
         // sinc loss of the segment sums
-        if (rot_count_r == 4'd0) begin
+        if (rot_count_r == 5'd0) begin
           logic signed [15:0] omega_q16;
           omega_q16 = 16'(omega_r >>> 2);
           omega_sq_r <= 32'(omega_q16 * omega_q16);
         end
         // 1 + (8 pi f)^2 (1 - 1/64) / 6 with f = omega / 2^20
-        if (rot_count_r == 4'd1) begin
+        if (rot_count_r == 5'd1) begin
           sinc_gain_r <= 17'(65536 + ((44'(omega_sq_r) * 44'd1658) >> 28));
         end
         // 1 / g^2 = 1 - 2x + 4.75 x^2 for the derotated blocks, x = sinc_gain - 1
-        if (rot_count_r == 4'd2) begin
+        if (rot_count_r == 5'd2) begin
           gain_dev_sq_r <= 32'(sinc_gain_r[15:0]) * 32'(sinc_gain_r[15:0]);
         end
-        if (rot_count_r == 4'd3) begin
+        if (rot_count_r == 5'd3) begin
           gain_sq_r <= GAIN_SQ_W'(18'(65536) - (18'(sinc_gain_r[15:0]) << 1) +
                                   18'((40'(gain_dev_sq_r) * 40'd152) >> 21));
-        end
-      end
-      P_RWAIT: begin
-        if (cordic_out_valid) begin
-          t_re_r <= t_re_r + T_W'(cordic_out_x);
-          t_im_r <= t_im_r + T_W'(cordic_out_y);
-          rot_count_r <= rot_count_r + 1'b1;
         end
       end
       P_TNORM: begin
@@ -397,10 +466,11 @@ module sd_est_post
         end
       end
       P_AMP1: begin
-        amp_prod_r   <= 40'(unsigned'(mag_r) * amp_scale_r);
-        omega_q16_r  <= 16'((omega_r + angle_t'(2)) >>> 2);
+        amp_prod_r <= 40'(unsigned'(mag_r) * amp_scale_r);
+        omega_q16_r <= 16'((omega_r + angle_t'(2)) >>> 2);
         center_q16_r <= 16'((center_r + angle_t'(2)) >>> 2);
-        coherent_r   <= (ENERGY_W + GAIN_SQ_W)'(blk_energy_r) * (ENERGY_W + GAIN_SQ_W)'(gain_sq_r);
+        coherent_r <= (ENERGY_W + GAIN_SQ_W)'(blk_energy_r) * (ENERGY_W + GAIN_SQ_W)'(gain_sq_r);
+        pair_less_r <= signed'((PAIR_W + 1)'(pair_energy_r)) - signed'((PAIR_W + 1)'(blk_energy_r));
       end
       P_AMP2: begin
         logic [5:0] total;
@@ -412,28 +482,57 @@ module sd_est_post
         // The noise is taken from the block energies rather than from L a^2,
         // because an amplitude error enters L a^2 multiplied by the SNR.
         noise_r <= (WIDE_W'(p_pow_r) << 8) - WIDE_W'(coherent_r >> 12);
+        dot_twice_r <= pair_less_r - signed'((PAIR_W + 1)'(slope_energy_r));
+        fit_den_r <= signed'((POW_W + 2)'(p_ss_r)) - signed'((POW_W + 2)'(slope_energy_r >> 4));
       end
       P_AMP3: begin
         amp_gain_r <= amp_r * sinc_gain_r;
         back_round_r <= 16'((back_r + 24'sd16) >>> 5);
         ahead_round_r <= 16'((ahead_r + 24'sd16) >>> 5);
-        noise_in_r <= noise_r <= 0 ? 48'd1 : 48'(noise_r);
+        fit_num_r <= (POW_W + 2)'(p_zs_r) - (POW_W + 2)'(dot_twice_r >>> 5);
       end
       P_AMP4: begin
         amp_c_r <= 24'(amp_gain_r >> 16);
         phase_r <= center_q16_r - back_round_r;
         phase_payload_r <= center_q16_r + ahead_round_r;
+        fit_num_mag_r <= 48'(unsigned'(fit_num_r < 0 ? -fit_num_r : fit_num_r));
+        fit_den_pos_r <= 48'(fit_den_r);
+        fit_ok_r <= fit_den_r > 0 && fit_num_r != 0;
       end
       P_NOISE: begin
         amp_sq_r <= amp_c_r * amp_c_r;
       end
+      // num^2 / den in the log domain, then taken from the noise
+      P_CORR1: begin
+        corr_log_r <= signed'((LOG_W + 3)'(log_num_r) <<< 1) - signed'((LOG_W + 3)'(log_den_r));
+        corr_ok_r  <= fit_ok_r;
+      end
+      P_CORR2: begin
+        logic signed [LOG_W+2:0] whole;
+        logic [15:0] frac;
+        // 8 fraction bits in the result, 15 in the table value
+        whole = (corr_log_r >>> 8) - (LOG_W + 3)'(7);
+        frac  = exp2_frac(corr_log_r[7:2]);
+        if (!corr_ok_r || whole < -16) begin
+          corr_r <= '0;
+        end else if (whole > CORR_SHIFT_MAX) begin
+          corr_r <= {2'b01, {(WIDE_W - 2) {1'b0}}};
+        end else if (whole < 0) begin
+          corr_r <= WIDE_W'(frac >> (-whole));
+        end else begin
+          corr_r <= WIDE_W'(frac) << whole;
+        end
+      end
+      P_CORR3: noise_fit_r <= noise_r - corr_r;
+      P_CORR4: noise_in_r <= noise_fit_r <= 0 ? 48'd1 : 48'(noise_fit_r);
       P_SCALE: begin
         logic signed [LOG_W+2:0] ratio;
         ratio = signed'((LOG_W + 3)'(log_amp_r)) + signed'((LOG_W + 3)'(log_length_r)) -
-            signed'((LOG_W + 3)'(log_noise_r)) - (LOG_W + 3)'(LOG_DOF);
+            signed'((LOG_W + 3)'(log_noise_r)) - signed'((LOG_W + 3)'(dof_log_r));
         snr_log_r <= ratio;
-        llr_log_r <= signed'((LOG_W + 3)'(log_amp_r >> 1)) + signed'((LOG_W + 3)'(log_length_r)) + (LOG_W + 3)'(5 * 256 - LOG_DOF) - signed'((LOG_W + 3)'(log_noise_r)) +
-            (p_entry.desc.cfg.llr6 ? (LOG_W + 3)'(512) : '0);
+        llr_log_r <= signed'((LOG_W + 3)'(log_amp_r >> 1)) + signed'((LOG_W + 3)'(log_length_r)) +
+            (LOG_W + 3)'(5 * 256) - signed'((LOG_W + 3)'(dof_log_r)) -
+            signed'((LOG_W + 3)'(log_noise_r)) + (p_entry.desc.cfg.llr6 ? (LOG_W + 3)'(512) : '0);
         metric_log_r <= signed'((LOG_W + 3)'(log_peak_r)) - signed'((LOG_W + 3)'(log_power_r)) +
             (LOG_W + 3)'(7 * 256);
       end
@@ -475,10 +574,19 @@ module sd_est_post
       log_count_r <= log_count_r + 1'b1;
       case (log_count_r)
         3'd0: log_amp_r <= log_out;
-        3'd1: log_noise_r <= log_out;
-        3'd2: log_peak_r <= log_out;
-        default: log_power_r <= log_out;
+        3'd1: log_num_r <= log_out;
+        3'd2: log_den_r <= log_out;
+        3'd3: log_peak_r <= log_out;
+        3'd4: log_power_r <= log_out;
+        default: log_noise_r <= log_out;
       endcase
+    end
+
+    // rotated blocks, issued on P_ROT steps and summed in P_ROT and P_RWAIT
+    if ((p_state_r == P_ROT || p_state_r == P_RWAIT) && cordic_out_valid) begin
+      t_re_r <= t_re_r + T_W'(cordic_out_x);
+      t_im_r <= t_im_r + T_W'(cordic_out_y);
+      rot_out_r <= rot_out_r + 1'b1;
     end
 
     // 16-symbol sums from pairs of 8-symbol sums
@@ -522,33 +630,60 @@ module sd_est_post
     // Each block is derotated to first order with its moment sum M_j, as
     // D'_j = D_j - j (omega / 2) M_j. Without it the signal-noise cross term
     // inside a block grows with f sqrt(Es/N0) and swamps the noise at 20 dB.
-    if (p_state_r == P_ROT && rot_count_r < 4'd8) begin
+    // The slope sums E_j follow their blocks through the same derotation
+    // and squarer, and sum Re(D'_j conj(E'_j)) is taken from the squares of
+    // D'_j, E'_j and D'_j + E'_j, so the fit needs no multiplier of its own.
+    if (p_state_r == P_ROT && rot_count_r < 5'd24 && rot_phase_r != 2'd2) begin
       logic signed [CROSS_W-1:0] factor;
       factor = CROSS_W'(omega_pi_r);
       blk_cross_re_r <= CROSS_W'(p_mom_im_r) * factor;
       blk_cross_im_r <= CROSS_W'(p_mom_re_r) * factor;
-      blk_sum_re_r   <= p_seg_re_r[0];
-      blk_sum_im_r   <= p_seg_im_r[0];
+      blk_sum_re_r   <= p_front_re_r;
+      blk_sum_im_r   <= p_front_im_r;
     end
     if (blk_valid_r[0]) begin
       blk_derot_re_r <= (ACC_W + 1)'(blk_sum_re_r) + (ACC_W + 1)'(blk_cross_re_r >>> 22);
       blk_derot_im_r <= (ACC_W + 1)'(blk_sum_im_r) - (ACC_W + 1)'(blk_cross_im_r >>> 22);
     end
     if (blk_valid_r[1]) begin
+      if (blk_slope_r[1]) begin
+        blk_pair_re_r <= blk_keep_re_r + blk_derot_re_r;
+        blk_pair_im_r <= blk_keep_im_r + blk_derot_im_r;
+      end else begin
+        blk_keep_re_r <= blk_derot_re_r;
+        blk_keep_im_r <= blk_derot_im_r;
+      end
+    end
+
+    // SQUARES
+    if (blk_valid_r[1]) begin
       blk_mag_re_r <= blk_derot_re_r < 0 ? (ACC_W + 1)'(-blk_derot_re_r) : (ACC_W + 1)'(blk_derot_re_r);
       blk_mag_im_r <= blk_derot_im_r < 0 ? (ACC_W + 1)'(-blk_derot_im_r) : (ACC_W + 1)'(blk_derot_im_r);
+      blk_kind_r[0] <= blk_slope_r[1] ? 2'd1 : 2'd0;
+    end else if (blk_pair_valid_r) begin
+      blk_mag_re_r <= blk_pair_re_r < 0 ? (ACC_W + 1)'(-blk_pair_re_r) : (ACC_W + 1)'(blk_pair_re_r);
+      blk_mag_im_r <= blk_pair_im_r < 0 ? (ACC_W + 1)'(-blk_pair_im_r) : (ACC_W + 1)'(blk_pair_im_r);
+      blk_kind_r[0] <= 2'd2;
     end
-    if (blk_valid_r[2]) begin
+    if (blk_sq_valid_r[0]) begin
       blk_sq_re_r <= BLOCK_SQ_W'(blk_mag_re_r) * BLOCK_SQ_W'(blk_mag_re_r);
       blk_sq_im_r <= BLOCK_SQ_W'(blk_mag_im_r) * BLOCK_SQ_W'(blk_mag_im_r);
+      blk_kind_r[1] <= blk_kind_r[0];
     end
-    if (blk_valid_r[3]) begin
+    if (blk_sq_valid_r[1]) begin
       blk_sq_r <= ENERGY_W'(blk_sq_re_r) + ENERGY_W'(blk_sq_im_r);
+      blk_kind_r[2] <= blk_kind_r[1];
     end
     if (p_start) begin
       blk_energy_r <= '0;
-    end else if (blk_valid_r[4]) begin
-      blk_energy_r <= blk_energy_r + blk_sq_r;
+      slope_energy_r <= '0;
+      pair_energy_r <= '0;
+    end else if (blk_sq_valid_r[2]) begin
+      case (blk_kind_r[2])
+        2'd0: blk_energy_r <= blk_energy_r + blk_sq_r;
+        2'd1: slope_energy_r <= slope_energy_r + blk_sq_r;
+        default: pair_energy_r <= pair_energy_r + PAIR_W'(blk_sq_r);
+      endcase
     end
   end
 
@@ -572,13 +707,18 @@ module sd_est_post
 
   // LOGARITHMS
   always_comb begin
-    log_in_valid = p_state_r == P_LOG;
-    case (log_issue_r)
-      3'd0: log_in = amp_sq_r;
-      3'd1: log_in = noise_in_r;
-      3'd2: log_in = 48'(p_entry.metric_peak);
-      default: log_in = 48'(p_entry.power);
-    endcase
+    log_in_valid = p_state_r == P_LOG || p_state_r == P_NLOG;
+    if (p_state_r == P_NLOG) begin
+      log_in = noise_in_r;
+    end else begin
+      case (log_issue_r)
+        3'd0: log_in = amp_sq_r;
+        3'd1: log_in = fit_num_mag_r;
+        3'd2: log_in = fit_den_pos_r;
+        3'd3: log_in = 48'(p_entry.metric_peak);
+        default: log_in = 48'(p_entry.power);
+      endcase
+    end
   end
 
   sd_est_log2 #(
@@ -651,12 +791,12 @@ module sd_est_post
   a_block_enables :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       block_busy_q[0][0] == (p_state_r != P_IDLE) &&
-      block_step_q[0][0] == (p_state_r == P_ROT && rot_count_r < 4'd8))
+      block_step_q[0][0] == (p_state_r == P_ROT && rot_count_r < 5'd23 && rot_phase_r != 2'd2))
   else $error("block array enable copy differs from the state");
 
   a_cordic_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cordic_out_valid |-> p_state_r inside {P_XWAIT, P_RWAIT, P_TWAIT})
+      cordic_out_valid |-> p_state_r inside {P_XWAIT, P_ROT, P_RWAIT, P_TWAIT})
   else $error("CORDIC result outside a wait state");
 `endif
 
