@@ -78,11 +78,7 @@ module sd_est_post
     P_TNORM,
     P_TLOAD,
     P_TWAIT,
-    P_AMP1,
-    P_AMP2,
-    P_AMP3,
-    P_AMP4,
-    P_NOISE,
+    P_AMP,
     P_LOG,
     P_LWAIT,
     P_CORR1,
@@ -140,11 +136,8 @@ module sd_est_post
   logic signed [T_W-1:0] t_re_r, t_im_r;
   angle_t center_r;
   cdata_t mag_r;
-  logic [31:0] omega_sq_r;
   logic [16:0] sinc_gain_r;  // 1.16
-  logic [39:0] amp_prod_r;
   logic [23:0] amp_r;  // 20.4
-  logic [40:0] amp_gain_r;
   logic [23:0] amp_c_r;  // 20.4
   logic [47:0] amp_sq_r;  // 40.8
   wide_t noise_r;  // (L - L/8) N0, 8 fraction bits
@@ -165,9 +158,15 @@ module sd_est_post
   logic [ENERGY_W-1:0] blk_energy_r;  // sum of abs(D'_j)^2
   logic [ENERGY_W-1:0] slope_energy_r;  // sum of abs(E'_j)^2
   logic [PAIR_W-1:0] pair_energy_r;  // sum of abs(D'_j + E'_j)^2
-  logic [31:0] gain_dev_sq_r;
   logic [GAIN_SQ_W-1:0] gain_sq_r;  // 1.16
-  logic [ENERGY_W+GAIN_SQ_W-1:0] coherent_r;  // energy over g^2, 16 fraction bits
+  logic [ENERGY_W+GAIN_SQ_W-23:0] coherent_hi_r;  // upper energy bits times 1/g^2
+  wide_t coherent_r;  // energy over g^2, 4 fraction bits
+  logic [3:0] amp_step_r;
+
+  // Shared multiplier of the products used once per detection
+  localparam int unsigned MUL_W = 24;
+  logic [MUL_W-1:0] mul_a_r, mul_b_r;
+  logic [2*MUL_W-1:0] mul_p_r;
   logic [LOG_W-1:0] log_amp_r, log_noise_r, log_peak_r, log_power_r;
   logic signed [LOG_W+2:0] snr_log_r, llr_log_r, metric_log_r;
   logic signed [15:0] snr_r;
@@ -270,12 +269,8 @@ module sd_est_post
         P_RWAIT: if (cordic_out_valid && rot_out_r == 4'd7) p_state_r <= P_TNORM;
         P_TNORM: p_state_r <= P_TLOAD;
         P_TLOAD: p_state_r <= P_TWAIT;
-        P_TWAIT: if (cordic_out_valid) p_state_r <= P_AMP1;
-        P_AMP1:  p_state_r <= P_AMP2;
-        P_AMP2:  p_state_r <= P_AMP3;
-        P_AMP3:  p_state_r <= P_AMP4;
-        P_AMP4:  p_state_r <= P_NOISE;
-        P_NOISE: p_state_r <= P_LOG;
+        P_TWAIT: if (cordic_out_valid) p_state_r <= P_AMP;
+        P_AMP:   if (amp_step_r == 4'd8) p_state_r <= P_LOG;
         P_LOG:   if (log_issue_r == 3'd4) p_state_r <= P_LWAIT;
         P_LWAIT: if (log_out_valid && log_count_r == 3'd4) p_state_r <= P_CORR1;
         P_CORR1: p_state_r <= P_CORR2;
@@ -429,24 +424,35 @@ module sd_est_post
           rot_count_r <= rot_count_r + 1'b1;
           rot_phase_r <= rot_phase_r == 2'd2 ? 2'd0 : rot_phase_r + 1'b1;
         end
-        // sinc loss of the segment sums
-        if (rot_count_r == 5'd0) begin
-          logic signed [15:0] omega_q16;
-          omega_q16 = 16'(omega_r >>> 2);
-          omega_sq_r <= 32'(omega_q16 * omega_q16);
-        end
-        // 1 + (8 pi f)^2 (1 - 1/64) / 6 with f = omega / 2^20
-        if (rot_count_r == 5'd1) begin
-          sinc_gain_r <= 17'(65536 + ((44'(omega_sq_r) * 44'd1658) >> 28));
-        end
-        // 1 / g^2 = 1 - 2x + 4.75 x^2 for the derotated blocks, x = sinc_gain - 1
-        if (rot_count_r == 5'd2) begin
-          gain_dev_sq_r <= 32'(sinc_gain_r[15:0]) * 32'(sinc_gain_r[15:0]);
-        end
-        if (rot_count_r == 5'd3) begin
-          gain_sq_r <= GAIN_SQ_W'(18'(65536) - (18'(sinc_gain_r[15:0]) << 1) +
-                                  18'((40'(gain_dev_sq_r) * 40'd152) >> 21));
-        end
+        // Sinc loss of the blocks on the shared multiplier, whose product
+        // arrives two steps after its operands.
+        case (rot_count_r)
+          5'd0: begin
+            logic signed [15:0] omega_q16;
+            omega_q16 = 16'(omega_r >>> 2);
+            mul_a_r <= MUL_W'(unsigned'(omega_q16 < 0 ? -omega_q16 : omega_q16));
+            mul_b_r <= MUL_W'(unsigned'(omega_q16 < 0 ? -omega_q16 : omega_q16));
+          end
+          // 1 + (8 pi f)^2 (1 - 1/64) / 6 with f = omega / 2^20
+          5'd2: begin
+            mul_a_r <= MUL_W'(mul_p_r[31:8]);
+            mul_b_r <= MUL_W'(1658);
+          end
+          5'd4: sinc_gain_r <= 17'(65536 + (mul_p_r >> 20));
+          // 1 / g^2 = 1 - 2x + 4.75 x^2 for the derotated blocks, x = sinc_gain - 1
+          5'd5: begin
+            mul_a_r <= MUL_W'(sinc_gain_r[15:0]);
+            mul_b_r <= MUL_W'(sinc_gain_r[15:0]);
+          end
+          5'd7: begin
+            mul_a_r <= MUL_W'(mul_p_r[31:8]);
+            mul_b_r <= MUL_W'(152);
+          end
+          5'd9: begin
+            gain_sq_r <= GAIN_SQ_W'(18'(65536) - (18'(sinc_gain_r[15:0]) << 1) + 18'(mul_p_r >> 13));
+          end
+          default: ;
+        endcase
       end
       P_TNORM: begin
         logic [5:0] top;
@@ -464,43 +470,63 @@ module sd_est_post
           center_r <= cordic_out_angle;
           mag_r <= cordic_out_x;
         end
+        amp_step_r <= '0;
       end
-      P_AMP1: begin
-        amp_prod_r <= 40'(unsigned'(mag_r) * amp_scale_r);
-        omega_q16_r <= 16'((omega_r + angle_t'(2)) >>> 2);
-        center_q16_r <= 16'((center_r + angle_t'(2)) >>> 2);
-        coherent_r <= (ENERGY_W + GAIN_SQ_W)'(blk_energy_r) * (ENERGY_W + GAIN_SQ_W)'(gain_sq_r);
-        pair_less_r <= signed'((PAIR_W + 1)'(pair_energy_r)) - signed'((PAIR_W + 1)'(blk_energy_r));
-      end
-      P_AMP2: begin
-        logic [5:0] total;
-        total = seg_shift_r + t_shift_r;
-        amp_r <= total >= 6'd20 ? 24'(amp_prod_r << (total - 6'd20)) :
-            24'(amp_prod_r >> (6'd20 - total));
-        back_r <= 24'(omega_q16_r) * 24'(p_len_r - 1'b1);
-        ahead_r <= 24'(omega_q16_r) * 24'(p_len_r + 1'b1);
-        // The noise is taken from the block energies rather than from L a^2,
-        // because an amplitude error enters L a^2 multiplied by the SNR.
-        noise_r <= (WIDE_W'(p_pow_r) << 8) - WIDE_W'(coherent_r >> 12);
-        dot_twice_r <= pair_less_r - signed'((PAIR_W + 1)'(slope_energy_r));
-        fit_den_r <= signed'((POW_W + 2)'(p_ss_r)) - signed'((POW_W + 2)'(slope_energy_r >> 4));
-      end
-      P_AMP3: begin
-        amp_gain_r <= amp_r * sinc_gain_r;
-        back_round_r <= 16'((back_r + 24'sd16) >>> 5);
-        ahead_round_r <= 16'((ahead_r + 24'sd16) >>> 5);
-        fit_num_r <= (POW_W + 2)'(p_zs_r) - (POW_W + 2)'(dot_twice_r >>> 5);
-      end
-      P_AMP4: begin
-        amp_c_r <= 24'(amp_gain_r >> 16);
-        phase_r <= center_q16_r - back_round_r;
-        phase_payload_r <= center_q16_r + ahead_round_r;
-        fit_num_mag_r <= 48'(unsigned'(fit_num_r < 0 ? -fit_num_r : fit_num_r));
-        fit_den_pos_r <= 48'(fit_den_r);
-        fit_ok_r <= fit_den_r > 0 && fit_num_r != 0;
-      end
-      P_NOISE: begin
-        amp_sq_r <= amp_c_r * amp_c_r;
+      // Amplitude and noise, one product per step on the shared multiplier.
+      // The energy is multiplied by 1/g^2 in two halves of 22 bits.
+      P_AMP: begin
+        amp_step_r <= amp_step_r + 1'b1;
+        case (amp_step_r)
+          4'd0: begin
+            mul_a_r <= MUL_W'(unsigned'(mag_r));
+            mul_b_r <= MUL_W'(amp_scale_r);
+            omega_q16_r <= 16'((omega_r + angle_t'(2)) >>> 2);
+            center_q16_r <= 16'((center_r + angle_t'(2)) >>> 2);
+            pair_less_r <= signed'((PAIR_W + 1)'(pair_energy_r)) - signed'((PAIR_W + 1)'(blk_energy_r));
+          end
+          4'd1: begin
+            mul_a_r <= MUL_W'(blk_energy_r[ENERGY_W-1:22]);
+            mul_b_r <= MUL_W'(gain_sq_r);
+            back_r <= 24'(omega_q16_r) * 24'(p_len_r - 1'b1);
+            ahead_r <= 24'(omega_q16_r) * 24'(p_len_r + 1'b1);
+            dot_twice_r <= pair_less_r - signed'((PAIR_W + 1)'(slope_energy_r));
+            fit_den_r <= signed'((POW_W + 2)'(p_ss_r)) - signed'((POW_W + 2)'(slope_energy_r >> 4));
+          end
+          4'd2: begin
+            logic [5:0] total;
+            total = seg_shift_r + t_shift_r;
+            amp_r <= total >= 6'd20 ? 24'(mul_p_r[39:0] << (total - 6'd20)) :
+                24'(mul_p_r[39:0] >> (6'd20 - total));
+            mul_a_r <= MUL_W'(blk_energy_r[21:0]);
+            mul_b_r <= MUL_W'(gain_sq_r);
+            back_round_r <= 16'((back_r + 24'sd16) >>> 5);
+            ahead_round_r <= 16'((ahead_r + 24'sd16) >>> 5);
+            fit_num_r <= (POW_W + 2)'(p_zs_r) - (POW_W + 2)'(dot_twice_r >>> 5);
+          end
+          4'd3: begin
+            coherent_hi_r <= (ENERGY_W + GAIN_SQ_W - 22)'(mul_p_r);
+            mul_a_r <= amp_r;
+            mul_b_r <= MUL_W'(sinc_gain_r);
+            phase_r <= center_q16_r - back_round_r;
+            phase_payload_r <= center_q16_r + ahead_round_r;
+            fit_num_mag_r <= 48'(unsigned'(fit_num_r < 0 ? -fit_num_r : fit_num_r));
+            fit_den_pos_r <= 48'(fit_den_r);
+            fit_ok_r <= fit_den_r > 0 && fit_num_r != 0;
+          end
+          4'd4: coherent_r <= (WIDE_W'(coherent_hi_r) << 10) + WIDE_W'(mul_p_r[39:12]);
+          4'd5: begin
+            amp_c_r <= 24'(mul_p_r >> 16);
+            // The noise is taken from the block energies rather than from L a^2,
+            // because an amplitude error enters L a^2 multiplied by the SNR.
+            noise_r <= (WIDE_W'(p_pow_r) << 8) - coherent_r;
+          end
+          4'd6: begin
+            mul_a_r <= amp_c_r;
+            mul_b_r <= amp_c_r;
+          end
+          4'd8: amp_sq_r <= mul_p_r;
+          default: ;
+        endcase
       end
       // num^2 / den in the log domain, then taken from the noise
       P_CORR1: begin
@@ -568,7 +594,7 @@ module sd_est_post
     endcase
 
     // logarithms return in issue order
-    if (p_state_r == P_NOISE) begin
+    if (p_state_r == P_AMP) begin
       log_count_r <= '0;
     end else if (log_out_valid) begin
       log_count_r <= log_count_r + 1'b1;
@@ -685,6 +711,10 @@ module sd_est_post
         default: pair_energy_r <= pair_energy_r + PAIR_W'(blk_sq_r);
       endcase
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mul_p_r <= mul_a_r * mul_b_r;
   end
 
   sd_est_cordic #(
