@@ -23,7 +23,8 @@ module sd_est_cubic
   localparam int unsigned PROD_W = COEF_W + MU_W + 1;
   localparam int unsigned DEPTH = 8;
   localparam int unsigned SLOPE_W = COEF_W + 2;
-  localparam int unsigned SLOPE_PROD_W = SLOPE_W + MU_W + 1;
+  localparam int unsigned SLOPE_MU_W = 10;  // mu of the slope product, unsigned 1.9
+  localparam int unsigned SLOPE_PROD_W = SLOPE_W + SLOPE_MU_W + 1;
 
   typedef logic signed [COEF_W-1:0] coef_t;
 
@@ -129,7 +130,9 @@ module sd_est_cubic
 
   // SLOPE
   // 2 dy/dmu = c1 + mu (2 c2 + 3 c3 mu) with the doubled coefficients, which
-  // reuses c3 mu and c2 + c3 mu of the value's Horner steps.
+  // reuses c3 mu and c2 + c3 mu of the value's Horner steps. The last product
+  // takes mu to 9 fraction bits, which moves the slope's instant by at most
+  // 2^-10 of a half symbol.
   if (SLOPE) begin : g_slope
     logic signed [SLOPE_W-1:0] c3mu_r[2];
     logic signed [SLOPE_W-1:0] sum_r[2];
@@ -150,9 +153,9 @@ module sd_est_cubic
       always_ff @(posedge i_clk) begin
         if (valid_r[1]) c3mu_r[r] <= SLOPE_W'(scale(prod1_r[r]));
         if (valid_r[2]) sum_r[r] <= (SLOPE_W'(acc2_r[r]) <<< 1) + c3mu_r[r];
-        if (valid_r[3]) prod_r[r] <= sum_r[r] * signed'({1'b0, mu_r[3]});
+        if (valid_r[3]) prod_r[r] <= sum_r[r] * signed'({1'b0, mu_r[3][MU_W-2-:SLOPE_MU_W]});
         if (valid_r[4]) begin
-          acc_r[r] <= SLOPE_W'((prod_r[r] + SLOPE_PROD_W'(16384)) >>> 15) + SLOPE_W'(c1_r[r][4]);
+          acc_r[r] <= SLOPE_W'((prod_r[r] + SLOPE_PROD_W'(256)) >>> 9) + SLOPE_W'(c1_r[r][4]);
         end
         if (valid_r[5]) hold_r[r] <= acc_r[r];
       end

@@ -36,7 +36,6 @@ module sd_est_post
 
   localparam int unsigned CORDIC_W = 20;
   localparam int unsigned ANGLE_W = 18;
-  localparam int unsigned XPROD_W = 2 * ACC_W + 4;
   localparam int unsigned T_W = CORDIC_W + 3;
   localparam int unsigned SUBS = EST_SUBS;
   localparam int unsigned WIDE_W = 54;
@@ -94,7 +93,8 @@ module sd_est_post
 
   p_state_e p_state_r;
   logic p_start;
-  logic [2:0] p_count_r;
+  logic [3:0] p_count_r;
+  logic [3:0] xprod_issues;  // four products per segment pair
   logic [DET_PTR_W-1:0] p_slot_r;
   det_entry_t p_entry;
   logic [6:0] p_len_r;
@@ -112,8 +112,7 @@ module sd_est_post
   logic signed [POW_W:0] p_zs_r;
   logic [POW_W-1:0] p_ss_r;
 
-  logic signed [XPROD_W-1:0] xm_rr_r, xm_ii_r, xm_ir_r, xm_ri_r;
-  logic signed [XPROD_W:0] xs_re_r, xs_im_r;
+  logic [1:0] xp_part_r[2];  // rr, ii, ir or ri
   wide_t x_re_r, x_im_r;
   logic [1:0] xp_valid_r;
   logic [5:0] shift_r;
@@ -163,20 +162,19 @@ module sd_est_post
   wide_t coherent_r;  // energy over g^2, 4 fraction bits
   logic [3:0] amp_step_r;
 
-  // Shared multiplier of the products used once per detection
-  localparam int unsigned MUL_W = 24;
-  logic [MUL_W-1:0] mul_a_r, mul_b_r;
-  logic [2*MUL_W-1:0] mul_p_r;
+  // Shared multiplier of the segment cross products and of the products
+  // used once per detection
+  localparam int unsigned MUL_W = ACC_W + 1;
+  logic signed [MUL_W-1:0] mul_a_r, mul_b_r;
+  logic signed [2*MUL_W-1:0] mul_p_r;
   logic [LOG_W-1:0] log_amp_r, log_noise_r, log_peak_r, log_power_r;
-  logic signed [LOG_W+2:0] snr_log_r, llr_log_r, metric_log_r;
-  logic signed [15:0] snr_r;
+  logic signed [LOG_W+2:0] llr_log_r, metric_log_r;
   logic [15:0] llr_mant_r;
   logic [4:0] llr_exp_r;
   logic [15:0] metric_r;
   logic [17:0] amp_scale_r;
   logic [LOG_W-1:0] log_length_r;
   logic signed [15:0] omega_q16_r, center_q16_r;
-  logic signed [23:0] back_r, ahead_r;
   logic signed [15:0] back_round_r, ahead_round_r;
   logic signed [15:0] phase_r, phase_payload_r;
   logic [47:0] noise_in_r;  // noise as the logarithm reads it
@@ -214,6 +212,8 @@ module sd_est_post
   est_result_t pr_res_r;
 
   assign p_start = p_state_r == P_IDLE && i_valid;
+  // L / 16 - 1 segment pairs, and 64 wraps to 3 in the two bits
+  assign xprod_issues = {p_len_r[5:4] - 2'd1, 2'b00};
   assign p_entry = i_entry;
 
   function automatic logic [17:0] amp_scale(input logic [6:0] length);
@@ -250,7 +250,7 @@ module sd_est_post
       cordic_valid_r <= 1'b0;
       log_issue_r <= '0;
     end else begin
-      xp_valid_r <= {xp_valid_r[0], p_state_r == P_XPROD && p_count_r < 3'd3};
+      xp_valid_r <= {xp_valid_r[0], p_state_r == P_XPROD && p_count_r < xprod_issues};
       blk_valid_r <= {blk_valid_r[0], p_state_r == P_ROT && rot_count_r < 5'd24 && rot_phase_r != 2'd2};
       blk_slope_r <= {blk_slope_r[0], rot_phase_r == 2'd1};
       blk_pair_valid_r <= blk_valid_r[1] && blk_slope_r[1];
@@ -261,7 +261,7 @@ module sd_est_post
       case (p_state_r)
         P_IDLE:  if (p_start) p_state_r <= P_SUM16;
         P_SUM16: p_state_r <= P_XPROD;
-        P_XPROD: if (p_count_r == 3'd5) p_state_r <= P_XNORM;
+        P_XPROD: if (p_count_r == xprod_issues + 4'd1) p_state_r <= P_XNORM;
         P_XNORM: p_state_r <= P_XLOAD;
         P_XLOAD: p_state_r <= P_XWAIT;
         P_XWAIT: if (cordic_out_valid) p_state_r <= P_ROT;
@@ -487,8 +487,6 @@ module sd_est_post
           4'd1: begin
             mul_a_r <= MUL_W'(blk_energy_r[ENERGY_W-1:22]);
             mul_b_r <= MUL_W'(gain_sq_r);
-            back_r <= 24'(omega_q16_r) * 24'(p_len_r - 1'b1);
-            ahead_r <= 24'(omega_q16_r) * 24'(p_len_r + 1'b1);
             dot_twice_r <= pair_less_r - signed'((PAIR_W + 1)'(slope_energy_r));
             fit_den_r <= signed'((POW_W + 2)'(p_ss_r)) - signed'((POW_W + 2)'(slope_energy_r >> 4));
           end
@@ -499,32 +497,43 @@ module sd_est_post
                 24'(mul_p_r[39:0] >> (6'd20 - total));
             mul_a_r <= MUL_W'(blk_energy_r[21:0]);
             mul_b_r <= MUL_W'(gain_sq_r);
-            back_round_r <= 16'((back_r + 24'sd16) >>> 5);
-            ahead_round_r <= 16'((ahead_r + 24'sd16) >>> 5);
             fit_num_r <= (POW_W + 2)'(p_zs_r) - (POW_W + 2)'(dot_twice_r >>> 5);
           end
           4'd3: begin
             coherent_hi_r <= (ENERGY_W + GAIN_SQ_W - 22)'(mul_p_r);
-            mul_a_r <= amp_r;
+            mul_a_r <= MUL_W'(amp_r);
             mul_b_r <= MUL_W'(sinc_gain_r);
-            phase_r <= center_q16_r - back_round_r;
-            phase_payload_r <= center_q16_r + ahead_round_r;
             fit_num_mag_r <= 48'(unsigned'(fit_num_r < 0 ? -fit_num_r : fit_num_r));
             fit_den_pos_r <= 48'(fit_den_r);
             fit_ok_r <= fit_den_r > 0 && fit_num_r != 0;
           end
-          4'd4: coherent_r <= (WIDE_W'(coherent_hi_r) << 10) + WIDE_W'(mul_p_r[39:12]);
+          // phase turned back to the first UW symbol and on to the payload
+          4'd4: begin
+            coherent_r <= (WIDE_W'(coherent_hi_r) << 10) + WIDE_W'(mul_p_r[39:12]);
+            mul_a_r <= MUL_W'(omega_q16_r);
+            mul_b_r <= MUL_W'(p_len_r - 1'b1);
+          end
           4'd5: begin
             amp_c_r <= 24'(mul_p_r >> 16);
             // The noise is taken from the block energies rather than from L a^2,
             // because an amplitude error enters L a^2 multiplied by the SNR.
             noise_r <= (WIDE_W'(p_pow_r) << 8) - coherent_r;
+            mul_a_r <= MUL_W'(omega_q16_r);
+            mul_b_r <= MUL_W'(p_len_r + 1'b1);
           end
           4'd6: begin
-            mul_a_r <= amp_c_r;
-            mul_b_r <= amp_c_r;
+            back_round_r <= 16'((mul_p_r + (2 * MUL_W)'(16)) >>> 5);
+            mul_a_r <= MUL_W'(amp_c_r);
+            mul_b_r <= MUL_W'(amp_c_r);
           end
-          4'd8: amp_sq_r <= mul_p_r;
+          4'd7: begin
+            ahead_round_r <= 16'((mul_p_r + (2 * MUL_W)'(16)) >>> 5);
+            phase_r <= center_q16_r - back_round_r;
+          end
+          4'd8: begin
+            amp_sq_r <= 48'(mul_p_r);
+            phase_payload_r <= center_q16_r + ahead_round_r;
+          end
           default: ;
         endcase
       end
@@ -555,7 +564,9 @@ module sd_est_post
         logic signed [LOG_W+2:0] ratio;
         ratio = signed'((LOG_W + 3)'(log_amp_r)) + signed'((LOG_W + 3)'(log_length_r)) -
             signed'((LOG_W + 3)'(log_noise_r)) - signed'((LOG_W + 3)'(dof_log_r));
-        snr_log_r <= ratio;
+        // dB = 10 log10(2) log2, 49321 in 1.14, on the shared multiplier
+        mul_a_r <= MUL_W'(ratio);
+        mul_b_r <= MUL_W'(49321);
         llr_log_r <= signed'((LOG_W + 3)'(log_amp_r >> 1)) + signed'((LOG_W + 3)'(log_length_r)) +
             (LOG_W + 3)'(5 * 256) - signed'((LOG_W + 3)'(dof_log_r)) -
             signed'((LOG_W + 3)'(log_noise_r)) + (p_entry.desc.cfg.llr6 ? (LOG_W + 3)'(512) : '0);
@@ -566,9 +577,6 @@ module sd_est_post
         logic signed [LOG_W+2:0] whole;
         logic [15:0] frac;
         logic [31:0] shifted;
-        logic signed [31:0] snr_prod;
-        snr_prod = 32'(snr_log_r) * 32'sd49321;
-        snr_r <= 16'(snr_prod >>> 14);
         // LLR scale
         whole = llr_log_r >>> 8;
         frac  = exp2_frac(llr_log_r[7:2]);
@@ -625,31 +633,42 @@ module sd_est_post
       seg16_im_r[MAX_SEGS] <= '0;
     end
 
-    // segment cross products D(j+1) conj(D(j))
-    // The sums shift down by one per product, so the multipliers take fixed
-    // registers and no index mux sits in front of them.
-    if (p_state_r == P_XPROD && p_count_r < 3'd3) begin
-      logic signed [ACC_W:0] ar, ai, br, bi;
-      ar = seg16_re_r[1];
-      ai = seg16_im_r[1];
-      br = seg16_re_r[0];
-      bi = seg16_im_r[0];
-      xm_rr_r <= XPROD_W'(ar * br);
-      xm_ii_r <= XPROD_W'(ai * bi);
-      xm_ir_r <= XPROD_W'(ai * br);
-      xm_ri_r <= XPROD_W'(ar * bi);
-      for (int j = 0; j < MAX_SEGS; j++) begin
-        seg16_re_r[j] <= seg16_re_r[j+1];
-        seg16_im_r[j] <= seg16_im_r[j+1];
-      end
+    // SEGMENT CROSS PRODUCTS
+    // sum of S(j+1) conj(S(j)), one real product per clock on the shared
+    // multiplier. The sums shift down by one per pair, so only the two
+    // front registers feed the operand select.
+    if (p_state_r == P_XPROD && p_count_r < xprod_issues) begin
+      case (p_count_r[1:0])
+        2'd0: begin
+          mul_a_r <= seg16_re_r[1];
+          mul_b_r <= seg16_re_r[0];
+        end
+        2'd1: begin
+          mul_a_r <= seg16_im_r[1];
+          mul_b_r <= seg16_im_r[0];
+        end
+        2'd2: begin
+          mul_a_r <= seg16_im_r[1];
+          mul_b_r <= seg16_re_r[0];
+        end
+        default: begin
+          mul_a_r <= seg16_re_r[1];
+          mul_b_r <= seg16_im_r[0];
+          for (int j = 0; j < MAX_SEGS; j++) begin
+            seg16_re_r[j] <= seg16_re_r[j+1];
+            seg16_im_r[j] <= seg16_im_r[j+1];
+          end
+        end
+      endcase
     end
-    if (xp_valid_r[0]) begin
-      xs_re_r <= (XPROD_W + 1)'(xm_rr_r) + (XPROD_W + 1)'(xm_ii_r);
-      xs_im_r <= (XPROD_W + 1)'(xm_ir_r) - (XPROD_W + 1)'(xm_ri_r);
-    end
+    xp_part_r[0] <= p_count_r[1:0];
+    xp_part_r[1] <= xp_part_r[0];
     if (xp_valid_r[1]) begin
-      x_re_r <= x_re_r + WIDE_W'(xs_re_r);
-      x_im_r <= x_im_r + WIDE_W'(xs_im_r);
+      case (xp_part_r[1])
+        2'd0, 2'd1: x_re_r <= x_re_r + WIDE_W'(mul_p_r);
+        2'd2: x_im_r <= x_im_r + WIDE_W'(mul_p_r);
+        default: x_im_r <= x_im_r - WIDE_W'(mul_p_r);
+      endcase
     end
 
     // COHERENT ENERGY OF THE BLOCKS
@@ -771,7 +790,7 @@ module sd_est_post
       pr_res_r.hdr.phase_payload <= phase_payload_r;
       pr_res_r.hdr.timing <= ar_tau_keep_r;
       pr_res_r.hdr.amplitude <= amp_c_r[23:20] != 0 ? 16'hFFFF : amp_c_r[19:4];
-      pr_res_r.hdr.snr_db <= snr_r;
+      pr_res_r.hdr.snr_db <= 16'(mul_p_r >>> 14);
       pr_res_r.hdr.metric <= metric_r;
       pr_res_r.hdr.start_offset <= ar_start_keep_r;
       pr_res_r.hdr.llr_mant <= llr_mant_r;
