@@ -36,11 +36,11 @@ No copy sits in between, because post-processing copies the sums as soon as it i
      - vertex |Cl - Ce| / (2 (2 Cp - Ce - Cl)) by an 8-bit restoring divider on 46-bit operands, correction table, u0 and tau, correction to sd_mf
      - 12
    * - UW sums
-     - pair reads from u0 - 1 to u0 + L, at most one every other clock, two interpolations per pair, sums of z conj(u) over 8-symbol blocks and of abs(z)^2
+     - pair reads from u0 - 1 to u0 + L, at most one every other clock, two interpolations per pair, each with its slope s, sums of z conj(u) and s conj(u) over 8-symbol blocks, and of abs(z)^2, Re(z conj(s)) and abs(s)^2
      - 40 (L = 32) to 80 (L = 64)
    * - post-processing
-     - frequency, phase, amplitude, noise, logarithms and scales, one step per clock with a shared 16-stage CORDIC and a two-clock log2
-     - about 85
+     - frequency, phase, amplitude, noise with its slope fit, logarithms and scales, one step per clock with a shared 16-stage CORDIC, a shared 25 x 25 multiplier and a two-clock log2
+     - about 110 (L = 32) to 120 (L = 64)
 
 **Timing.**
 The parabola through the metrics one half symbol before, at and after the peak gives a vertex offset in half symbols, clamped to plus or minus one half.
@@ -53,6 +53,7 @@ The correction (ticket, step tau, payload end u0 + length - 1) leaves as soon as
 **Frequency and phase.**
 With D_j the sums over blocks of 8 UW symbols, the 16-symbol sums S_k = D_2k + D_2k+1 give Omega = arg(sum of S_k+1 conj S_k), the phase advance over 16 symbols.
 The frequency is Omega / 16 cycles per symbol and is unambiguous for plus or minus 1/32 cycles per symbol, three times the required 1%.
+The cross products take four real products per segment pair on the shared multiplier (below), so L = 32 needs 4 of them and L = 64 needs 12.
 Each D_j is rotated by Omega (nsub - 1 - 2j) / 4, with nsub = L / 8, which moves its phase to the UW centre, and the angle of their sum is the phase at the centre.
 The header's phase is that phase minus f (L - 1) / 2, and ``phase_payload`` adds f (L + 1) / 2 instead.
 
@@ -62,8 +63,26 @@ It is raised by 1 + (8 pi f)^2 (1 - 1/64) / 6 for the loss inside the 8-symbol b
 Blocks of 8 rather than 16 symbols keep that correction small, because an error in it enters the noise estimate multiplied by the SNR.
 The noise is taken from the block sums after a first-order derotation inside each block.
 Besides the block sum D_j, each block keeps the moment M_j = sum (2 (k mod 8) - 7) z conj(u), and the derotated sum is D'_j = D_j - j (w/2) M_j with the estimated frequency w in radians per symbol.
-The energy left after removing sum abs(D'_j)^2 / (16 g^2), with 1/g^2 = 1 - 2x + 4.75 x^2 (x the block-loss term above), is (L - L/8) N0, so a constant log2(8/7) is added to the noise before the log-domain steps.
+The energy left after removing sum abs(D'_j)^2 / (16 g^2), with 1/g^2 = 1 - 2x + 4.75 x^2 (x the block-loss term above), is (L - L/8) N0 plus the error of the samples themselves.
 Subtracting L a^2 from the UW energy instead left the signal-by-noise cross term along the phase ramp inside a block, which at 25 dB and 1% frequency offset reached half the noise term.
+
+The largest sample error at high Es/N0 is the ISI of the timing error.
+The timing comes from the detector's metrics, and at 1% frequency offset its error is 0.019 symbols RMS for L = 32 in est_high_snr, against 0.010 near 0 Hz.
+The ISI of such an error lies about 25 dB below the signal, and counted as noise it took up to 4.6 dB off the estimate of a burst at 25 to 28 dB.
+We therefore also fit the residual along the slope of the samples, which is their first-order change with the timing:
+
+* the UW interpolator also gives s = (dy/dmu) / 2 of its cubic (one more multiply per rail, on mu rounded down to 9 fraction bits),
+* the UW stage sums E_j = sum s conj(u) and its moment ME_j over each block, as for D_j and M_j, and Re(z conj(s)) and abs(s)^2 over the UW,
+* post-processing derotates E'_j = E_j - j (w/2) ME_j, forms b1 = sum Re(z conj(s)) - sum Re(D'_j conj(E'_j)) / 16 and b2 = sum abs(s)^2 - sum abs(E'_j)^2 / 16, and removes b1^2 / b2 from the noise energy (through the logarithms, and nothing if b1 = 0 or b2 <= 0).
+
+The slope of a rotating signal contains j (w/4) z, so E_j is derotated exactly as D_j is, or the two sums no longer belong to one projection.
+Post-processing keeps E_j and ME_j interleaved with D_j and M_j in its block registers, so each block takes three steps through one derotation and one squarer: D'_j, E'_j, and D'_j + E'_j in the third step.
+Half the sum of abs(D'_j + E'_j)^2 less abs(D'_j)^2 and abs(E'_j)^2 is the cross term, so the fit needs no multiplier of its own.
+The CORDIC takes only the D_j steps.
+The slope terms are not divided by g^2, which is at most 1.02 at 1% frequency offset and would take two wide multipliers.
+
+The fit takes half a complex degree of freedom, so the noise energy is (L - L/8 - 1/2) N0, and the constant log2(L / (7L/8 - 1/2)) (56, 54 and 53 in 6.8 for L = 32, 48 and 64) is added before the log-domain steps.
+Note that the payload symbols still carry that ISI, so at high Es/N0 the estimate lies above the signal-to-error ratio of the payload.
 Es/N0 and the LLR scale follow in the log domain:
 
 * snr_db = 10 log10(2) (log2(a^2) + log2(L) - log2(N0 L)),
@@ -73,6 +92,16 @@ Es/N0 and the LLR scale follow in the log domain:
 log2 uses a leading-one detector and a 64-entry table of log2(1 + (i + 0.5)/64), and the inverse a 64-entry table of 2^((i + 0.5)/64).
 Both are accurate to 0.012 in log2, which is 0.034 dB of Es/N0.
 A noise estimate of zero or less counts as 1 LSB^2.
+
+**Shared multiplier.**
+Products that are needed once per detection, or once per segment pair, go through one signed 25 x 25 multiplier whose operands are registered, so each product is ready two clocks after its operands:
+
+* the segment cross products, one real product per clock,
+* omega^2, x^2 and their constant factors for the block loss and 1/g^2, during the block steps,
+* the amplitude, the block energy times 1/g^2 in two halves of 22 bits, the block-loss correction of the amplitude and a^2,
+* f (L - 1) and f (L + 1) for the two phases, and the conversion of log2 to dB.
+
+The 16 derotation and squaring products of the blocks keep their own multipliers, because they run one per clock.
 
 **Start offset.**
 The start offset is 2 (u0_peak - s0 - F - A) + peak phase, where u0_peak = peak - L + 1 is taken before the timing moves u0, so it is the half-symbol position of the detected peak.
@@ -85,8 +114,12 @@ Formats
 
    * - quantity
      - format
-   * - UW products z conj(u), block sums
+   * - UW products z conj(u) and s conj(u), block sums and moments
      - signed 24 bits in sample LSBs
+   * - slope s
+     - signed 16 bits in sample LSBs, half the change per unit of mu
+   * - sums of Re(z conj(s)), abs(s)^2
+     - signed 41 bits, unsigned 40 bits
    * - sum of abs(z)^2
      - unsigned 40 bits
    * - CORDIC data, angle
@@ -171,7 +204,7 @@ For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimato
      - result
    * - est_accuracy
      - 240 QPSK bursts on 8 carriers, Es/N0 10 dB, L of 32, 48 and 64, frequency within 1% of Rs, timing within 0.4 symbols
-     - timing 0.022 symbols RMS, frequency 5.6e-4 cycles per symbol RMS (bound 4.9e-4), phase 0.0118 cycles RMS (bound 0.0107), amplitude -2.0 % bias and 4.2 % RMS, SNR +0.17 dB bias and 0.87 dB RMS, metric 0.6 % RMS, LLR scale +8 % bias and 22 % RMS
+     - timing 0.022 symbols RMS, frequency 5.5e-4 cycles per symbol RMS (bound 4.9e-4), phase 0.0116 cycles RMS (bound 0.0107), amplitude -2.0 % bias and 4.2 % RMS, SNR +0.02 dB bias and 0.84 dB RMS, metric 0.6 % RMS, LLR scale +4 % bias and 20 % RMS
    * - est_seam
      - 56 bursts on lane 1, Es/N0 30 dB
      - every burst has interpolated symbols before its seam and straight ones after it
@@ -180,19 +213,24 @@ For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimato
      - 64 payloads delivered fully interpolated
    * - est_catchup
      - 8 aligned carriers, back-to-back bursts of 64 symbols (L = 32), 6 groups
-     - 99.3 clocks per detection from the first detection to the eighth first symbol, all payloads delivered with 14-clock spacing
+     - 125.7 clocks per detection from the first detection to the eighth first symbol, all payloads delivered with 14-clock spacing
    * - est_backlog
      - one carrier at 6 clocks per symbol with back-to-back short bursts
      - 3 estimates waited for the readout of their carrier's previous burst, nothing lost
    * - est_overflow
      - one carrier at 4 clocks per symbol with detections 150 symbols late, one detection 300 symbols late
      - two payload overruns and one lost UW dropped, the other carrier unaffected
+   * - est_high_snr
+     - 64 bursts on one carrier, UW 32, Es/N0 25 to 28 dB, frequency offset 0.9 to 1% of Rs of either sign
+     - reported Es/N0 0.19 dB above the reference estimate on average (limit 0.5 dB), -0.64 to +1.54 dB per burst (limit 3 dB), lowest 22.6 dB against the floor of 19.7 dB
    * - est_reset
      - reset with a detection queued and five carriers in readout
      - no output from the second clock of reset, every burst after reset delivered
 
 The amplitude carries the cubic interpolator's loss, up to 3 % near tau = plus or minus 0.25.
-With the amplitude error entering the noise estimate, the SNR and LLR scale errors are 1.14 and 1.21 times those of the ideal estimator.
+With the amplitude error entering the noise estimate, the SNR and LLR scale errors are 1.10 and 1.09 times those of the ideal estimator.
+The reference of est_high_snr is the ideal data-aided estimator on the UW interpolated by the same cubic at the true timing and derotated with the true frequency and phase.
+Without the slope fit the same test gave -1.07 dB on average and 20.3 dB at the lowest.
 The frequency error of single bursts reaches 2.4e-3 cycles per symbol for L = 32 at 10 dB, which the tracker has to pull in.
 
 Notes

@@ -99,7 +99,7 @@ Figures from the tests' own logs on this revision (fixed seeds), most of them fr
 | channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | chan tests (check.py) |
 | matched filter and Farrow SQNR | at least 60 dB | 75.2 dB worst roll-off | mf_resp_r20/25/35 |
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
-| estimator time per detection, eight aligned carriers | at most 160 clocks | 99.3 clocks | est_catchup |
+| estimator time per detection, eight aligned carriers | at most 160 clocks | 125.7 clocks | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,424 of 4,463), 98.6% branches (5,449 of 5,525) | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
@@ -117,7 +117,6 @@ Synthesis figures per unit, before and after the area and timing work, are in `d
 
 Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it.
 
-- top_opening and est_high_snr: 5 of 892 bursts sent at Es/N0 25 to 28 dB with frequency offsets near 1% of the symbol rate and a 32-symbol UW report Es/N0 18.5 to 19.5 dB, below the estimate's tolerance, and est_high_snr reproduces it in the unit (1.07 dB below the ideal estimator on average). Their start offsets and LLRs are right. The cause is the timing estimate's error (0.019 symbols RMS at this offset and UW length, against 0.010 near zero offset), whose ISI the noise term counts as noise. Fitting the residual along the slope of the UW interpolator removes it (estimate within -0.5 to +1.5 dB of the ideal estimator) but makes sd_est 432,196 cells instead of 266,390, so this revision does not carry it.
 - top_seam_8psk and top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong, in carrier 4's second burst at 20 dB and in carrier 13's seventh burst at 18.6 dB. The seam symbol after a negative timing step leaves sd_est 18 degrees off its instant's phase (the seam rule below), on the 8PSK decision boundary, and the tracker does not pull it back. The test passed at the earlier gains 2^-4 and 2^-9, which miss the phase target.
 - gate_top: the top-level test on netlists (`make gate-top`) has run with sd_fe, sd_regs and sd_map from their netlists (pass, 36 minutes to build). With all eleven units it has not run to completion on this machine.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
