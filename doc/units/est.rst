@@ -195,6 +195,38 @@ The amplitude carries the cubic interpolator's loss, up to 3 % near tau = plus o
 With the amplitude error entering the noise estimate, the SNR and LLR scale errors are 1.14 and 1.21 times those of the ideal estimator.
 The frequency error of single bursts reaches 2.4e-3 cycles per symbol for L = 32 at 10 dB, which the tracker has to pull in.
 
+Sizes
+-----
+
+The ring, the detection queue and the per-carrier readout state follow the channels per lane (``LANE_CHANNELS``).
+The block sums follow ``EST_SUBS``, the number of 8-symbol blocks in the longest UW, which ``sd_est_pkg`` takes from the define ``SD_EST_UW_BLOCKS`` (8 unless set).
+The reduced layout run ``sd_est_lc2uw4`` sets 2 channels and 4 blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - chip
+     - ``sd_est_lc2uw4``
+   * - carriers per lane
+     - 8
+     - 2
+   * - ring macros
+     - two 1024 x 64
+     - two 256 x 64
+   * - detection queue
+     - 8 entries
+     - 2 entries
+   * - block sums D_j and moments M_j
+     - 8 of each, UW up to 64 symbols
+     - 4 of each, UW up to 32 symbols
+   * - 16-symbol sums S_k
+     - 4
+     - 2
+
+The reduced form is built for layout only, and its UW table must hold 32-symbol UWs, because a longer UW has no block registers for its later symbols.
+Post-processing still steps through 8 blocks there, and the 4 blocks without a register shift in as zero, so they add nothing to the sums.
+
 Notes
 -----
 

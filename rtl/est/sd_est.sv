@@ -16,7 +16,7 @@ module sd_est
   import sd_est_pkg::*;
 
   localparam int unsigned MACRO_W = 64;
-  localparam int unsigned MACRO_WORDS = 1024;
+  localparam int unsigned MACRO_WORDS = LANE_CHANNELS * RING_SYMBOLS / 2;
 
   // ---------------------------------------------------------------------------
   // INPUT STAGE

@@ -1,16 +1,24 @@
 // Local types of the burst estimator.
+
+// UW blocks of 8 symbols in the longest UW. The chip serves 64-symbol UWs
+// with 8; a reduced layout may set 4, which keeps every block stage and
+// limits the UW to 32 symbols.
+`ifndef SD_EST_UW_BLOCKS
+`define SD_EST_UW_BLOCKS 8
+`endif
+
 package sd_est_pkg;
   import sd_pkg::*;
 
   localparam int unsigned RING_SYMBOLS = 256;  // per carrier
-  localparam int unsigned RING_ADDR_W = 10;
-  localparam int unsigned DET_DEPTH = 8;
-  localparam int unsigned DET_PTR_W = 3;
+  localparam int unsigned RING_ADDR_W = LANE_CH_W + $clog2(RING_SYMBOLS / 2);
+  localparam int unsigned DET_DEPTH = LANE_CHANNELS;  // one detection per carrier
+  localparam int unsigned DET_PTR_W = $clog2(DET_DEPTH);
   localparam int unsigned ACC_W = 24;  // segment sums of z conj(u)
   localparam int unsigned POW_W = 40;  // sum of |z|^2 over the UW
   localparam int unsigned MU_W = 17;  // interpolator position, unsigned 1.15 (0 .. 1.0)
   localparam int unsigned GAP_W = 4;
-  localparam int unsigned EST_SUBS = 8;  // UW sums over 8 symbols
+  localparam int unsigned EST_SUBS = `SD_EST_UW_BLOCKS;  // UW sums over 8 symbols
 
   typedef logic signed [ACC_W-1:0] acc_t;
 

@@ -33,6 +33,7 @@ module sd_est_post
   localparam int unsigned XPROD_W = 2 * ACC_W + 4;
   localparam int unsigned T_W = CORDIC_W + 3;
   localparam int unsigned SUBS = EST_SUBS;
+  localparam int unsigned SEGS = SUBS / 2;  // 16-symbol sums
   localparam int unsigned WIDE_W = 54;
   localparam int unsigned LOG_W = 14;
   localparam int unsigned BLOCK_SQ_W = 44;
@@ -91,8 +92,8 @@ module sd_est_post
   logic [6:0] p_len_r;
   localparam int unsigned BLOCK_ARRAYS = 4;  // segment and moment sums, re and im
   acc_t [SUBS-1:0] p_seg_re_r;
-  logic signed [ACC_W:0] seg16_re_r[MAX_SEGS + 1];
-  logic signed [ACC_W:0] seg16_im_r[MAX_SEGS + 1];
+  logic signed [ACC_W:0] seg16_re_r[SEGS + 1];
+  logic signed [ACC_W:0] seg16_im_r[SEGS + 1];
   acc_t [SUBS-1:0] p_seg_im_r;
   acc_t p_mom_re_r;  // moment of the front block
   acc_t p_mom_im_r;
@@ -483,12 +484,12 @@ module sd_est_post
 
     // 16-symbol sums from pairs of 8-symbol sums
     if (p_state_r == P_SUM16) begin
-      for (int j = 0; j < MAX_SEGS; j++) begin
+      for (int j = 0; j < SEGS; j++) begin
         seg16_re_r[j] <= (ACC_W + 1)'(p_seg_re_r[2*j]) + (ACC_W + 1)'(p_seg_re_r[2*j+1]);
         seg16_im_r[j] <= (ACC_W + 1)'(p_seg_im_r[2*j]) + (ACC_W + 1)'(p_seg_im_r[2*j+1]);
       end
-      seg16_re_r[MAX_SEGS] <= '0;
-      seg16_im_r[MAX_SEGS] <= '0;
+      seg16_re_r[SEGS] <= '0;
+      seg16_im_r[SEGS] <= '0;
     end
 
     // segment cross products D(j+1) conj(D(j))
@@ -504,7 +505,7 @@ module sd_est_post
       xm_ii_r <= XPROD_W'(ai * bi);
       xm_ir_r <= XPROD_W'(ai * br);
       xm_ri_r <= XPROD_W'(ar * bi);
-      for (int j = 0; j < MAX_SEGS; j++) begin
+      for (int j = 0; j < SEGS; j++) begin
         seg16_re_r[j] <= seg16_re_r[j+1];
         seg16_im_r[j] <= seg16_im_r[j+1];
       end
