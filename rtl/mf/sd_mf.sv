@@ -129,7 +129,7 @@ module sd_mf
   always_ff @(posedge i_clk) begin
     if (in_valid_r) begin
       for (int k = 0; k < HALF_TAPS; k++) begin
-        coef_r[k] <= sd_mf_coeffs_pkg::RRC_COEF[in_sel_r[SEL_W-1:BIN_W]][in_sel_r[BIN_W-1:0]][k];
+        coef_r[k] <= sd_mf_coeffs_pkg::RRC_COEF[in_sel_r[SEL_W-1:BIN_W]][in_sel_r[BIN_W-1:0]][k+COEF_SKIP];
       end
     end
   end
@@ -284,6 +284,10 @@ module sd_mf
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  if (TAPS % 2 != 1 || TAPS < 3 || TAPS > sd_mf_coeffs_pkg::TAPS) begin : g_taps_check
+    $error("sd_mf: SD_MF_TAPS must be odd, from 3 to the taps of the generated table");
+  end
+
   logic [LANE_CHANNELS-1:0] seen_r;
   logic [LANE_CHANNELS-1:0] last_mid_r;
   sym_num_t last_sym_r[LANE_CHANNELS];

@@ -1,4 +1,4 @@
-// One rail of the folded 33-tap matched filter with a delay line per carrier.
+// One rail of the folded matched filter with a delay line per carrier.
 module sd_mf_fir
   import sd_pkg::*;
   import sd_mf_pkg::*;
@@ -23,9 +23,9 @@ module sd_mf_fir
   localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(1) <<< (OUT_DROP - 1);
   localparam logic signed [ACC_W-1:0] OUT_MAX = ACC_W'((1 <<< (MF_W - 1)) - 1);
   localparam logic signed [ACC_W-1:0] OUT_MIN = -(ACC_W'(1) <<< (MF_W - 1));
-  localparam int unsigned SUMS1 = 9;
-  localparam int unsigned SUMS2 = 5;
-  localparam int unsigned SUMS3 = 3;
+  localparam int unsigned SUMS1 = (HALF_TAPS + 1) / 2;
+  localparam int unsigned SUMS2 = (SUMS1 + 1) / 2;
+  localparam int unsigned SUMS3 = (SUMS2 + 1) / 2;  // at most 3, the last level takes 3
 
   typedef logic signed [PRE_W-1:0] pre_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -82,33 +82,63 @@ module sd_mf_fir
   // ---------------------------------------------------------------------------
   // ADDER TREE
   // ---------------------------------------------------------------------------
+  // Each level is padded with zeros to an even count, and the last one to
+  // three, so that an odd member passes through.
+  acc_t level1[2*SUMS1];
+  acc_t level2[2*SUMS2];
+  acc_t level3[2*SUMS3];
+  acc_t level4[3];
   acc_t sum1_r[SUMS1];
   acc_t sum2_r[SUMS2];
   acc_t sum3_r[SUMS3];
   acc_t sum4_r[2];
   acc_t total;
 
+  for (genvar k = 0; k < 2 * SUMS1; k++) begin : g_level1
+    if (k < HALF_TAPS) begin : g_tap
+      assign level1[k] = ACC_W'(prod_r[k]);
+    end else begin : g_pad
+      assign level1[k] = '0;
+    end
+  end
+
+  for (genvar k = 0; k < 2 * SUMS2; k++) begin : g_level2
+    if (k < SUMS1) begin : g_sum
+      assign level2[k] = sum1_r[k];
+    end else begin : g_pad
+      assign level2[k] = '0;
+    end
+  end
+
+  for (genvar k = 0; k < 2 * SUMS3; k++) begin : g_level3
+    if (k < SUMS2) begin : g_sum
+      assign level3[k] = sum2_r[k];
+    end else begin : g_pad
+      assign level3[k] = '0;
+    end
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : g_level4
+    if (k < SUMS3) begin : g_sum
+      assign level4[k] = sum3_r[k];
+    end else begin : g_pad
+      assign level4[k] = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (valid_r[1]) begin
-      for (int j = 0; j < SUMS1 - 1; j++) begin
-        sum1_r[j] <= ACC_W'(prod_r[2*j]) + ACC_W'(prod_r[2*j+1]);
-      end
-      sum1_r[SUMS1-1] <= ACC_W'(prod_r[HALF_TAPS-1]);
+      for (int j = 0; j < SUMS1; j++) sum1_r[j] <= level1[2*j] + level1[2*j+1];
     end
     if (valid_r[2]) begin
-      for (int j = 0; j < SUMS2 - 1; j++) begin
-        sum2_r[j] <= sum1_r[2*j] + sum1_r[2*j+1];
-      end
-      sum2_r[SUMS2-1] <= sum1_r[SUMS1-1];
+      for (int j = 0; j < SUMS2; j++) sum2_r[j] <= level2[2*j] + level2[2*j+1];
     end
     if (valid_r[3]) begin
-      sum3_r[0] <= sum2_r[0] + sum2_r[1];
-      sum3_r[1] <= sum2_r[2] + sum2_r[3];
-      sum3_r[2] <= sum2_r[4];
+      for (int j = 0; j < SUMS3; j++) sum3_r[j] <= level3[2*j] + level3[2*j+1];
     end
     if (valid_r[4]) begin
-      sum4_r[0] <= sum3_r[0] + sum3_r[1];
-      sum4_r[1] <= sum3_r[2] + ROUND;
+      sum4_r[0] <= level4[0] + level4[1];
+      sum4_r[1] <= level4[2] + ROUND;
     end
   end
 

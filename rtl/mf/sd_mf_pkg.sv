@@ -1,12 +1,20 @@
 // Internal formats and items of the matched filter and timing loop.
+
+// Matched-filter taps, odd. The chip has 33; a reduced layout keeps fewer,
+// taken from the centre of the generated table.
+`ifndef SD_MF_TAPS
+`define SD_MF_TAPS 33
+`endif
+
 package sd_mf_pkg;
   import sd_pkg::*;
 
   // ---------------------------------------------------------------------------
   // SIZES AND FORMATS
   // ---------------------------------------------------------------------------
-  localparam int unsigned TAPS = sd_mf_coeffs_pkg::TAPS;
-  localparam int unsigned HALF_TAPS = sd_mf_coeffs_pkg::HALF_TAPS;
+  localparam int unsigned TAPS = `SD_MF_TAPS;
+  localparam int unsigned HALF_TAPS = (TAPS + 1) / 2;
+  localparam int unsigned COEF_SKIP = sd_mf_coeffs_pkg::HALF_TAPS - HALF_TAPS;  // outer taps left out
   localparam int unsigned LINE_DEPTH = TAPS - 1;  // stored taps, the newest comes from the input
   localparam int unsigned COEF_W = sd_mf_coeffs_pkg::COEF_W;
   localparam int unsigned SEL_W = 7;  // roll-off and samples-per-symbol bin
