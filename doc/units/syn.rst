@@ -78,6 +78,13 @@ This shrinks the per-channel state of the lane units and keeps their structure, 
 ``sd_chan`` has no smaller form, because its 16-point FFT fixes the channel count, and ``sd_btp`` and ``sd_dma`` serve all 16 carriers.
 ``sd_tune`` elaborates at two channels, but its dispatch schedule is built for eight, so it is laid out whole.
 
+``sd_mf`` has a second size define, ``SD_MF_TAPS`` (33 unless set, odd, from 3 to 33), which sets the number of matched-filter taps.
+A shorter filter takes its taps from the centre of the generated table, so the table stays as it is, and it keeps the fold, the four adder levels and the filter latency.
+The run ``sd_mf_lc2t5`` sets two channels and five taps.
+After flow synthesis it is 76,079 cells with a worst setup slack of +7.30 ns after buffering (``make synth-sd_mf_lc2t5``).
+The two filter rails are then 17,160 cells, but the Farrow rails (34,048) and the timing loop (20,853) do not shrink with taps or channels, because they handle one strobe per clock at any size.
+This form is therefore still above 40,000 cells.
+
 ``sd_est`` has a second size, the number of 8-symbol blocks in the longest UW, which ``sd_est_pkg`` takes from the define ``SD_EST_UW_BLOCKS`` (8 unless set).
 The run ``sd_est_lc2uw4`` sets 2 channels and 4 blocks.
 It keeps every stage of the estimator and the readout, and shrinks the ring to two 256 x 64 macros, the detection queue to 2 entries and the block sums to 4, so its UWs are of 32 symbols.
