@@ -88,7 +88,7 @@ This form is therefore still above 40,000 cells.
 ``sd_est`` has a second size, the number of 8-symbol blocks in the longest UW, which ``sd_est_pkg`` takes from the define ``SD_EST_UW_BLOCKS`` (8 unless set).
 The run ``sd_est_lc2uw4`` sets 2 channels and 4 blocks.
 It keeps every stage of the estimator and the readout, and shrinks the ring to two 256 x 64 macros, the detection queue to 2 entries and the block sums to 4, so its UWs are of 32 symbols.
-``make synth-sd_est_lc2uw4`` gives 241,084 cells against 274,721 at full size, with a setup slack of 2.08 ns before buffering.
+``make synth-sd_est_lc2uw4`` gives 241,084 cells against 274,721 at full size, with a setup slack of 2.08 ns before buffering and 2.32 ns after (1,720 buffers).
 Post-processing alone is 144,347 of them, and the two cubic interpolators and the CORDIC another 72,611, because their multipliers and stages serve one detection or one symbol at a time at any size.
 
 Gate-level checks
