@@ -1,8 +1,8 @@
 // Local types of the burst estimator.
 
-// UW blocks of 8 symbols in the longest UW. The chip serves 64-symbol UWs
-// with 8; a reduced layout may set 4, which keeps every block stage and
-// limits the UW to 32 symbols.
+// 8-symbol blocks in the longest UW. The chip has 8 for its 64-symbol UWs.
+// A reduced layout may set 4, which keeps every block stage and limits the
+// UW to 32 symbols.
 `ifndef SD_EST_UW_BLOCKS
 `define SD_EST_UW_BLOCKS 8
 `endif
