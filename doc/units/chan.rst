@@ -125,6 +125,21 @@ The unquantized design reaches about 165 dB of rejection, so the figure below is
 We use 16 bits because they leave 6 dB of margin on the 80 dB target (17 bits give 92.3 dB and 18 bits 97.0 dB), and the 48 products are the largest part of the unit.
 The 13 outermost taps at each end quantize to zero, so the products of taps 0 and 23 of every chain are constant zero and synthesis removes them.
 
+Reduced form
+------------
+
+Two defines size the unit for layout, and both default to the chip's size.
+``SD_CHAN_BRANCH_TAPS`` (12 unless set) gives the taps per prototype branch.
+The decimation equals ``LANE_CHANNELS`` of ``sd_pkg`` (define ``SD_LANE_CHANNELS``, 8 unless set), so the FFT has twice as many points as a lane has channels.
+The chain count and length, the fill count, the FFT stages, the commutator delays and the stage widths follow from these two.
+Every FFT stage but the last two multiplies by a twiddle from the same 8-entry table, stepping through it at a stride of 16 divided by the point count.
+Each adder tree of the MAC keeps its five pipeline registers at any tap count and reads zeros past the end of a level.
+
+A reduced prototype takes the central taps of the generated table, so the reduced unit is no channelizer to the figures of this page.
+It is synthesized and laid out only, never checked against the model.
+A lane of fewer than 4 channels is rejected at elaboration, because a 4-point FFT would need the swap and the -j rotation in one butterfly.
+The layout run ``sd_chan_lc4t1`` and its figures are given in ``syn.rst`` (Layout).
+
 Verification
 ------------
 

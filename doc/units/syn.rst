@@ -75,8 +75,13 @@ A unit can also be laid out with two channels per lane instead of eight.
 ``sd_pkg`` takes ``LANE_CHANNELS`` from the define ``SD_LANE_CHANNELS`` (8 unless set), and a run named ``<unit>_lc2`` sets it to 2 through ``SD_DEFINES``.
 This shrinks the per-channel state of the lane units and keeps their structure, but it does not shrink what they do per clock.
 ``sd_mf`` at two channels is still 244,190 cells after flow synthesis, because its 17 multipliers per rail serve one sample per clock at any lane size.
-``sd_chan`` has no smaller form, because its 16-point FFT fixes the channel count, and ``sd_btp`` and ``sd_dma`` serve all 16 carriers.
+``sd_btp`` and ``sd_dma`` serve all 16 carriers.
 ``sd_tune`` elaborates at two channels, but its dispatch schedule is built for eight, so it is laid out whole.
+
+``sd_chan`` is laid out as ``sd_chan_lc4t1``, with four channels per lane and one tap per prototype branch (``SD_CHAN_BRANCH_TAPS``, 12 unless set).
+Its FFT then has 8 points in three stages of the same stage module: one with the twiddle multipliers, one that rotates by -j and one without a twiddle.
+The polyphase chains, the tap and coefficient selection, the MAC with its five pipeline registers and the output rounding are all kept, with 4 real products in the MAC instead of 48.
+Flow synthesis of the run (``make synth-sd_chan_lc4t1``) gives 26,414 cells, against 291,420 for the whole unit, with a setup slack of 7.63 ns after buffering at the slow corner.
 
 Gate-level checks
 -----------------

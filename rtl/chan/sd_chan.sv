@@ -10,7 +10,7 @@ module sd_chan
     output chan_item_t [NUM_LANES-1:0] o_lane
 );
 
-  localparam int unsigned STAGES = 4;
+  localparam int unsigned STAGES = FFT_STAGES;
   localparam int unsigned OUT_SHIFT = BRANCH_FRAC;
   localparam int unsigned ROUNDED_W = FFT_OUT_W - OUT_SHIFT + 1;
   localparam logic signed [FFT_OUT_W:0] ROUND = (FFT_OUT_W + 1)'(1) <<< (OUT_SHIFT - 1);
@@ -51,9 +51,15 @@ module sd_chan
       .o_high (branch_high)
   );
 
+  // SIZE CHECK
+  // A 4-point FFT would need the swap and the -j rotation in one butterfly.
+  if (DECIMATION < 4 || DECIMATION != (1 << PHASE_W)) begin : g_size_check
+    $error("sd_chan: the lane size must be a power of two from 4");
+  end
+
   // FFT
-  // Stage s pairs items 8 / 2^s apart. Only the first two stages need a
-  // multiplier, the third rotates by -j and the last by nothing.
+  // Stage s pairs items DECIMATION / 2^s apart. All but the last two stages
+  // need a multiplier, the one before last rotates by -j and the last by nothing.
   logic [VALID_COPIES-1:0] stage_valid[STAGES+1];
   tag_t stage_tag[STAGES+1];
   logic signed [FFT_OUT_W-1:0] stage_upper_re[STAGES+1];
@@ -71,7 +77,8 @@ module sd_chan
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
     localparam int unsigned IN_W = BRANCH_W + s;
     localparam int unsigned DELAY = (s == 0) ? 0 : (DECIMATION >> s);
-    localparam twiddle_e TWIDDLE = (s < 2) ? TWIDDLE_TABLE : (s == 2) ? TWIDDLE_MINUS_J : TWIDDLE_NONE;
+    localparam twiddle_e TWIDDLE = (s + 2 < STAGES) ? TWIDDLE_TABLE
+        : (s + 2 == STAGES) ? TWIDDLE_MINUS_J : TWIDDLE_NONE;
 
     logic signed [IN_W:0] upper_re;
     logic signed [IN_W:0] upper_im;
@@ -82,7 +89,7 @@ module sd_chan
         .IN_W    (IN_W),
         .DELAY   (DELAY),
         .TWIDDLE (TWIDDLE),
-        .STEP    (1 << s),
+        .STEP    (TWIDDLE_STRIDE << s),
         .USE_SWAP(s == 0)
     ) u_stage (
         .i_clk     (i_clk),
@@ -160,7 +167,7 @@ module sd_chan
 `ifndef SYNTHESIS
   // ASSERTIONS
   localparam int unsigned RUN_W = 6;
-  localparam int unsigned STEADY_RUN = 17;  // inputs behind an output and the one 8 clocks later
+  localparam int unsigned STEADY_RUN = 2 * DECIMATION + 1;  // inputs behind an output and the next
 
   logic [RUN_W-1:0] input_run_r;
   logic [LANE_CH_W-1:0] last_channel_r;
@@ -194,9 +201,9 @@ module sd_chan
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_cadence
     a_cadence :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_lane[lane].valid && input_run_r >= RUN_W'(STEADY_RUN) |-> ##8
+        o_lane[lane].valid && input_run_r >= RUN_W'(STEADY_RUN) |-> ##DECIMATION
         o_lane[lane].valid && o_lane[lane].channel == $past(
-        o_lane[lane].channel, 8
+        o_lane[lane].channel, DECIMATION
     ));
     a_reset_quiet :
     assert property (@(posedge i_clk) !i_rst_n |=> !o_lane[lane].valid);

@@ -170,7 +170,7 @@ module sd_chan_fft_stage
   if (TWIDDLE == TWIDDLE_TABLE) begin : g_twiddle
     logic signed [TWIDDLE_W-1:0] twiddle_re_r;
     logic signed [TWIDDLE_W-1:0] twiddle_im_r;
-    logic [PHASE_W-1:0] twiddle_index;
+    logic [TWIDDLE_INDEX_W-1:0] twiddle_index;
     logic signed [ROTATION_W-1:0] product_rr_r;
     logic signed [ROTATION_W-1:0] product_ii_r;
     logic signed [ROTATION_W-1:0] product_ri_r;
@@ -186,7 +186,7 @@ module sd_chan_fft_stage
     tag_t tag_r[2];
 
     // TWIDDLE SELECT
-    assign twiddle_index = PHASE_W'(int'(pair_tag.phase) * STEP);
+    assign twiddle_index = TWIDDLE_INDEX_W'(int'(pair_tag.phase) * STEP);
 
     always_ff @(posedge i_clk) begin
       if (i_valid[UPPER_RE]) begin

@@ -20,8 +20,9 @@ module sd_chan_mac
   localparam int unsigned RAILS = 2;
   localparam int unsigned TERMS = CHAIN_TAPS / GROUPS;
   localparam int unsigned STAGES = 5;
-  localparam int unsigned LEVEL1 = TERMS / 2;
-  localparam int unsigned LEVEL2 = LEVEL1 / 2;
+  localparam int unsigned LEVEL1 = (TERMS + 1) / 2;
+  localparam int unsigned LEVEL2 = (LEVEL1 + 1) / 2;
+  localparam int unsigned LEVEL3_INPUTS = 3;  // the rounding constant takes the fourth
   localparam logic signed [BRANCH_SUM_W-1:0] ROUND = BRANCH_SUM_W'(1) <<< (BRANCH_SHIFT - 1);
 
   typedef logic signed [BRANCH_SUM_W-1:0] sum_t;
@@ -42,6 +43,13 @@ module sd_chan_mac
   sum_t level2_r[GROUPS][RAILS][LEVEL2];
   sum_t level3_r[GROUPS][RAILS][2];
   sum_t total[GROUPS][RAILS];
+  sum_t product_pad[GROUPS][RAILS][2*LEVEL1];
+  sum_t level1_pad[GROUPS][RAILS][2*LEVEL2];
+  sum_t level2_pad[GROUPS][RAILS][LEVEL3_INPUTS];
+
+  if (LEVEL2 > LEVEL3_INPUTS) begin : g_size_check
+    $error("sd_chan_mac: at most 12 terms per adder tree");
+  end
 
   // VALID AND TAG PIPELINE
   always_ff @(posedge i_clk) begin
@@ -95,6 +103,35 @@ module sd_chan_mac
     end
   end
 
+  // TREE INPUTS
+  // Entries past the end of a level read zero. This only happens with fewer
+  // taps per branch than the chip has.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_pad
+    for (genvar r = 0; r < RAILS; r++) begin : g_rail
+      for (genvar k = 0; k < 2 * LEVEL1; k++) begin : g_product
+        if (k < TERMS) begin : g_used
+          assign product_pad[g][r][k] = product_r[g][r][k];
+        end else begin : g_zero
+          assign product_pad[g][r][k] = '0;
+        end
+      end
+      for (genvar k = 0; k < 2 * LEVEL2; k++) begin : g_level1
+        if (k < LEVEL1) begin : g_used
+          assign level1_pad[g][r][k] = level1_r[g][r][k];
+        end else begin : g_zero
+          assign level1_pad[g][r][k] = '0;
+        end
+      end
+      for (genvar k = 0; k < LEVEL3_INPUTS; k++) begin : g_level2
+        if (k < LEVEL2) begin : g_used
+          assign level2_pad[g][r][k] = level2_r[g][r][k];
+        end else begin : g_zero
+          assign level2_pad[g][r][k] = '0;
+        end
+      end
+    end
+  end
+
   // ADDER TREE
   // The rounding constant rides on the odd leg of the third level.
   always_ff @(posedge i_clk) begin
@@ -102,17 +139,17 @@ module sd_chan_mac
       for (int r = 0; r < RAILS; r++) begin
         for (int k = 0; k < LEVEL1; k++) begin
           if (level1_load_r[g][k]) begin
-            level1_r[g][r][k] <= product_r[g][r][2*k] + product_r[g][r][2*k+1];
+            level1_r[g][r][k] <= product_pad[g][r][2*k] + product_pad[g][r][2*k+1];
           end
         end
         for (int k = 0; k < LEVEL2; k++) begin
           if (level2_load_r[g][k]) begin
-            level2_r[g][r][k] <= level1_r[g][r][2*k] + level1_r[g][r][2*k+1];
+            level2_r[g][r][k] <= level1_pad[g][r][2*k] + level1_pad[g][r][2*k+1];
           end
         end
         if (level3_load_r[g]) begin
-          level3_r[g][r][0] <= level2_r[g][r][0] + level2_r[g][r][1];
-          level3_r[g][r][1] <= level2_r[g][r][2] + ROUND;
+          level3_r[g][r][0] <= level2_pad[g][r][0] + level2_pad[g][r][1];
+          level3_r[g][r][1] <= level2_pad[g][r][2] + ROUND;
         end
       end
     end

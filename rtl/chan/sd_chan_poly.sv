@@ -18,6 +18,10 @@ module sd_chan_poly
   localparam int unsigned GROUP_TAPS = 4;  // chain taps per load enable copy
   localparam int unsigned GROUPS = (CHAIN_TAPS + GROUP_TAPS - 1) / GROUP_TAPS;
 
+  if (PROTOTYPE_TAPS > TAPS) begin : g_size_check
+    $error("sd_chan_poly: more taps than the generated prototype");
+  end
+
   // FRAME COUNTERS
   logic [PHASE_W-1:0] phase_r;
   logic [FRAMES_W-1:0] frames_r;
@@ -155,7 +159,7 @@ module sd_chan_poly
     for (int j = 0; j < CHAIN_TAPS; j++) begin
       if (tap_load[j]) begin
         o_data[j] <= tap_view[tap_sel[j]][j];
-        o_coef[j] <= COEF[DECIMATION*j+int'(tap_sel[j])];
+        o_coef[j] <= COEF[PROTOTYPE_START+DECIMATION*j+int'(tap_sel[j])];
       end
     end
   end
