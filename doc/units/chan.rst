@@ -132,7 +132,8 @@ Two defines size the unit for layout, and both default to the chip's size.
 ``SD_CHAN_BRANCH_TAPS`` (12 unless set) gives the taps per prototype branch.
 The decimation equals ``LANE_CHANNELS`` of ``sd_pkg`` (define ``SD_LANE_CHANNELS``, 8 unless set), so the FFT has twice as many points as a lane has channels.
 The chain count and length, the fill count, the FFT stages, the commutator delays and the stage widths follow from these two.
-Every FFT stage but the last two multiplies by a twiddle from the same 8-entry table, stepping through it at a stride of 16 divided by the point count.
+Every FFT stage but the last two multiplies by a twiddle from the same 8-entry table.
+The first stage steps through it at a stride of 16 divided by the point count, and each later one at twice the stride of the stage before.
 Each adder tree of the MAC keeps its five pipeline registers at any tap count and reads zeros past the end of a level.
 
 A reduced prototype takes the central taps of the generated table, so the reduced unit is no channelizer to the figures of this page.
