@@ -131,8 +131,13 @@ def two_state(kind, args, count, known):
     args = [known.get(a, a) for a in args]
     constant = {"1'b0": "1'b1", "1'b1": "1'b0"}
     if kind in ("not", "buf") and len(args) == 2 and args[1] in constant:
-        known[args[0]] = constant[args[1]] if kind == "not" else args[1]
-        return []
+        value = constant[args[1]] if kind == "not" else args[1]
+        known[args[0]] = value
+        # A net of the cell's own is folded away, but a pin must still be
+        # driven (a buffer from a tie cell to a port, for example).
+        if args[0].startswith(f"_sdg{count}_"):
+            return []
+        return [f"  assign {args[0]} = {value};"]
     if kind == "ihp_mux2":
         z, a, b, s = args
         return [f"  assign {z} = {s} ? {b} : {a};"]
