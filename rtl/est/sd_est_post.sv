@@ -38,6 +38,7 @@ module sd_est_post
   localparam int unsigned ANGLE_W = 18;
   localparam int unsigned T_W = CORDIC_W + 3;
   localparam int unsigned SUBS = EST_SUBS;
+  localparam int unsigned SEGS = SUBS / 2;  // 16-symbol sums
   localparam int unsigned WIDE_W = 54;
   localparam int unsigned LOG_W = 14;
   localparam int unsigned BLOCK_SQ_W = 44;
@@ -100,9 +101,10 @@ module sd_est_post
   logic [6:0] p_len_r;
   localparam int unsigned BLOCK_ARRAYS = 4;  // block and moment sums, re and im
   localparam int unsigned BLOCK_WORDS = 2 * SUBS;  // D_j and E_j interleaved
+  localparam int unsigned ROT_STEPS = 3 * SUBS;  // D_j, E_j and their sum per block
   acc_t [SUBS-1:0] p_seg_re_r;
-  logic signed [ACC_W:0] seg16_re_r[MAX_SEGS + 1];
-  logic signed [ACC_W:0] seg16_im_r[MAX_SEGS + 1];
+  logic signed [ACC_W:0] seg16_re_r[SEGS + 1];
+  logic signed [ACC_W:0] seg16_im_r[SEGS + 1];
   acc_t [SUBS-1:0] p_seg_im_r;
   acc_t p_front_re_r;  // front word of the block arrays
   acc_t p_front_im_r;
@@ -251,12 +253,12 @@ module sd_est_post
       log_issue_r <= '0;
     end else begin
       xp_valid_r <= {xp_valid_r[0], p_state_r == P_XPROD && p_count_r < xprod_issues};
-      blk_valid_r <= {blk_valid_r[0], p_state_r == P_ROT && rot_count_r < 5'd24 && rot_phase_r != 2'd2};
+      blk_valid_r <= {blk_valid_r[0], p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS) && rot_phase_r != 2'd2};
       blk_slope_r <= {blk_slope_r[0], rot_phase_r == 2'd1};
       blk_pair_valid_r <= blk_valid_r[1] && blk_slope_r[1];
       blk_sq_valid_r <= {blk_sq_valid_r[1:0], blk_valid_r[1] || blk_pair_valid_r};
       cordic_valid_r <= p_state_r == P_XLOAD || p_state_r == P_TLOAD ||
-          (p_state_r == P_ROT && rot_count_r < 5'd24 && rot_phase_r == 2'd0);
+          (p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS) && rot_phase_r == 2'd0);
       log_issue_r <= p_state_r == P_LOG ? log_issue_r + 1'b1 : '0;
       case (p_state_r)
         P_IDLE:  if (p_start) p_state_r <= P_SUM16;
@@ -265,8 +267,8 @@ module sd_est_post
         P_XNORM: p_state_r <= P_XLOAD;
         P_XLOAD: p_state_r <= P_XWAIT;
         P_XWAIT: if (cordic_out_valid) p_state_r <= P_ROT;
-        P_ROT:   if (rot_count_r == 5'd23) p_state_r <= P_RWAIT;
-        P_RWAIT: if (cordic_out_valid && rot_out_r == 4'd7) p_state_r <= P_TNORM;
+        P_ROT:   if (rot_count_r == 5'(ROT_STEPS - 1)) p_state_r <= P_RWAIT;
+        P_RWAIT: if (cordic_out_valid && rot_out_r == 4'(SUBS - 1)) p_state_r <= P_TNORM;
         P_TNORM: p_state_r <= P_TLOAD;
         P_TLOAD: p_state_r <= P_TWAIT;
         P_TWAIT: if (cordic_out_valid) p_state_r <= P_AMP;
@@ -301,7 +303,7 @@ module sd_est_post
 
   assign block_busy_d = p_start || (p_state_r != P_IDLE && !(p_state_r == P_DONE && !pr_valid_r));
   assign block_step_d = (p_state_r == P_XWAIT && cordic_out_valid) ||
-      (p_state_r == P_ROT && rot_count_r < 5'd22 && rot_phase_r != 2'd1);
+      (p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS - 2) && rot_phase_r != 2'd1);
 
   acc_t [BLOCK_WORDS-1:0] block_in[BLOCK_ARRAYS];
   acc_t [BLOCK_WORDS-1:0] block_r[BLOCK_ARRAYS];
@@ -413,7 +415,7 @@ module sd_est_post
         // -omega / 2 per block, so no index mux sits before the CORDIC or a
         // multiply. Each block takes three steps (D_j, E_j, then a free
         // slot in which the squarer takes D'_j + E'_j).
-        if (rot_count_r < 5'd24) begin
+        if (rot_count_r < 5'(ROT_STEPS)) begin
           if (rot_phase_r == 2'd0) begin
             cordic_vector_r <= 1'b0;
             cordic_x_r <= CORDIC_W'(p_front_re_r >>> seg_shift_r);
@@ -625,12 +627,12 @@ module sd_est_post
 
     // 16-symbol sums from pairs of 8-symbol sums
     if (p_state_r == P_SUM16) begin
-      for (int j = 0; j < MAX_SEGS; j++) begin
+      for (int j = 0; j < SEGS; j++) begin
         seg16_re_r[j] <= (ACC_W + 1)'(p_seg_re_r[2*j]) + (ACC_W + 1)'(p_seg_re_r[2*j+1]);
         seg16_im_r[j] <= (ACC_W + 1)'(p_seg_im_r[2*j]) + (ACC_W + 1)'(p_seg_im_r[2*j+1]);
       end
-      seg16_re_r[MAX_SEGS] <= '0;
-      seg16_im_r[MAX_SEGS] <= '0;
+      seg16_re_r[SEGS] <= '0;
+      seg16_im_r[SEGS] <= '0;
     end
 
     // SEGMENT CROSS PRODUCTS
@@ -654,7 +656,7 @@ module sd_est_post
         default: begin
           mul_a_r <= seg16_re_r[1];
           mul_b_r <= seg16_im_r[0];
-          for (int j = 0; j < MAX_SEGS; j++) begin
+          for (int j = 0; j < SEGS; j++) begin
             seg16_re_r[j] <= seg16_re_r[j+1];
             seg16_im_r[j] <= seg16_im_r[j+1];
           end
@@ -678,7 +680,7 @@ module sd_est_post
     // The slope sums E_j follow their blocks through the same derotation
     // and squarer, and sum Re(D'_j conj(E'_j)) is taken from the squares of
     // D'_j, E'_j and D'_j + E'_j, so the fit needs no multiplier of its own.
-    if (p_state_r == P_ROT && rot_count_r < 5'd24 && rot_phase_r != 2'd2) begin
+    if (p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS) && rot_phase_r != 2'd2) begin
       logic signed [CROSS_W-1:0] factor;
       factor = CROSS_W'(omega_pi_r);
       blk_cross_re_r <= CROSS_W'(p_mom_im_r) * factor;
@@ -840,7 +842,7 @@ module sd_est_post
   a_block_enables :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       block_busy_q[0][0] == (p_state_r != P_IDLE) &&
-      block_step_q[0][0] == (p_state_r == P_ROT && rot_count_r < 5'd23 && rot_phase_r != 2'd2))
+      block_step_q[0][0] == (p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS - 1) && rot_phase_r != 2'd2))
   else $error("block array enable copy differs from the state");
 
   a_cordic_expected :
