@@ -102,6 +102,7 @@ Products that are needed once per detection, or once per segment pair, go throug
 * f (L - 1) and f (L + 1) for the two phases, and the conversion of log2 to dB.
 
 The 16 derotation and squaring products of the blocks keep their own multipliers, because they run one per clock.
+With the slope fit and the shared multiplier, ``make synth-sd_est`` gives 280,461 cells and 15,756 flops, against 274,721 and 13,126 without the fit, and a worst setup slack of 2.68 ns at the slow corner before and after ``repair_design``.
 
 **Start offset.**
 The start offset is 2 (u0_peak - s0 - F - A) + peak phase, where u0_peak = peak - L + 1 is taken before the timing moves u0, so it is the half-symbol position of the detected peak.

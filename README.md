@@ -131,7 +131,6 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
 - After a negative timing step the readout takes the mid sample before the seam when it lies within half an sd_mf input sample of the corrected instant, and the seam item otherwise, so the seam symbol can be up to half an input sample (0.125 symbol at four samples per symbol) off its instant (top_seam_8psk above).
-- sd_est_post holds about 20 multipliers that are each used once per detection. Sharing them would fit in the budget of 160 clocks per detection (99.3 used) and is not built.
 - sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
 - Mutant M35 (a seam valid flag of sd_est set at reset) survives and is waived as a test gap, not an equivalence (dv/mutants_waived.list).
