@@ -45,13 +45,21 @@
         mu * mu * mu * (1.5 * (p1 - p2) + 0.5 * (p3 - p0));
   endfunction
 
+  // Seam polynomial across a negative step, weights in sixteenths
+  function automatic real seam_cubic(real p0, real p1, real p2, real p3, real mu);
+    return p0 + mu * ((-25.0 * p0 + 42.0 * p1 - 25.0 * p2 + 8.0 * p3) / 16.0 +
+        mu * ((24.0 * p0 - 32.0 * p1 + 11.0 * p2 - 3.0 * p3) / 16.0 +
+        mu * (-10.0 * p0 + 11.0 * p1 - p2) / 16.0));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // READOUT AGAINST THE RING CONTENTS
   // ---------------------------------------------------------------------------
   // Every payload symbol that sd_est delivered against the sd_mf items of its
   // carrier: after the burst's seam the on-time sample itself, at the seam
-  // the on-time sample or the mid sample before it, otherwise the cubic at
-  // the header's timing. Returns the number of interpolated symbols.
+  // the on-time sample or, after a negative step, the seam polynomial through
+  // mid(n - 1), mid(n), on(n + 1) and mid(n + 1), otherwise the cubic at the
+  // header's timing. Returns the number of interpolated symbols.
   int readout_errors;
 
   function automatic int check_readout(tap_burst t, tx_burst b, int seam, output int straight);
@@ -87,8 +95,15 @@
         straight++;
       end else if (seam >= 0 && n == seam) begin
         bit near_on = t.est_re[i] == lane_tap::mf_re[on_n] && t.est_im[i] == lane_tap::mf_im[on_n];
-        er = near_on ? lane_tap::mf_re[on_n] : lane_tap::mf_re[on_prev+1];
-        ei = near_on ? lane_tap::mf_im[on_n] : lane_tap::mf_im[on_prev+1];
+        if (near_on || tau >= 0.0 || !lane_tap::mf_re.exists(on_next + 1)) begin
+          er = lane_tap::mf_re[on_n];
+          ei = lane_tap::mf_im[on_n];
+        end else begin
+          er = seam_cubic(lane_tap::mf_re[on_prev+1], lane_tap::mf_re[on_n+1],
+                          lane_tap::mf_re[on_next], lane_tap::mf_re[on_next+1], 1.0 + 2.0 * tau);
+          ei = seam_cubic(lane_tap::mf_im[on_prev+1], lane_tap::mf_im[on_n+1],
+                          lane_tap::mf_im[on_next], lane_tap::mf_im[on_next+1], 1.0 + 2.0 * tau);
+        end
         what = "seam";
         straight++;
       end else if (tau >= 0.0) begin

@@ -330,6 +330,7 @@ module sd_est_calc
       .i_rst_n (i_rst_n),
       .i_valid (uw_in_valid),
       .i_bypass(1'b0),
+      .i_seam  (1'b0),
       .i_x     (uw_in_x),
       .i_mu    (a_mu_r),
       .i_tag   (uw_in_k),

@@ -9,6 +9,7 @@ module sd_est_interp
     input  logic              i_rst_n,
     input  logic              i_valid,
     input  logic              i_bypass,  // pass x1 straight
+    input  logic              i_seam,    // seam set, the point lies between x0 and x1
     input  cplx_t [      3:0] i_x,       // x0 .. x3, the point lies between x1 and x2
     input  logic  [ MU_W-1:0] i_mu,
     input  logic  [TAG_W-1:0] i_tag,
@@ -20,8 +21,10 @@ module sd_est_interp
   localparam int unsigned COEF_W = SAMPLE_W + 5;
   localparam int unsigned PROD_W = COEF_W + MU_W + 1;
   localparam int unsigned DEPTH = 8;
+  localparam int unsigned SEAM_W = COEF_W + 3;
 
   typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [SEAM_W-1:0] seam_t;
 
   logic [DEPTH-1:0] valid_r;
   logic [TAG_W-1:0] tag_r[DEPTH];
@@ -43,6 +46,15 @@ module sd_est_interp
 
   function automatic coef_t ext(input sample_t value);
     return COEF_W'(value);
+  endfunction
+
+  function automatic seam_t wide(input sample_t value);
+    return SEAM_W'(value);
+  endfunction
+
+  // eighths, rounded
+  function automatic coef_t eighths(input seam_t sum);
+    return COEF_W'((sum + seam_t'(4)) >>> 3);
   endfunction
 
   function automatic sample_t round_sat(input coef_t twice);
@@ -90,8 +102,13 @@ module sd_est_interp
     assign x3 = (r == 0) ? i_x[3].re : i_x[3].im;
 
     always_ff @(posedge i_clk) begin
-      // polynomial
-      if (i_valid) begin
+      // polynomial, seam weights from gen_est_seam.py
+      if (i_valid && i_seam) begin
+        c3_r[r] <= eighths(11 * wide(x1) - 10 * wide(x0) - wide(x2));
+        c2_r[r][0] <= eighths(24 * wide(x0) - 32 * wide(x1) + 11 * wide(x2) - 3 * wide(x3));
+        c1_r[r][0] <= eighths(42 * wide(x1) - 25 * (wide(x0) + wide(x2)) + 8 * wide(x3));
+        c0_r[r][0] <= 2 * ext(x0);
+      end else if (i_valid) begin
         c3_r[r] <= ext(x3) - ext(x0) + 3 * (ext(x1) - ext(x2));
         c2_r[r][0] <= 2 * ext(x0) - 5 * ext(x1) + 4 * ext(x2) - ext(x3);
         c1_r[r][0] <= ext(x2) - ext(x0);

@@ -42,7 +42,7 @@ module sd_est_readout
     logic uw;
     logic [LANE_CH_W-1:0] lane_ch;
     logic straight;
-    logic seam_mid;  // seam symbol taken from the mid sample before it
+    logic seam_gap;  // seam symbol interpolated across the step
     logic neg;
     logic [MU_W-1:0] mu;
     out_tag_t out;
@@ -59,7 +59,7 @@ module sd_est_readout
   logic [LEN_M1_W-1:0] last_index_r[LANE_CHANNELS];
   logic [MU_W-1:0] mu_r[LANE_CHANNELS];
   logic neg_r[LANE_CHANNELS];
-  logic seam_mid_r[LANE_CHANNELS];
+  logic seam_gap_r[LANE_CHANNELS];
   ring_sym_t hist_r[LANE_CHANNELS];
   logic [GAP_W-1:0] gap_r[LANE_CHANNELS];
   logic seam_valid_r[LANE_CHANNELS][2];  // indexed by the ticket's lowest bit
@@ -80,15 +80,15 @@ module sd_est_readout
 
   // sd_mf clamps a seam instant that lies before its current interpolation
   // interval to the interval's start, so after a negative step the seam item
-  // can lie up to one input sample after the previous mid strobe. The mid
-  // sample lies 0.5 + tau symbols before the corrected instant, and it is
-  // taken when that is under half an input sample (sym_inc / 4 symbols), which
-  // keeps the seam symbol within half an input sample of the instant.
-  function automatic logic seam_prefers_mid(input logic signed [15:0] tau,
-                                            input logic [SYM_INC_W-1:0] sym_inc);
+  // can lie up to one input sample after the previous mid strobe. When the mid
+  // sample lies less than one input sample (sym_inc / 2 symbols) before the
+  // corrected instant, the seam item is not used and the symbol is
+  // interpolated from the samples on both sides of the step.
+  function automatic logic seam_in_gap(input logic signed [15:0] tau,
+                                       input logic [SYM_INC_W-1:0] sym_inc);
     logic signed [16:0] mid_distance;
     mid_distance = 17'sd16384 + 17'(tau);
-    return tau < 0 && mid_distance < signed'(17'(sym_inc >> 11));
+    return tau < 0 && mid_distance < signed'(17'(sym_inc >> 10));
   endfunction
 
   function automatic logic [1:0] ring_state(input logic [LANE_CH_W-1:0] ch, input sym_num_t sym,
@@ -108,7 +108,8 @@ module sd_est_readout
   // ---------------------------------------------------------------------------
   logic [LANE_CH_W-1:0] res_ch;
   logic res_straight;
-  logic res_seam_mid;
+  logic res_in_gap;
+  logic res_gap;
   logic res_neg;
   logic [1:0] res_ring;
   logic res_drop;
@@ -120,8 +121,9 @@ module sd_est_readout
   assign res_ch = i_res.hdr.desc.carrier[LANE_CH_W-1:0];
   assign res_neg = i_res.hdr.timing < 0;
   assign res_straight = seam_passed(res_ch, i_res.hdr.desc.seq, i_res.first_sym);
-  assign res_seam_mid = seam_prefers_mid(i_res.hdr.timing, i_res.hdr.desc.cfg.sym_inc);
-  assign res_ring = ring_state(res_ch, i_res.first_sym, !res_straight && !res_neg);
+  assign res_in_gap = seam_in_gap(i_res.hdr.timing, i_res.hdr.desc.cfg.sym_inc);
+  assign res_gap = res_in_gap && at_seam(res_ch, i_res.hdr.desc.seq, i_res.first_sym);
+  assign res_ring = ring_state(res_ch, i_res.first_sym, (!res_straight && !res_neg) || res_gap);
   assign res_drop = i_res.dropped || res_ring[1];
   assign res_free = !busy_r[res_ch] && gap_r[res_ch] >= MIN_GAP && !hdr_pending_r;
   assign handoff = i_res_valid && res_free && (res_drop || (res_ring[0] && !i_write_busy));
@@ -138,6 +140,7 @@ module sd_est_readout
   logic [LANE_CHANNELS-1:0] cand_read;
   logic [LANE_CHANNELS-1:0] cand_drop;
   logic [LANE_CHANNELS-1:0] straight_now;
+  logic [LANE_CHANNELS-1:0] gap_now;
   logic [LANE_CHANNELS-1:0] eligible;
   logic [LANE_CH_W-1:0] rr_r;
   logic prefer_uw_r;
@@ -150,7 +153,9 @@ module sd_est_readout
     for (int c = 0; c < LANE_CHANNELS; c++) begin
       logic [1:0] state;
       straight_now[c] = seam_passed(LANE_CH_W'(c), ticket_r[c], next_sym_r[c]);
-      state = ring_state(LANE_CH_W'(c), next_sym_r[c], !straight_now[c] && !neg_r[c]);
+      gap_now[c] = seam_gap_r[c] && at_seam(LANE_CH_W'(c), ticket_r[c], next_sym_r[c]);
+      state =
+          ring_state(LANE_CH_W'(c), next_sym_r[c], (!straight_now[c] && !neg_r[c]) || gap_now[c]);
       cand_drop[c] = busy_r[c] && gap_r[c] >= MIN_GAP && state[1];
       cand_read[c] = busy_r[c] && gap_r[c] >= MIN_GAP && !state[1] && state[0];
     end
@@ -191,8 +196,8 @@ module sd_est_readout
       issue_ch = res_ch;
       issue_tag.valid = 1'b1;
       issue_tag.lane_ch = res_ch;
-      issue_tag.straight = res_straight;
-      issue_tag.seam_mid = res_seam_mid && at_seam(res_ch, i_res.hdr.desc.seq, i_res.first_sym);
+      issue_tag.straight = res_straight && !res_gap;
+      issue_tag.seam_gap = res_gap;
       issue_tag.neg = res_neg;
       issue_tag.mu = mu_of(i_res.hdr.timing);
       issue_tag.out.carrier = i_res.hdr.desc.carrier;
@@ -206,8 +211,8 @@ module sd_est_readout
     end else if (sched_fire) begin
       issue_tag.valid = 1'b1;
       issue_tag.lane_ch = pick;
-      issue_tag.straight = straight_now[pick];
-      issue_tag.seam_mid = seam_mid_r[pick] && at_seam(pick, ticket_r[pick], next_sym_r[pick]);
+      issue_tag.straight = straight_now[pick] && !gap_now[pick];
+      issue_tag.seam_gap = gap_now[pick];
       issue_tag.neg = neg_r[pick];
       issue_tag.mu = mu_r[pick];
       issue_tag.out.carrier = carrier_r[pick];
@@ -268,7 +273,7 @@ module sd_est_readout
       last_index_r[res_ch] <= i_res.hdr.desc.length_m1;
       mu_r[res_ch] <= issue_tag.mu;
       neg_r[res_ch] <= res_neg;
-      seam_mid_r[res_ch] <= res_seam_mid;
+      seam_gap_r[res_ch] <= res_in_gap;
       hist_r[res_ch] <= i_res.hist;
     end else if (sched_fire) begin
       next_sym_r[pick] <= next_sym_r[pick] + 1'b1;
@@ -321,7 +326,9 @@ module sd_est_readout
   always_comb begin
     if (ret_tag.out.dropped) begin
       interp_x = '0;
-    end else if ((ret_tag.neg && !ret_tag.straight) || ret_tag.seam_mid) begin
+    end else if (ret_tag.seam_gap) begin
+      interp_x = {i_rd_data.second.mid, i_rd_data.second.on, i_rd_data.first.mid, previous.mid};
+    end else if (ret_tag.neg && !ret_tag.straight) begin
       interp_x = {i_rd_data.first.mid, i_rd_data.first.on, previous.mid, previous.on};
     end else begin
       interp_x = {i_rd_data.second.on, i_rd_data.first.mid, i_rd_data.first.on, previous.mid};
@@ -339,6 +346,7 @@ module sd_est_readout
       .i_rst_n (i_rst_n),
       .i_valid (interp_valid),
       .i_bypass(ret_tag.straight || ret_tag.out.dropped),
+      .i_seam  (ret_tag.seam_gap && !ret_tag.out.dropped),
       .i_x     (interp_x),
       .i_mu    (ret_tag.mu),
       .i_tag   (ret_tag.out),
@@ -404,6 +412,11 @@ module sd_est_readout
       {handoff, sched_fire, o_uw_grant}
   ))
   else $error("more than one ring request");
+
+  a_gap_after_negative_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_tag.valid && issue_tag.seam_gap |-> issue_tag.neg && !issue_tag.straight)
+  else $error("seam symbol interpolated across a step that was not negative");
 
   a_uw_grant_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_uw_grant |-> !sched_fire && !handoff)

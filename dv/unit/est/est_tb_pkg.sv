@@ -66,6 +66,16 @@ package est_tb_pkg;
     return ((c3 * mu + c2) * mu + c1) * mu + c0;
   endfunction
 
+  // Seam polynomial across a timing step, on mid(n - 1), mid(n), on(n + 1) and
+  // mid(n + 1) at mu = 1 + 2 tau, weights in sixteenths
+  function automatic real seam_cubic(real x0, real x1, real x2, real x3, real mu);
+    real d1, d2, d3;
+    d1 = (-25.0 * x0 + 42.0 * x1 - 25.0 * x2 + 8.0 * x3) / 16.0;
+    d2 = (24.0 * x0 - 32.0 * x1 + 11.0 * x2 - 3.0 * x3) / 16.0;
+    d3 = (-10.0 * x0 + 11.0 * x1 - x2) / 16.0;
+    return x0 + mu * (d1 + mu * (d2 + mu * d3));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // BURST
   // ---------------------------------------------------------------------------
@@ -193,6 +203,13 @@ package est_tb_pkg;
     bit seam_next;
     int seam_ticket;
     bit discard_all;
+    // sd_mf input samples, for the seam clamp after a negative step
+    bit clamp_seam;
+    real input_spacing;  // symbols
+    real input_phase;
+    int clamped_seams;
+    int ideal_re[int];  // seam items at the corrected instant, before the clamp
+    int ideal_im[int];
 
     function new(int ch, real a);
       channel = ch;
@@ -235,8 +252,12 @@ package est_tb_pkg;
     endfunction
 
     function void sample (int n, bit mid, output int out_re, output int out_im);
-      real t, s_re, s_im, x_re, x_im, n_re, n_im;
-      t = real'(n) + (mid ? 0.5 : 0.0) + grid;
+      sample_at(real'(n) + (mid ? 0.5 : 0.0) + grid, n, mid, out_re, out_im);
+    endfunction
+
+    // signal at instant t, noise of the grid sample (n, mid)
+    function void sample_at(real t, int n, bit mid, output int out_re, output int out_im);
+      real s_re, s_im, x_re, x_im, n_re, n_im;
       x_re = 0.0;
       x_im = 0.0;
       foreach (bursts[b]) begin
@@ -263,14 +284,33 @@ package est_tb_pkg;
       model_sym = n;
       if (!next_mid) begin
         int a_re, a_im, b_re, b_im;
+        real seam_time;
+        seam_time = -1.0e9;
         if (correction_pending) begin
+          real mid_time;
+          mid_time = real'(n) - 0.5 + grid;
           grid += real'(pending_step) / 32768.0;
           set_taps();
           correction_pending = 1'b0;
           item.seam = 1'b1;
           item.ticket = seq_t'(pending_ticket);
+          // sd_mf moves an instant before its current interval to the first
+          // input sample after the previous mid strobe
+          if (clamp_seam) begin
+            real first_input;
+            first_input = input_phase + input_spacing * $ceil((mid_time - input_phase) / input_spacing);
+            if (first_input > real'(n) + grid) seam_time = first_input;
+          end
         end
         sample (n, 1'b0, a_re, a_im);
+        if (item.seam && clamp_seam) begin
+          ideal_re[n] = a_re;
+          ideal_im[n] = a_im;
+          if (seam_time > real'(n) + grid) begin
+            sample_at(seam_time, n, 1'b0, a_re, a_im);
+            clamped_seams++;
+          end
+        end
         sample (n, 1'b1, b_re, b_im);
         on_re[n] = a_re;
         on_im[n] = a_im;

@@ -59,6 +59,7 @@ module tb;
   bit short_uw;  // 32-symbol UWs only
   real freq_min;  // smallest frequency offset magnitude, cycles per symbol
   real esn0_max;  // Es/N0 drawn per burst from esn0_db to esn0_max
+  bit clamp_seam;  // seam item after a negative step clamped as by sd_mf, steps near -0.5
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -80,7 +81,10 @@ module tb;
   int dropped_in_payload;
   int planned_bursts;
   int seam_bursts;
-  int seam_mid_count;
+  int seam_gap_count;
+  int seam_checked;
+  real seam_error_sum;
+  real seam_error_worst;
   longint group_first_det[int];
   longint group_last_first[int];
   int behind_later_open;  // detections sent after a later opening of their carrier
@@ -139,6 +143,8 @@ module tb;
       offset = int'($urandom % (2 * b.aperture + 1)) - b.aperture;
       b.tau = uniform_in(-0.4, 0.4);
     end
+    // timing within one input sample above -0.5, where the seam item can be clamped
+    if (clamp_seam) b.tau = uniform_in(-0.47, -0.5 + 0.9 * input_spacing_of(c));
     b.uw_len = uw_len_of(b.uw_index);
     b.length = b.uw_len + payload_min + int'($urandom % (payload_max - payload_min + 1));
     nominal = u0_min + b.aperture;
@@ -191,6 +197,13 @@ module tb;
     return b;
   endfunction
 
+  // sd_mf input sample spacing in symbols, 8 Msps channel samples decimated by 2^d
+  function automatic real input_spacing_of(int c);
+    int d;
+    d = int'(decim_of(PERIOD_W'(period[c] << 16)));
+    return 8.0 * real'(1 << d) / real'(period[c]);
+  endfunction
+
   function automatic void place(burst_c b);
     b.start_time = real'(b.u0) + b.tau + cars[b.carrier].grid;
     b.placed = 1'b1;
@@ -206,6 +219,11 @@ module tb;
       if (c >= carriers_used || (lane_base + c) == int'(UNUSED_CARRIER)) continue;
       cars[c] = new(c, alphas[aligned?0 : c%3]);
       cars[c].discard_all = discard_all;
+      if (clamp_seam) begin
+        cars[c].clamp_seam = 1'b1;
+        cars[c].input_spacing = input_spacing_of(c);
+        cars[c].input_phase = uniform_in(0.0, cars[c].input_spacing);
+      end
       // symbol numbers wrap at 2^16 during the test
       cars[c].next_sym = first_sym;
       u0_min = first_sym + int'(FILL_SYMBOLS) + 40 + (aligned ? 0 : int'($urandom % 30));
@@ -625,12 +643,17 @@ module tb;
     car = cars[b.carrier];
     straight = b.seam_seen && n >= b.seam_sym;
     tau_h = real'(b.hdr.timing) / 32768.0;
-    // at the seam symbol after a negative step, the mid sample before it when
-    // it lies within half an input sample of the corrected instant
+    // at the seam symbol after a negative step that leaves the mid sample
+    // before it within one input sample of the corrected instant, the seam
+    // polynomial across the step
     if (straight && n == b.seam_sym && tau_h < 0
-        && 0.5 + tau_h < real'(b.desc.cfg.sym_inc) / 67108864.0) begin
-      if (!imag) seam_mid_count++;
-      return imag ? real'(car.mid_im[n-1]) : real'(car.mid_re[n-1]);
+        && 0.5 + tau_h < real'(b.desc.cfg.sym_inc) / 33554432.0) begin
+      straight = 1'b0;
+      mu = 1.0 + 2.0 * tau_h;
+      if (!imag) seam_gap_count++;
+      if (imag)
+        return seam_cubic(car.mid_im[n-1], car.mid_im[n], car.on_im[n+1], car.mid_im[n+1], mu);
+      return seam_cubic(car.mid_re[n-1], car.mid_re[n], car.on_re[n+1], car.mid_re[n+1], mu);
     end
     if (straight) return imag ? real'(car.on_im[n]) : real'(car.on_re[n]);
     if (tau_h < 0) begin
@@ -714,6 +737,18 @@ module tb;
       want_im = expected_value(b, n, 1'b1, straight);
       if (straight) b.straight_count++;
       else b.interp_count++;
+      // seam symbol against the sample at its corrected instant
+      if (cars[c].clamp_seam && b.seam_seen && n == b.seam_sym && cars[c].ideal_re.exists(n)) begin
+        real error;
+        error = $sqrt((real'(sym.data.re) - real'(cars[c].ideal_re[n])) ** 2 +
+                      (real'(sym.data.im) - real'(cars[c].ideal_im[n])) ** 2) / b.amp;
+        seam_checked++;
+        seam_error_sum += error ** 2;
+        if (error > seam_error_worst) seam_error_worst = error;
+        if (trace)
+          $display("TRACE seam c=%0d ticket=%0d tau=%.4f error %.4f", c, b.seq,
+                   real'(b.hdr.timing) / 32768.0, error);
+      end
       if (real'(sym.data.re) - want_re > 2.5 || real'(sym.data.re) - want_re < -2.5 ||
           real'(sym.data.im) - want_im > 2.5 || real'(sym.data.im) - want_im < -2.5) begin
         fail($sformatf(
@@ -877,6 +912,7 @@ module tb;
     short_uw = 1'b0;
     freq_min = 0.0;
     esn0_max = 0.0;
+    clamp_seam = 1'b0;
     watchdog_cycles = 3_000_000;
     reset_at = -1;
     for (int c = 0; c < LANE; c++) begin
@@ -891,6 +927,13 @@ module tb;
         lane_base = 8;
         esn0_db = 30.0;
         bursts_per_carrier = 8;
+      end
+      // seam items clamped after negative steps, four rates
+      "seam_step": begin
+        clamp_seam = 1'b1;
+        esn0_db = 40.0;
+        bursts_per_carrier = 8;
+        for (int c = 0; c < LANE; c++) period[c] = c < 2 ? 20 : c < 4 ? 25 : c < 6 ? 32 : 40;
       end
       "discard": begin
         discard_all = 1'b1;
@@ -1050,7 +1093,7 @@ module tb;
     $display(
         "bursts planned %0d, finished %0d, dropped %0d, with both interpolated and straight symbols %0d",
         planned_bursts, finished_bursts, dropped_bursts, seam_bursts);
-    $display("seam symbols taken from the mid sample before them %0d", seam_mid_count);
+    $display("seam symbols interpolated across the step %0d", seam_gap_count);
     ok = 1'b1;
     case (test_name)
       "accuracy": begin
@@ -1069,6 +1112,17 @@ module tb;
         foreach (plan[c][k])
         if (!plan[c][k].seam_seen)
           fail($sformatf("carrier %0d ticket %0d saw no seam", c, plan[c][k].seq));
+      end
+      "seam_step": begin
+        real seam_rms;
+        int clamped;
+        clamped = 0;
+        for (int c = 0; c < LANE; c++) if (cars[c] != null) clamped += cars[c].clamped_seams;
+        seam_rms = $sqrt(seam_error_sum / real'(seam_checked > 0 ? seam_checked : 1));
+        $display("SEAM_STEP %0d seam symbols checked, %0d seam items clamped, error %.4f RMS, worst %.4f of the amplitude (limits 0.05, 0.2)",
+                 seam_checked, clamped, seam_rms, seam_error_worst);
+        if (seam_checked < 40 || clamped < 20) fail("too few seams after a negative step");
+        if (seam_rms > 0.05 || seam_error_worst > 0.2) fail("seam symbol off its corrected instant");
       end
       "discard": begin
         for (int c = 0; c < LANE; c++)
