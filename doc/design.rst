@@ -129,7 +129,9 @@ Every datapath register loads only when it holds a valid item of an active carri
   It must finish a detection within 160 clocks on average.
 * **Readout.**
   Payload symbol i (i = L to length - 1, counted from the UW start) is the sample of symbol number u0 + i.
-  Samples written before the burst's seam pass through a 4-tap cubic interpolator with the estimated timing, later samples pass straight, and at the seam symbol itself the nearest sample is used.
+  Samples written before the burst's seam pass through a 4-tap cubic interpolator with the estimated timing, and later samples pass straight.
+  The seam symbol itself is the seam item, except after a negative step that leaves the mid sample before it less than one sd_mf input sample from the corrected instant, where sd_mf may have clamped the seam item.
+  That symbol is then interpolated at the corrected instant from the samples on both sides of the step (``units/est.rst``, Seam).
   If no seam with the burst's ticket has been seen by the time a symbol is written, that symbol is interpolated, so a discarded correction leaves the whole payload interpolated.
   The readout serves all ready carriers at one symbol per clock per lane, with two symbols of one carrier at least 14 clocks apart.
   If a payload symbol is overwritten in the ring before it is read, the burst is dropped with reason ring overflow: an item with ``dropped`` and ``last`` set ends it, and no more of its symbols leave.

@@ -291,7 +291,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - SF_EXT with SF_DELAY 20,000: superframes of 65,536, 40,000 (next strobe early, entries past its end are plan errors), 95,536 (next strobe late) and 20,000 clocks (a strobe in the start clock of the previous superframe), a strobe before the announced start (ignored, one plan error), a switch requested between a strobe and its bank decision. SF_COUNT and STATUS in each superframe, CNT_PLAN_ERROR exactly
      - R2, C4
    * - ``top_late_corr``
-     - every carrier at 3.2 Msym/s (roll-off 0.2, NCO 0) with back-to-back 96-symbol QPSK bursts and the 64-symbol UW, A = 0, in 31 groups whose UWs end together, so that eight detections of lane 0 queue at its estimator and the last correction of each group arrives after its payload has ended (late corrections, below). Every record and LLR sign, and every payload symbol of sd_est (lane tap) against the tapped sd_mf items: the cubic at the header's timing for a burst without a seam and before a seam, the on-time item after it. CNT_LATE_CORR must equal the detected bursts without a seam, LATE_CORRECTION must be set and drive o_irq alone, and both are cleared by their writes
+     - every carrier at 3.2 Msym/s (roll-off 0.2, NCO 0) with back-to-back 96-symbol QPSK bursts and the 64-symbol UW, A = 0, in 31 groups whose UWs end together, so that eight detections of lane 0 queue at its estimator and the last correction of each group arrives after its payload has ended (late corrections, below). Every record and LLR sign, and every payload symbol of sd_est (lane tap) against the tapped sd_mf items: the cubic at the header's timing for a burst without a seam and before a seam, the on-time item after it, and at the seam the on-time item or, after a negative step, the seam polynomial. CNT_LATE_CORR must equal the detected bursts without a seam, LATE_CORRECTION must be set and drive o_irq alone, and both are cleared by their writes
      - R6
    * - ``top_est_overflow``
      - past one rule of the specification, below. Carrier 3 at SYM_PERIOD 20 with SYM_INC set for 30 clocks per symbol and sent at that rate, a 1,024-symbol burst whose feed ends a third of the payload early, a 512-symbol burst that waits for its handoff, and six openings without signal. Carriers 1, 5, 6 and 7 at 3.2 Msym/s detect one burst each during the wait, and before and after it, while lane 1 runs a drawn plan. Dropped records with reason ring overflow (ID valid, modulation and width, estimates given, no LLRs, RING_NEXT with or without the burst's allocation), at least one of them on a carrier that keeps the rules, CNT_DROPPED and DROPPED, and CNT_LATE_CORR equal to the detected bursts without a seam. Every other record of the carriers that keep the rules is detected, with its LLR signs, estimates and sd_est payload symbols checked as in ``top_late_corr``. Carrier 3's own records are checked for order and identity only
@@ -600,9 +600,9 @@ Carrier loop, RMS phase error in degrees (``top_loop_trk_N``):
 
 * CAR_KP 5 with CAR_KI 10 is the only setting within 3 degrees on all six seeds, and its margin is small (2.65 to 2.97 at the model's gains).
   The previous default of 4 and 9 misses the target on every seed.
-* At the model's gains ``top_seam_8psk`` loses one bit, which it did not at 4 and 9.
-  The seam symbol of its carrier 4 seq 2 leaves sd_est 18 degrees off the model, on the 8PSK decision boundary, and sd_trk leaves it there (-22.5 degrees against -4.5).
-  The test is listed as known failing, and the cause lies in the seam symbol.
+* At the model's gains ``top_seam_8psk`` lost one bit with the earlier seam rule of sd_est, which took the mid sample before the seam or the seam item, whichever lay nearer the corrected instant.
+  The seam symbol of its carrier 4 seq 2 left sd_est 18 degrees off the model, on the 8PSK decision boundary, and sd_trk left it there (-22.5 degrees against -4.5).
+  With the seam symbol interpolated across the step (``units/est.rst``, Seam) the test passes with no bit error.
 * Narrower loops fail by slipping: at 5, 12 and at 6, 13 carrier 6 of seed 3 turns by a quarter cycle, because the integrator pulls in the estimator's residual frequency error too slowly.
 * The figure is phase error and not an artefact of the metric.
   Weighting each symbol by its power gives 2.60 to 2.94, and the angle to the sent symbols less the noise's own angle 2.74 to 2.90 (``top_loop_trk_weighted_rms_deg``, ``top_loop_trk_sent_rms_deg``).

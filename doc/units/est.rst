@@ -113,7 +113,7 @@ A carrier is ready when its spacing counter has reached 14 and its next symbol n
 For symbol n the readout reads symbols n and n + 1 and keeps symbol n - 1 from the previous read:
 
 * n after the burst's seam symbol, with the seam's ticket equal to the burst's: the on-time sample of n, which lies on the corrected grid,
-* n the seam symbol itself: the seam item, unless the step was negative and 0.5 + tau is under half an sd_mf input sample (``sym_inc`` / 4 symbols), where the mid sample of n - 1 is taken,
+* n the seam symbol itself: the seam item, unless the step was negative and 0.5 + tau is under one sd_mf input sample (``sym_inc`` / 2 symbols), where the seam polynomial below is taken,
 * otherwise, for tau >= 0: the Catmull-Rom cubic through mid(n - 1), on(n), mid(n), on(n + 1) at mu = 2 tau,
 * otherwise, for tau < 0: the cubic through on(n - 1), mid(n - 1), on(n), mid(n) at mu = 1 + 2 tau.
 
@@ -121,10 +121,42 @@ The interpolator is a Farrow form of three multiply and three add stages, with c
 Its output is rounded and saturated to 16 bits.
 The latency from the ring request to ``o_sym`` is 10 clocks.
 
+**Seam.**
 sd_mf clamps a seam instant that would lie before its current interpolation interval to the start of that interval, so after a negative step the seam item lies between the corrected instant and one input sample after the previous mid strobe.
-The mid sample of n - 1 lies 0.5 + tau before the corrected instant, and the seam item up to one input sample minus that after it.
-Taking the mid sample below half an input sample keeps the seam symbol within half an input sample of the corrected instant whatever the input phase, which is not seen in the ring.
+The mid sample of n - 1 lies 0.5 + tau before the corrected instant.
+When that is less than one input sample, the seam item can be late by up to one input sample minus 0.5 + tau, depending on the input phase, which is not seen in the ring.
+The readout then does not use the seam item.
+It interpolates the seam symbol across the step from the four samples around it whose instants are known: x0 = mid(n - 1) at -(0.5 + tau), and x1 = mid(n), x2 = on(n + 1) and x3 = mid(n + 1) at 0.5, 1 and 1.5 symbols after the instant.
+The same Farrow stages evaluate y = x0 + mu (d1 + mu (d2 + mu d3)) at mu = 1 + 2 tau, with the weights in sixteenths below.
 The choice is made from the step that sd_est sent and the header's ``sym_inc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - coefficient
+     - x0
+     - x1
+     - x2
+     - x3
+   * - 16 d1
+     - -25
+     - 42
+     - -25
+     - 8
+   * - 16 d2
+     - 24
+     - -32
+     - 11
+     - -3
+   * - 16 d3
+     - -10
+     - 11
+     - -1
+     - 0
+
+The weights are a least-squares fit, cubic in mu, to the ideal interpolation of raised-cosine signals at roll-off 0.2, 0.25 and 0.35 over mu from 0 to 0.8, which is 0.5 + tau up to one input sample at 2.5 samples per symbol (``rtl/est/gen_est_seam.py``).
+They are exact at mu = 0 and sum to one for every mu.
+The design error is 1.4 to 1.8 % of the amplitude RMS at mu = 0.2 and 4.1 to 7.1 % at mu = 0.8, where the noise gain (sum of the squared weights) is 2.3.
 
 If the next symbol of a carrier has been overwritten, the readout issues one item with ``dropped`` and ``last`` set and frees the carrier.
 If the UW was overwritten before the estimator read it, the handoff issues that item with ``first`` and the header.
@@ -157,7 +189,9 @@ Detections are computed from the generated samples with the detector's own defin
 Symbol numbers start 1,500 below the 16-bit wrap.
 
 Every payload symbol is compared with the model: straight symbols exactly, interpolated ones within 2.5 LSB of the model's cubic at the header's timing.
-The model takes the seam symbol from the mid sample before it by the same rule as the readout, with ``sym_inc`` set from each carrier's rate.
+The model forms the seam symbol by the same rule as the readout, with ``sym_inc`` set from each carrier's rate.
+In ``est_seam_step`` the stand-in also clamps the seam item after a negative step as sd_mf does, with a random input phase per carrier, and the seam symbol is compared with the sample that the stand-in would have delivered at the corrected instant.
+Its limits (5 % of the amplitude RMS, 20 % for any symbol) are bench criteria, as the specification gives no figure for the seam symbol.
 The header's timing is itself checked against the true timing.
 The estimates are compared with the true burst parameters.
 For frequency and phase the reference is the Cramer-Rao bound of a tone of L symbols.
@@ -175,6 +209,9 @@ For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimato
    * - est_seam
      - 56 bursts on lane 1, Es/N0 30 dB
      - every burst has interpolated symbols before its seam and straight ones after it
+   * - est_seam_step
+     - 64 bursts on 8 carriers at 2.5, 3.2, 4 and 5 samples per symbol, Es/N0 40 dB, timing within one input sample above -0.5 symbol, seam items clamped
+     - 64 seam symbols interpolated across the step (30 items clamped), 2.9 % of the amplitude RMS and 9.7 % at most from the sample at the corrected instant
    * - est_discard
      - every correction discarded
      - 64 payloads delivered fully interpolated

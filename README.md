@@ -118,7 +118,7 @@ Synthesis figures per unit, before and after the area and timing work, are in `d
 Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it.
 
 - top_opening and est_high_snr: 5 of 892 bursts sent at Es/N0 25 to 28 dB with frequency offsets near 1% of the symbol rate and a 32-symbol UW report Es/N0 18.5 to 19.5 dB, below the estimate's tolerance, and est_high_snr reproduces it in the unit (1.07 dB below the ideal estimator on average). Their start offsets and LLRs are right. The cause is the timing estimate's error (0.019 symbols RMS at this offset and UW length, against 0.010 near zero offset), whose ISI the noise term counts as noise. Fitting the residual along the slope of the UW interpolator removes it (estimate within -0.5 to +1.5 dB of the ideal estimator) but makes sd_est 432,196 cells instead of 266,390, so this revision does not carry it.
-- top_seam_8psk and top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong, in carrier 4's second burst at 20 dB and in carrier 13's seventh burst at 18.6 dB. The seam symbol after a negative timing step leaves sd_est 18 degrees off its instant's phase (the seam rule below), on the 8PSK decision boundary, and the tracker does not pull it back. The test passed at the earlier gains 2^-4 and 2^-9, which miss the phase target.
+- top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB. Its register checks all pass.
 - gate_top: the top-level test on netlists (`make gate-top`) has run with sd_fe, sd_regs and sd_map from their netlists (pass, 36 minutes to build). With all eleven units it has not run to completion on this machine.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
@@ -131,7 +131,6 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
-- After a negative timing step the readout takes the mid sample before the seam when it lies within half an sd_mf input sample of the corrected instant, and the seam item otherwise, so the seam symbol can be up to half an input sample (0.125 symbol at four samples per symbol) off its instant (top_seam_8psk above).
 - sd_est_post holds about 20 multipliers that are each used once per detection. Sharing them would fit in the budget of 160 clocks per detection (99.3 used) and is not built.
 - sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
