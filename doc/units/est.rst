@@ -173,6 +173,7 @@ Assertions
 * every timed detection gives exactly one correction, and no correction leaves without one,
 * UW reads return at most every other clock and are granted only on request, and a UW read of an overwritten symbol marks the burst,
 * no readout read of an overwritten symbol, and no read in a write clock,
+* a seam symbol is interpolated across the step only after a negative step,
 * two symbols of one carrier leave at least 14 clocks apart,
 * at most one ring request per clock,
 * a first item only outside a burst of its carrier and every other item inside one,
