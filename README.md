@@ -118,7 +118,7 @@ Synthesis figures per unit, before and after the area and timing work, are in `d
 Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it.
 
 - top_opening and est_high_snr: 5 of 892 bursts sent at Es/N0 25 to 28 dB with frequency offsets near 1% of the symbol rate and a 32-symbol UW report Es/N0 18.5 to 19.5 dB, below the estimate's tolerance, and est_high_snr reproduces it in the unit (1.07 dB below the ideal estimator on average). Their start offsets and LLRs are right. The cause is the timing estimate's error (0.019 symbols RMS at this offset and UW length, against 0.010 near zero offset), whose ISI the noise term counts as noise. Fitting the residual along the slope of the UW interpolator removes it (estimate within -0.5 to +1.5 dB of the ideal estimator) but makes sd_est 432,196 cells instead of 266,390, so this revision does not carry it.
-- top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB. Its register checks all pass.
+- top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB, against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam (payload symbol 3, a step of -0.006 symbol, seam item used). The model's matched filter puts that symbol 19.1 degrees off, and sd_trk 23.3 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 5.6e-4 cycles per symbol (sd_est's output is 28.1 degrees off).
 - gate_top: the top-level test on netlists (`make gate-top`) has run with sd_fe, sd_regs and sd_map from their netlists (pass, 36 minutes to build). With all eleven units it has not run to completion on this machine.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
