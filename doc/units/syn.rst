@@ -80,10 +80,10 @@ This shrinks the per-channel state of the lane units and keeps their structure, 
 
 ``sd_mf`` has a second size define, ``SD_MF_TAPS`` (33 unless set, odd, from 3 to 33), which sets the number of matched-filter taps.
 A shorter filter takes its taps from the centre of the generated table, so the table stays as it is, and it keeps the fold, the four adder levels and the filter latency.
-The run ``sd_mf_lc2t5`` sets two channels and five taps.
-After flow synthesis it is 76,079 cells with a worst setup slack of +7.30 ns after buffering (``make synth-sd_mf_lc2t5``).
-The two filter rails are then 17,160 cells, but the Farrow rails (34,048) and the timing loop (20,853) do not shrink with taps or channels, because they handle one strobe per clock at any size.
-This form is therefore still above 40,000 cells.
+The run ``sd_mf_lc2t3`` sets two channels and three taps, the smallest filter that still folds.
+After flow synthesis it is 69,232 cells with a worst setup slack of +7.41 ns after buffering (``make synth-sd_mf_lc2t3``), against 76,079 cells at five taps.
+The two filter rails are then 10,874 cells, but the Farrow rails (33,924) and the timing loop (20,701) do not shrink with taps or channels, because they handle one strobe per clock at any size.
+This form is therefore still above 40,000 cells, and its layout takes longer than that of a 40,000-cell unit.
 
 Gate-level checks
 -----------------
