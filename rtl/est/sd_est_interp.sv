@@ -9,6 +9,7 @@ module sd_est_interp
     input  logic              i_rst_n,
     input  logic              i_valid,
     input  logic              i_bypass,  // pass x1 straight
+    input  logic              i_seam,    // seam set, the point lies between x0 and x1
     input  cplx_t [      3:0] i_x,       // x0 .. x3, the point lies between x1 and x2
     input  logic  [ MU_W-1:0] i_mu,
     input  logic  [TAG_W-1:0] i_tag,
@@ -27,6 +28,7 @@ module sd_est_interp
       .i_rst_n (i_rst_n),
       .i_valid (i_valid),
       .i_bypass(i_bypass),
+      .i_seam  (i_seam),
       .i_x     (i_x),
       .i_mu    (i_mu),
       .i_tag   (i_tag),
