@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Design the seam polynomial of the sd_est readout (weights typed into sd_est_interp.sv)."""
+"""Design the seam polynomial of the sd_est readout (weights typed into sd_est_cubic.sv)."""
 
 import itertools
 
