@@ -200,6 +200,32 @@ The multipliers are one of 18 x 23 bits and four of 29 x 23 bits, one per stage,
 The history is a shift register per carrier and phase with a read by carrier and phase.
 A rotating organisation would save the shift but needs a 64-way rotation of the row at the read, which costs more than the shift enables.
 
+Reduced size
+------------
+
+Two defines size the detector for a reduced layout (``syn/reduced.txt``), and both default to the chip's size.
+They keep every module and pipeline stage and shrink only what is replicated per carrier or per history sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - define
+     - chip
+     - ``sd_det_lc2_uw32``
+     - what it sizes
+   * - ``SD_LANE_CHANNELS`` (``LANE_CHANNELS``)
+     - 8
+     - 2
+     - history rows, power sums, carrier scales, descriptor queues, search state, carrier selects
+   * - ``SD_DET_SEGMENTS`` (``DET_SEGMENTS``)
+     - 4
+     - 2
+     - history depth ``DET_DEPTH`` (16 samples per segment), correlator terms, sums of eight and segment sums, running power sums
+
+A build with fewer segments than the longest UW correlates a longer UW over its newest ``DET_DEPTH`` symbols.
+Its segment order, power sum and threshold product are those of the longest UW that the history holds, so in the 32-symbol build the squares of segments 2 and 3 fold away.
+Such a build is for layout only, and the unit tests run at the chip's size.
+
 Assertions
 ----------
 

@@ -287,7 +287,7 @@ module sd_det
   // SCALE, HISTORY, POWER AND CORRELATION
   // ---------------------------------------------------------------------------
   det_cplx_t sample_s1;
-  det_cplx_t [UW_MAX_LEN-1:0] window_s2;
+  det_cplx_t [DET_DEPTH-1:0] window_s2;
   det_cplx_t sample_s2;
   det_cplx_t [LENGTHS-1:0] leaving_s2;
   logic [POWER_W-1:0] power_s4;
@@ -396,7 +396,7 @@ module sd_det
   always_ff @(posedge i_clk) begin
     if (enable_r[6][1]) begin
       tn_s7 <= TN_W'(i_uw_table[ctrl_r[6].uw_index].threshold) *
-          TN_W'(segments_of(ctrl_r[6].length));
+          TN_W'(segments_of(held_length(ctrl_r[6].length)));
     end
     if (enable_r[7][0]) begin
       metric_s8 <= metric_s7;

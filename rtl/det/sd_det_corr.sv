@@ -1,4 +1,4 @@
-// Segmented non-coherent correlator over one window of 64 samples.
+// Segmented non-coherent correlator over one window of the history depth.
 module sd_det_corr
   import sd_pkg::*;
   import sd_det_pkg::*;
@@ -6,7 +6,7 @@ module sd_det_corr
     input logic i_clk,
     input logic [6:2][ENABLE_COPIES-1:0] i_enable,  // compute item in stage k
     input uw_entry_t [UW_ENTRIES-1:0] i_uw_table,
-    input det_cplx_t [UW_MAX_LEN-1:0] i_s2_window,
+    input det_cplx_t [DET_DEPTH-1:0] i_s2_window,
     input logic [UW_IDX_W-1:0] i_s2_uw_index,
     input uw_len_t i_s2_length,
     input uw_len_t i_s3_length,
@@ -15,15 +15,16 @@ module sd_det_corr
     output logic [METRIC_W-1:0] o_s7_metric
 );
 
-  localparam int unsigned OCTETS = UW_MAX_LEN / 8;
+  localparam int unsigned OCTETS = DET_DEPTH / 8;
 
   logic [2*UW_MAX_LEN-1:0] uw_symbols_s2;
-  logic signed [TERM_W-1:0] term_re[UW_MAX_LEN];
-  logic signed [TERM_W-1:0] term_im[UW_MAX_LEN];
+  logic signed [TERM_W-1:0] term_re[DET_DEPTH];
+  logic signed [TERM_W-1:0] term_im[DET_DEPTH];
   logic signed [OCTET_W-1:0] octet_re_s3[OCTETS];
   logic signed [OCTET_W-1:0] octet_im_s3[OCTETS];
   logic signed [SEG_W-1:0] age_re[MAX_SEGS];
   logic signed [SEG_W-1:0] age_im[MAX_SEGS];
+  uw_len_t held_s3;
   logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_re;  // UW order
   logic signed [MAX_SEGS-1:0][SEG_W-1:0] seg_im;
   logic [SEG_SQUARE_W-1:0] square_re_s5[MAX_SEGS];
@@ -40,7 +41,7 @@ module sd_det_corr
 
   // TERMS
   // The sample of age a meets UW symbol L-1-a, and ages from L on carry no weight.
-  for (genvar a = 0; a < UW_MAX_LEN; a++) begin : g_term
+  for (genvar a = 0; a < DET_DEPTH; a++) begin : g_term
     localparam int unsigned IDX32 = (a < 32) ? 31 - a : 0;
     localparam int unsigned IDX48 = (a < 48) ? 47 - a : 0;
     localparam int unsigned IDX64 = UW_MAX_LEN - 1 - a;
@@ -100,18 +101,24 @@ module sd_det_corr
   end
 
   // SEGMENTS
-  // Age segment g holds UW segment (segments - 1 - g).
-  always_comb begin
-    for (int g = 0; g < MAX_SEGS; g++) begin
-      age_re[g] = SEG_W'(octet_re_s3[2*g]) + SEG_W'(octet_re_s3[2*g+1]);
-      age_im[g] = SEG_W'(octet_im_s3[2*g]) + SEG_W'(octet_im_s3[2*g+1]);
+  // Age segment g holds UW segment (segments - 1 - g). Segments past the
+  // history are zero, so a longer word keeps only its newest symbols.
+  for (genvar g = 0; g < MAX_SEGS; g++) begin : g_age
+    if (g < DET_SEGMENTS) begin : g_sum
+      assign age_re[g] = SEG_W'(octet_re_s3[2*g]) + SEG_W'(octet_re_s3[2*g+1]);
+      assign age_im[g] = SEG_W'(octet_im_s3[2*g]) + SEG_W'(octet_im_s3[2*g+1]);
+    end else begin : g_zero
+      assign age_re[g] = '0;
+      assign age_im[g] = '0;
     end
   end
+
+  assign held_s3 = held_length(i_s3_length);
 
   always_comb begin
     seg_re = '0;
     seg_im = '0;
-    case (i_s3_length)
+    case (held_s3)
       UW_LEN_32: begin
         seg_re[0] = age_re[1];
         seg_im[0] = age_im[1];

@@ -11,16 +11,14 @@ module sd_det_hist
     input logic [GROUPS-1:0] i_capture,  // item is correlated
     input logic i_valid,
     input det_cplx_t i_sample,
-    output det_cplx_t [UW_MAX_LEN-1:0] o_window,  // age 0 is the newest
+    output det_cplx_t [DET_DEPTH-1:0] o_window,  // age 0 is the newest
     output det_cplx_t o_sample,
     output det_cplx_t [LENGTHS-1:0] o_leaving  // leaving the 32, 48, 64 sums
 );
 
-  localparam int unsigned DEPTH = UW_MAX_LEN;
-
   // Packed, so synthesis keeps the correlator windows in flops rather than a memory.
-  det_cplx_t [LANE_CHANNELS-1:0][PHASES-1:0][DEPTH-1:0] history;
-  det_cplx_t [UW_MAX_LEN-1:0] window;
+  det_cplx_t [LANE_CHANNELS-1:0][PHASES-1:0][DET_DEPTH-1:0] history;
+  det_cplx_t [DET_DEPTH-1:0] window;
   det_cplx_t [LENGTHS-1:0] leaving;
 
   // Row of the item's carrier and phase, by one-hot AND-OR
@@ -39,12 +37,12 @@ module sd_det_hist
   // WINDOW READ
   always_comb begin
     window[0] = i_sample;
-    for (int k = 1; k < UW_MAX_LEN; k++) begin
+    for (int k = 1; k < DET_DEPTH; k++) begin
       window[k] = row_read(k - 1, i_select[(k-1)/GROUP_LEN]);
     end
-    leaving[0] = row_read(31, i_select[31/GROUP_LEN]);
-    leaving[1] = row_read(47, i_select[47/GROUP_LEN]);
-    leaving[2] = row_read(63, i_select[63/GROUP_LEN]);
+    for (int l = 0; l < LENGTHS; l++) begin
+      leaving[l] = row_read((l + 2) * SEG_LEN - 1, i_select[((l+2)*SEG_LEN-1)/GROUP_LEN]);
+    end
   end
 
   // HISTORY
@@ -55,7 +53,7 @@ module sd_det_hist
         if (i_load[0][c][p]) begin
           history[c][p][0] <= i_blank[c][p] ? '0 : i_sample;
         end
-        for (int k = 1; k < DEPTH; k++) begin
+        for (int k = 1; k < DET_DEPTH; k++) begin
           if (i_load[k/GROUP_LEN][c][p]) begin
             history[c][p][k] <= i_clear[k/GROUP_LEN][c][p] ? '0 : history[c][p][k-1];
           end
@@ -70,7 +68,7 @@ module sd_det_hist
       o_sample  <= i_sample;
       o_leaving <= leaving;
     end
-    for (int k = 0; k < UW_MAX_LEN; k++) begin
+    for (int k = 0; k < DET_DEPTH; k++) begin
       if (i_capture[k/GROUP_LEN]) begin
         o_window[k] <= window[k];
       end

@@ -1,4 +1,11 @@
 // Pipeline records and window arithmetic of the unique-word detector.
+
+// History depth in 16-symbol segments, which is the longest unique word. The
+// chip has 4; the reduced layout sets 2 and keeps 32-symbol words only.
+`ifndef SD_DET_SEGMENTS
+`define SD_DET_SEGMENTS 4
+`endif
+
 package sd_det_pkg;
   import sd_pkg::*;
 
@@ -8,9 +15,11 @@ package sd_det_pkg;
   localparam int unsigned POSITION_W = SYM_W + 1;  // half-symbol position {sym, mid}
   localparam int unsigned BOUND_W = 8;  // window bounds in half symbols from 2*s0
   localparam int unsigned PHASES = 2;
-  localparam int unsigned LENGTHS = 3;  // running power sums over 32, 48 and 64 samples
+  localparam int unsigned DET_SEGMENTS = `SD_DET_SEGMENTS;
+  localparam int unsigned DET_DEPTH = DET_SEGMENTS * SEG_LEN;  // history samples per phase
+  localparam int unsigned LENGTHS = DET_SEGMENTS - 1;  // power sums, one per UW length held
   localparam int unsigned GROUP_LEN = 8;  // history samples per enable copy
-  localparam int unsigned GROUPS = UW_MAX_LEN / GROUP_LEN;
+  localparam int unsigned GROUPS = DET_DEPTH / GROUP_LEN;
   localparam int unsigned ENABLE_COPIES = 4;  // copies of each stage's compute enable
   localparam int unsigned TERM_W = DET_SAMPLE_W + 1;  // r * conj(u) per rail
   localparam int unsigned PAIR_W = TERM_W + 1;
@@ -81,6 +90,15 @@ package sd_det_pkg;
       UW_LEN_48: return 2'd1;
       default:   return 2'd2;
     endcase
+  endfunction
+
+  // A word longer than the history is correlated over its newest symbols and
+  // counted as the longest word that the history holds. The result is a
+  // constant in a 32-symbol build, so the unused segments fold away.
+  function automatic uw_len_t held_length(input uw_len_t length);
+    if (DET_SEGMENTS == 2) return UW_LEN_32;
+    if (DET_SEGMENTS == 3 && length != UW_LEN_32) return UW_LEN_48;
+    return length;
   endfunction
 
   function automatic logic [LANE_CHANNELS-1:0] onehot_of(input logic valid,

@@ -1,4 +1,4 @@
-// Running window power of every carrier and phase over 32, 48 and 64 samples.
+// Running window power of every carrier and phase over each UW length.
 module sd_det_power
   import sd_pkg::*;
   import sd_det_pkg::*;
@@ -21,6 +21,7 @@ module sd_det_power
   logic signed [DELTA_W-1:0] delta_s3[LENGTHS];
   logic [POWER_W-1:0] power_r[LANE_CHANNELS][PHASES][LENGTHS];
   logic [POWER_W-1:0] power_nxt[LENGTHS];
+  logic [1:0] slot_s3;
 
   function automatic logic [SQUARE_W-1:0] square(input det_sample_t value);
     logic signed [SQUARE_W:0] wide;
@@ -70,9 +71,15 @@ module sd_det_power
   end
 
   // STAGE 4
+  assign slot_s3 = length_slot(held_length(i_s3_length));
+
   always_ff @(posedge i_clk) begin
     if (i_s3_valid && i_s3_compute) begin
-      o_s4_power <= power_nxt[length_slot(i_s3_length)];
+      for (int l = 0; l < LENGTHS; l++) begin
+        if (slot_s3 == 2'(l)) begin
+          o_s4_power <= power_nxt[l];
+        end
+      end
     end
   end
 
