@@ -78,6 +78,12 @@ This shrinks the per-channel state of the lane units and keeps their structure, 
 ``sd_chan`` has no smaller form, because its 16-point FFT fixes the channel count, and ``sd_btp`` and ``sd_dma`` serve all 16 carriers.
 ``sd_tune`` elaborates at two channels, but its dispatch schedule is built for eight, so it is laid out whole.
 
+``sd_det`` has a second define, ``SD_DET_SEGMENTS``, the history depth in 16-symbol segments (4 unless set).
+The run ``sd_det_lc2_uw32`` sets two channels and two segments.
+It keeps the correlators of both phases with their segment sums, the power normalization, the carrier scale and the threshold and search, and it holds 32 samples per carrier and phase instead of 64.
+``make synth-sd_det_lc2_uw32`` gives 87,608 cells with a setup slack of 4.121 ns at the slow corner, which is still above 40,000.
+Most of what is left does not depend on the carriers or the depth, because the five multipliers of the decision stages take about 31,000 cells and the terms and sums of eight of a 32-sample window about 17,000.
+
 Gate-level checks
 -----------------
 
