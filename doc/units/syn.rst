@@ -75,8 +75,27 @@ A unit can also be laid out with two channels per lane instead of eight.
 ``sd_pkg`` takes ``LANE_CHANNELS`` from the define ``SD_LANE_CHANNELS`` (8 unless set), and a run named ``<unit>_lc2`` sets it to 2 through ``SD_DEFINES``.
 This shrinks the per-channel state of the lane units and keeps their structure, but it does not shrink what they do per clock.
 ``sd_mf`` at two channels is still 244,190 cells after flow synthesis, because its 17 multipliers per rail serve one sample per clock at any lane size.
-``sd_chan`` has no smaller form, because its 16-point FFT fixes the channel count, and ``sd_btp`` and ``sd_dma`` serve all 16 carriers.
+``sd_btp`` and ``sd_dma`` serve all 16 carriers.
 ``sd_tune`` elaborates at two channels, but its dispatch schedule is built for eight, so it is laid out whole.
+
+``sd_mf`` has a second size define, ``SD_MF_TAPS`` (33 unless set, odd, from 3 to 33), which sets the number of matched-filter taps.
+A shorter filter takes its taps from the centre of the generated table, so the table stays as it is, and it keeps the fold, the four adder levels and the filter latency.
+The run ``sd_mf_lc2t3`` sets two channels and three taps, the smallest filter that still folds.
+After flow synthesis it is 69,232 cells with a worst setup slack of +7.41 ns after buffering (``make synth-sd_mf_lc2t3``), against 76,079 cells for ``sd_mf_lc2t5`` at five taps.
+The two filter rails are then 10,874 cells, but the Farrow rails (33,924) and the timing loop (20,701) do not shrink with taps or channels, because they handle one strobe per clock at any size.
+This form is therefore still above 40,000 cells, and its layout takes longer than that of a 40,000-cell unit.
+
+``sd_chan`` is laid out as ``sd_chan_lc4t2``, with four channels per lane and two taps per prototype branch (``SD_CHAN_BRANCH_TAPS``, 12 unless set).
+Its FFT then has 8 points in three stages of the same stage module: one with the twiddle multipliers, one that rotates by -j and one without a twiddle.
+The polyphase chains, the tap and coefficient selection, the MAC with its five pipeline registers and its first adder level, and the output rounding are all kept, with 8 real products in the MAC instead of 48.
+Flow synthesis of the run (``make synth-sd_chan_lc4t2``) gives 38,675 cells, against 291,420 for the whole unit, with a setup slack of 7.63 ns after buffering at the slow corner.
+At one tap per branch (``sd_chan_lc4t1``) it is 26,414 cells, but the MAC's first adder level then adds zeros only.
+
+``sd_est`` has a second size, the number of 8-symbol blocks in the longest UW, which ``sd_est_pkg`` takes from the define ``SD_EST_UW_BLOCKS`` (8 unless set).
+The run ``sd_est_lc2uw4`` sets 2 channels and 4 blocks.
+It keeps every stage of the estimator and the readout, and shrinks the ring to two 256 x 64 macros, the detection queue to 2 entries and the block sums to 4, so its UWs are of 32 symbols.
+``make synth-sd_est_lc2uw4`` gives 241,084 cells against 274,721 at full size, with a setup slack of 2.08 ns before buffering and 2.32 ns after (1,720 buffers).
+Post-processing alone is 144,347 of them, and the two cubic interpolators and the CORDIC another 72,611, because their multipliers and stages serve one detection or one symbol at a time at any size.
 
 ``sd_det`` has a second define, ``SD_DET_SEGMENTS``, the history depth in 16-symbol segments (4 unless set).
 The run ``sd_det_lc2_uw32`` sets two channels and two segments.
