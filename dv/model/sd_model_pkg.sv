@@ -206,6 +206,25 @@ package sd_model_pkg;
     endcase
   endfunction
 
+  // Max-log LLR of bit j of symbol n at z, over unit-magnitude points;
+  // positive favours 0
+  function automatic real maxlog_llr(input int modulation, input int n, input real re,
+                                     input real im, input int j);
+    real best[2] = '{-1.0e30, -1.0e30};
+    int  nbits = bits_per_symbol(modulation);
+    for (int label = 0; label < (1 << nbits); label++) begin
+      int  b[3] = '{0, 0, 0};
+      real pr;
+      real pi_;
+      real m;
+      for (int i = 0; i < nbits; i++) b[i] = (label >> i) & 1;
+      map_symbol(modulation, b[0], b[1], b[2], n, pr, pi_);
+      m = re * pr + im * pi_;
+      if (m > best[b[j]]) best[b[j]] = m;
+    end
+    return best[0] - best[1];
+  endfunction
+
   function automatic void uw_point(input int value, output real re, output real im);
     re = (1 - 2 * (value & 1)) * SQRT_HALF;
     im = (1 - 2 * ((value >> 1) & 1)) * SQRT_HALF;
@@ -502,6 +521,7 @@ package sd_model_pkg;
     bit cold;  // the carrier is surely inactive at the opening
     bit collides;  // overlaps another sent burst of its carrier in true time
     bit present;  // signal sent
+    bit outside;  // UW sent beyond the detector window
     int delta;  // whole-symbol start offset, -A..A
     real tau;  // fractional timing, symbols
     real f_off;  // cycles per symbol
@@ -1088,6 +1108,8 @@ package sd_model_pkg;
     bit edge_aperture = 1'b0;  // true start at S - A or S + A
     real walk_cycles = 0.17;  // phase walk over a payload, above 1/8 cycle
     real noise_sigma = 24.0;
+    int outside_percent = 0;  // UW start outside the aperture by outside_symbols
+    real outside_symbols = 4.0;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -1181,6 +1203,14 @@ package sd_model_pkg;
           x = $floor(x) + bk.start_frac;
           if (x < lo) x += 1.0;
           if (x > cap) x -= 1.0;
+        end
+        // Outside the window, early or late. The early side stays after the
+        // previous burst's end, which this branch keeps 4 symbols before lo.
+        if (b.present && bk.outside_percent > 0 && irange(0, 99) < bk.outside_percent &&
+            bk.outside_symbols <= 4.0) begin
+          b.outside = 1'b1;
+          if ($urandom_range(1, 0) && a + bk.outside_symbols <= cap) x = a + bk.outside_symbols;
+          else x = -a - bk.outside_symbols;
         end
       end else begin
         int n_min = (lo - aligned > 0.0) ? int'($ceil(lo - aligned - 1.0e-9)) : 0;
@@ -1325,8 +1355,8 @@ package sd_model_pkg;
               if (b.need_end > need_max[c]) need_max[c] = b.need_end;
               draw(b, offset_ceiling(fi, c, i, b.t_end));
               r.burst = b;
-              r.check_estimates = b.present;
-              r.allowed = b.present ? OK_DETECTED : OK_MISSED;
+              r.check_estimates = b.present && !b.outside;
+              r.allowed = (b.present && !b.outside) ? OK_DETECTED : OK_MISSED;
               if (b.present && build_signal) sig.add(b);
             end
             bursts[c].push_back(r.burst);
@@ -1390,6 +1420,101 @@ package sd_model_pkg;
       int n = 0;
       for (int c = 0; c < 16; c++) n += expected[c].size();
       return n;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // FRONT END
+  // ---------------------------------------------------------------------------
+  // DC loop and power meter of the input, sample by sample from the first
+  // sample after reset, as the front-end note gives them
+  class fe_model;
+    longint dc[2];  // 16.16 on the 16-bit scale
+    longint dc_next[2];
+    longint block_sum[2];
+    int block_count;
+    int update_wait;  // samples until a computed update corrects
+    int gear;
+    int dwell;
+    int window_k;
+    int window_count;
+    longint window_sum;
+    longint window_end[$];  // sample index of each window's last sample
+    longint window_mean[$];
+
+    function new();
+      dc = '{0, 0};
+      dc_next = '{0, 0};
+      block_sum = '{0, 0};
+      block_count = 0;
+      update_wait = 0;
+      gear = 0;
+      dwell = 0;
+      window_count = 0;
+      window_sum = 0;
+    endfunction
+
+    static function int clamp(int v, int lo, int hi);
+      return (v < lo) ? lo : (v > hi) ? hi : v;
+    endfunction
+
+    static function longint sat16(longint v);
+      return (v > 32767) ? 32767 : (v < -32768) ? -32768 : v;
+    endfunction
+
+    // Rounded estimate on the 16-bit scale, as it corrects a sample
+    function longint dc_round(int rail);
+      return (dc[rail] + 32768) >>> 16;
+    endfunction
+
+    // Sample t with the FE_CTRL fields in effect for it
+    function void step(longint t, int x_i, int x_q, int dc_shift, bit dc_freeze, int power_log2);
+      int x[2] = '{x_i, x_q};
+      longint y[2];
+      int target = clamp(dc_shift, 8, 24) - 8;
+      if (update_wait > 0) begin
+        update_wait--;
+        if (update_wait == 0) dc = dc_next;
+      end
+      for (int r = 0; r < 2; r++) y[r] = sat16(16 * longint'(x[r]) - dc_round(r));
+
+      // DC blocks of 256 samples
+      for (int r = 0; r < 2; r++) block_sum[r] += x[r];
+      block_count++;
+      if (block_count == 256) begin
+        if (!dc_freeze) begin
+          if (gear > target) gear = target;
+          for (int r = 0; r < 2; r++) begin
+            longint diff = (block_sum[r] <<< 12) - dc[r];
+            dc_next[r] = dc[r] + (diff >>> gear);
+          end
+          update_wait = 3;
+          dwell++;
+          if (gear < target && dwell >= (1 << gear)) begin
+            gear++;
+            dwell = 0;
+          end
+        end
+        block_sum = '{0, 0};
+        block_count = 0;
+      end
+
+      // Power windows of 2^k output samples
+      if (window_count == 0) window_k = clamp(power_log2, 4, 20);
+      window_sum += y[0] * y[0] + y[1] * y[1];
+      window_count++;
+      if (window_count == (1 << window_k)) begin
+        window_end.push_back(t);
+        window_mean.push_back(window_sum >>> window_k);
+        window_sum = 0;
+        window_count = 0;
+      end
+    endfunction
+
+    // Next window start after sample t, from the window now open
+    function longint next_window_start(longint t);
+      if (window_count == 0) return t + 1;
+      return t + (longint'(1) << window_k) - window_count + 1;
     endfunction
   endclass
 endpackage

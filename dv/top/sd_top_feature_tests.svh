@@ -775,6 +775,9 @@ class feature_tests extends lane_tests;
   `include "sd_top_port_tests.svh"
   `include "sd_top_late_tests.svh"
   `include "sd_top_loop_tests.svh"
+  `include "sd_top_fe_tests.svh"
+  `include "sd_top_window_tests.svh"
+  `include "sd_top_llr_tests.svh"
 
   virtual task automatic run();
     require_plan_covers(name);
@@ -796,6 +799,10 @@ class feature_tests extends lane_tests;
       "axi_stall_all": axi_stall_all();
       "switch_mid": switch_mid();
       "random": random_plan();
+      "fe": fe_test();
+      "window": window_test();
+      "aperture_out": aperture_out_test();
+      "llr_scale": llr_scale_test();
       "b2b": begin
         require('{"detected_back_to_back"});
         super.run();

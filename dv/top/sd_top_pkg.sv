@@ -6,6 +6,43 @@ package sd_top_pkg;
   // ---------------------------------------------------------------------------
   // ENVIRONMENT
   // ---------------------------------------------------------------------------
+  localparam int unsigned FE_CTRL_RESET = 32'h0000_0c15;
+  localparam int IRQ_POWER_READY = 6;
+  localparam int REG_FE_DC = 'h02C;
+
+  // ADC samples of a test that drives its own pattern instead of the signal
+  // generator
+  virtual class adc_source;
+    virtual function void sample(longint t, output int i_adc, output int q_adc);
+      i_adc = 0;
+      q_adc = 0;
+    endfunction
+  endclass
+
+  // Alternating samples around a DC offset, with the amplitude held for 16
+  // samples, so every aligned DC block of 256 samples sums to 256 times the
+  // offset and the power of each window follows from the amplitudes alone
+  class fe_pattern extends adc_source;
+    int offset_before[2];
+    int offset_after[2];
+    longint t_change = 64'h7fff_ffff_ffff_ffff;  // first sample with offset_after
+
+    static function int amplitude(int rail, longint t);
+      longint group = t >>> 4;
+      return (rail == 0) ? int'(40 + (group * 37) % 101) : int'(30 + (group * 53) % 89);
+    endfunction
+
+    function int value(int rail, longint t);
+      int offset = (t < t_change) ? offset_before[rail] : offset_after[rail];
+      return offset + (t[0] ? -amplitude(rail, t) : amplitude(rail, t));
+    endfunction
+
+    virtual function void sample(longint t, output int i_adc, output int q_adc);
+      i_adc = value(0, t);
+      q_adc = value(1, t);
+    endfunction
+  endclass
+
   class top_env;
     virtual sd_tb_top_if top;
     virtual sd_tb_axi_if axi;
@@ -15,6 +52,7 @@ package sd_top_pkg;
     rec_monitor mon;
     predictor pred;
     signal_gen sig;
+    adc_source adc;  // replaces sig where set
     burst_knobs bk;
     uw_entry uw[8];
     int sf_len = 65536;
@@ -234,6 +272,7 @@ package sd_top_pkg;
       if (missed > 0 && !v[IRQ_MISSED]) error("IRQ_STATUS.MISSED not set");
       if (dropped > 0 && !v[IRQ_DROPPED]) error("IRQ_STATUS.DROPPED not set");
       if (!v[IRQ_REC_WRITTEN]) error("IRQ_STATUS.REC_WRITTEN not set");
+      if (bus_errors > 0 && !v[IRQ_BUS_ERROR]) error("IRQ_STATUS.BUS_ERROR not set");
       if (top.irq !== 1'b1) error("o_irq low with enabled status bits set");
       apb.wr(REG_IRQ_STATUS, v);
       apb.rd(REG_IRQ_STATUS, v);

@@ -68,7 +68,8 @@ module tb;
     int i_adc;
     int q_adc;
     if (env != null) begin
-      env.sig.sample(top_if.now, i_adc, q_adc);
+      if (env.adc != null) env.adc.sample(top_if.now, i_adc, q_adc);
+      else env.sig.sample(top_if.now, i_adc, q_adc);
       top_if.adc_i <= 12'(i_adc);
       top_if.adc_q <= 12'(q_adc);
     end
