@@ -347,6 +347,18 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_loop_ber_2`` to ``top_loop_ber_6`` (seeds 2, 3, 5 and 6)
      - the plan of ``top_ber`` at the model's loop gains, drawn from the seed
      - R7
+   * - ``top_fe``
+     - no bursts. The ADC gets a DC offset plus alternating samples whose amplitude changes every 16 samples, so every DC block sums to its offset. FE_DC and FE_POWER are read at random instants and compared exactly with a front-end model written from ``units/fe.rst`` (``fe_model``), which steps every sample with the FE_CTRL value in effect from clock w + 1 of its write. FE_CTRL is written clear of window starts and block ends. Windows of 4,096, 64, 16 (POWER_LOG2 3, clamped to 4) and 1,024 samples, POWER_READY set only after a window end, o_irq with IRQ_ENABLE 0, 0x3bf and 0x40, DC_FREEZE while the offset moves, release with DC_SHIFT 8 (the next block's mean taken whole), then a reset in mid-window and the reset values again
+     - none
+   * - ``top_window``
+     - QPSK at Es/N0 28 dB with a payload phase walk of 0.08 cycles (29 degrees), WIN_TAN of 1 degree on even carriers and 30 degrees on odd ones, both window modes. sd_trk's output symbols (lane tap) against the model's matched filter output from the same ADC samples, which has the walk removed, over the last 64 payload symbols. With 1 degree the walk must remain (each burst within 20 degrees of it, on average 0.6 to 1.4 of it), with 30 degrees at most 8 degrees may remain. Every record checked
+     - none
+   * - ``top_aperture_out``
+     - 15 carriers at 3.2 to 0.5 Msym/s, QPSK, no back to back, 40% of the bursts sent with the UW start 4 symbols before S - A or after S + A, at Es/N0 20 dB and 30 dB. Those must be missed and the others detected (scoreboard outcomes). CARRIER_ACTIVE is read every 100 to 700 clocks and must equal ``o_carrier_active`` of the access clock or the one before, and at idle each LLR_WR must equal the ring offset after the carrier's last allocation
+     - none
+   * - ``top_llr_scale``
+     - QPSK and pi/2-BPSK (and 8PSK, not measured) at Es/N0 5 dB, UW 64, both LLR widths. For every payload bit the model's LLR is 2 Es/N0 / q times the max-log metric of the matched filter output from the same ADC samples. The slope of the block's LLRs on the model's, over bits within 0.6 of full scale, must lie within 0.71 to 1.41 (the Es/N0 estimate's fixed tolerance of 1.5 dB) for each width and modulation
+     - none
 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
 It only observes unit ports, and every expected value still comes from the model.
@@ -687,7 +699,7 @@ Most counts were taken on revisions from before the last merges of this branch (
 The table gives the tests that require each point and the counts they reached.
 Points that other tests reach by chance are only counted, as they are not required there.
 A point that a test checks once, such as a strobe sweep or an access after a reset, counts 1.
-``top_reset_access`` stops at an assertion after a one-clock reset on this revision, so its counts come from a run with ``+reset_cycles=2``.
+``top_reset_access`` stopped at an assertion after a one-clock reset on an earlier revision, so its counts come from a run with ``+reset_cycles=2``. It passes with its default plusargs on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -945,12 +957,183 @@ A point that a test checks once, such as a strobe sweep or an access after a res
 Every point of the plan is reached at the top.
 ``status_2_reason_6`` is reached only past the SYM_INC consistency rule (below), and ``late_correction`` counts 1 because the test reads CNT_LATE_CORR once.
 
+Features at the top level
+-------------------------
+
+We checked every feature and requirement line against the top-level tests by reading each test and, where the table says so, by running it on this revision.
+A feature is listed with the test that checks it at the ports and with the kind of check: the scoreboard against the model (records, LLR signs and estimates), a testbench counter, a register read against the model or the specification, or a port assertion of ``sd_tb_port_checker``.
+"Scoreboard" alone means that every record of the run is compared with the model's prediction (Checks, above).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - feature
+     - test
+     - check
+   * - DC removal (sd_fe)
+     - ``top_carrier0``, ``top_fe``
+     - scoreboard on carrier 0 at 0 Hz with an ADC offset of 3% and -2.5%; FE_DC against the front-end model, exact, through a freeze and a release
+   * - band power meter, POWER_LOG2 and its clamp
+     - ``top_fe``
+     - FE_POWER against the front-end model, exact, at windows of 16 (POWER_LOG2 3), 64, 1,024 and 4,096 samples
+   * - channelizer, 15 carriers, channel 8 unused
+     - ``top_smoke``, ``top_rates``
+     - scoreboard on carriers 0 to 7 and 9 to 15; port assertion that carrier 8 is never active
+   * - adjacent carriers 10 dB stronger
+     - ``top_smoke``, ``top_rates``, ``top_carrier0``
+     - scoreboard, cover point ``detected_beside_strong_neighbour`` required
+   * - NCO offsets up to 2 MHz
+     - ``top_smoke``, ``top_random_1`` to ``8``
+     - scoreboard, ``detected_nco_offset`` required by ``top_smoke``
+   * - run-time rates, d = 0 to 4
+     - ``top_rates``, ``top_edge``
+     - scoreboard, ``detected_decim_0`` to ``4`` required; both lanes hold every rate at once in ``top_rates``
+   * - roll-off 0.2, 0.25, 0.35
+     - ``top_rates``
+     - scoreboard, ``detected_rolloff_0`` to ``2`` required
+   * - Gardner loop held until the correction, then tracking
+     - ``top_gardner_level``, ``top_loop_gardner_N``, ``top_ber``
+     - BER and slip count over levels of -10 to +10 dB with a 100 ppm symbol clock offset (FIGURE lines)
+   * - UW detection with 1% frequency offset, threshold, maximum search
+     - ``top_detect``, every test
+     - scoreboard: outcome, start offset within its bound, metric at least T L / 2; detection and false-detection counts
+   * - UW lengths 32, 48, 64
+     - ``top_rates``
+     - scoreboard, ``detected_uw_32``, ``48`` and ``64`` required. Detection rates of the 32 and 48-symbol UW are measured in the unit only
+   * - detector armed only in the aperture
+     - ``top_aperture_out``, ``top_detect``
+     - UWs sent 4 symbols before S - A or after S + A must end missed (scoreboard outcome); false detections in noise-only apertures
+   * - estimates of frequency, phase, timing, amplitude, Es/N0
+     - every test
+     - scoreboard, each estimate within its tolerance
+   * - first payload symbol corrected, seam and late corrections
+     - ``top_late_corr``, ``top_est_overflow``, ``top_seam_8psk``
+     - every payload symbol of sd_est against the model's interpolation of the tapped sd_mf items (lane tap); LLR signs from payload symbol 0 in every test
+   * - tracker window m, programmable
+     - ``top_window``
+     - phase of sd_trk's output against the model's matched filter (lane tap): a window of 1 degree leaves a walk of 29 degrees, one of 30 degrees follows it
+   * - fixed and tracking window reference
+     - ``top_walk``
+     - no slip and no bit error, ``detected_window_fixed`` required, tracking mode drawn on the other bursts
+   * - phase walk across pi/M
+     - ``top_walk``
+     - no slip and no bit error, ``detected_walk_past_pi_over_m`` required
+   * - modulations pi/2-BPSK, QPSK, 8PSK
+     - ``top_rates``, ``top_carrier0``
+     - scoreboard, ``detected_mod_0`` to ``2`` required
+   * - 4 and 6-bit LLRs, packing
+     - ``top_rates``
+     - LLR length, offset and signs from memory, ``detected_llr4`` and ``detected_llr6`` required
+   * - LLR scale K / q from the SNR estimate
+     - ``top_llr_scale``
+     - slope of the LLRs on the model's LLRs from the same ADC samples, per width and modulation, within 0.71 to 1.41
+   * - burst lengths 64 to 4,096
+     - ``top_power``, ``top_gardner_level``, ``top_opening``
+     - scoreboard; ``top_power`` holds one burst of each end
+   * - plan of two banks, segment table, entry fields
+     - every test, ``top_apb_access``
+     - scoreboard identity (superframe, entry, bank); entries 0, 1, 511, 512 and 1,023 written and read back. No run uses all 1,024 entries
+   * - aperture edge
+     - ``top_edge``
+     - scoreboard, ``detected_aperture_edge`` required
+   * - back-to-back bursts
+     - ``top_b2b``, ``top_opening``
+     - scoreboard, ``detected_back_to_back`` required
+   * - openings in the previous superframe, S = 0 with A = 16
+     - ``top_early_open``
+     - scoreboard, ``detected_s0_a16`` and ``detected_opening_prev_superframe`` required
+   * - AXI stall that forces a drop while others continue
+     - ``top_axi_drop``, ``top_axi_stall_all``
+     - scoreboard outcomes, ``axi_stall_drop_while_others_detect`` required
+   * - plan switch mid-burst
+     - ``top_plan_switch``, ``top_switch_mid``
+     - scoreboard (old bank's identity), ``detected_across_plan_switch`` required
+   * - external superframe strobe
+     - ``top_ext_strobe``, ``top_reg_rules``
+     - SF_COUNT and STATUS per superframe, CNT_PLAN_ERROR exact, scoreboard
+   * - drop runs, queue full
+     - ``top_drop_run``
+     - drop-run records field by field, sticky run checked from the records
+   * - record ring, LLR rings, RING_NEXT
+     - ``top_ring_race``, ``top_axi_drop``, every test
+     - record monitor and scoreboard (offsets, RING_NEXT, ring full), port rules on slots and free space
+   * - bus errors
+     - ``top_axi_drop``
+     - one bus-error drop, CNT_BUS_ERROR 2, IRQ_STATUS.BUS_ERROR set
+   * - per-carrier enables, at most 35% at 25% load
+     - ``top_power``
+     - testbench counter of active cycles per carrier (FIGURE), every active bit low after the stop
+   * - CARRIER_ACTIVE
+     - ``top_aperture_out``, ``top_reset_access``
+     - register read against ``o_carrier_active`` of the same or the previous clock; reset value
+   * - ID, CTRL, STATUS, SF_LEN, SF_DELAY, SF_COUNT, PLAN_SWITCH
+     - ``top_smoke``, ``top_plan_switch``, ``top_reg_rules``, ``top_apb``, ``top_apb_access``
+     - register reads against ``interface.rst``, every bit of SF_LEN and SF_DELAY, switch timing to the clock
+   * - TIME_LO, TIME_HI
+     - ``top_apb_access``, ``top_reset_access``
+     - TIME_LO within 2 clocks of the testbench's time base, 0 or 1 in the first clock after reset. TIME_HI reads 0 in every test, because no test runs 2^32 clocks; its latch is checked in the unit only
+   * - FE_CTRL, FE_POWER, FE_DC
+     - ``top_fe``
+     - reset value, fields against the front-end model, exact
+   * - REC_BASE, REC_SIZE, REC_RD, REC_WR, LLR_BASE, LLR_SIZE, LLR_RD, LLR_WR
+     - every test, ``top_ring_race``, ``top_reg_rules``
+     - record monitor, alignment bits, reset values. LLR_WR is read only for its reset value and its read-only rule
+   * - counters
+     - every test, ``top_plan_switch``, ``top_ext_strobe``, ``top_late_corr``, ``top_axi_drop``, ``top_apb``
+     - CNT_DETECTED, CNT_MISSED and CNT_DROPPED against the records of every test, the others exact where named, clearing by any write. Saturation at 2^32 - 1 is checked in the unit only
+   * - UW table, carrier settings, segment and plan windows
+     - every test, ``top_apb``, ``top_apb_access``
+     - scoreboard, strobes and partial writes, refused writes while a switch is pending, reserved UW words. WIN_TAN other than 30 degrees only in ``top_window``
+   * - interrupts REC_WRITTEN, DETECTED, MISSED, DROPPED
+     - every test
+     - set after the run, o_irq high, cleared by W1C
+   * - interrupts REC_RING_FULL, PLAN_SWITCHED, PLAN_ERROR, LATE_CORRECTION, BUS_ERROR
+     - ``top_ring_race``, ``top_plan_switch``, ``top_reg_rules``, ``top_late_corr``, ``top_axi_drop``
+     - set by their events; LATE_CORRECTION drives o_irq alone
+   * - interrupt POWER_READY, IRQ_ENABLE masking
+     - ``top_fe``, ``top_reg_rules``
+     - POWER_READY set exactly after window ends, o_irq follows its enable alone
+   * - reset in mid-traffic with the memory
+     - ``top_reset``, ``top_reset_access``
+     - clean checked run after the reset, reset values after eight resets of 1 to 6 clocks
+   * - reset of the block alone after the quiesce sequence
+     - ``top_quiesce``
+     - STATUS.IDLE with no write outstanding, every record of the first run, clean run after
+   * - first access after reset
+     - ``top_reset``, ``top_reset_access``, ``top_apb``
+     - APB read or write in the first clock after each kind of reset completes with the right data
+   * - ports quiet in reset
+     - every test
+     - port assertions on PREADY, AWVALID, WVALID and BREADY
+   * - one record per scheduled burst, in order
+     - every test
+     - scoreboard (order, none missing at the end), port assertion on consecutive sequence numbers per carrier
+   * - no tracker update outside its window
+     - ``top_window``, every test
+     - the effect at the ports (``top_window``), and the concurrent assertion ``a_update_in_window`` inside sd_trk in every test
+   * - no cycle slip at the target SNR
+     - every test, ``top_loop_trk_N``
+     - scoreboard slip check where BER(Es/N0 - 2 dB) is below 1%
+   * - BER target
+     - ``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_loop_ber_N``
+     - FIGURE against theory at 6.5 dB (Targets)
+   * - detection target
+     - ``top_detect``, ``top_detect_d4``
+     - FIGURE, at least 2,000 noise-only apertures
+   * - phase target
+     - ``top_trk_phase``, ``top_loop_trk_N``
+     - FIGURE, sd_trk's output against the model's matched filter (lane tap)
+   * - power target
+     - ``top_power``
+     - FIGURE of the active-cycle counter
+
 Not covered at the top level
 ----------------------------
 
 * Ring overflow in sd_est is reached only past the SYM_INC consistency rule (``top_est_overflow``), because no plan within the limits overruns the ring (late corrections and ring overflow, above).
 * The record sequencer's rule that busy covers every ticket accepted before the current clock (the second counterexample of ``make model``) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
-* The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
+* The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: a walk that a window of 1 degree must leave in place (``top_window``), and no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
 
 Formal
