@@ -1209,7 +1209,7 @@ package sd_model_pkg;
         if (b.present && bk.outside_percent > 0 && irange(0, 99) < bk.outside_percent &&
             bk.outside_symbols <= 4.0) begin
           b.outside = 1'b1;
-          if ($urandom_range(1, 0) && a + bk.outside_symbols <= cap) x = a + bk.outside_symbols;
+          if ($urandom_range(1, 0) && a + bk.outside_symbols <= ceiling / p) x = a + bk.outside_symbols;
           else x = -a - bk.outside_symbols;
         end
       end else begin

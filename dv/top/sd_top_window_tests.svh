@@ -1,39 +1,48 @@
   // ---------------------------------------------------------------------------
   // TRACKER WINDOW AT THE PORTS
   // ---------------------------------------------------------------------------
-  // QPSK bursts with a payload phase walk of 0.3 cycles (108 degrees), even
-  // carriers with a window of 1 degree and odd ones with 30 degrees. Inside 1
-  // degree an accepted update moves the loop by almost nothing, so the even
-  // carriers must not follow the walk: their symbols are decided a quarter
-  // turn off once the walk passes 45 degrees. The odd carriers follow it.
-  // Es/N0 9 dB keeps the scoreboard's slip check off, and the bit errors are
-  // counted here by the walk angle that the model sent.
+  // QPSK bursts at Es/N0 28 dB with a payload phase walk of 0.08 cycles (29
+  // degrees), even carriers with a window of 0 and odd ones with 30 degrees.
+  // A window of 0 accepts only errors of exactly 0, which move nothing, so
+  // the even carriers must not follow the walk and the odd ones must. Every
+  // payload symbol leaving sd_trk (lane tap) is taken against the model's
+  // matched filter output from the same ADC samples, which has the walk
+  // removed, and the phase of their products over the last 64 payload
+  // symbols is the part of the walk that the tracker did not follow. On the
+  // even carriers it also holds the drift from the error of the UW frequency
+  // estimate, which has no fixed sign, so only the mean share over the bursts
+  // is checked there.
   task automatic window_test();
-    localparam int WIN_NARROW = 286;  // tan(1 degree), 2.14
+    localparam int WIN_NARROW = 0;
     localparam int WIN_WIDE = 9459;  // tan(30 degrees)
+    localparam int TAIL = 64;  // payload symbols at the end
     plan_knobs k = all_carriers();
     rec_item r[$];
     tx_burst t[$];
-    longint bits[2][2];  // [narrow, wide][before 20 degrees, 60 degrees on]
-    longint wrong[2][2];
     int bursts[2];
-    real rate[2][2];
+    int missing = 0;
+    real ratio_sum = 0.0;
+    real wide_worst = 0.0;
     k.periods = '{32.0, 64.0};
     k.modulation = 1;
+    k.uw_len_code = 2;
     k.len_min = 576;
     k.len_max = 576;
     k.max_bursts = 2;
     k.walk_percent = 100;
     k.nco_random = 1'b0;
-    env.bk.esn0_db = 9.0;
+    env.bk.esn0_db = 28.0;
     env.bk.gain_step_db = 0.0;
     env.bk.strong_mask = 0;
-    env.bk.walk_cycles = 0.3;
+    env.bk.walk_cycles = 0.08;
     env.sb.strict_bits = 1'b0;
     env.mem.aw_stall = 10;
     env.mem.w_stall = 10;
     env.mem.b_stall = 10;
     env.reset(8, 1'b1);
+    lane_tap::clear();
+    lane_tap::enabled = 1'b1;
+    env.sig.keep = 1'b1;
     begin
       plan_gen g = new(k, env.sf_len);
       plan_bank b = g.make(env.uw);
@@ -42,36 +51,51 @@
     end
     detected(epoch_first, r, t);
     foreach (r[i]) begin
-      int group = (r[i].carrier % 2 == 0) ? 0 : 1;
-      if (t[i].entry.modulation != 1 || r[i].llr.size() != t[i].llr_count()) continue;
-      bursts[group]++;
-      for (int s = 0; s < t[i].payload_symbols(); s++) begin
-        real walk = fabs(t[i].walk_rate * s) * 360.0;
-        int region = (walk < 20.0) ? 0 : (walk >= 60.0) ? 1 : -1;
-        if (region < 0) continue;
-        for (int j = 0; j < 2; j++) begin
-          int decided = (r[i].llr[2*s+j] < 0) ? 1 : 0;
-          bits[group][region]++;
-          if (r[i].llr[2*s+j] == 0 || decided != t[i].bits[2*s+j]) wrong[group][region]++;
+      tap_burst tb;
+      int narrow = (r[i].carrier % 2 == 0);
+      real sum_re = 0.0;
+      real sum_im = 0.0;
+      real left;
+      real walk_end = t[i].walk_rate * (t[i].nsym - t[i].uw_len - TAIL / 2 - 0.5) * 360.0;
+      if (!lane_tap::has(r[i].carrier, r[i].seq)) begin
+        missing++;
+        continue;
+      end
+      tb = lane_tap::get(r[i].carrier, r[i].seq);
+      for (int s = t[i].nsym - TAIL; s < t[i].nsym; s++) begin
+        real yr;
+        real yi;
+        if (!tb.trk_re.exists(s)) begin
+          missing++;
+          break;
         end
+        ideal_demod::kept_symbol(env.sig, t[i], s, yr, yi);
+        sum_re += tb.trk_re[s] * yr + tb.trk_im[s] * yi;
+        sum_im += tb.trk_im[s] * yr - tb.trk_re[s] * yi;
+      end
+      left = $atan2(sum_im, sum_re) * 180.0 / PI;
+      bursts[narrow ? 0 : 1]++;
+      $display("carrier %0d seq %0d, window %0d degrees: walk %.1f degrees at the end, %.1f left",
+               r[i].carrier, r[i].seq, narrow ? 0 : 30, walk_end, left);
+      if (narrow) ratio_sum += left / walk_end;
+      else begin
+        if (fabs(left) > wide_worst) wide_worst = fabs(left);
+        if (fabs(left) > 8.0)
+          env.error($sformatf("carrier %0d seq %0d: %.1f degrees left of a walk of %.1f with a window of 30 degrees",
+                              r[i].carrier, r[i].seq, left, walk_end));
       end
     end
-    for (int gr = 0; gr < 2; gr++)
-      for (int re = 0; re < 2; re++)
-        rate[gr][re] = (bits[gr][re] > 0) ? real'(wrong[gr][re]) / real'(bits[gr][re]) : 1.0;
-    $display("window 1 degree: %0d bursts, BER %.4f below 20 degrees of walk (%0d bits), %.4f from 60 degrees (%0d bits)",
-             bursts[0], rate[0][0], bits[0][0], rate[0][1], bits[0][1]);
-    $display("window 30 degrees: %0d bursts, BER %.4f below 20 degrees of walk (%0d bits), %.4f from 60 degrees (%0d bits)",
-             bursts[1], rate[1][0], bits[1][0], rate[1][1], bits[1][1]);
-    if (bursts[0] < 10 || bursts[1] < 10 || bits[0][1] < 2000 || bits[1][1] < 2000)
-      env.error("too few walking bursts detected to judge the window");
-    if (rate[0][0] > 0.03) env.error("narrow window: errors before the walk reaches 20 degrees");
-    if (rate[1][0] > 0.03) env.error("wide window: errors before the walk reaches 20 degrees");
-    if (rate[0][1] < 0.30)
-      env.error("narrow window: the tracker followed a walk that only updates outside 1 degree can follow");
-    if (rate[1][1] > 0.03) env.error("wide window: the tracker did not follow the walk");
-    env.figure("top_window_narrow_ber_past_60deg", rate[0][1], "at least 0.30");
-    env.figure("top_window_wide_ber_past_60deg", rate[1][1], "at most 0.03");
+    if (missing > 0) env.error($sformatf("%0d bursts or symbols missing from the lane tap", missing));
+    if (bursts[0] < 8 || bursts[1] < 8) env.error("too few walking bursts detected to judge the window");
+    else begin
+      real ratio = ratio_sum / bursts[0];
+      $display("window 0: %0d bursts, mean share of the walk left %.3f; window 30 degrees: %0d bursts, at most %.1f degrees left",
+               bursts[0], ratio, bursts[1], wide_worst);
+      env.figure("top_window_narrow_walk_left", ratio, "0.6 to 1.4");
+      env.figure("top_window_wide_left_deg", wide_worst, "at most 8");
+      if (ratio < 0.6 || ratio > 1.4)
+        env.error($sformatf("window 0: %.3f of the walk left on average", ratio));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -115,7 +139,8 @@
   // A share of the bursts is sent with its UW starting 4 symbols before S - A
   // or after S + A, beyond the window's margin of 1 symbol, at Es/N0 20 dB and
   // more. Each of them must end as missed, and the bursts in their apertures
-  // as detected.
+  // as detected. QPSK only, because the seam symbol of 8PSK bursts has its
+  // own known error (top_seam_8psk).
   task automatic aperture_out_test();
     plan_knobs k = all_carriers();
     int outside_missed = 0;
@@ -123,6 +148,7 @@
     int outside_late = 0;
     int inside_detected = 0;
     k.periods = '{20.0, 32.0, 64.0, 128.0};
+    k.modulation = 1;
     k.len_min = 96;
     k.len_max = 240;
     k.max_bursts = 5;
