@@ -351,7 +351,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - no bursts. The ADC gets a DC offset plus alternating samples whose amplitude changes every 16 samples, so every DC block sums to its offset. FE_DC and FE_POWER are read at random instants and compared exactly with a front-end model written from ``units/fe.rst`` (``fe_model``), which steps every sample with the FE_CTRL value in effect from clock w + 1 of its write. FE_CTRL is written clear of window starts and block ends. Windows of 4,096, 64, 16 (POWER_LOG2 3, clamped to 4) and 1,024 samples, POWER_READY set only after a window end, o_irq with IRQ_ENABLE 0, 0x3bf and 0x40, DC_FREEZE while the offset moves, release with DC_SHIFT 8 (the next block's mean taken whole), then a reset in mid-window and the reset values again
      - none
    * - ``top_window``
-     - QPSK at Es/N0 28 dB with a payload phase walk of 0.08 cycles (29 degrees), WIN_TAN of 1 degree on even carriers and 30 degrees on odd ones, both window modes. sd_trk's output symbols (lane tap) against the model's matched filter output from the same ADC samples, which has the walk removed, over the last 64 payload symbols. With 1 degree the walk must remain (each burst within 20 degrees of it, on average 0.6 to 1.4 of it), with 30 degrees at most 8 degrees may remain. Every record checked
+     - QPSK at Es/N0 28 dB with a payload phase walk of 0.08 cycles (29 degrees), WIN_TAN 0 on even carriers and 30 degrees on odd ones, both window modes. sd_trk's output symbols (lane tap) against the model's matched filter output from the same ADC samples, which has the walk removed, over the last 64 payload symbols. A window of 0 accepts only errors of exactly 0, so the walk must remain, 0.6 to 1.4 of it on average over the bursts (a single burst also carries the drift of its UW frequency estimate). With 30 degrees at most 8 degrees may remain on any burst. Every record checked. A run with a window of 1 degree left 0.82 of the walk on average (5 to 38 degrees of 27 on single bursts), because errors inside 1 degree still reach the loop's integrator at this SNR, so that setting does not tell the window from a slow loop
      - none
    * - ``top_aperture_out``
      - 15 carriers at 3.2 to 0.5 Msym/s, QPSK, no back to back, 40% of the bursts sent with the UW start 4 symbols before S - A or after S + A, at Es/N0 20 dB and 30 dB. Those must be missed and the others detected (scoreboard outcomes). CARRIER_ACTIVE is read every 100 to 700 clocks and must equal ``o_carrier_active`` of the access clock or the one before, and at idle each LLR_WR must equal the ring offset after the carrier's last allocation
@@ -1012,7 +1012,7 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - every payload symbol of sd_est against the model's interpolation of the tapped sd_mf items (lane tap); LLR signs from payload symbol 0 in every test
    * - tracker window m, programmable
      - ``top_window``
-     - phase of sd_trk's output against the model's matched filter (lane tap): a window of 1 degree leaves a walk of 29 degrees, one of 30 degrees follows it
+     - phase of sd_trk's output against the model's matched filter (lane tap): a window of 0 leaves a walk of 29 degrees, one of 30 degrees follows it
    * - fixed and tracking window reference
      - ``top_walk``
      - no slip and no bit error, ``detected_window_fixed`` required, tracking mode drawn on the other bursts
@@ -1077,8 +1077,8 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - ``top_fe``
      - reset value, fields against the front-end model, exact
    * - REC_BASE, REC_SIZE, REC_RD, REC_WR, LLR_BASE, LLR_SIZE, LLR_RD, LLR_WR
-     - every test, ``top_ring_race``, ``top_reg_rules``
-     - record monitor, alignment bits, reset values. LLR_WR is read only for its reset value and its read-only rule
+     - every test, ``top_ring_race``, ``top_reg_rules``, ``top_aperture_out``
+     - record monitor, alignment bits, reset values; LLR_WR at idle against the ring offset after each carrier's last allocation
    * - counters
      - every test, ``top_plan_switch``, ``top_ext_strobe``, ``top_late_corr``, ``top_axi_drop``, ``top_apb``
      - CNT_DETECTED, CNT_MISSED and CNT_DROPPED against the records of every test, the others exact where named, clearing by any write. Saturation at 2^32 - 1 is checked in the unit only
@@ -1133,7 +1133,7 @@ Not covered at the top level
 
 * Ring overflow in sd_est is reached only past the SYM_INC consistency rule (``top_est_overflow``), because no plan within the limits overruns the ring (late corrections and ring overflow, above).
 * The record sequencer's rule that busy covers every ticket accepted before the current clock (the second counterexample of ``make model``) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
-* The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: a walk that a window of 1 degree must leave in place (``top_window``), and no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
+* The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: a walk that a window of 0 must leave in place (``top_window``), and no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
 
 Formal
