@@ -1135,6 +1135,9 @@ Not covered at the top level
 * The record sequencer's rule that busy covers every ticket accepted before the current clock (the second counterexample of ``make model``) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: a walk that a window of 0 must leave in place (``top_window``), and no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
+* TIME_HI above 0 and its latch, and counter saturation at 2^32 - 1, are checked in the sd_regs unit test only, because no top-level run lasts 2^32 clocks.
+* The detection rates of the 32 and 48-symbol UW are measured in the sd_det unit test only (``det_pd_uw32``, ``det_pd_uw48``).
+* No top-level run fills a plan bank with 1,024 entries. The entries at the ends of the bank are written and read back.
 
 Formal
 ------
