@@ -960,7 +960,7 @@ Every point of the plan is reached at the top.
 Features at the top level
 -------------------------
 
-We checked every feature and requirement line against the top-level tests by reading each test and, where the table says so, by running it on this revision.
+We checked every feature and requirement line against the top-level tests by reading each test, and ran the tests listed below the table.
 A feature is listed with the test that checks it at the ports and with the kind of check: the scoreboard against the model (records, LLR signs and estimates), a testbench counter, a register read against the model or the specification, or a port assertion of ``sd_tb_port_checker``.
 "Scoreboard" alone means that every record of the run is compared with the model's prediction (Checks, above).
 
@@ -1127,6 +1127,19 @@ A feature is listed with the test that checks it at the ports and with the kind 
    * - power target
      - ``top_power``
      - FIGURE of the active-cycle counter
+
+Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default plusargs:
+
+* ``top_fe``, ``top_window``, ``top_aperture_out``, ``top_llr_scale``, ``top_axi_drop`` (with the BUS_ERROR check) and ``top_smoke`` on this revision.
+  ``top_fe`` made 134 exact register checks.
+  ``top_window`` left 0.865 of the walk on average with a window of 0 (16 bursts) and at most 0.4 degrees with 30 degrees (16 bursts).
+  ``top_aperture_out`` sent 26 UWs outside the window (14 early, 12 late), and all were missed while the 52 bursts inside were detected. It compared 363 CARRIER_ACTIVE reads with the port, 308 of them with a carrier active.
+  ``top_llr_scale`` gave slopes of 1.103 and 1.054 (4-bit, pi/2-BPSK and QPSK) and 0.946 and 1.016 (6-bit).
+* The top-level tests that the design review names, on the revision before the size defines of sd_chan, sd_mf and sd_est were merged (they leave the default sizes unchanged): ``top_smoke``, ``top_reset_access``, ``top_b2b``, ``top_early_open``, ``top_ext_strobe``, ``top_drop_run``, ``top_reset``, ``top_quiesce``, ``top_walk``, ``top_late_corr``, ``top_plan_switch``, ``top_switch_mid``, ``top_axi_drop``, ``top_axi_stall_all``, ``top_rates``, ``top_edge``, ``top_ber``, ``top_power``, ``top_ber_d2``, ``top_gardner_level`` and ``top_detect`` passed, with the figures of the Targets table.
+  ``top_opening`` and ``top_seam_8psk`` failed as listed in the known issues.
+* Not run for this table: the other top-level tests and every unit test.
+
+The first version of ``top_aperture_out`` also sent 8PSK, and one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), the error of ``top_seam_8psk``. The test now sends QPSK only, so that it checks the aperture alone.
 
 Not covered at the top level
 ----------------------------
