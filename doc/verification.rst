@@ -1130,17 +1130,17 @@ A feature is listed with the test that checks it at the ports and with the kind 
 
 Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default plusargs:
 
-* ``top_fe``, ``top_window``, ``top_aperture_out``, ``top_llr_scale``, ``top_axi_drop`` (with the BUS_ERROR check) and ``top_smoke`` on this revision.
+* ``top_fe``, ``top_window``, ``top_aperture_out``, ``top_llr_scale``, ``top_axi_drop`` (with the BUS_ERROR check) and ``top_smoke`` on this revision before the seam interpolation of sd_est was merged.
   ``top_fe`` made 134 exact register checks.
   ``top_window`` left 0.865 of the walk on average with a window of 0 (16 bursts) and at most 0.4 degrees with 30 degrees (16 bursts).
   ``top_aperture_out`` sent 26 UWs outside the window (14 early, 12 late), and all were missed while the 52 bursts inside were detected. It compared 363 CARRIER_ACTIVE reads with the port, 308 of them with a carrier active.
   ``top_llr_scale`` gave slopes of 1.103 and 1.054 (4-bit, pi/2-BPSK and QPSK) and 0.946 and 1.016 (6-bit).
 * The top-level tests that the design review names, on the revision before the size defines of sd_chan, sd_mf and sd_est were merged (they leave the default sizes unchanged): ``top_smoke``, ``top_reset_access``, ``top_b2b``, ``top_early_open``, ``top_ext_strobe``, ``top_drop_run``, ``top_reset``, ``top_quiesce``, ``top_walk``, ``top_late_corr``, ``top_plan_switch``, ``top_switch_mid``, ``top_axi_drop``, ``top_axi_stall_all``, ``top_rates``, ``top_edge``, ``top_ber``, ``top_power``, ``top_ber_d2``, ``top_gardner_level``, ``top_detect`` and ``top_ber_d4`` passed, with the figures of the Targets table.
   ``top_detect_d4`` did not finish in the time available.
-  ``top_opening`` and ``top_seam_8psk`` failed as listed in the known issues.
+  ``top_opening`` and ``top_seam_8psk`` failed as listed in the known issues of that revision. Neither was run again after the seam interpolation of sd_est.
 * Not run for this table: the other top-level tests and every unit test.
 
-The first version of ``top_aperture_out`` also sent 8PSK, and one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), the error of ``top_seam_8psk``. The test now sends QPSK only, so that it checks the aperture alone.
+The first version of ``top_aperture_out`` also sent 8PSK, and with the earlier seam rule of sd_est one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), as in ``top_seam_8psk`` then. The test sends QPSK only, so that it checks the aperture alone.
 
 Not covered at the top level
 ----------------------------
