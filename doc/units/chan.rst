@@ -139,7 +139,7 @@ Each adder tree of the MAC keeps its five pipeline registers at any tap count an
 A reduced prototype takes the central taps of the generated table, so the reduced unit is no channelizer to the figures of this page.
 It is synthesized and laid out only, never checked against the model.
 A lane of fewer than 4 channels is rejected at elaboration, because a 4-point FFT would need the swap and the -j rotation in one butterfly.
-The layout run ``sd_chan_lc4t1`` and its figures are given in ``syn.rst`` (Layout).
+The layout run ``sd_chan_lc4t2`` and its figures are given in ``syn.rst`` (Layout).
 
 Verification
 ------------
