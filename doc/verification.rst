@@ -1137,7 +1137,7 @@ Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default p
   ``top_llr_scale`` gave slopes of 1.103 and 1.054 (4-bit, pi/2-BPSK and QPSK) and 0.946 and 1.016 (6-bit).
   After the seam interpolation of sd_est, ``top_fe``, ``top_window``, ``top_llr_scale`` and ``top_aperture_out`` passed again with the same figures, except the pi/2-BPSK slopes (1.101 and 0.945).
 * The top-level tests that the design review names, on the revision before the size defines of sd_chan, sd_mf and sd_est were merged (they leave the default sizes unchanged): ``top_smoke``, ``top_reset_access``, ``top_b2b``, ``top_early_open``, ``top_ext_strobe``, ``top_drop_run``, ``top_reset``, ``top_quiesce``, ``top_walk``, ``top_late_corr``, ``top_plan_switch``, ``top_switch_mid``, ``top_axi_drop``, ``top_axi_stall_all``, ``top_rates``, ``top_edge``, ``top_ber``, ``top_power``, ``top_ber_d2``, ``top_gardner_level``, ``top_detect`` and ``top_ber_d4`` passed, with the figures of the Targets table.
-  ``top_detect_d4`` did not finish in the time available.
+  ``top_detect_d4`` was stopped by the 1,200 s time-out of ``dv/bin/run_tests`` on the loaded machine and gave no result.
   ``top_opening`` and ``top_seam_8psk`` failed as listed in the known issues of that revision. Neither was run again after the seam interpolation of sd_est.
 * Not run for this table: the other top-level tests and every unit test.
 
