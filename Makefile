@@ -153,10 +153,10 @@ synth-%: synth-tools
 	nice bash syn/synth_unit.sh $* $(SYNTH_BUILD)/units "$(SYNTH_SLOW_LIBS)" "$(SYNTH_LEFS)"
 
 # Layout (outside CI)
-# Units of up to 40,000 cells are laid out whole. The others are listed in
-# the synthesis notes with the reason they are not laid out here.
+# sd_fe, sd_regs, sd_map, sd_tune and sd_dma are laid out whole, the other
+# units in the reduced forms of syn/reduced.txt (synthesis notes, Layout).
 PNR_BUILD ?= $(BUILD)/pnr
-PNR_UNITS ?= sd_fe sd_regs sd_map sd_tune sd_trk sd_dma sd_mf_lc2 sd_det_lc2 sd_est_lc2
+PNR_UNITS ?= sd_fe sd_regs sd_map sd_tune sd_dma sd_trk_lc2 sd_btp_lc2 sd_chan_lc4t2 sd_mf_lc2t3 sd_det_lc2_uw32 sd_est_lc2uw4
 PNR_JOBS ?= 1
 PNR_CORES ?= 4
 
