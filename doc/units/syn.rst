@@ -97,6 +97,12 @@ It keeps every stage of the estimator and the readout, and shrinks the ring to t
 ``make synth-sd_est_lc2uw4`` gives 241,084 cells against 274,721 at full size, with a setup slack of 2.08 ns before buffering and 2.32 ns after (1,720 buffers).
 Post-processing alone is 144,347 of them, and the two cubic interpolators and the CORDIC another 72,611, because their multipliers and stages serve one detection or one symbol at a time at any size.
 
+``sd_det`` has a second define, ``SD_DET_SEGMENTS``, the history depth in 16-symbol segments (4 unless set).
+The run ``sd_det_lc2_uw32`` sets two channels and two segments.
+It keeps the correlators of both phases with their segment sums, the power normalization, the carrier scale and the threshold and search, and it holds 32 samples per carrier and phase instead of 64.
+``make synth-sd_det_lc2_uw32`` gives 87,608 cells with a setup slack of 4.121 ns at the slow corner, which is still above 40,000.
+Most of what is left does not depend on the carriers or the depth, because the five multipliers of the decision stages take about 31,000 cells and the terms and sums of eight of a 32-sample window about 17,000.
+
 Gate-level checks
 -----------------
 
