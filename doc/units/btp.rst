@@ -219,6 +219,14 @@ These figures were measured before the wrap-safe compares and the valid bits of 
 The due test is still one 48-bit subtract per carrier in one clock, as deep as the 48-bit compare it replaced.
 Hold slack before placement is -0.84 ns, which the layout flow fixes.
 
+For layout the unit can be built with fewer carriers.
+``PLAN_CARRIERS`` of ``sd_btp_pkg`` is ``NUM_LANES * LANE_CHANNELS`` and sizes every per-carrier array, one-hot select and loop of ``sd_btp_bank``, ``sd_btp_fetch`` and ``sd_btp_issue``.
+A carrier uses the slot given by its lane bit and its low ``LANE_CH_W`` bits, which at eight channels per lane is the carrier number itself.
+At two channels per lane (run ``sd_btp_lc2``) the slots serve carriers 0, 1, 8 and 9.
+Segment and enable writes of any other carrier then land on the slot of the same lane and low bit.
+The carrier ports keep their 16 bits, with ``o_feed`` and ``o_active`` at 0 for carriers without a slot.
+The plan and settings RAMs, the frame timer and the prefetch pipeline are the same at both sizes.
+
 Verification
 ------------
 

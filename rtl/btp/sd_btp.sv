@@ -43,16 +43,16 @@ module sd_btp
   logic [ENTRY_W-1:0] rd_entry;
   stored_entry_t [1:0] rd_data;
   logic port_busy;
-  segment_t [1:0][NUM_CARRIERS-1:0] seg;
-  logic [1:0][NUM_CARRIERS-1:0] enable;
+  segment_t [1:0][PLAN_CARRIERS-1:0] seg;
+  logic [1:0][PLAN_CARRIERS-1:0] enable;
   logic cfg_rd;
   carrier_t cfg_carrier;
   logic [CFG_WORD_W-1:0] cfg_data;
 
   cand_t cand;
-  time_t [NUM_CARRIERS-1:0] last_end;
-  logic [NUM_CARRIERS-1:0] last_valid;
-  chain_cfg_t [NUM_CARRIERS-1:0] chain;
+  time_t [PLAN_CARRIERS-1:0] last_end;
+  logic [PLAN_CARRIERS-1:0] last_valid;
+  chain_cfg_t [PLAN_CARRIERS-1:0] chain;
 
   sd_btp_frame #(
       .LEAD(LEAD)

@@ -3,25 +3,25 @@ module sd_btp_bank
   import sd_pkg::*;
   import sd_btp_pkg::*;
 (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_shadow,
-    input  logic                                             i_lock,
-    input  win_req_t                                         i_win,
-    output win_rsp_t                                         o_win,
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_shadow,
+    input  logic                                              i_lock,
+    input  win_req_t                                          i_win,
+    output win_rsp_t                                          o_win,
     // engine read port
-    input  logic                                             i_rd_en,
-    input  logic                                             i_rd_bank,
-    input  logic          [   ENTRY_W-1:0]                   i_rd_entry,
-    output stored_entry_t [           1:0]                   o_rd_data,
-    output logic                                             o_port_busy,
-    output segment_t      [           1:0][NUM_CARRIERS-1:0] o_seg,
-    output logic          [           1:0][NUM_CARRIERS-1:0] o_enable,
+    input  logic                                              i_rd_en,
+    input  logic                                              i_rd_bank,
+    input  logic          [   ENTRY_W-1:0]                    i_rd_entry,
+    output stored_entry_t [           1:0]                    o_rd_data,
+    output logic                                              o_port_busy,
+    output segment_t      [           1:0][PLAN_CARRIERS-1:0] o_seg,
+    output logic          [           1:0][PLAN_CARRIERS-1:0] o_enable,
     // engine settings read, word 0 in the request clock and word 1 after it
-    input  logic                                             i_cfg_rd,
-    input  logic                                             i_cfg_bank,
-    input  carrier_t                                         i_cfg_carrier,
-    output logic          [CFG_WORD_W-1:0]                   o_cfg_data
+    input  logic                                              i_cfg_rd,
+    input  logic                                              i_cfg_bank,
+    input  carrier_t                                          i_cfg_carrier,
+    output logic          [CFG_WORD_W-1:0]                    o_cfg_data
 );
 
   localparam int unsigned HIGH_W = STORED_W - APB_DATA_W;
@@ -118,8 +118,8 @@ module sd_btp_bank
   // ---------------------------------------------------------------------------
   // SEGMENT AND ENABLE FLOPS
   // ---------------------------------------------------------------------------
-  segment_t [1:0][NUM_CARRIERS-1:0] seg_r;
-  logic [1:0][NUM_CARRIERS-1:0] enable_r;
+  segment_t [1:0][PLAN_CARRIERS-1:0] seg_r;
+  logic [1:0][PLAN_CARRIERS-1:0] enable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,10 +127,10 @@ module sd_btp_bank
       enable_r <= '0;
     end else begin
       if (write_seg) begin
-        seg_r[i_shadow][seg_carrier] <= i_win.wdata[$bits(segment_t)-1:0];
+        seg_r[i_shadow][plan_slot(seg_carrier)] <= i_win.wdata[$bits(segment_t)-1:0];
       end
       if (write_cfg && cfg_word == 3'd0) begin
-        enable_r[i_shadow][cfg_carrier] <= i_win.wdata[0];
+        enable_r[i_shadow][plan_slot(cfg_carrier)] <= i_win.wdata[0];
       end
     end
   end
@@ -142,7 +142,7 @@ module sd_btp_bank
   always_comb begin
     reg_rdata = '0;
     if (area == AREA_SEG) begin
-      reg_rdata = APB_DATA_W'(seg_r[i_shadow][seg_carrier]);
+      reg_rdata = APB_DATA_W'(seg_r[i_shadow][plan_slot(seg_carrier)]);
     end
   end
 
@@ -304,7 +304,7 @@ module sd_btp_bank
       read_bank_r   <= i_shadow;
       read_plan_r   <= plan_en;
       read_word_r   <= cfg_word;
-      read_enable_r <= enable_r[i_shadow][cfg_carrier];
+      read_enable_r <= enable_r[i_shadow][plan_slot(cfg_carrier)];
     end
     if (read_pipe_r[READ_DELAY-1]) begin
       if (read_plan_r) begin

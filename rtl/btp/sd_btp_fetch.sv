@@ -3,33 +3,33 @@ module sd_btp_fetch
   import sd_pkg::*;
   import sd_btp_pkg::*;
 (
-    input  logic                                               i_clk,
-    input  logic                                               i_rst_n,
-    input  logic                                               i_run,
-    input  time_t                                              i_time_ahead,    // time base plus 2
-    input  logic                                               i_decide,
-    input  logic          [        SF_W-1:0]                   i_dec_sf,
-    input  sf_info_t      [     SF_TAGS-1:0]                   i_sf_table,
-    input  logic                                               i_strobe_error,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_run,
+    input time_t i_time_ahead,  // time base plus 2
+    input logic i_decide,
+    input logic [SF_W-1:0] i_dec_sf,
+    input sf_info_t [SF_TAGS-1:0] i_sf_table,
+    input logic i_strobe_error,
     // banks
-    input  segment_t      [             1:0][NUM_CARRIERS-1:0] i_seg,
-    input  logic          [             1:0][NUM_CARRIERS-1:0] i_enable,
-    input  logic                                               i_port_busy,
-    output logic                                               o_rd_en,
-    output logic                                               o_rd_bank,
-    output logic          [     ENTRY_W-1:0]                   o_rd_entry,
-    input  stored_entry_t [             1:0]                   i_rd_data,
-    output logic                                               o_cfg_rd,
-    output carrier_t                                           o_cfg_carrier,
-    input  logic          [  CFG_WORD_W-1:0]                   i_cfg_data,
-    input  uw_entry_t     [  UW_ENTRIES-1:0]                   i_uw_table,
+    input segment_t [1:0][PLAN_CARRIERS-1:0] i_seg,
+    input logic [1:0][PLAN_CARRIERS-1:0] i_enable,
+    input logic i_port_busy,
+    output logic o_rd_en,
+    output logic o_rd_bank,
+    output logic [ENTRY_W-1:0] o_rd_entry,
+    input stored_entry_t [1:0] i_rd_data,
+    output logic o_cfg_rd,
+    output carrier_t o_cfg_carrier,
+    input logic [CFG_WORD_W-1:0] i_cfg_data,
+    input uw_entry_t [UW_ENTRIES-1:0] i_uw_table,
     // previous burst of each carrier
-    input  time_t         [NUM_CARRIERS-1:0]                   i_last_end,
-    input  logic          [NUM_CARRIERS-1:0]                   i_last_valid,
-    input  chain_cfg_t    [NUM_CARRIERS-1:0]                   i_chain,
+    input time_t [PLAN_CARRIERS-1:0] i_last_end,
+    input logic [PLAN_CARRIERS-1:0] i_last_valid,
+    input chain_cfg_t [PLAN_CARRIERS-1:0] i_chain,
     // due entry
-    output cand_t                                              o_cand,
-    output logic                                               o_plan_error
+    output cand_t o_cand,
+    output logic o_plan_error
 );
 
   localparam int unsigned STAGES = 8;  // read request to slot check
@@ -42,15 +42,15 @@ module sd_btp_fetch
   // ---------------------------------------------------------------------------
   // POINTERS AND SLOTS
   // ---------------------------------------------------------------------------
-  ptr_state_t [NUM_CARRIERS-1:0] state_r;
-  ptr_t [NUM_CARRIERS-1:0] ptr_r;
-  slot_t [NUM_CARRIERS-1:0] slot_r;
-  time_t [NUM_CARRIERS-1:0] open_r;  // read in parallel by the due test
-  time_t [NUM_CARRIERS-1:0] start_r;  // read one at a time by the scan
+  ptr_state_t [PLAN_CARRIERS-1:0] state_r;
+  ptr_t [PLAN_CARRIERS-1:0] ptr_r;
+  slot_t [PLAN_CARRIERS-1:0] slot_r;
+  time_t [PLAN_CARRIERS-1:0] open_r;  // read in parallel by the due test
+  time_t [PLAN_CARRIERS-1:0] start_r;  // read one at a time by the scan
 
   logic [STAGES:1] valid_r;
   carrier_t [STAGES:1] stage_carrier_r;
-  logic [STAGES:1][NUM_CARRIERS-1:0] stage_hot_r;  // one-hot copies of the carrier
+  logic [STAGES:1][PLAN_CARRIERS-1:0] stage_hot_r;  // one-hot copies of the carrier
   logic [STAGES:1][SF_TAG_W-1:0] stage_tag_r;
   logic [STAGES:1][COUNT_W-1:0] stage_left_r;
 
@@ -60,8 +60,8 @@ module sd_btp_fetch
   // The lowest carrier that asks for its next entry is picked one clock
   // ahead, with its pointer, so the pointer arithmetic and the RAM address
   // start from registers.
-  logic [NUM_CARRIERS-1:0] adv_bits;
-  logic [NUM_CARRIERS-1:0] pick_hot;
+  logic [PLAN_CARRIERS-1:0] adv_bits;
+  logic [PLAN_CARRIERS-1:0] pick_hot;
   logic pick_valid_r;
   carrier_t pick_carrier_r;
   ptr_t pick_ptr_r;
@@ -79,16 +79,16 @@ module sd_btp_fetch
 
   assign job_carrier = pick_carrier_r;
   assign job_ptr = pick_ptr_r;
-  assign job = pick_valid_r && i_run && !i_port_busy && state_r[job_carrier] == PTR_ADV;
+  assign job = pick_valid_r && i_run && !i_port_busy && state_r[plan_slot(job_carrier)] == PTR_ADV;
 
   always_comb begin
     pick_hot = '0;
-    for (int c = NUM_CARRIERS - 1; c >= 0; c--) begin
-      adv_bits[c] = state_r[c] == PTR_ADV && !(job && job_carrier == carrier_t'(c));
+    for (int c = PLAN_CARRIERS - 1; c >= 0; c--) begin
+      adv_bits[c] = state_r[c] == PTR_ADV && !(job && job_carrier == plan_carrier(c));
     end
-    for (int c = NUM_CARRIERS - 1; c >= 0; c--) begin
+    for (int c = PLAN_CARRIERS - 1; c >= 0; c--) begin
       if (adv_bits[c]) begin
-        pick_hot = NUM_CARRIERS'(1) << c;
+        pick_hot = PLAN_CARRIERS'(1) << c;
       end
     end
   end
@@ -106,9 +106,9 @@ module sd_btp_fetch
     ptr_t ptr;
     carrier = '0;
     ptr = '0;
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < PLAN_CARRIERS; c++) begin
       if (pick_hot[c]) begin
-        carrier = carrier_t'(c);
+        carrier = plan_carrier(c);
       end
       ptr = ptr | (pick_hot[c] ? ptr_r[c] : '0);
     end
@@ -119,8 +119,8 @@ module sd_btp_fetch
   always_comb begin
     enter_sf = job_ptr.superframe + 1'b1;
     enter_bank = i_sf_table[enter_sf[SF_TAG_W-1:0]].bank;
-    enter_seg = i_seg[enter_bank][job_carrier];
-    enter_enable = i_enable[enter_bank][job_carrier];
+    enter_seg = i_seg[enter_bank][plan_slot(job_carrier)];
+    enter_enable = i_enable[enter_bank][plan_slot(job_carrier)];
 
     job_ptr_nxt = job_ptr;
     job_state_nxt = PTR_ADV;
@@ -187,7 +187,7 @@ module sd_btp_fetch
   chain_cfg_t chain3_r;
 
   assign c2 = stage_carrier_r[2];
-  assign bank2 = ptr_r[c2].bank;
+  assign bank2 = ptr_r[plan_slot(c2)].bank;
   assign entry2 = i_rd_data[bank2];
   assign uw_len2 = i_uw_table[entry2.uw_index].length;
   assign length2 = {1'b0, entry2.length_m1} + 1'b1;
@@ -221,7 +221,7 @@ module sd_btp_fetch
   always_ff @(posedge i_clk) begin
     chain_cfg_t chain;
     chain = '0;
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < PLAN_CARRIERS; c++) begin
       chain = chain | (stage_hot_r[2][c] ? i_chain[c] : '0);
     end
     if (valid_r[2]) begin
@@ -403,7 +403,7 @@ module sd_btp_fetch
     logic  last_valid;
     last_end   = '0;
     last_valid = 1'b0;
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < PLAN_CARRIERS; c++) begin
       last_end   = last_end | (stage_hot_r[7][c] ? i_last_end[c] : '0);
       last_valid = last_valid | (stage_hot_r[7][c] && i_last_valid[c]);
     end
@@ -435,9 +435,9 @@ module sd_btp_fetch
   // SCAN FOR ENTRIES BEYOND THEIR SUPERFRAME
   // ---------------------------------------------------------------------------
   // The start of the following superframe is unknown at prefetch in external
-  // mode, so every waiting slot is compared again once per 16 clocks.
-  logic [NUM_CARRIERS-1:0] scan_hot_r;
-  carrier_t scan_r;
+  // mode, so every waiting slot is compared again once per PLAN_CARRIERS clocks.
+  logic [PLAN_CARRIERS-1:0] scan_hot_r;
+  plan_slot_t scan_r;
   logic scan_slot;
   time_t scan_start;
   logic [SF_TAG_W-1:0] scan_tag;
@@ -449,7 +449,7 @@ module sd_btp_fetch
     scan_start = '0;
     scan_tag   = '0;
     scan_left  = '0;
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < PLAN_CARRIERS; c++) begin
       if (scan_hot_r[c]) begin
         scan_slot = state_r[c] == PTR_SLOT;
         scan_tag  = ptr_r[c].superframe[SF_TAG_W-1:0] + 1'b1;
@@ -464,20 +464,20 @@ module sd_btp_fetch
   // ---------------------------------------------------------------------------
   // A slot due in clock t is picked in t - 2 and its contents are registered
   // in t - 1, so the wide selection is driven from one-hot registers.
-  logic [NUM_CARRIERS-1:0] due_bits;
-  logic [NUM_CARRIERS-1:0] due_hot;
+  logic [PLAN_CARRIERS-1:0] due_bits;
+  logic [PLAN_CARRIERS-1:0] due_hot;
   logic due;
   logic sel_valid_r;
-  logic [NUM_CARRIERS-1:0] sel_slot_r;  // copies for the slot, pointer and carrier
-  logic [NUM_CARRIERS-1:0] sel_ptr_r;
+  logic [PLAN_CARRIERS-1:0] sel_slot_r;  // copies for the slot, pointer and carrier
+  logic [PLAN_CARRIERS-1:0] sel_ptr_r;
   cand_t cand_r;
 
   always_comb begin
     due_hot = '0;
-    for (int c = NUM_CARRIERS - 1; c >= 0; c--) begin
+    for (int c = PLAN_CARRIERS - 1; c >= 0; c--) begin
       due_bits[c] = state_r[c] == PTR_SLOT && !time_before(i_time_ahead, open_r[c]);
       if (due_bits[c]) begin
-        due_hot = NUM_CARRIERS'(1) << c;
+        due_hot = PLAN_CARRIERS'(1) << c;
       end
     end
   end
@@ -500,7 +500,7 @@ module sd_btp_fetch
 
   always_comb begin
     open_sel = '0;
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < PLAN_CARRIERS; c++) begin
       open_sel = open_sel | (sel_slot_r[c] ? open_r[c] : '0);
     end
   end
@@ -527,9 +527,9 @@ module sd_btp_fetch
       carrier = '0;
       ptr = '0;
       slot = '0;
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < PLAN_CARRIERS; c++) begin
         if (sel_ptr_r[c]) begin
-          carrier = carrier_t'(c);
+          carrier = plan_carrier(c);
         end
         ptr  = ptr | (sel_ptr_r[c] ? ptr_r[c] : '0);
         slot = slot | (sel_slot_r[c] ? slot_r[c] : '0);
@@ -557,15 +557,15 @@ module sd_btp_fetch
     if (!i_rst_n) begin
       valid_r <= '0;
       scan_r <= '0;
-      scan_hot_r <= NUM_CARRIERS'(1);
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      scan_hot_r <= PLAN_CARRIERS'(1);
+      for (int c = 0; c < PLAN_CARRIERS; c++) begin
         state_r[c] <= PTR_WAIT;
         ptr_r[c] <= '0;
         ptr_r[c].superframe <= '1;
       end
     end else if (!i_run) begin
       valid_r <= '0;
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < PLAN_CARRIERS; c++) begin
         state_r[c] <= PTR_WAIT;
         ptr_r[c].superframe <= '1;
         ptr_r[c].left <= '0;
@@ -573,11 +573,11 @@ module sd_btp_fetch
     end else begin
       valid_r <= {valid_r[STAGES-1:1], job && job_state_nxt == PTR_BUSY};
       scan_r <= scan_r + 1'b1;
-      scan_hot_r <= {scan_hot_r[NUM_CARRIERS-2:0], scan_hot_r[NUM_CARRIERS-1]};
+      scan_hot_r <= {scan_hot_r[PLAN_CARRIERS-2:0], scan_hot_r[PLAN_CARRIERS-1]};
 
       // released by a decision
       if (i_decide) begin
-        for (int c = 0; c < NUM_CARRIERS; c++) begin
+        for (int c = 0; c < PLAN_CARRIERS; c++) begin
           if (state_r[c] == PTR_WAIT) begin
             state_r[c] <= PTR_ADV;
           end
@@ -585,18 +585,18 @@ module sd_btp_fetch
       end
 
       if (job) begin
-        state_r[job_carrier] <= job_state_nxt;
-        ptr_r[job_carrier]   <= job_ptr_nxt;
+        state_r[plan_slot(job_carrier)] <= job_state_nxt;
+        ptr_r[plan_slot(job_carrier)]   <= job_ptr_nxt;
       end
 
       if (valid_r[8]) begin
         if (error8_r || beyond8) begin
-          state_r[c8] <= PTR_ADV;
+          state_r[plan_slot(c8)] <= PTR_ADV;
           if (beyond8) begin
-            ptr_r[c8].left <= '0;
+            ptr_r[plan_slot(c8)].left <= '0;
           end
         end else begin
-          state_r[c8] <= PTR_SLOT;
+          state_r[plan_slot(c8)] <= PTR_SLOT;
         end
       end
 
@@ -606,7 +606,7 @@ module sd_btp_fetch
       end
 
       if (due) begin
-        for (int c = 0; c < NUM_CARRIERS; c++) begin
+        for (int c = 0; c < PLAN_CARRIERS; c++) begin
           if (due_hot[c]) begin
             state_r[c] <= PTR_ADV;
           end
@@ -618,7 +618,7 @@ module sd_btp_fetch
   // Slots hold the entry from decode onwards, so they double as the
   // pipeline's registers for that carrier.
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < PLAN_CARRIERS; c++) begin
       if (valid_r[2] && stage_hot_r[2][c]) begin
         slot_r[c].modulation <= entry2.modulation;
         slot_r[c].length_m1 <= entry2.length_m1;
@@ -664,7 +664,7 @@ module sd_btp_fetch
       if (s == 1) begin
         if (job) begin
           stage_carrier_r[1] <= job_carrier;
-          stage_hot_r[1] <= NUM_CARRIERS'(1) << job_carrier;
+          stage_hot_r[1] <= PLAN_CARRIERS'(1) << plan_slot(job_carrier);
           stage_tag_r[1] <= job_ptr_nxt.superframe[SF_TAG_W-1:0];
           stage_left_r[1] <= job_ptr_nxt.left;
         end
@@ -717,14 +717,16 @@ module sd_btp_fetch
 `ifndef SYNTHESIS
   // stage 8 only completes carriers that are in the pipeline
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      valid_r[8] |-> state_r[c8] == PTR_BUSY);
+      valid_r[8] |-> state_r[plan_slot(
+      c8
+  )] == PTR_BUSY);
 
   // a carrier has one entry in the pipeline at most
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_one
+  for (genvar c = 0; c < PLAN_CARRIERS; c++) begin : g_one
     logic [STAGES:1] in_stage;
     always_comb begin
       for (int s = 1; s <= STAGES; s++) begin
-        in_stage[s] = valid_r[s] && stage_carrier_r[s] == carrier_t'(c);
+        in_stage[s] = valid_r[s] && stage_carrier_r[s] == plan_carrier(c);
       end
     end
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(in_stage));
@@ -734,24 +736,31 @@ module sd_btp_fetch
   // the one-hot copies follow the carrier number
   for (genvar s = 1; s <= STAGES; s++) begin : g_hot
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[s] |-> stage_hot_r[s] == NUM_CARRIERS'(1) << stage_carrier_r[s]);
+        valid_r[s] |-> stage_hot_r[s] == PLAN_CARRIERS'(1) << plan_slot(
+        stage_carrier_r[s]
+    ));
   end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_hot_r == NUM_CARRIERS'(1) << scan_r);
+      scan_hot_r == PLAN_CARRIERS'(1) << scan_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       sel_slot_r
   ) && sel_slot_r == sel_ptr_r && (sel_valid_r == |sel_slot_r));
 
   // a selected entry leaves its slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cand_r.valid |-> !i_run || state_r[cand_r.carrier] != PTR_SLOT);
+      cand_r.valid |-> !i_run || state_r[plan_slot(
+      cand_r.carrier
+  )] != PTR_SLOT);
 
   // the engine and the scan never resolve the same carrier in one clock
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[8] && scan_beyond |-> c8 != scan_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[8] && scan_beyond |-> plan_slot(
+      c8
+  ) != scan_r);
 
   // a picked job still holds the pointer of its carrier
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job |-> job_ptr == ptr_r[job_carrier]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job |-> job_ptr == ptr_r[plan_slot(
+      job_carrier
+  )]);
 
   // the presented candidate is late by less than the low bits can hold
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,22 +3,22 @@ module sd_btp_issue
   import sd_pkg::*;
   import sd_btp_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_run,
-    input  logic       [       AGE_W-1:0] i_time_top,    // time base, top bits
-    input  cand_t                         i_cand,
-    input  logic       [NUM_CARRIERS-1:0] i_seq_busy,
-    input  det_note_t  [   NUM_LANES-1:0] i_note,
-    input  burst_end_t [   NUM_LANES-1:0] i_end,
-    output ticket_t                       o_ticket,
-    output open_req_t  [   NUM_LANES-1:0] o_open,
-    output logic       [NUM_CARRIERS-1:0] o_feed,
-    output logic       [NUM_CARRIERS-1:0] o_active,
-    output logic                          o_busy,
-    output time_t      [NUM_CARRIERS-1:0] o_last_end,
-    output logic       [NUM_CARRIERS-1:0] o_last_valid,
-    output chain_cfg_t [NUM_CARRIERS-1:0] o_chain
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_run,
+    input  logic       [        AGE_W-1:0] i_time_top,    // time base, top bits
+    input  cand_t                          i_cand,
+    input  logic       [ NUM_CARRIERS-1:0] i_seq_busy,
+    input  det_note_t  [    NUM_LANES-1:0] i_note,
+    input  burst_end_t [    NUM_LANES-1:0] i_end,
+    output ticket_t                        o_ticket,
+    output open_req_t  [    NUM_LANES-1:0] o_open,
+    output logic       [ NUM_CARRIERS-1:0] o_feed,
+    output logic       [ NUM_CARRIERS-1:0] o_active,
+    output logic                           o_busy,
+    output time_t      [PLAN_CARRIERS-1:0] o_last_end,
+    output logic       [PLAN_CARRIERS-1:0] o_last_valid,
+    output chain_cfg_t [PLAN_CARRIERS-1:0] o_chain
 );
 
   localparam int unsigned FIFO_W = $clog2(UNNOTED_DEPTH);
@@ -27,18 +27,18 @@ module sd_btp_issue
   // ---------------------------------------------------------------------------
   // PER-CARRIER STATE
   // ---------------------------------------------------------------------------
-  seq_t [NUM_CARRIERS-1:0] seq_r;
-  time_t [NUM_CARRIERS-1:0] last_end_r;
-  logic [NUM_CARRIERS-1:0] last_valid_r;  // last_end_r less than 2^46 clocks old
-  chain_cfg_t [NUM_CARRIERS-1:0] chain_r;
-  logic [NUM_CARRIERS-1:0] active_r;
-  logic [NUM_CARRIERS-1:0][LANE_COUNT_W-1:0] lane_count_r;
-  logic [NUM_CARRIERS-1:0][UNNOTED_W-1:0] unnoted_r;
-  logic [NUM_CARRIERS-1:0][FIFO_W-1:0] fifo_rd_r;
-  logic [NUM_CARRIERS-1:0][FIFO_W-1:0] fifo_wr_r;
-  logic [NUM_CARRIERS-1:0][UNNOTED_DEPTH-1:0][NEED_W-1:0] lowered_r;
-  logic [NUM_CARRIERS-1:0][NEED_W-1:0] need_left_r;  // latest opened burst
-  logic [NUM_CARRIERS-1:0][NEED_W-1:0] noted_left_r;  // detected bursts
+  seq_t [PLAN_CARRIERS-1:0] seq_r;
+  time_t [PLAN_CARRIERS-1:0] last_end_r;
+  logic [PLAN_CARRIERS-1:0] last_valid_r;  // last_end_r less than 2^46 clocks old
+  chain_cfg_t [PLAN_CARRIERS-1:0] chain_r;
+  logic [PLAN_CARRIERS-1:0] active_r;
+  logic [PLAN_CARRIERS-1:0][LANE_COUNT_W-1:0] lane_count_r;
+  logic [PLAN_CARRIERS-1:0][UNNOTED_W-1:0] unnoted_r;
+  logic [PLAN_CARRIERS-1:0][FIFO_W-1:0] fifo_rd_r;
+  logic [PLAN_CARRIERS-1:0][FIFO_W-1:0] fifo_wr_r;
+  logic [PLAN_CARRIERS-1:0][UNNOTED_DEPTH-1:0][NEED_W-1:0] lowered_r;
+  logic [PLAN_CARRIERS-1:0][NEED_W-1:0] need_left_r;  // latest opened burst
+  logic [PLAN_CARRIERS-1:0][NEED_W-1:0] noted_left_r;  // detected bursts
 
   // ---------------------------------------------------------------------------
   // FATE
@@ -63,7 +63,7 @@ module sd_btp_issue
 
   assign carrier = i_cand.carrier;
   assign issue = i_cand.valid && i_run;
-  assign conflict = i_cand.slot.overlap || (active_r[carrier] && i_cand.slot.differ);
+  assign conflict = i_cand.slot.overlap || (active_r[plan_slot(carrier)] && i_cand.slot.differ);
   assign full = i_seq_busy[carrier];
 
   always_comb begin
@@ -81,7 +81,7 @@ module sd_btp_issue
   assign opening = issue && reason == REASON_NONE;
 
   always_comb begin
-    desc.seq = seq_r[carrier];
+    desc.seq = seq_r[plan_slot(carrier)];
     desc.carrier = carrier;
     desc.superframe = i_cand.ptr.superframe;
     desc.entry = i_cand.ptr.entry;
@@ -95,7 +95,7 @@ module sd_btp_issue
 
     o_ticket.valid = issue;
     o_ticket.carrier = carrier;
-    o_ticket.seq = seq_r[carrier];
+    o_ticket.seq = seq_r[plan_slot(carrier)];
     o_ticket.superframe = i_cand.ptr.superframe;
     o_ticket.entry = i_cand.ptr.entry;
     o_ticket.bank = i_cand.ptr.bank;
@@ -105,7 +105,7 @@ module sd_btp_issue
     o_open = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       o_open[lane].valid = opening && lane_of(carrier) == 1'(lane);
-      o_open[lane].cold  = !active_r[carrier];
+      o_open[lane].cold  = !active_r[plan_slot(carrier)];
       o_open[lane].late  = i_cand.late;
       o_open[lane].desc  = desc;
     end
@@ -132,10 +132,10 @@ module sd_btp_issue
     if (!i_rst_n) begin
       last_valid_r <= '0;
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < PLAN_CARRIERS; c++) begin
         logic [AGE_W-1:0] age;
         age = i_time_top - last_end_r[c][TIME_W-1-:AGE_W];
-        if (opening && carrier == carrier_t'(c)) begin
+        if (opening && carrier == plan_carrier(c)) begin
           last_valid_r[c] <= 1'b1;
         end else if (age >= AGE_QUARTER && age < 2 * AGE_QUARTER) begin
           last_valid_r[c] <= 1'b0;
@@ -147,7 +147,7 @@ module sd_btp_issue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= '0;
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < PLAN_CARRIERS; c++) begin
         seq_r[c] <= '0;
         last_end_r[c] <= '0;
         lane_count_r[c] <= '0;
@@ -158,7 +158,7 @@ module sd_btp_issue
         noted_left_r[c] <= '0;
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < PLAN_CARRIERS; c++) begin
         logic here;
         logic open_c;
         logic note_c;
@@ -173,14 +173,14 @@ module sd_btp_issue
         logic [NEED_W-1:0] candidate;
         logic feed_nxt;
 
-        here = carrier == carrier_t'(c);
+        here = carrier == plan_carrier(c);
         open_c = opening && here;
-        note_c = i_note[lane_of(carrier_t'(c))].valid &&
-            i_note[lane_of(carrier_t'(c))].carrier == carrier_t'(c) && unnoted_r[c] != '0;
-        detected_c = note_c && i_note[lane_of(carrier_t'(c))].detected;
-        miss_c = note_c && !i_note[lane_of(carrier_t'(c))].detected;
-        end_c = i_end[lane_of(carrier_t'(c))].valid &&
-            i_end[lane_of(carrier_t'(c))].carrier == carrier_t'(c);
+        note_c = i_note[lane_of(plan_carrier(c))].valid &&
+            i_note[lane_of(plan_carrier(c))].carrier == plan_carrier(c) && unnoted_r[c] != '0;
+        detected_c = note_c && i_note[lane_of(plan_carrier(c))].detected;
+        miss_c = note_c && !i_note[lane_of(plan_carrier(c))].detected;
+        end_c = i_end[lane_of(plan_carrier(c))].valid &&
+            i_end[lane_of(plan_carrier(c))].carrier == plan_carrier(c);
 
         // tickets
         if (issue && here) begin
@@ -230,26 +230,28 @@ module sd_btp_issue
   // chain settings and lowered needs of opened bursts
   always_ff @(posedge i_clk) begin
     if (opening) begin
-      chain_r[carrier] <= chain_in;
-      lowered_r[carrier][fifo_wr_r[carrier]] <= i_cand.slot.lowered;
+      chain_r[plan_slot(carrier)] <= chain_in;
+      lowered_r[plan_slot(carrier)][fifo_wr_r[plan_slot(carrier)]] <= i_cand.slot.lowered;
     end
   end
 
   always_comb begin
     o_feed = '0;
+    o_active = '0;
     o_last_end = '0;
     o_last_valid = '0;
     o_chain = '0;
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      o_feed[c] = (unnoted_r[c] != '0 && need_left_r[c] != '0) || noted_left_r[c] != '0;
+    for (int c = 0; c < PLAN_CARRIERS; c++) begin
+      o_feed[plan_carrier(c)] = (unnoted_r[c] != '0 && need_left_r[c] != '0) ||
+          noted_left_r[c] != '0;
+      o_active[plan_carrier(c)] = active_r[c];
       o_last_end[c] = last_end_r[c];
       o_last_valid[c] = last_valid_r[c];
       o_chain[c] = chain_r[c];
     end
   end
 
-  assign o_active = active_r;
-  assign o_busy   = |active_r;
+  assign o_busy = |active_r;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -279,7 +281,7 @@ module sd_btp_issue
   // an opening request never comes so late that its delay saturates
   assert property (@(posedge i_clk) disable iff (!i_rst_n) opening |-> i_cand.late != '1);
 
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+  for (genvar c = 0; c < PLAN_CARRIERS; c++) begin : g_carrier
     logic open_here;
     logic waiting;
     logic note_here;
@@ -288,13 +290,15 @@ module sd_btp_issue
     logic hold_q_r;
     logic [NEED_W-1:0] need_q_r;
 
-    assign open_here = opening && carrier == carrier_t'(c);
+    assign open_here = opening && carrier == plan_carrier(c);
     assign waiting = unnoted_r[c] != '0;
     assign note_here = i_note[lane_of(
-        carrier_t'(c)
+        plan_carrier(c)
     )].valid && i_note[lane_of(
-        carrier_t'(c)
-    )].carrier == carrier_t'(c);
+        plan_carrier(c)
+    )].carrier == plan_carrier(
+        c
+    );
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -316,11 +320,14 @@ module sd_btp_issue
 
     // it falls only with the feed ended and the lane empty
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !active_r[c] && active_q_r |-> !o_feed[c] && lane_count_r[c] == '0);
+        !active_r[c] && active_q_r |-> !o_feed[plan_carrier(
+        c
+    )] && lane_count_r[c] == '0);
 
     // feed and lane bursts imply an active carrier
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_feed[c] || lane_count_r[c] != '0 |-> active_r[c]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_feed[plan_carrier(
+        c
+    )] || lane_count_r[c] != '0 |-> active_r[c]);
 
     // feed-until never drops below the need of the latest open burst
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,6 +13,13 @@ package sd_btp_pkg;
   localparam int unsigned APERTURE_MAX = 16;
   localparam int unsigned AGE_W = 8;  // top bits of the time base that age the last burst end
 
+  // Carriers with plan state, the channels of both lanes. Carrier c of a lane
+  // uses slot {lane, c}, so a reduced lane size keeps carriers of both lanes.
+  localparam int unsigned PLAN_CARRIERS = NUM_LANES * LANE_CHANNELS;
+  localparam int unsigned PLAN_SLOT_W = $clog2(PLAN_CARRIERS);
+
+  typedef logic [PLAN_SLOT_W-1:0] plan_slot_t;
+
   // Products of the time conversion, unsigned 36.16 and smaller
   localparam int unsigned PROD_S_W = START_W + PERIOD_W;
   localparam int unsigned PROD_A_W = 6 + PERIOD_W;
@@ -95,6 +102,14 @@ package sd_btp_pkg;
     slot_t slot;
     logic [OPEN_LATE_W-1:0] late;  // clocks after the opening instant, saturating
   } cand_t;
+
+  function automatic plan_slot_t plan_slot(input carrier_t carrier);
+    return {lane_of(carrier), carrier[LANE_CH_W-1:0]};
+  endfunction
+
+  function automatic carrier_t plan_carrier(input int unsigned slot);
+    return carrier_t'((slot / LANE_CHANNELS) * (NUM_CARRIERS / NUM_LANES) + slot % LANE_CHANNELS);
+  endfunction
 
   // Instants are compared through their difference modulo 2^48, so the order
   // holds across the wrap of the time base for instants less than 2^47 apart.
