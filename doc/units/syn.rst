@@ -75,8 +75,17 @@ A unit can also be laid out with two channels per lane instead of eight.
 ``sd_pkg`` takes ``LANE_CHANNELS`` from the define ``SD_LANE_CHANNELS`` (8 unless set), and a run named ``<unit>_lc2`` sets it to 2 through ``SD_DEFINES``.
 This shrinks the per-channel state of the lane units and keeps their structure, but it does not shrink what they do per clock.
 ``sd_mf`` at two channels is still 244,190 cells after flow synthesis, because its 17 multipliers per rail serve one sample per clock at any lane size.
-``sd_chan`` has no smaller form, because its 16-point FFT fixes the channel count, and ``sd_btp`` and ``sd_dma`` serve all 16 carriers.
+``sd_chan`` has no smaller form, because its 16-point FFT fixes the channel count, and ``sd_dma`` serves all 16 carriers.
 ``sd_tune`` elaborates at two channels, but its dispatch schedule is built for eight, so it is laid out whole.
+
+``sd_trk`` at two channels (``make synth-sd_trk_lc2``) is 81,477 cells, against 93,940 whole, with a setup slack of 3.63 ns.
+Its per-carrier state is only about 4,000 cells at that size.
+The rest is the ten multipliers of the derotator and the loop (about 47,000 cells with the mapper's buffers) and the five of the gain pipeline, which serve one symbol per clock at any lane size, so no size define brings the unit near 40,000 cells.
+
+``sd_btp`` sizes its per-carrier state from the same define, with one slot per lane channel (carriers 0, 1, 8 and 9 at two channels).
+Its pointers, slots, segment registers and issue state shrink, and the plan RAMs, the settings RAM, the frame timer and the prefetch pipeline stay as they are.
+``make synth-sd_btp_lc2`` gives 54,751 cells, against 151,443 whole, with a setup slack of 6.09 ns.
+About 20,000 of those cells are the five products that convert an entry's symbol times to clocks, which take one entry per clock at any carrier count.
 
 Gate-level checks
 -----------------

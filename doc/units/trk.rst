@@ -100,6 +100,7 @@ Formats
      - unsigned 2.14
 
 Per-carrier state (theta, nu, delta, modulation, mode, tan(m), gains and shifts) sits in flops indexed by the carrier's low three bits.
+Its depth is ``LANE_CHANNELS`` of ``sd_pkg``, so the reduced layout run ``sd_trk_lc2`` (two channels per lane) holds two carriers indexed by the low bit and leaves the pipeline as it is.
 The open flag of each carrier is reset, and the rest is written by the burst's first symbol before any use.
 A non-first item of a carrier without an open burst still passes, with undefined data.
 
