@@ -75,8 +75,21 @@ A unit can also be laid out with two channels per lane instead of eight.
 ``sd_pkg`` takes ``LANE_CHANNELS`` from the define ``SD_LANE_CHANNELS`` (8 unless set), and a run named ``<unit>_lc2`` sets it to 2 through ``SD_DEFINES``.
 This shrinks the per-channel state of the lane units and keeps their structure, but it does not shrink what they do per clock.
 ``sd_mf`` at two channels is still 244,190 cells after flow synthesis, because its 17 multipliers per rail serve one sample per clock at any lane size.
-``sd_chan`` has no smaller form, because its 16-point FFT fixes the channel count, and ``sd_dma`` serves all 16 carriers.
+``sd_dma`` has no reduced form, because it serves all 16 carriers.
 ``sd_tune`` elaborates at two channels, but its dispatch schedule is built for eight, so it is laid out whole.
+
+``sd_mf`` has a second size define, ``SD_MF_TAPS`` (33 unless set, odd, from 3 to 33), which sets the number of matched-filter taps.
+A shorter filter takes its taps from the centre of the generated table, so the table stays as it is, and it keeps the fold, the four adder levels and the filter latency.
+The run ``sd_mf_lc2t5`` sets two channels and five taps.
+After flow synthesis it is 76,079 cells with a worst setup slack of +7.30 ns after buffering (``make synth-sd_mf_lc2t5``).
+The two filter rails are then 17,160 cells, but the Farrow rails (34,048) and the timing loop (20,853) do not shrink with taps or channels, because they handle one strobe per clock at any size.
+This form is therefore still above 40,000 cells.
+
+``sd_chan`` is laid out as ``sd_chan_lc4t2``, with four channels per lane and two taps per prototype branch (``SD_CHAN_BRANCH_TAPS``, 12 unless set).
+Its FFT then has 8 points in three stages of the same stage module: one with the twiddle multipliers, one that rotates by -j and one without a twiddle.
+The polyphase chains, the tap and coefficient selection, the MAC with its five pipeline registers and its first adder level, and the output rounding are all kept, with 8 real products in the MAC instead of 48.
+Flow synthesis of the run (``make synth-sd_chan_lc4t2``) gives 38,675 cells, against 291,420 for the whole unit, with a setup slack of 7.63 ns after buffering at the slow corner.
+At one tap per branch (``sd_chan_lc4t1``) it is 26,414 cells, but the MAC's first adder level then adds zeros only.
 
 ``sd_trk`` at two channels (``make synth-sd_trk_lc2``) is 81,477 cells, against 93,940 whole, with a setup slack of 3.63 ns.
 Its per-carrier state is only about 4,000 cells at that size.
