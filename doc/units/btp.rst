@@ -220,12 +220,14 @@ The due test is still one 48-bit subtract per carrier in one clock, as deep as t
 Hold slack before placement is -0.84 ns, which the layout flow fixes.
 
 For layout the unit can be built with fewer carriers.
-``PLAN_CARRIERS`` of ``sd_btp_pkg`` is ``NUM_LANES * LANE_CHANNELS`` and sizes every per-carrier array, one-hot select and loop of ``sd_btp_bank``, ``sd_btp_fetch`` and ``sd_btp_issue``.
-A carrier uses the slot given by its lane bit and its low ``LANE_CH_W`` bits, which at eight channels per lane is the carrier number itself.
+``PLAN_CARRIERS`` of ``sd_btp_pkg`` is ``NUM_LANES * LANE_CHANNELS``, unless the define ``SD_PLAN_CARRIERS`` sets it (a power of two, at least 2), and it sizes every per-carrier array, one-hot select and loop of ``sd_btp_bank``, ``sd_btp_fetch`` and ``sd_btp_issue``.
+A carrier uses the slot given by its lane bit and its low bits (one bit fewer than the slot number has), which at eight channels per lane is the carrier number itself.
 At two channels per lane (run ``sd_btp_lc2``) the slots serve carriers 0, 1, 8 and 9.
-Segment and enable writes of any other carrier then land on the slot of the same lane and low bit.
+Segment and enable writes of any other carrier then land on the slot of the same lane and low bits.
 The carrier ports keep their 16 bits, with ``o_feed`` and ``o_active`` at 0 for carriers without a slot.
-The plan and settings RAMs, the frame timer and the prefetch pipeline are the same at both sizes.
+With ``SD_PLAN_CARRIERS=2`` (run ``sd_btp_pc2``) the slots serve carriers 0 and 8.
+Carrier 8 is the unused channel, so only carrier 0 opens bursts in that form, while the entries of carrier 8 still take the plan error path.
+The plan and settings RAMs, the frame timer and the prefetch pipeline are the same at every size.
 
 Verification
 ------------

@@ -98,7 +98,8 @@ The rest is the ten multipliers of the derotator and the loop (about 47,000 cell
 ``sd_btp`` sizes its per-carrier state from the same define, with one slot per lane channel (carriers 0, 1, 8 and 9 at two channels).
 Its pointers, slots, segment registers and issue state shrink, and the plan RAMs, the settings RAM, the frame timer and the prefetch pipeline stay as they are.
 ``make synth-sd_btp_lc2`` gives 54,751 cells, against 151,443 whole, with a setup slack of 6.09 ns.
-About 20,000 of those cells are the five products that convert an entry's symbol times to clocks, which take one entry per clock at any carrier count.
+The define ``SD_PLAN_CARRIERS`` takes it down to two slots (run ``sd_btp_pc2``, carriers 0 and 8), and ``make synth-sd_btp_pc2`` gives 44,506 cells with a setup slack of 5.79 ns.
+About 20,000 of those cells are the five products that convert an entry's symbol times to clocks, which take one entry per clock at any carrier count, so two slots are as far as the unit shrinks.
 
 Gate-level checks
 -----------------

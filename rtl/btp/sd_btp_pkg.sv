@@ -13,10 +13,17 @@ package sd_btp_pkg;
   localparam int unsigned APERTURE_MAX = 16;
   localparam int unsigned AGE_W = 8;  // top bits of the time base that age the last burst end
 
-  // Carriers with plan state, the channels of both lanes. Carrier c of a lane
-  // uses slot {lane, c}, so a reduced lane size keeps carriers of both lanes.
+  // Carriers with plan state, by default the channels of both lanes. A
+  // carrier uses the slot of its lane and low bits, so a reduced size keeps
+  // carriers of both lanes. SD_PLAN_CARRIERS (a power of two, 2 or more)
+  // shrinks it further for layout.
+`ifdef SD_PLAN_CARRIERS
+  localparam int unsigned PLAN_CARRIERS = `SD_PLAN_CARRIERS;
+`else
   localparam int unsigned PLAN_CARRIERS = NUM_LANES * LANE_CHANNELS;
+`endif
   localparam int unsigned PLAN_SLOT_W = $clog2(PLAN_CARRIERS);
+  localparam int unsigned LANE_SLOTS = PLAN_CARRIERS / NUM_LANES;
 
   typedef logic [PLAN_SLOT_W-1:0] plan_slot_t;
 
@@ -104,11 +111,14 @@ package sd_btp_pkg;
   } cand_t;
 
   function automatic plan_slot_t plan_slot(input carrier_t carrier);
-    return {lane_of(carrier), carrier[LANE_CH_W-1:0]};
+    plan_slot_t slot;
+    slot = plan_slot_t'(carrier & carrier_t'(LANE_SLOTS - 1));
+    slot[PLAN_SLOT_W-1] = lane_of(carrier);
+    return slot;
   endfunction
 
   function automatic carrier_t plan_carrier(input int unsigned slot);
-    return carrier_t'((slot / LANE_CHANNELS) * (NUM_CARRIERS / NUM_LANES) + slot % LANE_CHANNELS);
+    return carrier_t'((slot / LANE_SLOTS) * (NUM_CARRIERS / NUM_LANES) + slot % LANE_SLOTS);
   endfunction
 
   // Instants are compared through their difference modulo 2^48, so the order
