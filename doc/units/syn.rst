@@ -80,10 +80,10 @@ This shrinks the per-channel state of the lane units and keeps their structure, 
 
 ``sd_mf`` has a second size define, ``SD_MF_TAPS`` (33 unless set, odd, from 3 to 33), which sets the number of matched-filter taps.
 A shorter filter takes its taps from the centre of the generated table, so the table stays as it is, and it keeps the fold, the four adder levels and the filter latency.
-The run ``sd_mf_lc2t5`` sets two channels and five taps.
-After flow synthesis it is 76,079 cells with a worst setup slack of +7.30 ns after buffering (``make synth-sd_mf_lc2t5``).
-The two filter rails are then 17,160 cells, but the Farrow rails (34,048) and the timing loop (20,853) do not shrink with taps or channels, because they handle one strobe per clock at any size.
-This form is therefore still above 40,000 cells.
+The run ``sd_mf_lc2t3`` sets two channels and three taps, the smallest filter that still folds.
+After flow synthesis it is 69,232 cells with a worst setup slack of +7.41 ns after buffering (``make synth-sd_mf_lc2t3``), against 76,079 cells for ``sd_mf_lc2t5`` at five taps.
+The two filter rails are then 10,874 cells, but the Farrow rails (33,924) and the timing loop (20,701) do not shrink with taps or channels, because they handle one strobe per clock at any size.
+This form is therefore still above 40,000 cells, and its layout takes longer than that of a 40,000-cell unit.
 
 ``sd_chan`` is laid out as ``sd_chan_lc4t2``, with four channels per lane and two taps per prototype branch (``SD_CHAN_BRANCH_TAPS``, 12 unless set).
 Its FFT then has 8 points in three stages of the same stage module: one with the twiddle multipliers, one that rotates by -j and one without a twiddle.
@@ -91,11 +91,17 @@ The polyphase chains, the tap and coefficient selection, the MAC with its five p
 Flow synthesis of the run (``make synth-sd_chan_lc4t2``) gives 38,675 cells, against 291,420 for the whole unit, with a setup slack of 7.63 ns after buffering at the slow corner.
 At one tap per branch (``sd_chan_lc4t1``) it is 26,414 cells, but the MAC's first adder level then adds zeros only.
 
+``sd_est`` has a second size, the number of 8-symbol blocks in the longest UW, which ``sd_est_pkg`` takes from the define ``SD_EST_UW_BLOCKS`` (8 unless set).
+The run ``sd_est_lc2uw4`` sets 2 channels and 4 blocks.
+It keeps every stage of the estimator and the readout, and shrinks the ring to two 256 x 64 macros, the detection queue to 2 entries and the block sums to 4, so its UWs are of 32 symbols.
+``make synth-sd_est_lc2uw4`` gives 241,084 cells against 274,721 at full size, with a setup slack of 2.08 ns before buffering and 2.32 ns after (1,720 buffers).
+Post-processing alone is 144,347 of them, and the two cubic interpolators and the CORDIC another 72,611, because their multipliers and stages serve one detection or one symbol at a time at any size.
+
 ``sd_trk`` at two channels (``make synth-sd_trk_lc2``) is 81,477 cells, against 93,940 whole, with a setup slack of 3.63 ns.
 Its per-carrier state is only about 4,000 cells at that size.
 The rest is the ten multipliers of the derotator and the loop (about 47,000 cells with the mapper's buffers) and the five of the gain pipeline, which serve one symbol per clock at any lane size, so no size define brings the unit near 40,000 cells.
 
-``sd_btp`` sizes its per-carrier state from the same define, with one slot per lane channel (carriers 0, 1, 8 and 9 at two channels).
+``sd_btp`` sizes its per-carrier state from ``SD_LANE_CHANNELS`` as well, with one slot per lane channel (carriers 0, 1, 8 and 9 at two channels).
 Its pointers, slots, segment registers and issue state shrink, and the plan RAMs, the settings RAM, the frame timer and the prefetch pipeline stay as they are.
 ``make synth-sd_btp_lc2`` gives 54,751 cells, against 151,443 whole, with a setup slack of 6.09 ns.
 The define ``SD_PLAN_CARRIERS`` takes it down to two slots (run ``sd_btp_pc2``, carriers 0 and 8), and ``make synth-sd_btp_pc2`` gives 44,506 cells with a setup slack of 5.79 ns.
