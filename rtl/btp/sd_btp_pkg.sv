@@ -13,6 +13,20 @@ package sd_btp_pkg;
   localparam int unsigned APERTURE_MAX = 16;
   localparam int unsigned AGE_W = 8;  // top bits of the time base that age the last burst end
 
+  // Carriers with plan state, by default the channels of both lanes. A
+  // carrier uses the slot of its lane and low bits, so a reduced size keeps
+  // carriers of both lanes. SD_PLAN_CARRIERS (a power of two, 2 or more)
+  // shrinks it further for layout.
+`ifdef SD_PLAN_CARRIERS
+  localparam int unsigned PLAN_CARRIERS = `SD_PLAN_CARRIERS;
+`else
+  localparam int unsigned PLAN_CARRIERS = NUM_LANES * LANE_CHANNELS;
+`endif
+  localparam int unsigned PLAN_SLOT_W = $clog2(PLAN_CARRIERS);
+  localparam int unsigned LANE_SLOTS = PLAN_CARRIERS / NUM_LANES;
+
+  typedef logic [PLAN_SLOT_W-1:0] plan_slot_t;
+
   // Products of the time conversion, unsigned 36.16 and smaller
   localparam int unsigned PROD_S_W = START_W + PERIOD_W;
   localparam int unsigned PROD_A_W = 6 + PERIOD_W;
@@ -95,6 +109,17 @@ package sd_btp_pkg;
     slot_t slot;
     logic [OPEN_LATE_W-1:0] late;  // clocks after the opening instant, saturating
   } cand_t;
+
+  function automatic plan_slot_t plan_slot(input carrier_t carrier);
+    plan_slot_t slot;
+    slot = plan_slot_t'(carrier & carrier_t'(LANE_SLOTS - 1));
+    slot[PLAN_SLOT_W-1] = lane_of(carrier);
+    return slot;
+  endfunction
+
+  function automatic carrier_t plan_carrier(input int unsigned slot);
+    return carrier_t'((slot / LANE_SLOTS) * (NUM_CARRIERS / NUM_LANES) + slot % LANE_SLOTS);
+  endfunction
 
   // Instants are compared through their difference modulo 2^48, so the order
   // holds across the wrap of the time base for instants less than 2^47 apart.
