@@ -354,7 +354,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - QPSK at Es/N0 28 dB with a payload phase walk of 0.08 cycles (29 degrees), WIN_TAN 0 on even carriers and 30 degrees on odd ones, both window modes. sd_trk's output symbols (lane tap) against the model's matched filter output from the same ADC samples, which has the walk removed, over the last 64 payload symbols. A window of 0 accepts only errors of exactly 0, so the walk must remain, 0.6 to 1.4 of it on average over the bursts (a single burst also carries the drift of its UW frequency estimate). With 30 degrees at most 8 degrees may remain on any burst. Every record checked. A run with a window of 1 degree left 0.82 of the walk on average (5 to 38 degrees of 27 on single bursts), because errors inside 1 degree still reach the loop's integrator at this SNR, so that setting does not tell the window from a slow loop
      - none
    * - ``top_aperture_out``
-     - 15 carriers at 3.2 to 0.5 Msym/s, QPSK, no back to back, 40% of the bursts sent with the UW start 4 symbols before S - A or after S + A, at Es/N0 20 dB and 30 dB. Those must be missed and the others detected (scoreboard outcomes). CARRIER_ACTIVE is read every 100 to 700 clocks and must equal ``o_carrier_active`` of the access clock or the one before, and at idle each LLR_WR must equal the ring offset after the carrier's last allocation
+     - 15 carriers at 3.2 to 0.5 Msym/s, every modulation, no back to back, 40% of the bursts sent with the UW start 4 symbols before S - A or after S + A, at Es/N0 20 dB and 30 dB. Those must be missed and the others detected (scoreboard outcomes). CARRIER_ACTIVE is read every 100 to 700 clocks and must equal ``o_carrier_active`` of the access clock or the one before, and at idle each LLR_WR must equal the ring offset after the carrier's last allocation
      - none
    * - ``top_llr_scale``
      - QPSK and pi/2-BPSK (and 8PSK, not measured) at Es/N0 5 dB, UW 64, both LLR widths. For every payload bit the model's LLR is 2 Es/N0 / q times the max-log metric of the matched filter output from the same ADC samples. The slope of the block's LLRs on the model's, over bits within 0.6 of full scale, must lie within 0.71 to 1.41 (the Es/N0 estimate's fixed tolerance of 1.5 dB) for each width and modulation
@@ -1141,7 +1141,7 @@ Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default p
   ``top_opening`` and ``top_seam_8psk`` failed as listed in the known issues of that revision. Neither was run again after the seam interpolation of sd_est.
 * Not run for this table: the other top-level tests and every unit test.
 
-The first version of ``top_aperture_out`` also sent 8PSK, and with the earlier seam rule of sd_est one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), as in ``top_seam_8psk`` then. The test sends QPSK only, so that it checks the aperture alone.
+The first version of ``top_aperture_out`` also sent 8PSK, and with the earlier seam rule of sd_est one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), as in ``top_seam_8psk`` then. For a while the test sent QPSK only. With the seam interpolation of sd_est it sends every modulation again and passes: 33 UWs outside the window (12 early, 21 late), all missed, 37 bursts detected inside with no bit error in 9,884, and 365 CARRIER_ACTIVE reads, 294 of them with a carrier active.
 
 Not covered at the top level
 ----------------------------

@@ -139,8 +139,7 @@
   // A share of the bursts is sent with its UW starting 4 symbols before S - A
   // or after S + A, beyond the window's margin of 1 symbol, at Es/N0 20 dB and
   // more. Each of them must end as missed, and the bursts in their apertures
-  // as detected. QPSK only, because the seam symbol of 8PSK bursts has its
-  // own known error (top_seam_8psk).
+  // as detected.
   task automatic aperture_out_test();
     plan_knobs k = all_carriers();
     int outside_missed = 0;
@@ -148,7 +147,6 @@
     int outside_late = 0;
     int inside_detected = 0;
     k.periods = '{20.0, 32.0, 64.0, 128.0};
-    k.modulation = 1;
     k.len_min = 96;
     k.len_max = 240;
     k.max_bursts = 5;
