@@ -20,7 +20,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - Back-to-back bursts k (S = 1000, length 96, A = 16) and k+1 (S = 1096) at 3.2 Msym/s. Feeding stopped at k's latest end or at k's miss, inside k+1's window, so k+1 was missed.
      - high
      - One feed-until instant per carrier, the latest need of any open burst. A detection or miss lowers only its own burst's need.
-     - btp_feed, top_smoke, top_b2b, top_opening (known failing on the Es/N0 estimate of 5 bursts, its start offsets and LLRs are right)
+     - btp_feed, top_smoke, top_b2b, top_opening
    * - R2
      - Superframe-relative time. A window closing after the superframe count restarts never closes, and an entry at S = 0 opens without fill time.
      - high
@@ -75,7 +75,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - A warm opening on a carrier still in use zeroed the tuner NCO phase and cleared the detector's power and history, turning the end of the earlier burst or its detection bad.
      - high
      - Openings are cold or warm. Only a cold opening (carrier inactive) initializes recursive state, and a warm one only queues the descriptor.
-     - tune_warm_open, tune_cold_open, det_warm, est_opening, top_b2b, top_opening (known failing, as in R1)
+     - tune_warm_open, tune_cold_open, det_warm, est_opening, top_b2b, top_opening
    * - C2
      - Tuner blocks of 8 * 2^d samples overrun the ping-pong buffer and break the latency bound when one lane mixes d = 0 and d = 4.
      - high
