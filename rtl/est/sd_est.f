@@ -2,7 +2,6 @@ rtl/est/sd_est_lut.sv
 rtl/est/sd_est_pkg.sv
 rtl/est/sd_est_cordic.sv
 rtl/est/sd_est_cubic.sv
-rtl/est/sd_est_interp.sv
 rtl/est/sd_est_log2.sv
 rtl/est/sd_est_post.sv
 rtl/est/sd_est_calc.sv

@@ -339,8 +339,11 @@ module sd_est_readout
   cplx_t out_data;
   logic out_valid;
 
-  sd_est_interp #(
-      .TAG_W($bits(out_tag_t))
+  cplx_t unused_slope;
+
+  sd_est_cubic #(
+      .TAG_W($bits(out_tag_t)),
+      .SLOPE(1'b0)
   ) u_interp (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -352,6 +355,7 @@ module sd_est_readout
       .i_tag   (ret_tag.out),
       .o_valid (out_valid),
       .o_y     (out_data),
+      .o_slope (unused_slope),
       .o_tag   (out_tag)
   );
 
