@@ -70,13 +70,49 @@ After the flow, ``syn/pnr_sta.tcl`` reads the final database with the parasitics
 It also counts the cells, the area and the signal nets that have no wire.
 ``syn/pnr_check.py`` reads these figures, the router's log and its DRC report for every unit, and fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, or a slack is negative at either corner.
 
-Routing takes about an hour per 30,000 cells on this machine, so only the smaller units are laid out whole: ``sd_fe``, ``sd_regs`` and ``sd_map`` (10,000 to 31,000 cells), and ``sd_tune``, ``sd_dma`` and ``sd_trk`` (72,000 to 98,000 cells), whose runs take several hours each.
-A unit can also be laid out with two channels per lane instead of eight.
-``sd_pkg`` takes ``LANE_CHANNELS`` from the define ``SD_LANE_CHANNELS`` (8 unless set), and a run named ``<unit>_lc2`` sets it to 2 through ``SD_DEFINES``.
-This shrinks the per-channel state of the lane units and keeps their structure, but it does not shrink what they do per clock.
-``sd_mf`` at two channels is still 244,190 cells after flow synthesis, because its 17 multipliers per rail serve one sample per clock at any lane size.
-``sd_dma`` has no reduced form, because it serves all 16 carriers.
-``sd_tune`` elaborates at two channels, but its dispatch schedule is built for eight, so it is laid out whole.
+Routing takes about an hour per 30,000 cells on this machine.
+``sd_fe``, ``sd_regs`` and ``sd_map`` (10,000 to 25,000 cells) and ``sd_tune`` and ``sd_dma`` (74,000 and 76,000 cells) are laid out whole.
+``sd_tune`` elaborates at two channels, but its dispatch schedule is built for eight, and ``sd_dma`` serves all 16 carriers, so neither has a reduced form.
+The other six units are laid out in reduced forms, listed in ``syn/reduced.txt`` and named in ``PNR_UNITS``.
+A reduced form sets size defines whose defaults are the chip's sizes, so it keeps every module and pipeline stage of the unit and shrinks only what is replicated: channels per lane (``SD_LANE_CHANNELS``, read by ``sd_pkg``), taps, history depth, UW blocks and plan slots.
+Word widths are never reduced.
+The reduced forms are linted and elaborated with their defines, but not simulated, because the unit testbenches are built for the chip's sizes.
+Where arithmetic that serves one item per clock dominates a unit, its smallest form stays well above 40,000 cells, and its layout takes several hours.
+
+.. list-table:: Reduced layout runs, cells after flow synthesis (``make synth-<run>``)
+   :header-rows: 1
+
+   * - run
+     - defines
+     - cells
+     - whole unit
+   * - ``sd_trk_lc2``
+     - ``SD_LANE_CHANNELS=2``
+     - 81,477
+     - 93,940
+   * - ``sd_btp_lc2``
+     - ``SD_LANE_CHANNELS=2``
+     - 54,751
+     - 151,443
+   * - ``sd_chan_lc4t2``
+     - ``SD_LANE_CHANNELS=4``, ``SD_CHAN_BRANCH_TAPS=2``
+     - 38,675
+     - 291,420
+   * - ``sd_mf_lc2t3``
+     - ``SD_LANE_CHANNELS=2``, ``SD_MF_TAPS=3``
+     - 69,232
+     - 296,937
+   * - ``sd_det_lc2_uw32``
+     - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
+     - 87,608
+     - 361,772
+   * - ``sd_est_lc2uw4``
+     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
+     - 241,084
+     - 274,721
+
+The ``sd_est`` figures are from before the slope fit of its noise estimate and its shared multiplier, which took the whole unit to 280,461 cells and post-processing from 153,630 to 102,010 (doc/units/est.rst).
+``sd_est_lc2uw4`` has not been synthesized again since.
 
 ``sd_mf`` has a second size define, ``SD_MF_TAPS`` (33 unless set, odd, from 3 to 33), which sets the number of matched-filter taps.
 A shorter filter takes its taps from the centre of the generated table, so the table stays as it is, and it keeps the fold, the four adder levels and the filter latency.
@@ -142,6 +178,7 @@ Top-level test on netlists
 Verilator cannot run the PDK's flop UDPs, and it needs about 9 KB per cell instance of a cell library.
 ``dv/gate/inline_cells.py --two-state`` therefore replaces every cell instance by the primitives of its PDK model, with the mux UDPs as conditional expressions and the flops as ``always`` blocks.
 A flop whose reset pin is tied off becomes a plain clocked flop.
+A cell pin fed by a tie cell, directly or through a buffer inside the cell, is driven by an ``assign`` of the constant.
 Buffers that drive only standard cells are dropped, and their output net is read from their input.
 The C++ is compiled at ``-O1`` instead of Verilator's default ``-Os``, to shorten the compile of the long straight code of a netlist.
 The testbench runs in two-state logic, so this run checks function, and the X check is left to Icarus.
@@ -162,130 +199,114 @@ The X behaviour is the PDK's own:
 * the specify blocks are dropped, as ``-gno-specify`` does, so the delayed nets of the timing checks are the pins themselves and the notifier is a register that is never written;
 * a dropped buffer passes 0, 1 and X unchanged, and its input is always driven, so no Z is turned into a known value.
 
-Both forms of each unit netlist pass the same reset check (table below), which is a cross-check of the inlining.
+Both forms of each unit netlist passed the same reset check on the previous revision's netlists, which is a cross-check of the inlining.
 
 Results
 ^^^^^^^
 
-The netlists are those of ``make synth`` on the RTL before the header FIFO and RAM wrapper changes of this revision, which do not change function (``make gate-ram``, the unit tests of ``sd_trk`` and ``sd_map``, and ``top_smoke`` pass on RTL), and before the later changes to ``sd_regs``.
-``sd_det`` and ``sd_est`` were being reworked for timing at the same time.
-The netlists of ``sd_det`` and ``sd_est`` are those of that work (362,333 and 434,819 cells).
+The netlists are those of ``make synth`` on this revision (Results below), before the size defines and the estimator changes at its end, except where a row says otherwise.
+The times were taken on a machine shared with layout runs and other simulations.
 
-.. list-table:: Reset from X per unit (``make gate-reset``, with ``GATE_INLINE=1`` for the inlined cells), Icarus compile time and peak memory
+.. list-table:: Reset from X per unit (``make gate-reset``), PDK cell models, Icarus compile and run with peak memory
    :header-rows: 1
 
    * - unit
      - cells
-     - PDK cell models
-     - inlined cells
+     - compile
+     - run
      - result
    * - sd_fe
-     - 10,154
-     - 7 s, 0.10 GB
-     - 3 s, 0.04 GB
+     - 10,080
+     - 1.5 s, 0.10 GB
+     - 1.3 s, 0.04 GB
      - pass
    * - sd_regs
-     - 16,581
-     - 12 s, 0.19 GB
-     - 28 s, 0.08 GB
+     - 15,657
+     - 4.2 s, 0.18 GB
+     - 2.8 s, 0.07 GB
      - pass
    * - sd_map
-     - 31,056
-     - 5 s, 0.28 GB
-     - 9 s, 0.10 GB
+     - 24,322
+     - 5.2 s, 0.24 GB
+     - 4.7 s, 0.09 GB
      - pass
-   * - sd_tune (both lanes)
-     - 72,725
-     - 60 s, 0.72 GB
-     - 184 s, 0.27 GB
-     - pass
+   * - sd_tune (lane 0, lane 1)
+     - 73,666, 73,665
+     - 18 s, 11 s, 0.73 GB
+     - 19 s, 11 s, 0.27 GB
+     - pass, pass
    * - sd_dma
-     - 74,580
-     - 73 s, 0.74 GB
-     - 136 s, 0.27 GB
+     - 75,948
+     - 13 s, 0.75 GB
+     - 11 s, 0.28 GB
      - pass
    * - sd_trk
-     - 98,318
-     - 49 s, 0.78 GB
-     - 17 s, 0.21 GB
+     - 93,940
+     - 18 s, 0.75 GB
+     - 16 s, 0.27 GB
      - pass
    * - sd_btp
-     - 149,668
-     - not recorded
-     - 80 s, 0.37 GB
+     - 151,440
+     - 25 s, 1.29 GB
+     - 23 s, 0.46 GB
      - pass
    * - sd_chan
-     - 293,544
-     - 37 s, 2.31 GB
-     - 125 s, 0.62 GB
+     - 291,420
+     - 38 s, 2.31 GB
+     - 40 s, 0.82 GB
      - pass
    * - sd_mf
-     - 297,149
-     - 2.42 GB (time not recorded)
-     - 209 s, 0.68 GB
+     - 296,937
+     - 64 s, 2.42 GB
+     - 54 s, 0.86 GB
      - pass
    * - sd_det
-     - 362,333
-     - 625 s, 2.95 GB
-     - 816 s, 0.83 GB
+     - 361,772
+     - 75 s, 2.95 GB
+     - 74 s, 1.06 GB
      - pass
    * - sd_est
-     - 434,819
-     - 186 s, 3.43 GB
-     - 82 s, 0.93 GB
+     - 274,721
+     - 60 s, 2.26 GB
+     - 53 s, 0.81 GB
      - pass
 
-The times were taken on a machine shared with other long jobs and vary by a factor of several between runs.
-The one finding was ``o_wlast`` of ``sd_dma``, which stays unknown after reset while ``o_wvalid`` is low.
-AXI allows that, so the check now treats ``o_wlast`` as write payload, and the netlist is unchanged.
+Cells are counted before buffering (``make synth``); the netlists run here are the buffered ones.
+The inlined form (``GATE_INLINE=1``) passed the same check on the previous revision's netlists and was not run again.
+Earlier, the one finding of this check was ``o_wlast`` of ``sd_dma``, which stays unknown after reset while ``o_wvalid`` is low.
+AXI allows that, so the check treats ``o_wlast`` as write payload.
 
-Before this revision, ``make gate`` never reached the top-level test, for four reasons.
+``make gate-chip`` passes on this revision's whole-chip netlist (2,795,278 cells before buffering, both lanes): every checked output is known at the end of reset and on every clock after it, and both APB reads return the reset values (``ID`` 0x53440100, ``STATUS`` 1).
+Icarus compiled it in 727 s with a peak of 5.68 GB and ran it in 145 s with 1.87 GB.
 
-* It ran Verilator only after every unit netlist had passed the reset check, and the check of ``sd_dma`` failed on ``o_wlast`` while several netlists were missing.
-* Verilator got no SRAM models, so no unit with macros could be taken from its netlist.
-* The netlist of ``sd_tune`` has no ``LANE`` parameter, which ``sd_lane`` sets, and the second lane's netlist was not used.
-* With the cell modules of the Liberty file, Verilator's front end passed 2 GB on the 225,000 cells of ``sd_dma`` and ``sd_btp`` and was stopped after 7 minutes, which puts the eleven units out of reach of this machine.
-
-On this revision ``top_smoke`` passes with ``sd_fe``, ``sd_regs`` and ``sd_map`` taken from their netlists and the other eight units from RTL (``make gate-top GATE_UNITS="sd_fe sd_regs sd_map"``).
-It wrote and checked 100 records (100 detected) over 2 ms of simulated time.
-
-.. list-table:: Top-level test on netlists (``make gate-top``)
+.. list-table:: Top-level test on netlists (``make gate-top``, ``top_smoke``), the other units from RTL
    :header-rows: 1
 
    * - units from netlists
      - build
      - run
      - result
-   * - sd_fe, sd_regs, sd_map
-     - 36 min, 0.85 GB
-     - 143 s (38 s of CPU), 11 MB
+   * - sd_fe, sd_regs, sd_map, sd_dma
+     - 26 min, 1.23 GB
+     - 68 s, 14 MB
      - pass
-   * - sd_dma, sd_btp, sd_trk
-     - stopped in the C++ compile after 48 min
-     - not run
-     - not run
-   * - sd_fe, sd_regs, sd_map, sd_trk, sd_dma, sd_btp, sd_tune
-     - stopped in Verilator's front end at 3.0 GB
-     - not run
-     - not run
-   * - all but sd_det and sd_est
-     - stopped in Verilator's front end at 5.7 GB
-     - not run
-     - not run
+   * - sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk
+     - 45 min, 2.84 GB
+     - 244 s, 22 MB
+     - pass
+   * - sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk, sd_tune (both lanes)
+     - 37 min, 4.08 GB
+     - 402 s, 27 MB
+     - pass
 
-The larger runs were stopped because the machine, shared with layout and other simulations at a load average above 30, left them too little memory and CPU to finish within the session.
-The default ``GATE_UNITS`` is all eleven units, and that run has not been made.
+Each passing run wrote and checked 100 records (100 detected, no bit error in 31,756) over 2 ms of simulated time.
+The first run with ``sd_dma`` stopped at the port checker's assertion on the AW fields.
+``inline_cells.py --two-state`` had folded each buffer from a tie cell into a constant inside the cell, so nothing drove ``o_awburst``, ``o_awsize``, ``o_awcache``, ``o_awprot`` and ``o_awid``, which Verilator read as 0.
+A pin fed by a constant is now driven by an ``assign``, and the runs above are with that fix.
+The earlier pass with ``sd_fe``, ``sd_regs`` and ``sd_map`` alone predates it.
 
-The netlist of ``sd_est`` came late, so the chip was first checked with ``sd_est`` replaced by an empty module of the same ports, whose outputs are tied to 0 (``syn/stitch.py`` on the glue, the other ten unit netlists and both lanes of ``sd_tune``, then ``make gate-chip``).
-It holds 2.27 million cells once both lanes are elaborated.
-The netlist holds each lane unit once, 1.48 million cells, and 0.62 million of them are buffers that the inlining drops.
-It passes, with every checked output known at the end of reset, on every clock after it and in both APB reads (``ID`` reads 0x53440100 and ``STATUS`` reads 1).
-Because the stand-in drives 0, the units behind ``sd_est`` in each lane get no X from it, which the full chip still has to show.
-Icarus compiled it in 630 s with a peak of 4.68 GB and ran it in 79 s with 1.52 GB.
-The whole chip with the netlist of ``sd_est`` (3.14 million cells once both lanes are elaborated) passes the same check (``make gate-chip``).
-Icarus compiled it in 721 s with a peak of 6.11 GB and ran it in 97 s with 2.01 GB, so ``make gate-chip`` fits this machine with the inlined cells.
-
-``make gate-ram`` passes on this revision's wrappers, and it also passes on the wrappers as they were before their shared parts were moved into ``sd_ram_model`` and ``sd_ram_rows``.
+``sd_chan``, ``sd_mf``, ``sd_det`` and ``sd_est`` have not been run from their netlists in this test.
+The runs above took about 6 KB and 6 seconds of build per cell, so the 2.2 million cells of these four (the lane units twice) would need about 13 GB and several hours of build, which this machine has not had to spare alongside the layouts.
 
 RAM macros
 ----------
@@ -575,16 +596,46 @@ Layout
 The layout of ``sd_fe`` (previous revision, whose ``sd_fe`` RTL this revision does not change) routes every one of its 11,569 nets with no router DRC violation, and its setup slack is 5.953 ns at the slow corner and 10.192 ns at the fast corner, hold slack 0.556 ns and 0.037 ns (11,568 cells, 47.9 % utilization, 43 minutes).
 ``syn/pnr_check.py`` passes on it.
 
-This revision's runs shared the machine with synthesis and simulation jobs (load average 15 to 35 on 8 cores), which stretched every step.
+No other unit has finished ``make pnr``.
+This revision's runs started from main at 03:22 and shared the machine with synthesis, simulation and CI runs (load average 15 to 40 on 8 cores), which stretched every step.
+Global routing left no overflow on any of them.
 
-* ``sd_map`` (before the header FIFO became a module) passed clock tree synthesis with 5,159 hold buffers and a setup slack of 3.50 ns, and global routing after 3 hours.
-  It was stopped in detailed routing after 4 h 10 min, with 14,616 violations left after the router's first optimization pass.
-* ``sd_regs`` with the registered APB request passed clock tree synthesis with 4,861 hold buffers and a setup slack of 4.25 ns, and was stopped in detailed routing after 2 h 40 min, with 35,452 violations early in the first optimization pass.
-  The request stage took the APB ports off the register bank, but the hold buffers stayed: every input of a unit feeds flops, and each such path needs about a nanosecond of delay against the 0.5 ns minimum input delay and the propagated clock, so ``sd_map`` needs as many from its lane inputs.
-* ``sd_tune`` (72,562 cells) and ``sd_dma`` (74,408 cells), whole, finished placement, clock tree synthesis (setup slack 2.04 ns and 0.03 ns, hold met) and global routing in about 2 hours each, and were stopped at the start of detailed routing to free the machine.
-  The 0.03 ns of ``sd_dma`` is a path from its ``i_llr_ring`` input, which the SDC times with the full 3.906 ns input delay.
-* ``sd_mf`` at two channels per lane was stopped after synthesis at 244,190 cells, too large to route in a working session here.
-* ``sd_chan``, ``sd_det``, ``sd_est``, ``sd_trk`` and ``sd_btp`` have not been laid out.
+.. list-table:: Layout runs of this revision, as far as they went
+   :header-rows: 1
+
+   * - run
+     - hold buffers at clock tree synthesis
+     - setup slack after clock tree synthesis
+     - where it stood
+   * - ``sd_map`` (second run)
+     - 4,876
+     - 4.29 ns
+     - detailed routing, 21,918 violations after the first pass (at 3 h 30 min), not finished when these notes were written
+   * - ``sd_regs`` (second run)
+     - 4,861
+     - 4.25 ns
+     - detailed routing, first pass, not finished when these notes were written
+   * - ``sd_chan_lc4t2``
+     - 4,188
+     - 4.68 ns
+     - detailed routing, first pass, not finished when these notes were written
+   * - ``sd_tune`` (second run)
+     - 17,592
+     - 2.71 ns
+     - stopped in global routing after 2 h 30 min
+   * - ``sd_dma`` (second run)
+     - 365
+     - 0.01 ns
+     - stopped in global routing after 2 h 30 min
+   * - ``sd_trk_lc2``
+     - 7,039
+     - 4.07 ns
+     - stopped in global routing after 2 h
+
+``sd_tune``, ``sd_dma`` and ``sd_trk_lc2`` were stopped at 05:51 so that the three smaller runs could use the machine, because none of the six would otherwise have reached the end of detailed routing within the session.
+``sd_btp_lc2``, ``sd_mf_lc2t3``, ``sd_det_lc2_uw32`` and ``sd_est_lc2uw4`` have not been laid out.
+The earlier runs of ``sd_map`` and ``sd_regs`` (previous revision) were stopped in detailed routing with 14,616 and 35,452 violations, and those of ``sd_tune`` and ``sd_dma`` at the start of detailed routing.
+The 0.01 ns of ``sd_dma`` after clock tree synthesis is a path inside the AXI side, from the count of its completion FIFO (``u_comp_fifo``) into ``act_offset_r``, where the buffered netlist before layout had 4.447 ns, so placed wires take most of the margin on that path.
 
 Arithmetic depth
 ^^^^^^^^^^^^^^^^
