@@ -61,25 +61,26 @@ make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outsid
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab formal coverage mutants test`.
 
-`make pnr` lays out each unit of `PNR_UNITS` on its own. A run named `<unit>_lc2` lays the unit out with two channels per lane instead of eight (`SD_LANE_CHANNELS`), which keeps its structure and shrinks its per-channel state.
-`doc/units/syn.rst` says which units have been laid out whole, which at a reduced size, and which runs did not finish on this machine.
+`make pnr` lays out each run of `PNR_UNITS` on its own. sd_fe, sd_regs, sd_map, sd_tune and sd_dma are laid out whole, and sd_trk, sd_btp, sd_chan, sd_mf, sd_det and sd_est in reduced forms (`syn/reduced.txt`): size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage.
+`doc/units/syn.rst` gives the size of each run and says which runs did not finish on this machine.
 
 ## Release status
 
 This revision is not release 1.0.
-Every feature of the requirements is built and reached from the ports, and every target of the results table is met.
+Every feature of the requirements is built and reached from the ports, every target of the results table is met, and doc/verification.rst names the top-level test of each feature.
 Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
-The layout is not complete: only sd_fe has finished `make pnr`, and five units have not been laid out.
-The top-level test on netlists has run with three units from their netlists, not the whole chip.
+The layout is not complete: only sd_fe has finished `make pnr`, the runs of sd_map, sd_regs and sd_chan had not finished detailed routing when these notes were written, and four reduced runs have not been started.
+The top-level test on netlists passes with seven of the eleven units from their netlists, not the whole chip.
+top_reg_rules still has one wrong 8PSK bit at Es/N0 18.6 dB.
 The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs on this revision (fixed seeds), most of them from the `make coverage` run of every test; top_detect_d4 and the rows of the 32- and 48-symbol UW come from their own runs, and other make targets are named. Each line names the test that printed it.
+Figures from the tests' own logs on this revision (fixed seeds). `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
-| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 3.2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.02e-3 | top_ber |
+| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.02e-3 | top_ber |
 | the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.36e-4 (122,880 bits) | top_ber_d2 |
 | the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits) | top_ber_d4 |
 | QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 7.56e-4, no slip in 10 bursts | top_gardner_level |
@@ -125,7 +126,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The phase target is met with a small margin: 2.65 to 2.97 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold is met only after layout repair, and the repair is large: at clock tree synthesis sd_regs took 4,861 hold buffers, sd_map 4,876, sd_chan_lc4t2 4,188, sd_trk_lc2 7,039 and sd_tune 17,592 (8,484 endpoints), while sd_dma needed 365. The SDC applies its clock uncertainty of 0.3 ns to hold as well as setup, the flow adds a hold margin of 0.2 ns, and every unit input has a minimum delay of 0.5 ns against the propagated clock. Which of these the buffers are for has not been broken down, and a hold uncertainty that stands for the skew left after clock tree synthesis has not been reviewed.
-- Layout (`make pnr`): sd_fe is laid out with every check met. sd_map and sd_regs passed clock tree synthesis and global routing and were stopped in detailed routing with router violations left (14,616 and 35,452). sd_tune and sd_dma, whole, passed global routing and were stopped before detailed routing. sd_mf at two channels per lane is still 244,190 cells, and sd_chan, sd_det, sd_est, sd_trk and sd_btp have not been laid out (doc/units/syn.rst).
+- Layout (`make pnr`): only sd_fe is laid out with every check met. On this revision sd_map and sd_regs (second runs) and sd_chan_lc4t2 passed clock tree synthesis and global routing with no overflow, and had not finished detailed routing when these notes were written (sd_map had 21,918 router violations after the first pass). sd_tune and sd_dma (second runs, whole) and sd_trk_lc2 passed clock tree synthesis and were stopped in global routing to give the machine to the smaller runs. sd_btp_lc2, sd_mf_lc2t3, sd_det_lc2_uw32 and sd_est_lc2uw4 have not been laid out. The smallest reduced forms of sd_mf (69,232 cells), sd_det (87,608), sd_trk (81,477) and sd_est (241,084, before its slope fit) stay above 40,000 cells, because their arithmetic serves one item per clock at any size and word widths are not reduced (doc/units/syn.rst).
 - Gate level: every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`). The netlists are from before the size defines and the estimator changes at the end of this revision.
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
