@@ -272,6 +272,7 @@ The times were taken on a machine shared with layout runs and other simulations.
      - pass
 
 Cells are counted before buffering (``make synth``); the netlists run here are the buffered ones.
+The netlists of ``sd_chan``, ``sd_mf``, ``sd_det``, ``sd_est`` and ``sd_btp`` synthesized again at the end of this revision (The whole design, below) pass the same check (compiled in 28 to 35 s with at most 2.96 GB, run in 12 to 43 s).
 The inlined form (``GATE_INLINE=1``) passed the same check on the previous revision's netlists and was not run again.
 Earlier, the one finding of this check was ``o_wlast`` of ``sd_dma``, which stays unknown after reset while ``o_wvalid`` is low.
 AXI allows that, so the check treats ``o_wlast`` as write payload.
@@ -579,16 +580,64 @@ The worst paths of the other large units run between registers: a coefficient in
 The whole design
 ^^^^^^^^^^^^^^^^
 
-``make synth`` ran on this revision from 00:22 to 01:35 on the shared machine (``JOBS = 5``), with ``sd_chan``, ``sd_est`` and ``sd_mf`` the longest unit runs at about 52 minutes each.
-The wrap-safe instant compares of ``sd_btp`` came in while it ran, so ``sd_btp`` was synthesized again from the final RTL into the same folder before the join, and the joined netlist holds that version.
-``syn/stitch.py`` joined the glue and the 12 buffered unit netlists (both ``sd_tune`` lanes) into one netlist, and OpenSTA timed it as one design at the slow corner with ideal clocks.
+At the end of this revision ``sd_chan``, ``sd_mf``, ``sd_det``, ``sd_est`` and ``sd_btp`` were synthesized again, after their size defines and the estimator's slope fit, shared multiplier and seam interpolation, and joined with the netlists of the other units from the run of ``make synth`` before those changes, whose sources did not change (``make synth`` with ``SYNTH_RUNS`` set to the five, the other unit folders taken over).
 
-* Worst setup slack is 2.373 ns, with none of the 195,399 endpoints failing, over 2,795,278 cells, 192,222 flops and 37.2 mm2 of standard cells and 61 macros (4.8 mm2).
-  The worst path lies inside ``sd_est`` (``blk_mag_im_r`` into the squarer ``blk_sq_im_r``), so no path between units or through the glue is worse than the units' own.
+.. list-table:: Units synthesized again at the end of this revision (slow corner, unbuffered / after ``repair_design``)
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flops
+     - cell area (um2)
+     - worst setup slack (ns)
+     - before these changes
+   * - sd_chan
+     - 290,505
+     - 11,944
+     - 3,172,321
+     - 3.022 / 3.693
+     - 291,420 cells, 2.744 / 3.166 ns
+   * - sd_mf
+     - 295,598
+     - 18,401
+     - 3,997,343
+     - 3.589 / 4.045
+     - 296,937 cells, 3.877 / 3.877 ns
+   * - sd_det
+     - 362,133
+     - 29,726
+     - 5,363,431
+     - 2.098 / 2.098
+     - 361,772 cells, 1.646 / 1.646 ns
+   * - sd_est
+     - 293,732
+     - 15,828
+     - 3,663,797
+     - 1.626 / 1.626
+     - 274,721 cells, 3,148,638 um2, 2.326 / 2.373 ns
+   * - sd_btp
+     - 151,831
+     - 14,583
+     - 2,132,118
+     - 4.600 / 4.601
+     - 151,440 cells, 4.416 / 4.416 ns
+
+The size defines leave the chip-size logic of ``sd_chan``, ``sd_mf``, ``sd_det`` and ``sd_btp`` as it was, and their figures moved by less than 1 % of cells, as ABC's mapping does between runs.
+``sd_est`` grew by 19,011 cells and 16 % of cell area per lane.
+Post-processing shrank from 153,630 to 101,379 cells with its shared multiplier, but the calculation stage grew from 32,306 to 81,925 cells with the slope sums of the noise fit, the UW interpolator from 28,820 to 43,198 cells with its slope output, and the readout's interpolator from 29,376 to 37,658 cells with the seam weights.
+Its worst path is now in post-processing, from ``omega_pi_r`` into the block cross products, at 1.626 ns.
+
+The joined chip, timed as one design at the slow corner with ideal clocks:
+
+* Worst setup slack is 1.626 ns, with none of the 200,803 endpoints failing, over 2,830,820 cells, 197,626 flops and 38.3 mm2 of standard cells and 61 macros (4.8 mm2), both lanes counted.
+  The worst path is the one of ``sd_est`` above, so no path between units or through the glue is worse than the units' own.
 * Worst hold slack with ideal clocks is -0.908 ns, from a register of ``sd_est`` into the data input of its sample-ring macro, whose hold time is longer than a flop's.
   Hold is repaired in layout, as in the unit runs.
+* The word-level check finds no chain through more than one multiply or 32-bit add.
 
-An earlier single flow run of the whole ``sd_bdm`` (``ABC_AREA = 1``) was stopped after 2 h 15 min before ABC, and the unit-by-unit run of the previous revision did not reach the join, so this is the first whole-design figure.
+Before these changes the joined chip was 2,795,278 cells, 192,222 flops and 37.2 mm2, with a worst setup slack of 2.373 ns (``make synth`` from 00:22 to 01:35 of the same revision, ``JOBS = 5``).
+
+An earlier single flow run of the whole ``sd_bdm`` (``ABC_AREA = 1``) was stopped after 2 h 15 min before ABC, and the unit-by-unit run of the previous revision did not reach the join.
 
 Layout
 ^^^^^^
