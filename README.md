@@ -76,18 +76,18 @@ The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs on this revision (fixed seeds). `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's last RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation, because in that run top_ber_d4 and top_detect_d4 stopped at the run script's 1,200 s time-out on the loaded machine and the top_loop_gardner_N runs had not finished when these notes were written. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
 | uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.02e-3 | top_ber |
-| the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.36e-4 (122,880 bits) | top_ber_d2 |
-| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits) | top_ber_d4 |
+| the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.28e-4 (122,880 bits) | top_ber_d2 |
+| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits), previous revision | top_ber_d4 |
 | QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 7.56e-4, no slip in 10 bursts | top_gardner_level |
-| the same on four more seeds at the model's timing gains 4 and 13 | 1.40e-3, no slip | 9.55e-4 to 1.09e-3, no slip | top_loop_gardner_N |
+| the same on four more seeds at the model's timing gains 4 and 13 | 1.40e-3, no slip | 9.55e-4 to 1.09e-3, no slip, previous revision | top_loop_gardner_N |
 | bursts detected at Es/N0 2 dB, 64-symbol UW, 3.2 and 1.6 Msym/s | at least 99% | 100% (1,584 of 1,584) | top_detect |
 | false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,070 | top_detect |
-| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079 | top_detect_d4 |
+| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079, previous revision | top_detect_d4 |
 | bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
 | residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.65 to 2.97 | top_loop_trk_N |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
@@ -100,7 +100,7 @@ Figures from the tests' own logs on this revision (fixed seeds). `make test` run
 | channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | chan tests (check.py) |
 | matched filter and Farrow SQNR | at least 60 dB | 75.2 dB worst roll-off | mf_resp_r20/25/35 |
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
-| estimator time per detection, eight aligned carriers | at most 160 clocks | 125.7 clocks | est_catchup |
+| estimator time per detection, eight aligned carriers | at most 160 clocks | 125.9 clocks, worst of four groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,424 of 4,463), 98.6% branches (5,449 of 5,525) | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
@@ -122,7 +122,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - gate_top: the top-level test on netlists (`make gate-top`) passes with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune from their netlists (37 minutes and 4.1 GB to build). sd_chan, sd_mf, sd_det and sd_est have not been run from their netlists in it, because their 2.2 million cells (the lane units twice) would take several hours and about 13 GB to build here.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
-- The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 14.0 to 18.1 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.3% and 4.5% of symbols lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
+- The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 13.5 to 18.1 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.3% and 4.5% of symbols lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
 - The phase target is met with a small margin: 2.65 to 2.97 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold is met only after layout repair, and the repair is large: at clock tree synthesis sd_regs took 4,861 hold buffers, sd_map 4,876, sd_chan_lc4t2 4,188, sd_trk_lc2 7,039 and sd_tune 17,592 (8,484 endpoints), while sd_dma needed 365. The SDC applies its clock uncertainty of 0.3 ns to hold as well as setup, the flow adds a hold margin of 0.2 ns, and every unit input has a minimum delay of 0.5 ns against the propagated clock. Which of these the buffers are for has not been broken down, and a hold uncertainty that stands for the skew left after clock tree synthesis has not been reviewed.
