@@ -76,7 +76,7 @@ The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's last RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation, because in that run top_ber_d4 and top_detect_d4 stopped at the run script's 1,200 s time-out on the loaded machine and the top_loop_gardner_N runs had not finished when these notes were written. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's last RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation. The coverage run had not finished when these notes were written, top_ber_d4 and top_detect_d4 stopped at the run script's 1,200 s time-out on the loaded machine and the top_loop_gardner_N runs had not finished when these notes were written. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
@@ -102,10 +102,10 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 125.9 clocks, worst of four groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
-| RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,424 of 4,463), 98.6% branches (5,449 of 5,525) | make coverage |
+| RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,424 of 4,463), 98.6% branches (5,449 of 5,525), previous revision | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.626 ns worst unit (sd_est), 1.626 ns whole design | make synth |
-| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M35) | make mutants |
+| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M35), previous revision; on this revision's RTL M07, M15, M17, M18 and M19 are killed again and M22 and M23 proved again (`make formal`) | make mutants |
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
 That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
