@@ -76,7 +76,7 @@ The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's last RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation. The coverage run had not finished when these notes were written. In it top_ber_d4 and top_detect_d4 stopped at the run script's 1,200 s time-out on the loaded machine, and the top_loop_gardner_N runs had not finished. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation. The coverage run had not finished when these notes were written. In it top_ber_d4 and top_detect_d4 stopped at the run script's 1,200 s time-out on the loaded machine, and the top_loop_gardner_N runs had not finished. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
