@@ -299,6 +299,10 @@ Icarus compiled it in 727 s with a peak of 5.68 GB and ran it in 145 s with 1.87
      - 37 min, 4.08 GB
      - 402 s, 27 MB
      - pass
+   * - the same and sd_chan
+     - stopped in the C++ compile after 40 min (5.5 GB in Verilator's front end), to free memory for ``make gate-chip``
+     - not run
+     - not run
 
 Each passing run wrote and checked 100 records (100 detected, no bit error in 31,756) over 2 ms of simulated time.
 The first run with ``sd_dma`` stopped at the port checker's assertion on the AW fields.
