@@ -67,7 +67,7 @@ CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab 
 ## Release status
 
 This revision is not release 1.0.
-Every feature of the requirements is built and reached from the ports, every target of the results table is met, and doc/verification.rst names the top-level test of each feature.
+Every feature of the requirements is built and reached from the ports, every target of the results table is met, and doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
 The layout is not complete: only sd_fe has finished `make pnr`, the runs of sd_map, sd_regs and sd_chan had not finished detailed routing when these notes were written, and four reduced runs have not been started.
 Every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`), and the top-level test on netlists passes with seven of the eleven units from their netlists, not the whole chip.
