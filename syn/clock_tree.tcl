@@ -1,0 +1,6 @@
+# Before clock tree synthesis: the port constraints take the tree's insertion
+# delay from here on (syn/constraint.sdc, INSERTION DELAY), and hold repair
+# may add the buffers it needs (syn/repair_hold.tcl).
+set ::sd_clock_tree 1
+read_sdc $::env(SDC_FILE)
+source [file join [file dirname [info script]] repair_hold.tcl]
