@@ -177,6 +177,7 @@ GATE_BUILD ?= $(BUILD)/gate
 GATE_X_UNITS ?= $(SYNTH_UNITS) sd_tune_lane1
 GATE_UNITS ?= $(SYNTH_UNITS)
 GATE_TEST ?= smoke
+GATE_JOBS ?= 3
 GATE_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_SRAM_MODELS = $(foreach m,$(SYNTH_MACROS),$(SYNTH_SRAM)/verilog/$(m).v) \
   $(SYNTH_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
@@ -223,7 +224,7 @@ gate-reset: gate-tools
 
 # One top-level test with the units of GATE_UNITS from their netlists
 gate-top: gate-tools
-	nice bash dv/gate/run_top.sh $(GATE_BUILD)/top $(GATE_TEST) $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_SRAM_MODELS) \
+	GATE_JOBS=$(GATE_JOBS) nice bash dv/gate/run_top.sh $(GATE_BUILD)/top $(GATE_TEST) $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_SRAM_MODELS) \
 	  $(GATE_NETLISTS)
 
 gate-chip: gate-tools

@@ -3,12 +3,13 @@
 # usage: run_top.sh BUILD TEST CELLS.v [MODEL.v | UNIT=NETLIST]...
 # CELLS.v is the PDK's cell library and the models are its functional SRAM
 # models, read with FUNCTIONAL. sd_tune takes two netlists, sd_tune=LANE0.v
-# and sd_tune_lane1=LANE1.v.
+# and sd_tune_lane1=LANE1.v. The other lane units have no lane parameter,
+# so one netlist serves both lanes.
 #
 # Each netlist has its cells replaced by their primitives, with the flops
 # written as always blocks (inline_cells.py --two-state). Verilator needs
-# about 9 KB per cell instance of a cell library, which is more than this
-# machine has for the whole chip, and it cannot run the PDK's flop UDPs.
+# about 9 KB per cell instance of a cell library, and it cannot run the
+# PDK's flop UDPs.
 set -euo pipefail
 build=$(realpath -m "$1")
 test=$2
@@ -63,22 +64,63 @@ done
 printf '%s\n' "${models[@]}" >>"$files"
 grep -v '^-f rtl/sd_bdm.f' dv/top/files.f >>"$files"
 
-# Wall time and peak memory of the build and of the run go to *.time. The
-# C++ of a netlist is long straight code, so it is compiled at -O1 rather
-# than -Os to shorten the build.
-/usr/bin/time -f "%e s, %M KB" -o "$build/build.time" \
-  verilator --binary --timing --assert -O2 -j 4 --x-assign unique --x-initial unique -DFUNCTIONAL \
-  -MAKEFLAGS "OPT_FAST=-O1" \
+# Wall time and peak memory of each step go to *.time. /usr/bin/time gives
+# the largest single process, and the sampler adds up the step's whole
+# process tree, which is what a parallel compile takes from the machine.
+peak_tree() {
+  ps -eo pid=,ppid=,rss= | awk -v root="$1" '
+    { parent[$1] = $2; rss[$1] = $3 }
+    END {
+      for (pid in rss) {
+        for (up = pid; up != "" && up != 0 && up != root; up = parent[up]) {}
+        if (up == root) sum += rss[pid]
+      }
+      print sum + 0
+    }'
+}
+measure() {
+  local record=$1 pid peak=0 sum status=0
+  shift
+  /usr/bin/time -f "%e s, %M KB" -o "$record" "$@" &
+  pid=$!
+  while kill -0 "$pid" 2>/dev/null; do
+    sum=$(peak_tree "$pid")
+    ((sum > peak)) && peak=$sum
+    sleep 5
+  done
+  wait "$pid" || status=$?
+  echo "all processes $peak KB" >>"$record"
+  return $status
+}
+
+# The C++ is split into files and functions of a few thousand statements,
+# and every file is compiled on its own by GATE_JOBS jobs. Output groups are
+# off and parallel builds forced, because Verilator would otherwise join the
+# files again into one translation unit per build job, or into one in all. The fast code is compiled at -O1 rather
+# than -Os to shorten the compile of the long straight code of a netlist.
+jobs=${GATE_JOBS:-3}
+measure "$build/verilate.time" \
+  verilator --cc --exe --main --timing --assert -O2 --verilate-jobs "$jobs" \
+  --output-split 20000 --output-split-cfuncs 4000 --output-groups 0 \
+  --x-assign unique --x-initial unique -DFUNCTIONAL \
   -Wno-fatal -Wno-lint -Wno-style --top-module tb -Mdir "$build/obj" -o Vtb \
   -f "$files" >"$build/build.log" 2>&1 || {
-  echo "run_top.sh: build failed, see $build/build.log"
+  echo "run_top.sh: Verilator failed, see $build/build.log"
+  exit 1
+}
+measure "$build/compile.time" \
+  make -j "$jobs" -C "$build/obj" -f Vtb.mk VM_PARALLEL_BUILDS=1 OPT_FAST=-O1 >>"$build/build.log" 2>&1 || {
+  echo "run_top.sh: C++ compile failed, see $build/build.log"
   exit 1
 }
 mkdir -p "$build/out"
 (cd "$build/out" && /usr/bin/time -f "%e s, %M KB" -o "$build/$test.time" timeout "${GATE_TIMEOUT:-14400}" \
   "$build/obj/Vtb" +verilator+rand+reset+2 +verilator+seed+7 "+test=$test") >"$build/$test.log" 2>&1 || true
 if grep -q "^TEST PASSED" "$build/$test.log"; then
-  echo "run_top.sh: $test passed with netlists of $names (build $(cat "$build/build.time"), run $(cat "$build/$test.time"))"
+  echo "run_top.sh: $test passed with netlists of $names"
+  for step in verilate compile "$test"; do
+    echo "  $step: $(paste -sd ';' "$build/$step.time")"
+  done
 else
   echo "run_top.sh: $test failed, see $build/$test.log"
   exit 1
