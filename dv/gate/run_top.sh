@@ -89,7 +89,7 @@ measure() {
     sleep 5
   done
   wait "$pid" || status=$?
-  echo "all processes $peak KB" >>"$record"
+  echo "$peak KB in all processes" >>"$record"
   return $status
 }
 
@@ -119,7 +119,7 @@ mkdir -p "$build/out"
 if grep -q "^TEST PASSED" "$build/$test.log"; then
   echo "run_top.sh: $test passed with netlists of $names"
   for step in verilate compile "$test"; do
-    echo "  $step: $(paste -sd ';' "$build/$step.time")"
+    echo "  $step: $(sed ':a;N;s/\n/, /;ba' "$build/$step.time")"
   done
 else
   echo "run_top.sh: $test failed, see $build/$test.log"
