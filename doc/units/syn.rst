@@ -337,6 +337,13 @@ Cells are counted in the buffered netlist that the run reads.
      - 1,314 s, 0.50 GB, 1.23 GB
      - 224 s, 16 MB
      - pass
+   * - B
+     - sd_mf (both lanes)
+     - 295,855
+     - 732 s, 2.65 GB
+     - 1,537 s, 0.51 GB, 1.20 GB
+     - 460 s, 23 MB
+     - pass
 
 Each run wrote and checked 100 records (100 detected, none missed or dropped, no bit error in 31,756), with no error from the environment, the scoreboard or the bus checkers.
 
