@@ -2,19 +2,27 @@
 SD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # SD_TOP selects a unit for a unit-by-unit run. SD_NICK names the run when
-# SD_PARAMS or SD_DEFINES size it, and SD_BLACKBOXES leaves modules out, so
-# that the glue of sd_bdm can be synthesized around the units.
+# SD_PARAMS or SD_DEFINES size it. SD_BLACKBOXES keeps modules as black boxes,
+# so that the glue of sd_bdm can be synthesized around the units.
+# SD_LEAVE_OUT removes the instances of modules that have runs of their own
+# and makes their connections pins of this run (syn/leave_out.tcl).
 SD_TOP ?= sd_bdm
 SD_NICK ?= $(SD_TOP)
 SD_PARAMS ?=
 SD_BLACKBOXES ?=
 SD_DEFINES ?=
+SD_LEAVE_OUT ?=
 export DESIGN_NAME = $(SD_TOP)
 export DESIGN_NICKNAME = $(SD_NICK)
 export PLATFORM = ihp-sg13g2
 export VERILOG_TOP_PARAMS = $(SD_PARAMS)
-export SYNTH_BLACKBOXES = $(SD_BLACKBOXES)
+export SYNTH_BLACKBOXES = $(strip $(SD_BLACKBOXES) $(SD_LEAVE_OUT))
 export VERILOG_DEFINES = $(SD_DEFINES)
+export SD_ROOT
+export SD_LEAVE_OUT
+ifneq ($(strip $(SD_LEAVE_OUT)),)
+  export SYNTH_CANONICALIZE_TCL = $(SD_ROOT)/syn/leave_out.tcl
+endif
 
 # SOURCES
 SD_FILES := $(shell $(SD_ROOT)/syn/flist.sh rtl/sd_bdm.f || echo FLIST_FAILED)
@@ -66,6 +74,14 @@ export HOLD_SLACK_MARGIN = 0.2
 # The core ring sits in a 20 um margin inside the die.
 export CORE_UTILIZATION ?= 40
 export CORE_MARGIN = 20
+
+# The run of sd_bdm's own logic holds a few dozen cells, so its core is set
+# to the smallest that the power ring takes instead of by utilization.
+ifeq ($(SD_NICK),sd_bdm_rest)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 150 150
+  export CORE_AREA = 20 20 130 130
+endif
 export PLACE_DENSITY ?= 0.60
 export PDN_TCL = $(SD_ROOT)/syn/pdn.tcl
 export MACRO_PLACE_HALO = 20 20

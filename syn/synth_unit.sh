@@ -18,11 +18,11 @@ case $name in
   *) flow_args=(SD_TOP=$name) top=$name ;;
 esac
 
-# A reduced run takes its top and defines from syn/reduced.txt.
-reduced=$(awk -v run="$name" '$1 == run { $1 = ""; print }' "$root/syn/reduced.txt")
-if [ -n "$reduced" ]; then
-  read -r top defines <<<"$reduced"
-  flow_args=(SD_TOP=$top SD_NICK=$name "SD_DEFINES=$defines")
+# A layout run takes its top, defines and left-out modules from syn/runs.txt.
+source "$root/syn/runs.sh"
+if run_lookup "$name"; then
+  top=$run_top
+  flow_args=(SD_TOP=$top SD_NICK=$name "SD_DEFINES=$run_defines" "SD_LEAVE_OUT=$run_leave_out")
 fi
 
 mkdir -p "$out/orfs"
