@@ -22,6 +22,30 @@ set_propagated_clock [all_clocks]
 
 set summary [open $out/pnr_summary.txt w]
 
+# PORT CLOCK LATENCY
+# From clock tree synthesis on, vclk carries the tree's insertion delay as
+# its source latency (syn/clock_tree.tcl). A final SDC without it leaves the
+# summary without these lines, which syn/pnr_check.py reports as a failure.
+set early {}
+set late {}
+set sdc [open $results/6_final.sdc]
+foreach line [split [read $sdc] "\n"] {
+  if {![regexp {^set_clock_latency .*-source.* ([-0-9.]+) \[get_clocks \{?vclk\}?\]$} $line -> value]} {
+    continue
+  }
+  if {[string first -late $line] < 0} {
+    lappend early $value
+  }
+  if {[string first -early $line] < 0} {
+    lappend late $value
+  }
+}
+close $sdc
+if {[llength $early] > 0 && [llength $late] > 0} {
+  puts $summary "vclk_latency_early [format %.3f [tcl::mathfunc::min {*}$early]]"
+  puts $summary "vclk_latency_late [format %.3f [tcl::mathfunc::max {*}$late]]"
+}
+
 # TIMING PER CORNER
 foreach corner {slow fast} {
   foreach {check min_max} {setup -max hold -min} {
