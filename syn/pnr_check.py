@@ -43,7 +43,7 @@ def read_pairs(path):
 
 
 def read_runs():
-    # run, top, defines, left-out modules (syn/runs.txt)
+    # run, top, defines, parameters, left-out modules (syn/runs.txt)
     path = f"{ROOT}/syn/runs.txt"
     runs = {}
     with open(path) as f:
@@ -51,12 +51,13 @@ def read_runs():
             fields = line.split()
             if not fields or fields[0].startswith("#"):
                 continue
-            if len(fields) != 4:
+            if len(fields) != 5:
                 sys.exit(f"pnr_check.py: unparsed line in {path}: {line.strip()}")
-            name, top, defines, left_out = fields
+            name, top, defines, params, left_out = fields
             runs[name] = {
                 "top": top,
                 "defines": [] if defines == "-" else defines.split(","),
+                "params": [] if params == "-" else params.split(","),
                 "left_out": [] if left_out == "-" else left_out.split(","),
             }
     return runs
@@ -152,7 +153,7 @@ def table_row(name, run, row):
     modules = f"``{run['top']}``"
     if run["left_out"]:
         modules += " without " + ", ".join(f"``{m}``" for m in run["left_out"])
-    defines = ", ".join(f"``{d}``" for d in run["defines"]) or "none"
+    defines = ", ".join(f"``{d}``" for d in run["defines"] + run["params"]) or "none"
     cells = [
         f"``{name}``", modules, defines, f"{row['cells']:,}",
         f"{row['hold_buffers']:,} ({100 * row['hold_share']:.1f} %)", f"{int(row['routed_nets']):,}",

@@ -13,7 +13,7 @@ if ! run_lookup "$name"; then
   exit 1
 fi
 top=$run_top
-flow_args=(SD_NICK=$name "SD_DEFINES=$run_defines" "SD_LEAVE_OUT=$run_leave_out")
+flow_args=(SD_NICK=$name "SD_DEFINES=$run_defines" "SD_PARAMS=$run_params" "SD_LEAVE_OUT=$run_leave_out")
 
 mkdir -p "$out/orfs"
 start=$(date +%s)

@@ -18,11 +18,13 @@ case $name in
   *) flow_args=(SD_TOP=$name) top=$name ;;
 esac
 
-# A layout run takes its top, defines and left-out modules from syn/runs.txt.
+# A layout run takes its top, defines, parameters and left-out modules from
+# syn/runs.txt.
 source "$root/syn/runs.sh"
 if run_lookup "$name"; then
   top=$run_top
-  flow_args=(SD_TOP=$top SD_NICK=$name "SD_DEFINES=$run_defines" "SD_LEAVE_OUT=$run_leave_out")
+  flow_args=(SD_TOP=$top SD_NICK=$name "SD_DEFINES=$run_defines" "SD_PARAMS=$run_params"
+    "SD_LEAVE_OUT=$run_leave_out")
 fi
 
 mkdir -p "$out/orfs"
