@@ -36,14 +36,16 @@ set_driving_cell -lib_cell sg13g2_buf_4 -pin X $in_ports
 set_load 0.006 [all_outputs]
 
 # INSERTION DELAY
-# Clock tree insertion delay, i_clk to flop clock pins, after clock tree
-# synthesis of sd_fe (make pnr, placement parasitics): the smallest over
-# the slow and fast corners is the early latency, the largest the late one.
+# Clock tree insertion delay, i_clk to flop clock pins, of sd_fe after clock
+# tree synthesis with placement parasitics (report_clock_latency on the
+# flow's 4_1_cts.odb): rising edges 0.624 to 0.670 ns slow, 0.338 to
+# 0.388 ns fast. The early latency is the smallest over both corners, the
+# late latency the largest.
 # Before clock tree synthesis clocks are ideal and the latency is zero:
 # syn/clock_tree.tcl sets sd_clock_tree and reads this file again just
 # before the tree is built, so every stage from then on carries it.
-set tree_early 0.0
-set tree_late 0.0
+set tree_early 0.338
+set tree_late 0.670
 if {[info exists ::sd_clock_tree]} {
   set_clock_latency -source -early $tree_early [get_clocks vclk]
   set_clock_latency -source -late $tree_late [get_clocks vclk]
