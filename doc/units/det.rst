@@ -203,7 +203,7 @@ A rotating organisation would save the shift but needs a 64-way rotation of the 
 Reduced size
 ------------
 
-Two defines size the detector for a reduced layout (``syn/reduced.txt``), and both default to the chip's size.
+Two defines size the detector for a reduced layout (``syn/runs.txt``), and both default to the chip's size.
 They keep every module and pipeline stage and shrink only what is replicated per carrier or per history sample.
 
 .. list-table::

@@ -56,98 +56,277 @@ It does not fail on negative slack: it measures and lists the paths.
 Layout
 ------
 
-``make pnr`` runs the stock flow from synthesis to the final report on each unit in ``PNR_UNITS`` (``syn/pnr_unit.sh``), from the same config and SDC, and writes under ``build/pnr``.
+``make pnr`` runs the stock flow from synthesis to the final report on each run in ``PNR_UNITS`` (``syn/pnr_unit.sh``), from the same config and SDC, and writes under ``build/pnr``.
 The core is sized for 40 % utilization and sits 20 um inside the die, where the power ring runs on TopMetal1 and TopMetal2.
 The standard-cell grid follows the flow's IHP grid (Metal1 rails, TopMetal1 and TopMetal2 stripes).
 The SRAM macros are placed by the flow's macro placer with a 20 um halo.
 Their ``VDD!``, ``VDDARRAY!`` and ``VSS!`` straps on Metal4 are picked up by Metal5 stripes over each macro, which meet the TopMetal1 stripes (``syn/pdn.tcl``).
 ``VDDARRAY!`` joins ``VDD``, because the chip has no separate array supply.
-Hold is repaired by the flow after clock tree synthesis and after global routing with a margin of 0.2 ns, and the port delays of the SDC are the same as in synthesis.
-Every input-to-register path of a register bank needs a delay, so ``sd_regs`` needs more new buffers than the resizer's default limit of 20 % (its first run stopped at 4,561 hold buffers).
+
+Hold is repaired by the flow after clock tree synthesis and after global routing with a margin of 0.2 ns.
+The SDC gives hold an uncertainty of 0.1 ns of its own and times the ports against the virtual clock ``vclk``, whose source latency is set to the clock tree's insertion delay just before the tree is built (``syn/clock_tree.tcl``).
+Every input-to-register path of a register bank needs a delay, so ``sd_regs`` can need more new buffers than the resizer's default limit of 20 %.
 ``syn/repair_hold.tcl`` raises the limit to 60 % through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks.
 
 After the flow, ``syn/pnr_sta.tcl`` reads the final database with the parasitics extracted by OpenRCX, defines the slow and fast corners, and writes the worst slack and total negative slack for setup and hold at each corner, with propagated clocks.
-It also counts the cells, the area and the signal nets that have no wire.
-``syn/pnr_check.py`` reads these figures, the router's log and its DRC report for every unit, and fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, or a slack is negative at either corner.
+It also counts the cells, the area, the routed nets and the signal nets that have no wire, and it reads the source latency of ``vclk`` from the final SDC.
+``syn/pnr_check.py`` reads these figures for every run, with the hold buffers that the repair logs of clock tree synthesis and global routing report (``Inserted N hold buffers``), the cells of the run's own flow synthesis, the router's log and its DRC report, and the wall time of the flow.
+It fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, a slack is negative at either corner, the final SDC carries no latency of ``vclk``, or the hold buffers exceed 5 % of the run's cells.
+A run over that share is fixed in the RTL or the floorplan, not accepted.
+It writes the rows of the table below to ``build/pnr/syn_runs_table.rst``.
 
-Routing takes about an hour per 30,000 cells on this machine.
-``sd_fe``, ``sd_regs`` and ``sd_map`` (10,000 to 25,000 cells) and ``sd_tune`` and ``sd_dma`` (74,000 and 76,000 cells) are laid out whole.
-``sd_tune`` elaborates at two channels, but its dispatch schedule is built for eight, and ``sd_dma`` serves all 16 carriers, so neither has a reduced form.
-The other six units are laid out in reduced forms, listed in ``syn/reduced.txt`` and named in ``PNR_UNITS``.
+Runs
+^^^^
+
+Routing takes about an hour per 30,000 cells on this machine, so every run holds at most about 60,000 cells after flow synthesis and routes within a working session.
+``syn/runs.txt`` lists the runs, one line each: name, top module, size defines, top parameters and the modules left out.
+``make synth-<run>`` synthesizes one run and ``make pnr PNR_UNITS=<run>`` lays it out.
+``PNR_UNITS`` names every layout run, smallest first.
+
+* ``sd_fe``, ``sd_regs`` and ``sd_map`` are laid out whole.
+* ``sd_chan`` and ``sd_btp`` are laid out in reduced forms.
+* ``sd_tune`` and ``sd_dma`` are laid out whole, and ``sd_mf``, ``sd_det``, ``sd_est`` and ``sd_trk`` in their reduced forms, each in pieces.
+* The glue of ``sd_bdm`` is a run of its own.
+
 A reduced form sets size defines whose defaults are the chip's sizes, so it keeps every module and pipeline stage of the unit and shrinks only what is replicated: channels per lane (``SD_LANE_CHANNELS``, read by ``sd_pkg``), taps, history depth, UW blocks and plan slots.
 Word widths are never reduced.
 The reduced forms are linted and elaborated with their defines, but not simulated, because the unit testbenches are built for the chip's sizes.
-Where arithmetic that serves one item per clock dominates a unit, its smallest form stays well above 40,000 cells, and its layout takes several hours.
+Where arithmetic that serves one item per clock dominates a unit, its smallest form stays above 60,000 cells, and the unit is laid out in pieces.
 
-.. list-table:: Reduced layout runs, cells after flow synthesis (``make synth-<run>``)
+A run in pieces leaves out submodules of its top, each laid out in a run of its own.
+The module is read as a black box (``SYNTH_BLACKBOXES``), and ``syn/leave_out.tcl``, run at the flow's ``SYNTH_CANONICALIZE_TCL`` hook, removes its instances with ``expose -evert`` in Yosys, so that their connections become ports of the run.
+Ports whose nets reach no cell of the run are then dropped: the clock and reset of the removed instances, and nets that only pass between a removed instance and a port or another removed instance.
+The pins are timed like the unit's own ports, with a quarter of the period outside the run against ``vclk``.
+A path from the rest of a unit into a piece is therefore checked in two parts, each with 3.906 ns for the other side, and is timed as a whole only in the joined netlist of ``make synth``.
+The pieces are left out rather than placed as hard macros, because a macro needs the abstract of the piece's finished run.
+
+* ``sd_lane`` holds only the instances of a lane's units and the nets between them.
+  ``sd_bdm_rest`` leaves it out with the other units and lays out the logic of ``sd_bdm`` itself, the late-correction counter and the interrupt events, with about 30 cells and 20 pins.
+  Its core is fixed at 110 um, the smallest that takes the power ring, instead of following the utilization.
+* The second lane's ``sd_tune`` differs from the laid-out one by its ``LANE`` parameter only and has no run of its own.
+* ``sd_hdr_fifo`` of ``sd_trk`` is laid out in ``sd_map``, which has it with the same parameters.
+* The UW interpolator of ``sd_est_calc`` is ``sd_est_cubic`` with its slope output (``TAG_W = 6``, ``SLOPE = 1``) and is a run of its own, while the readout's interpolator stays in ``sd_est_lc2uw4_rest``.
+* ``sd_trk_sincos`` is combinational between two registers of ``sd_trk``, so it stays in ``sd_trk_lc2_rest``.
+
+.. list-table:: Layout runs (cells after flow synthesis, ``make synth-<run>``; layout figures from ``make pnr``, slack in ns)
    :header-rows: 1
 
    * - run
-     - defines
+     - modules
+     - defines and parameters
      - cells
-     - whole unit
-   * - ``sd_trk_lc2``
-     - ``SD_LANE_CHANNELS=2``
-     - 81,477
-     - 93,940
-   * - ``sd_btp_lc2``
-     - ``SD_LANE_CHANNELS=2``
-     - 54,751
-     - 151,443
+     - hold buffers
+     - nets routed
+     - router DRC
+     - setup / hold, slow
+     - setup / hold, fast
+     - wall time
+   * - ``sd_fe``
+     - ``sd_fe``
+     - none
+     - 10,080
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_regs``
+     - ``sd_regs``
+     - none
+     - 15,657
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_map``
+     - ``sd_map``
+     - none
+     - 24,322
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
    * - ``sd_chan_lc4t2``
+     - ``sd_chan``
      - ``SD_LANE_CHANNELS=4``, ``SD_CHAN_BRANCH_TAPS=2``
      - 38,675
-     - 291,420
-   * - ``sd_mf_lc2t3``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_btp_lc2``
+     - ``sd_btp``
+     - ``SD_LANE_CHANNELS=2``
+     - 54,751
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_tune_rest``
+     - ``sd_tune`` without ``sd_tune_mix``
+     - none
+     - 53,923
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_tune_mix``
+     - ``sd_tune_mix``
+     - none
+     - 20,345
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_dma_rest``
+     - ``sd_dma`` without ``sd_dma_axi``
+     - none
+     - 29,656
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_dma_axi``
+     - ``sd_dma_axi``
+     - none
+     - 44,941
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_mf_lc2t3_rest``
+     - ``sd_mf`` without ``sd_mf_farrow``
      - ``SD_LANE_CHANNELS=2``, ``SD_MF_TAPS=3``
-     - 69,232
-     - 296,937
-   * - ``sd_det_lc2_uw32``
+     - 35,722
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_mf_farrow``
+     - ``sd_mf_farrow``
+     - none
+     - 17,136
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_det_lc2_uw32_rest``
+     - ``sd_det`` without ``sd_det_corr``, ``sd_det_hist``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
-     - 87,608
-     - 361,772
-   * - ``sd_est_lc2uw4``
+     - 50,512
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_det_corr_lc2_uw32``
+     - ``sd_det_corr``
+     - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
+     - 27,816
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_det_hist_lc2_uw32``
+     - ``sd_det_hist``
+     - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
+     - 10,771
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_est_lc2uw4_rest``
+     - ``sd_est`` without ``sd_est_calc``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 241,084
-     - 274,721
+     - 43,028
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_est_calc_lc2uw4_rest``
+     - ``sd_est_calc`` without ``sd_est_post``, ``sd_est_cubic``
+     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
+     - 40,322
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_est_cubic_uw_lc2uw4``
+     - ``sd_est_cubic``
+     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``, ``TAG_W=6``, ``SLOPE=1``
+     - 43,207
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_trk_lc2_rest``
+     - ``sd_trk`` without ``sd_trk_gain``, ``sd_hdr_fifo``
+     - ``SD_LANE_CHANNELS=2``
+     - 48,675
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_trk_gain``
+     - ``sd_trk_gain``
+     - none
+     - 7,836
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_bdm_rest``
+     - ``sd_bdm`` without ``sd_fe``, ``sd_chan``, ``sd_lane``, ``sd_btp``, ``sd_dma``, ``sd_regs``
+     - none
+     - 27
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
 
-The ``sd_est`` figures are from before the slope fit of its noise estimate and its shared multiplier, which took the whole unit to 280,461 cells and post-processing from 153,630 to 102,010 (doc/units/est.rst).
-``sd_est_lc2uw4`` has not been synthesized again since.
-
-``sd_mf`` has a second size define, ``SD_MF_TAPS`` (33 unless set, odd, from 3 to 33), which sets the number of matched-filter taps.
-A shorter filter takes its taps from the centre of the generated table, so the table stays as it is, and it keeps the fold, the four adder levels and the filter latency.
-The run ``sd_mf_lc2t3`` sets two channels and three taps, the smallest filter that still folds.
-After flow synthesis it is 69,232 cells with a worst setup slack of +7.41 ns after buffering (``make synth-sd_mf_lc2t3``), against 76,079 cells for ``sd_mf_lc2t5`` at five taps.
-The two filter rails are then 10,874 cells, but the Farrow rails (33,924) and the timing loop (20,701) do not shrink with taps or channels, because they handle one strobe per clock at any size.
-This form is therefore still above 40,000 cells, and its layout takes longer than that of a 40,000-cell unit.
-
-``sd_chan`` is laid out as ``sd_chan_lc4t2``, with four channels per lane and two taps per prototype branch (``SD_CHAN_BRANCH_TAPS``, 12 unless set).
-Its FFT then has 8 points in three stages of the same stage module: one with the twiddle multipliers, one that rotates by -j and one without a twiddle.
-The polyphase chains, the tap and coefficient selection, the MAC with its five pipeline registers and its first adder level, and the output rounding are all kept, with 8 real products in the MAC instead of 48.
-Flow synthesis of the run (``make synth-sd_chan_lc4t2``) gives 38,675 cells, against 291,420 for the whole unit, with a setup slack of 7.63 ns after buffering at the slow corner.
-At one tap per branch (``sd_chan_lc4t1``) it is 26,414 cells, but the MAC's first adder level then adds zeros only.
-
-``sd_est`` has a second size, the number of 8-symbol blocks in the longest UW, which ``sd_est_pkg`` takes from the define ``SD_EST_UW_BLOCKS`` (8 unless set).
-The run ``sd_est_lc2uw4`` sets 2 channels and 4 blocks.
-It keeps every stage of the estimator and the readout, and shrinks the ring to two 256 x 64 macros, the detection queue to 2 entries and the block sums to 4, so its UWs are of 32 symbols.
-``make synth-sd_est_lc2uw4`` gives 241,084 cells against 274,721 at full size, with a setup slack of 2.08 ns before buffering and 2.32 ns after (1,720 buffers).
-Post-processing alone is 144,347 of them, and the two cubic interpolators and the CORDIC another 72,611, because their multipliers and stages serve one detection or one symbol at a time at any size.
-
-``sd_det`` has a second define, ``SD_DET_SEGMENTS``, the history depth in 16-symbol segments (4 unless set).
-The run ``sd_det_lc2_uw32`` sets two channels and two segments.
-It keeps the correlators of both phases with their segment sums, the power normalization, the carrier scale and the threshold and search, and it holds 32 samples per carrier and phase instead of 64.
-``make synth-sd_det_lc2_uw32`` gives 87,608 cells with a setup slack of 4.121 ns at the slow corner, which is still above 40,000.
-Most of what is left does not depend on the carriers or the depth, because the five multipliers of the decision stages take about 31,000 cells and the terms and sums of eight of a 32-sample window about 17,000.
-
-``sd_trk`` at two channels (``make synth-sd_trk_lc2``) is 81,477 cells, against 93,940 whole, with a setup slack of 3.63 ns.
-Its per-carrier state is only about 4,000 cells at that size.
-The rest is the ten multipliers of the derotator and the loop (about 47,000 cells with the mapper's buffers) and the five of the gain pipeline, which serve one symbol per clock at any lane size, so no size define brings the unit near 40,000 cells.
-
-``sd_btp`` sizes its per-carrier state from ``SD_LANE_CHANNELS`` as well, with one slot per lane channel (carriers 0, 1, 8 and 9 at two channels).
-Its pointers, slots, segment registers and issue state shrink, and the plan RAMs, the settings RAM, the frame timer and the prefetch pipeline stay as they are.
-``make synth-sd_btp_lc2`` gives 54,751 cells, against 151,443 whole, with a setup slack of 6.09 ns.
-The define ``SD_PLAN_CARRIERS`` takes it down to two slots (run ``sd_btp_pc2``, carriers 0 and 8), and ``make synth-sd_btp_pc2`` gives 44,506 cells with a setup slack of 5.79 ns.
-About 20,000 of those cells are the five products that convert an entry's symbol times to clocks, which take one entry per clock at any carrier count, so two slots are as far as the unit shrinks.
+The cells of ``sd_fe``, ``sd_regs`` and ``sd_map`` are those of ``make synth`` in this revision (Results below), and those of ``sd_chan_lc4t2`` and ``sd_btp_lc2`` are from their ``make synth-<run>`` earlier in this revision, before the last changes of ``sd_btp`` (about 1,500 more cells in the whole unit).
+Every other run was synthesized with ``make synth-<run>`` on the sources of this table, one at a time on a machine shared with layout and simulation jobs.
+Every new run meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of 2.848 ns (``sd_det_lc2_uw32_rest``) to 10.480 ns (``sd_det_hist_lc2_uw32``) after ``repair_design``.
+``sd_trk_lc2_rest`` is 48,675 cells against 81,477 for ``sd_trk_lc2``, although the modules that it leaves out hold 10,857 of those.
+In ``sd_trk_lc2`` ABC maps the top module with about 21,700 more buffers, and the flow removes the buffers of synthesis at global placement in any case.
 
 Gate-level checks
 -----------------
@@ -647,49 +826,17 @@ An earlier single flow run of the whole ``sd_bdm`` (``ABC_AREA = 1``) was stoppe
 Layout
 ^^^^^^
 
-The layout of ``sd_fe`` (previous revision, whose ``sd_fe`` RTL this revision does not change) routes every one of its 11,569 nets with no router DRC violation, and its setup slack is 5.953 ns at the slow corner and 10.192 ns at the fast corner, hold slack 0.556 ns and 0.037 ns (11,568 cells, 47.9 % utilization, 43 minutes).
-``syn/pnr_check.py`` passes on it.
+No run of ``syn/runs.txt`` has been laid out yet, so the layout columns of the table of runs read "not run".
+The earlier runs were made with whole units of up to 76,000 cells and reduced forms of up to 88,000, and with the SDC before the virtual clock, when hold had the setup uncertainty of 0.3 ns.
 
-No other unit has finished ``make pnr``.
-This revision's runs started from main at 03:22 and shared the machine with synthesis, simulation and CI runs (load average 15 to 40 on 8 cores), which stretched every step.
-Global routing left no overflow on any of them.
-
-.. list-table:: Layout runs of this revision, as far as they went
-   :header-rows: 1
-
-   * - run
-     - hold buffers at clock tree synthesis
-     - setup slack after clock tree synthesis
-     - where it stood
-   * - ``sd_map`` (second run)
-     - 4,876
-     - 4.29 ns
-     - detailed routing, 21,918 violations after the first pass (at 3 h 30 min), not finished when these notes were written
-   * - ``sd_regs`` (second run)
-     - 4,861
-     - 4.25 ns
-     - detailed routing, first pass, not finished when these notes were written
-   * - ``sd_chan_lc4t2``
-     - 4,188
-     - 4.68 ns
-     - detailed routing, first pass, not finished when these notes were written
-   * - ``sd_tune`` (second run)
-     - 17,592
-     - 2.71 ns
-     - stopped in global routing after 2 h 30 min
-   * - ``sd_dma`` (second run)
-     - 365
-     - 0.01 ns
-     - stopped in global routing after 2 h 30 min
-   * - ``sd_trk_lc2``
-     - 7,039
-     - 4.07 ns
-     - stopped in global routing after 2 h
-
-``sd_tune``, ``sd_dma`` and ``sd_trk_lc2`` were stopped at 05:51 so that the three smaller runs could use the machine, because none of the six would otherwise have reached the end of detailed routing within the session.
-``sd_btp_lc2``, ``sd_mf_lc2t3``, ``sd_det_lc2_uw32`` and ``sd_est_lc2uw4`` have not been laid out.
-The earlier runs of ``sd_map`` and ``sd_regs`` (previous revision) were stopped in detailed routing with 14,616 and 35,452 violations, and those of ``sd_tune`` and ``sd_dma`` at the start of detailed routing.
-The 0.01 ns of ``sd_dma`` after clock tree synthesis is a path inside the AXI side, from the count of its completion FIFO (``u_comp_fifo``) into ``act_offset_r``, where the buffered netlist before layout had 4.447 ns, so placed wires take most of the margin on that path.
+* ``sd_fe`` (previous revision, whose ``sd_fe`` RTL this revision does not change) routed every one of its 11,569 nets with no router DRC violation, with setup slack 5.953 ns at the slow corner and 10.192 ns at the fast corner and hold slack 0.556 ns and 0.037 ns (11,568 cells, 43 minutes).
+  ``syn/pnr_check.py`` passed on it as it then was.
+* At clock tree synthesis ``sd_regs`` took 4,861 hold buffers, ``sd_map`` 4,876, ``sd_chan_lc4t2`` 4,188, ``sd_trk_lc2`` 7,039 and ``sd_tune`` 17,592, that is 9 % to 31 % of their cells, while ``sd_dma`` took 365 (0.5 %).
+  The present check fails a run above 5 %.
+* ``sd_map``, ``sd_regs`` and ``sd_chan_lc4t2`` passed global routing with no overflow and did not finish detailed routing within the session (``sd_map`` had 21,918 violations after the first pass).
+  ``sd_tune``, ``sd_dma`` and ``sd_trk_lc2`` were stopped in global routing after 2 to 2.5 hours to give the machine to the smaller runs.
+* The setup slack of ``sd_dma`` after clock tree synthesis was 0.01 ns, on a path inside the AXI side from the count of its completion FIFO (``u_comp_fifo``) into ``act_offset_r``, where the buffered netlist before layout had 4.447 ns, so placed wires took most of the margin on that path.
+  ``sd_dma_axi`` is now a run of its own.
 
 Arithmetic depth
 ^^^^^^^^^^^^^^^^
