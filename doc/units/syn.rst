@@ -164,7 +164,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_btp_lc2``
      - ``sd_btp``
      - ``SD_LANE_CHANNELS=2``
-     - 54,751
+     - 54,501
      - not run
      - not run
      - not run
@@ -322,9 +322,9 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - not run
      - not run
 
-The cells of ``sd_fe``, ``sd_regs`` and ``sd_map`` are those of ``make synth`` in this revision (Results below), and those of ``sd_chan_lc4t2`` and ``sd_btp_lc2`` are from their ``make synth-<run>`` earlier in this revision, before the last changes of ``sd_btp`` (about 1,500 more cells in the whole unit).
+The cells of ``sd_fe``, ``sd_regs`` and ``sd_map`` are those of ``make synth`` in this revision (Results below).
 Every other run was synthesized with ``make synth-<run>`` on the sources of this table, one at a time on a machine shared with layout and simulation jobs.
-Every new run meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of 2.848 ns (``sd_det_lc2_uw32_rest``) to 10.480 ns (``sd_det_hist_lc2_uw32``) after ``repair_design``.
+Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of 2.848 ns (``sd_det_lc2_uw32_rest``) to 10.480 ns (``sd_det_hist_lc2_uw32``) after ``repair_design``.
 ``sd_trk_lc2_rest`` is 48,675 cells against 81,477 for ``sd_trk_lc2``, although the modules that it leaves out hold 10,857 of those.
 In ``sd_trk_lc2`` ABC maps the top module with about 21,700 more buffers, and the flow removes the buffers of synthesis at global placement in any case.
 
