@@ -107,6 +107,8 @@ The pieces are left out rather than placed as hard macros, because a macro needs
 * ``sd_hdr_fifo`` of ``sd_trk`` is laid out in ``sd_map``, which has it with the same parameters.
 * The UW interpolator of ``sd_est_calc`` is ``sd_est_cubic`` with its slope output (``TAG_W = 6``, ``SLOPE = 1``) and is a run of its own, while the readout's interpolator stays in ``sd_est_lc2uw4_rest``.
 * ``sd_trk_sincos`` is combinational between two registers of ``sd_trk``, so it stays in ``sd_trk_lc2_rest``.
+* ``sd_est_post`` is left out of ``sd_est_calc_lc2uw4_rest`` and has no run of its own yet, because as one module it is well above the run size (101,379 cells in the full-size unit).
+  Until it has, the layout does not cover it.
 
 .. list-table:: Layout runs (cells after flow synthesis, ``make synth-<run>``; layout figures from ``make pnr``, slack in ns)
    :header-rows: 1
