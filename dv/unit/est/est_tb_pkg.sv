@@ -120,6 +120,7 @@ package est_tb_pkg;
     bit tcorr_seen;
     bit seam_seen;
     int seam_sym;
+    longint seam_cycle;  // clock in which the seam item was sent
     bit discarded;
     bit header_seen;
     burst_hdr_t hdr;

@@ -60,6 +60,8 @@ module tb;
   real freq_min;  // smallest frequency offset magnitude, cycles per symbol
   real esn0_max;  // Es/N0 drawn per burst from esn0_db to esn0_max
   bit clamp_seam;  // seam item after a negative step clamped as by sd_mf, steps near -0.5
+  bit seam_reset;  // reset after the first seams, first bursts after it with later payloads
+  real tau_min;  // smallest fractional timing magnitude, symbols
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -88,6 +90,12 @@ module tb;
   longint group_first_det[int];
   longint group_last_first[int];
   int behind_later_open;  // detections sent after a later opening of their carrier
+  bit restarted;  // traffic started again after a reset
+  longint last_seam_cycle;
+  bit stale_seam[LANE];  // even ticket with a seam sent before the reset
+  int stale_ticket[LANE];
+  int stale_sym[LANE];
+  int stale_reads[LANE];  // interpolated symbols at or after that seam, same ticket, after the reset
 
   stat_c st_timing, st_freq, st_phase, st_phase_pl, st_amp, st_snr, st_metric, st_llr;
 
@@ -145,6 +153,18 @@ module tb;
     end
     // timing within one input sample above -0.5, where the seam item can be clamped
     if (clamp_seam) b.tau = uniform_in(-0.47, -0.5 + 0.9 * input_spacing_of(c));
+    // First burst of a carrier: before the reset a 32-symbol UW at the nominal
+    // start with A = 0, after it a 64-symbol UW at the late edge of A = 16, so
+    // the payload read before the new seam lies past the seam sent before the reset.
+    if (seam_reset && index == 0) begin
+      b.uw_index = restarted ? 2 : 0;
+      b.aperture = restarted ? 16 : 0;
+      offset = b.aperture;
+    end
+    if (tau_min > 0.0) begin
+      b.tau = uniform_in(tau_min, 0.4);
+      if ($urandom & 1) b.tau = -b.tau;
+    end
     b.uw_len = uw_len_of(b.uw_index);
     b.length = b.uw_len + payload_min + int'($urandom % (payload_max - payload_min + 1));
     nominal = u0_min + b.aperture;
@@ -218,7 +238,8 @@ module tb;
       cars[c] = null;
       if (c >= carriers_used || (lane_base + c) == int'(UNUSED_CARRIER)) continue;
       cars[c] = new(c, alphas[aligned?0 : c%3]);
-      cars[c].discard_all = discard_all;
+      // after the reset odd carriers lose every correction, so no new seam comes
+      cars[c].discard_all = discard_all || (seam_reset && restarted && c % 2 == 1);
       if (clamp_seam) begin
         cars[c].clamp_seam = 1'b1;
         cars[c].input_spacing = input_spacing_of(c);
@@ -287,10 +308,12 @@ module tb;
       if (!cars[pick].next_mid) emit_hooks(pick, cars[pick].next_sym);
       cars[pick].next_item(it, n);
       if (it.seam) begin
+        last_seam_cycle = cycle;
         foreach (plan[pick][k]) begin
           if (plan[pick][k].seq == int'(it.ticket) && plan[pick][k].tcorr_seen) begin
             plan[pick][k].seam_seen = 1'b1;
             plan[pick][k].seam_sym  = n;
+            plan[pick][k].seam_cycle = cycle;
           end
         end
       end
@@ -737,6 +760,11 @@ module tb;
       want_im = expected_value(b, n, 1'b1, straight);
       if (straight) b.straight_count++;
       else b.interp_count++;
+      // read before the burst's own seam reached sd_est
+      if (restarted && !straight && stale_seam[c] && b.seq == stale_ticket[c] &&
+          $signed(SYM_W'(n - stale_sym[c])) >= 0 &&
+          (!b.seam_seen || cycle - READOUT_LATENCY <= b.seam_cycle))
+        stale_reads[c]++;
       // seam symbol against the sample at its corrected instant
       if (cars[c].clamp_seam && b.seam_seen && n == b.seam_sym && cars[c].ideal_re.exists(n)) begin
         real error;
@@ -880,6 +908,58 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // RESET IN MID-TRAFFIC
+  // ---------------------------------------------------------------------------
+  task automatic reset_and_restart();
+    in_reset = 1'b1;
+    reset_edges = 0;
+    rst_n = 1'b0;
+    repeat (20) @(negedge clk);
+    // the lane restarts its symbol numbers and tickets with the reset
+    planned_bursts  = 0;
+    finished_bursts = 0;
+    restarted = 1'b1;
+    for (int c = 0; c < LANE; c++) seq_next[c] = 0;
+    start_traffic();
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+  endtask
+
+  function automatic bit first_seams_in();
+    bit reading;
+    reading = 1'b0;
+    if (cycle < last_seam_cycle + 4) return 1'b0;
+    for (int c = 0; c < LANE; c++) begin
+      if (cars[c] == null) continue;
+      if (!plan[c][0].seam_seen) return 1'b0;
+      if (plan[c][0].header_seen && !plan[c][0].finished) reading = 1'b1;
+    end
+    return reading;
+  endfunction
+
+  // latest seam of an even ticket per carrier, which the reset must forget
+  function automatic void note_stale_seams();
+    string line;
+    line = "";
+    for (int c = 0; c < LANE; c++) begin
+      stale_seam[c] = 1'b0;
+      stale_reads[c] = 0;
+      if (cars[c] == null) continue;
+      foreach (plan[c][k]) begin
+        if (plan[c][k].seam_seen && plan[c][k].seq % 2 == 0 &&
+            (!stale_seam[c] || plan[c][k].seq > stale_ticket[c])) begin
+          stale_seam[c] = 1'b1;
+          stale_ticket[c] = plan[c][k].seq;
+          stale_sym[c] = plan[c][k].seam_sym;
+        end
+      end
+      line = {line, $sformatf(" c%0d ticket %0d seam %0d", c, stale_ticket[c], stale_sym[c])};
+      if (plan[c][0].header_seen && !plan[c][0].finished) line = {line, " (in readout)"};
+    end
+    $display("RESET @%0d after the seams of%s", cycle, line);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // TEST FLOW
   // ---------------------------------------------------------------------------
   initial begin
@@ -913,6 +993,10 @@ module tb;
     freq_min = 0.0;
     esn0_max = 0.0;
     clamp_seam = 1'b0;
+    seam_reset = 1'b0;
+    tau_min = 0.0;
+    restarted = 1'b0;
+    last_seam_cycle = 0;
     watchdog_cycles = 3_000_000;
     reset_at = -1;
     for (int c = 0; c < LANE; c++) begin
@@ -1019,6 +1103,18 @@ module tb;
         reset_at = 9000;
         esn0_db = 20.0;
       end
+      // Reset while first bursts are read out after their seams, tickets reused
+      // after it. At 200 ksym/s the seam follows the correction by up to one
+      // symbol, so the first payload symbols of carriers 0 and 2 are read before it.
+      "reset_seam": begin
+        seam_reset = 1'b1;
+        carriers_used = 4;
+        bursts_per_carrier = 2;
+        tau_min = 0.15;
+        esn0_db = 20.0;
+        period[0] = 320;
+        period[2] = 320;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1072,18 +1168,14 @@ module tb;
             cycle, dut.u_calc.o_queued, dut.u_readout.busy_r, finished_bursts);
         if (dut.u_calc.o_queued == 0 || dut.u_readout.busy_r == '0)
           fail("reset did not hit the estimator and the readout in mid-traffic");
-        in_reset = 1'b1;
-        reset_edges = 0;
-        rst_n = 1'b0;
-        repeat (20) @(negedge clk);
-        // the lane restarts its symbol numbers with the reset
-        planned_bursts  = 0;
-        finished_bursts = 0;
-        for (int c = 0; c < LANE; c++) seq_next[c] = 0;
-        start_traffic();
-        rst_n = 1'b1;
-        in_reset = 1'b0;
+        reset_and_restart();
         reset_at = -1;
+      end
+      // reset once every first burst has its seam and one of them is still read out
+      if (seam_reset && !restarted && first_seams_in()) begin
+        @(negedge clk);
+        note_stale_seams();
+        reset_and_restart();
       end
     end
     repeat (400) @(posedge clk);
@@ -1182,6 +1274,16 @@ module tb;
                  high_snr_checked, bias, high_snr_lowest);
         if (high_snr_checked != planned_bursts) fail("not every burst gave a checked header");
         if (bias > 0.5 || bias < -0.5) fail("Es/N0 biased against the reference estimate");
+      end
+      "reset_seam": begin
+        if (!restarted) fail("no reset after the first seams");
+        for (int c = 0; c < LANE; c++) begin
+          if (cars[c] == null) continue;
+          $display("RESET_SEAM carrier %0d: ticket %0d seam %0d before the reset, %0d symbols at or after it interpolated in the ticket's next burst before its own seam",
+                   c, stale_ticket[c], stale_sym[c], stale_reads[c]);
+          if (!stale_seam[c] || stale_reads[c] == 0)
+            fail($sformatf("carrier %0d read no symbol past a seam from before the reset", c));
+        end
       end
       "opening": begin
         $display("OPENING detections sent after a later opening of their carrier: %0d",
