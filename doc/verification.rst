@@ -1258,3 +1258,20 @@ Tickets first appear at steps 22 and 23, so the bounded check sees only the firs
 The proofs also leave out the conversion of entry times, which the unit tests check, and any plan with more than two entries per superframe on a carrier.
 
 The mutant equivalence flow was checked against a mutant that is not equivalent (reset value of ``running_r``), for which PDR finds a counterexample in two clocks.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants.tsv`` to a copy of the RTL (``scripts/run_mutants``) and runs the unit's test list named in the row.
+The rows are deliberate test bugs, one line each, drawn by ``scripts/draw_mutants.py``, and the product files are never changed.
+A row counts as killed only when a test fails a check or stops at its testbench's cycle watchdog.
+A build error or the run script's time-out is not a kill.
+M22 and M23 are proved equivalent (Formal, above), and no row is waived.
+
+M35 sets the seam valid flag of sd_est's even-ticket slot at reset, so the seam that the slot held before the reset stays valid.
+Tickets and symbol numbers restart at 0 with the reset, so a carrier's first burst after it has ticket 0 again.
+The stale seam is taken only when that burst's payload lies at or after the old seam symbol and is read before the burst's own seam arrives, which happens whenever the burst starts later in the carrier's symbol count than the burst before the reset (a longer UW, a later start in its window) and its seam comes late or not at all.
+The reset tests before ``est_reset_seam`` never arranged this, so M35 survived.
+``est_reset_seam`` (``units/est.rst``) resets after the seams of every carrier's ticket 0, sends ticket 0 again with a 64-symbol UW at the late edge of a 16-symbol aperture instead of a 32-symbol UW at its nominal start, and discards the corrections of two carriers after the reset.
+On the other two, at 200 ksym/s, the seam comes up to a symbol after the correction, so the first payload symbols are read before it.
+With M35 applied, the test fails on 234 payload symbols of all four carriers, read straight where the model interpolates them, and the other est tests pass.

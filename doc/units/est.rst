@@ -265,6 +265,9 @@ For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimato
    * - est_reset
      - reset with a detection queued and five carriers in readout
      - no output from the second clock of reset, every burst after reset delivered
+   * - est_reset_seam
+     - 4 carriers (0 and 2 at 200 ksym/s, 1 and 3 at 3.2 Msym/s), reset once the seam of every carrier's ticket 0 has arrived and two of those bursts are in readout, then ticket 0 again on each carrier with its payload past the old seam, corrections of carriers 1 and 3 discarded after the reset
+     - every payload symbol read before the burst's own seam is interpolated, of them 3, 89, 2 and 139 (carriers 0 to 3) at or after the old seam
 
 The amplitude carries the cubic interpolator's loss, up to 3 % near tau = plus or minus 0.25.
 With the amplitude error entering the noise estimate, the SNR and LLR scale errors are 1.10 and 1.09 times those of the ideal estimator.

@@ -105,7 +105,7 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 | RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,572 of 4,612), 98.6% branches (5,623 of 5,701) | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.626 ns worst unit (sd_est), 1.626 ns whole design | make synth |
-| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M35) | make mutants |
+| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived (M35 killed by est_reset_seam in a run of its row alone, the other rows from the previous full run) | make mutants |
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
 That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
@@ -132,7 +132,6 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
 - sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
-- Mutant M35 (a seam valid flag of sd_est set at reset) survives and is waived as a test gap, not an equivalence (dv/mutants_waived.list).
 - The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. No top-level test measures the rates of the 32- and 48-symbol UWs.
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
 - `make model` gives each Murphi model 300 s, which seq_pipe exceeds on a loaded machine (980 s when run alone, no error in 720,384 states).
