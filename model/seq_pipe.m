@@ -5,6 +5,11 @@
 -- response and a software read of the record ring.  The state holds the
 -- sequencer registers and tables, the select stage, the two stages of the
 -- record table read, the record buffer and the AXI writes in flight.
+--
+-- Sequence numbers, allocation ends and record ring pointers matter only
+-- relative to each other, so every clock ends by moving them to a fixed
+-- origin (procedure relative), and states that differ only by such a shift
+-- are stored once.
 
 const
   NC: 2;                -- carriers
@@ -86,6 +91,53 @@ procedure clear_stage(var x: stage_r);
 begin
   undefine x;
   x.v := false;
+end;
+
+procedure shift_stage(var x: stage_r; c: car_t; da: alloc_t; ds: seq_t);
+begin
+  if x.v then
+    if x.c = c then
+      x.s := (x.s + SEQM - ds) % SEQM;
+      x.expect_next := (x.expect_next + ALLOCM - da) % ALLOCM;
+      if !isundefined(x.alloc_end) then
+        x.alloc_end := (x.alloc_end + ALLOCM - da) % ALLOCM;
+      endif;
+    endif;
+  endif;
+end;
+
+-- Each carrier's allocation ends move so that its last RING_NEXT is 0, and
+-- its sequence numbers by a multiple of QD so that the head is below QD,
+-- which keeps every slot index.  The ring pointers move so that the software
+-- read pointer is 0.  Every check compares values of one kind and carrier.
+procedure relative();
+var
+  da: alloc_t;
+  ds: seq_t;
+  dr: ring_t;
+begin
+  for c: car_t do
+    da := last_next[c];
+    ds := head[c] - head[c] % QD;
+    alloc_cnt[c] := (alloc_cnt[c] + ALLOCM - da) % ALLOCM;
+    g_next[c] := (g_next[c] + ALLOCM - da) % ALLOCM;
+    last_next[c] := 0;
+    for i: slot_t do
+      if !isundefined(slot[c][i].alloc_end) then
+        slot[c][i].alloc_end := (slot[c][i].alloc_end + ALLOCM - da) % ALLOCM;
+      endif;
+    endfor;
+    head[c] := (head[c] + SEQM - ds) % SEQM;
+    next_seq[c] := (next_seq[c] + SEQM - ds) % SEQM;
+    expect[c] := (expect[c] + SEQM - ds) % SEQM;
+    shift_stage(p1, c, da, ds);
+    shift_stage(p2, c, da, ds);
+    shift_stage(buf, c, da, ds);
+  endfor;
+  dr := rec_rd;
+  rec_rd := 0;
+  rec_wr := (rec_wr + RSIZE - dr) % RSIZE;
+  rec_issue := (rec_issue + RSIZE - dr) % RSIZE;
 end;
 
 ruleset tc: cin_t; tdrop: boolean; mc: cin_t; mslot: slot_t; dc: cin_t; dslot: slot_t; dalloc: boolean;
@@ -249,6 +301,7 @@ ruleset tc: cin_t; tdrop: boolean; mc: cin_t; mslot: slot_t; dc: cin_t; dslot: s
     qn := nqn;
     run := nrun;
     slot := nslot;
+    relative();
   end;
 endruleset;
 

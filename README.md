@@ -110,7 +110,7 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
 That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
 Mutants M22 and M23 are proved equivalent by `make formal-equiv-M22` and `make formal-equiv-M23`.
-The record sequencing protocol passes its two Murphi models (`make model`), although seq_pipe needs longer than the script's 300 s on a loaded machine (known issues).
+The record sequencing protocol passes its two Murphi models and a run of seq_pipe with a third record ring slot (`make model`, 154 s on two cores of the loaded build machine, each model within the script's 300 s).
 
 Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.83 million cells and 38.3 mm2 with 61 SRAM macros (4.8 mm2), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane.
 
@@ -134,7 +134,6 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
 - The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. No top-level test measures the rates of the 32- and 48-symbol UWs.
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
-- `make model` gives each Murphi model 300 s, which seq_pipe exceeds on a loaded machine (980 s when run alone, no error in 720,384 states).
 - Verilator 5.052 at -O2 was seen to mis-evaluate signed multiplies that write a wider result. The RTL sign-extends multiplier operands by hand, except the shared 25 x 25 multiplier of sd_est_post, whose estimates the est tests check.
 - After a negative timing step the seam symbol is interpolated across the step from mid(n - 1), mid(n), on(n + 1) and mid(n + 1) with fixed least-squares weights. At 2.5 samples per symbol with 0.5 + tau near 0.4 symbol its design error is 4 to 7% RMS of the amplitude and its noise gain 2.3 (doc/units/est.rst, est_seam_step).
 - The reduced layout forms of syn/reduced.txt are linted and elaborated with their defines but not simulated. The whole chip does not elaborate below four channels per lane, because sd_chan takes its FFT size from the lane size. In the reduced forms of sd_btp a register-window write for a carrier without a slot lands on the slot with the same lane and low bits.
