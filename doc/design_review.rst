@@ -45,7 +45,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - The eighth of eight aligned corrections lands after its payload and would act on the next burst's UW.
      - high
      - Corrections and seam flags carry the ticket. A late correction is discarded and the whole payload is interpolated.
-     - mf_late_corr, mf_back_to_back, est_discard, est_seam, top_b2b, top_seam_8psk, top_late_corr (every carrier at 3.2 Msym/s with aligned back-to-back 96-symbol bursts and the 64-symbol UW, where the last correction of lane 0 is discarded in all 31 groups and CNT_LATE_CORR reads 31, with every payload symbol and LLR sign checked)
+     - mf_late_corr, mf_back_to_back, est_discard, est_seam, est_reset_seam (a seam from before a reset is not taken by the next burst with its ticket), top_b2b, top_seam_8psk, top_late_corr (every carrier at 3.2 Msym/s with aligned back-to-back 96-symbol bursts and the 64-symbol UW, where the last correction of lane 0 is discarded in all 31 groups and CNT_LATE_CORR reads 31, with every payload symbol and LLR sign checked)
    * - R7
      - Gardner loop and estimator correct the same timing error, leaving up to 0.145 T.
      - high
