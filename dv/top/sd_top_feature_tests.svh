@@ -778,6 +778,7 @@ class feature_tests extends lane_tests;
   `include "sd_top_fe_tests.svh"
   `include "sd_top_window_tests.svh"
   `include "sd_top_llr_tests.svh"
+  `include "sd_top_accuracy_tests.svh"
 
   virtual task automatic run();
     require_plan_covers(name);
@@ -803,6 +804,8 @@ class feature_tests extends lane_tests;
       "window": window_test();
       "aperture_out": aperture_out_test();
       "llr_scale": llr_scale_test();
+      "est_acc": est_accuracy();
+      "ber_8psk": ber_8psk();
       "b2b": begin
         require('{"detected_back_to_back"});
         super.run();

@@ -1,0 +1,323 @@
+  // ---------------------------------------------------------------------------
+  // ESTIMATOR ACCURACY AT THE PORTS
+  // ---------------------------------------------------------------------------
+  // Six burst kinds (UW of 32, 48 and 64 symbols, QPSK and 8PSK payloads)
+  // taken in turn by the entries of every carrier, all at the Es/N0 of
+  // +esn0_db. The frequency and phase of each record are compared with the
+  // burst that the model sent. The phase is taken after one constant per
+  // carrier, as the specification fixes no phase reference for the chain
+  // (NCO 0 on every carrier, so that constant does not change at openings).
+  // The bounds are the Cramer-Rao bounds of a data-aided estimate from L known
+  // symbols at the burst's Es/N0:
+  //   var(f) = 3 / (2 pi^2 L (L^2 - 1) Es/N0) cycles^2 per symbol^2,
+  //   var(phase at symbol n) = 1 / (2 L Es/N0) + (2 pi (n - (L - 1) / 2))^2 var(f) rad^2.
+  // The record's phase is at the first UW symbol (n = 0), where the limit is
+  // checked. The UW centre and the first payload symbol (n = L, from the
+  // record's phase and frequency) are reported beside it.
+  localparam int ACC_KINDS = 6;
+  localparam int ACC_MIN_BURSTS = 200;
+  localparam real ACC_LIMIT = 2.0;  // RMS error over the bound's deviation
+  localparam int ACC_TURN_RUN = 8;  // payload symbols turned alike for a slip
+
+  static function int acc_kind(int uw_len, int modulation);
+    return ((modulation == 2) ? 3 : 0) + ((uw_len == 32) ? 0 : (uw_len == 48) ? 1 : 2);
+  endfunction
+
+  static function string acc_kind_name(int kind);
+    return $sformatf("uw%0d_%s", uw_length_of(kind % 3), (kind < 3) ? "qpsk" : "8psk");
+  endfunction
+
+  // Longest run of payload symbols that the LLR signs decide turned by one
+  // nonzero multiple of the constellation's symmetry angle, as the
+  // scoreboard's slip check finds it, but at every Es/N0
+  function int turned_run(rec_item r, tx_burst b);
+    int nb = bits_per_symbol(b.entry.modulation);
+    int steps = (b.entry.modulation == 0) ? 2 : (b.entry.modulation == 1) ? 4 : 8;
+    int run = 0;
+    int best = 0;
+    int last = -1;
+    if (r.llr.size() != b.llr_count()) return 0;
+    for (int s = 0; s < b.payload_symbols(); s++) begin
+      int  d[3] = '{0, 0, 0};
+      bit  erased = 1'b0;
+      int  n = b.uw_len + s;
+      int  turn;
+      real dr;
+      real di;
+      for (int j = 0; j < nb; j++) begin
+        if (r.llr[s*nb+j] == 0) erased = 1'b1;
+        d[j] = (r.llr[s*nb+j] < 0) ? 1 : 0;
+      end
+      map_symbol(b.entry.modulation, d[0], d[1], d[2], n, dr, di);
+      turn = (int'($floor($atan2(di * b.sym_re[n] - dr * b.sym_im[n],
+                                 dr * b.sym_re[n] + di * b.sym_im[n]) / TWO_PI * steps + 0.5)) +
+              steps) % steps;
+      if (erased || turn == 0) run = 0;
+      else if (turn == last) run++;
+      else run = 1;
+      last = erased ? -1 : turn;
+      if (run > best) best = run;
+    end
+    return best;
+  endfunction
+
+  task automatic est_accuracy();
+    plan_knobs k = all_carriers();
+    rec_item r[$];
+    tx_burst t[$];
+    real esn0_db = 10.0;
+    real es;
+    real constant[16];
+    int n[ACC_KINDS];
+    int slips[ACC_KINDS];
+    real f_sum[ACC_KINDS];
+    real f_sq[ACC_KINDS];
+    real f_worst[ACC_KINDS];
+    string f_worst_at[ACC_KINDS];
+    real off_sum[ACC_KINDS];
+    real off_sq[ACC_KINDS];
+    real off_err[ACC_KINDS];
+    real p0_sum[ACC_KINDS];  // first UW symbol, degrees
+    real p0_sq[ACC_KINDS];
+    real pc_sq[ACC_KINDS];  // UW centre
+    real pp_sum[ACC_KINDS];  // first payload symbol
+    real pp_sq[ACC_KINDS];
+    real p0_worst[ACC_KINDS];
+    string p0_worst_at[ACC_KINDS];
+    void'($value$plusargs("esn0_db=%f", esn0_db));
+    es = undb(esn0_db);
+    k.periods = '{20.0, 32.0};
+    k.alternate = 1'b1;
+    k.nco_random = 1'b0;
+    k.len_min = 96;
+    k.len_max = 96;
+    k.max_bursts = 40;
+    k.b2b_percent = 50;
+    k.load = 0.8;
+    env.bk.esn0_db = esn0_db;
+    env.bk.gain_step_db = 0.0;
+    env.bk.strong_mask = 0;
+    env.sb.strict_bits = 1'b0;
+    env.mem.aw_stall = 10;
+    env.mem.w_stall = 10;
+    env.mem.b_stall = 10;
+    env.reset(8, 1'b1);
+    begin
+      plan_gen g = new(k, env.sf_len);
+      plan_bank b = g.make(env.uw);
+      // UW entries 0, 1 and 2 hold the 32, 48 and 64-symbol UWs
+      for (int c = 0; c < 16; c++)
+        foreach (b.per_carrier[c][i]) begin
+          int kind = (i + c) % ACC_KINDS;
+          b.per_carrier[c][i].uw = kind % 3;
+          b.per_carrier[c][i].modulation = (kind < 3) ? 1 : 2;
+        end
+      bank_run(b, (frames > 0) ? frames : 5);
+    end
+    detected(epoch_first, r, t);
+
+    // CARRIER CONSTANTS
+    // The circular mean of the error at the UW centre, weighted by L
+    for (int c = 0; c < 16; c++) begin
+      real sc = 0.0;
+      real ss = 0.0;
+      foreach (r[i]) begin
+        real centre = (t[i].uw_len - 1) / 2.0;
+        real e = r[i].phase + r[i].freq * centre - t[i].phase_at(centre);
+        if (r[i].carrier != c) continue;
+        sc += t[i].uw_len * $cos(TWO_PI * e);
+        ss += t[i].uw_len * $sin(TWO_PI * e);
+      end
+      constant[c] = $atan2(ss, sc) / TWO_PI;
+    end
+
+    // ERRORS PER BURST
+    foreach (r[i]) begin
+      int  kind = acc_kind(t[i].uw_len, t[i].entry.modulation);
+      int  l = t[i].uw_len;
+      real centre = (l - 1) / 2.0;
+      real fe = r[i].freq - t[i].f_off;
+      real e0 = 360.0 * wrap_half(r[i].phase - constant[r[i].carrier] - t[i].phase_at(0.0));
+      real ec = 360.0 * wrap_half(
+          r[i].phase + r[i].freq * centre - constant[r[i].carrier] - t[i].phase_at(centre));
+      real ep = 360.0 * wrap_half(
+          r[i].phase + r[i].freq * l - constant[r[i].carrier] - t[i].phase_at(real'(l)));
+      string at = $sformatf("carrier %0d seq %0d", r[i].carrier, r[i].seq);
+      n[kind]++;
+      f_sum[kind] += fe;
+      f_sq[kind] += fe * fe;
+      off_sum[kind] += t[i].f_off;
+      off_sq[kind] += t[i].f_off * t[i].f_off;
+      off_err[kind] += t[i].f_off * fe;
+      p0_sum[kind] += e0;
+      p0_sq[kind] += e0 * e0;
+      pc_sq[kind] += ec * ec;
+      pp_sum[kind] += ep;
+      pp_sq[kind] += ep * ep;
+      if (fabs(fe) > fabs(f_worst[kind])) begin
+        f_worst[kind] = fe;
+        f_worst_at[kind] = $sformatf("%s (sent %.5f)", at, t[i].f_off);
+      end
+      if (fabs(e0) > fabs(p0_worst[kind])) begin
+        p0_worst[kind] = e0;
+        p0_worst_at[kind] = at;
+      end
+      if (turned_run(r[i], t[i]) >= ACC_TURN_RUN) begin
+        slips[kind]++;
+        env.error($sformatf("%s: %0d or more payload symbols decided turned alike, a cycle slip (%s)",
+                            at, ACC_TURN_RUN, env.sb.neighbours(t[i])));
+      end
+    end
+
+    // FIGURES AND LIMITS
+    $display("Es/N0 %.2f dB, bounds for data-aided estimation from L known symbols", esn0_db);
+    for (int kind = 0; kind < ACC_KINDS; kind++) begin
+      int  l = uw_length_of(kind % 3);
+      real var_f = 3.0 / (2.0 * PI * PI * l * (l * l - 1.0) * es);
+      real var_c = 1.0 / (2.0 * l * es);
+      real sd_f = $sqrt(var_f);
+      real sd_0 = $sqrt(var_c + (PI * (l - 1)) ** 2 * var_f) * 180.0 / PI;
+      real sd_c = $sqrt(var_c) * 180.0 / PI;
+      real sd_p = $sqrt(var_c + (PI * (l + 1)) ** 2 * var_f) * 180.0 / PI;
+      real m = (n[kind] > 0) ? n[kind] : 1;
+      real f_rms = $sqrt(f_sq[kind] / m);
+      real f_bias = f_sum[kind] / m;
+      real off_var = off_sq[kind] / m - (off_sum[kind] / m) ** 2;
+      real slope = (off_var > 0.0) ?
+          (off_err[kind] / m - off_sum[kind] / m * f_bias) / off_var : 0.0;
+      real p0_rms = $sqrt(p0_sq[kind] / m);
+      real pc_rms = $sqrt(pc_sq[kind] / m);
+      real pp_rms = $sqrt(pp_sq[kind] / m);
+      string tag = $sformatf("top_est_acc_%0ddb_%s", int'(esn0_db), acc_kind_name(kind));
+      $display(
+          "%s: %0d bursts, %0d slips; frequency RMS %.3e bias %.2e cycles/symbol, bound %.3e, ratio %.2f, error slope on the offset %.4f, worst %.3e at %s",
+          acc_kind_name(kind), n[kind], slips[kind], f_rms, f_bias, sd_f, f_rms / sd_f, slope,
+          f_worst[kind], f_worst_at[kind]);
+      $display(
+          "%s: phase RMS (bias) in degrees at the first UW symbol %.2f (%.2f), bound %.2f, ratio %.2f, worst %.1f at %s; UW centre %.2f, bound %.2f, ratio %.2f; first payload symbol %.2f (%.2f), bound %.2f, ratio %.2f",
+          acc_kind_name(kind), p0_rms, p0_sum[kind] / m, sd_0, p0_rms / sd_0, p0_worst[kind],
+          p0_worst_at[kind], pc_rms, sd_c, pc_rms / sd_c, pp_rms, pp_sum[kind] / m, sd_p,
+          pp_rms / sd_p);
+      env.figure({tag, "_bursts"}, n[kind], $sformatf(">=%0d", ACC_MIN_BURSTS));
+      env.figure({tag, "_freq_rms"}, f_rms, $sformatf("<=%.3e", ACC_LIMIT * sd_f));
+      env.figure({tag, "_freq_bias"}, f_bias, "-");
+      env.figure({tag, "_freq_crb_ratio"}, f_rms / sd_f, $sformatf("<=%.1f", ACC_LIMIT));
+      env.figure({tag, "_phase_uw0_rms_deg"}, p0_rms, $sformatf("<=%.2f", ACC_LIMIT * sd_0));
+      env.figure({tag, "_phase_uw0_bias_deg"}, p0_sum[kind] / m, "-");
+      env.figure({tag, "_phase_uw0_crb_ratio"}, p0_rms / sd_0, $sformatf("<=%.1f", ACC_LIMIT));
+      env.figure({tag, "_phase_centre_rms_deg"}, pc_rms, "-");
+      env.figure({tag, "_phase_payload_rms_deg"}, pp_rms, "-");
+      if (n[kind] < ACC_MIN_BURSTS)
+        env.error($sformatf("%s: %0d bursts measured, %0d needed", acc_kind_name(kind), n[kind],
+                            ACC_MIN_BURSTS));
+      if (f_rms > ACC_LIMIT * sd_f)
+        env.error($sformatf("%s: frequency error %.3e RMS, above %.1f times the bound's %.3e",
+                            acc_kind_name(kind), f_rms, ACC_LIMIT, sd_f));
+      if (p0_rms > ACC_LIMIT * sd_0)
+        env.error($sformatf(
+                  "%s: phase error at the first UW symbol %.2f degrees RMS, above %.1f times the bound's %.2f",
+                  acc_kind_name(kind), p0_rms, ACC_LIMIT, sd_0));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // 8PSK BIT ERROR RATE
+  // ---------------------------------------------------------------------------
+  // Bit error rate of Gray 8PSK in AWGN, from the probability of each
+  // decision sector under the phase density of a point with noise, averaged
+  // over the sent points by the Hamming distance of the labels
+  static function real psk8_phase_density(real theta, real es);
+    real c = $cos(theta);
+    return $exp(-es) / TWO_PI * (1.0 + $sqrt(4.0 * PI * es) * c * $exp(es * c * c) *
+                                 qfunc(-$sqrt(2.0 * es) * c));
+  endfunction
+
+  static function real psk8_ber(real esn0_db);
+    localparam int STEPS = 256;  // Simpson intervals per sector
+    int  label[8] = '{0, 1, 3, 2, 6, 7, 5, 4};  // point k to its label b0b1b2
+    real es = undb(esn0_db);
+    real sector[8];
+    real ber = 0.0;
+    for (int k = 0; k < 8; k++) begin
+      real a = (2 * k - 1) * PI / 8.0;
+      real h = PI / 4.0 / STEPS;
+      real sum = psk8_phase_density(a, es) + psk8_phase_density(a + PI / 4.0, es);
+      for (int s = 1; s < STEPS; s++) sum += ((s % 2) ? 4.0 : 2.0) * psk8_phase_density(a + s * h, es);
+      sector[k] = sum * h / 3.0;
+    end
+    for (int i = 0; i < 8; i++)
+      for (int k = 1; k < 8; k++) ber += $countones(label[i] ^ label[(i+k)%8]) * sector[k];
+    return ber / 24.0;
+  endfunction
+
+  // Es/N0 at which the theory gives a bit error rate
+  static function real psk8_esn0_of(real ber);
+    real lo = -10.0;
+    real hi = 30.0;
+    repeat (60) begin
+      real mid = (lo + hi) / 2.0;
+      if (psk8_ber(mid) > ber) lo = mid;
+      else hi = mid;
+    end
+    return (lo + hi) / 2.0;
+  endfunction
+
+  // The plan of top_ber with 8PSK payloads at the Es/N0 of +esn0_db, odd
+  // carriers measured and even ones 10 dB up. The loss is the test's Es/N0
+  // less the Es/N0 at which the theory gives the measured rate, and the
+  // limit of 0.5 dB is the margin of the QPSK target (theory at 6.5 dB for a
+  // test at 7 dB), as the requirements set none for 8PSK.
+  task automatic ber_8psk();
+    localparam real LOSS_LIMIT_DB = 0.5;
+    plan_knobs k = all_carriers();
+    rec_item r[$];
+    tx_burst t[$];
+    real esn0_db = 12.06;
+    int min_errors = 100;
+    int slips = 0;
+    real measured;
+    real theory;
+    real loss;
+    void'($value$plusargs("esn0_db=%f", esn0_db));
+    void'($value$plusargs("min_errors=%d", min_errors));
+    k.periods = '{32.0};
+    k.modulation = 2;
+    k.uw_len_code = 2;
+    k.len_min = 576;
+    k.len_max = 576;
+    k.max_bursts = 8;
+    k.b2b_percent = 60;
+    k.load = 0.85;
+    env.sf_len = 131072;
+    env.bk.esn0_db = esn0_db;
+    env.bk.gain_step_db = 0.0;
+    env.bk.strong_mask = 16'h5555;
+    env.sb.measure_mask = 16'haaaa;
+    env.sb.strict_bits = 1'b0;
+    env.mem.aw_stall = 10;
+    env.mem.w_stall = 10;
+    env.mem.b_stall = 10;
+    env.reset(8, 1'b1);
+    knob_run(k, (frames > 0) ? frames : 2);
+    detected(epoch_first, r, t);
+    foreach (r[i]) begin
+      if (turned_run(r[i], t[i]) >= ACC_TURN_RUN) begin
+        slips++;
+        env.error($sformatf("carrier %0d seq %0d: %0d or more payload symbols decided turned alike, a cycle slip (%s)",
+                            r[i].carrier, r[i].seq, ACC_TURN_RUN, env.sb.neighbours(t[i])));
+      end
+    end
+    measured = (env.sb.bits_measured > 0) ? real'(env.sb.errors_measured) / env.sb.bits_measured : 1.0;
+    theory = psk8_ber(esn0_db);
+    loss = (env.sb.errors_measured > 0) ? esn0_db - psk8_esn0_of(measured) : 0.0;
+    $display("8PSK BER at Es/N0 %.2f dB: %0d errors in %0d bits, %.3e against theory %.3e, loss %.3f dB, %0d slips",
+             esn0_db, env.sb.errors_measured, env.sb.bits_measured, measured, theory, loss, slips);
+    env.figure($sformatf("top_ber_8psk_esn0_%0d_ber", int'($floor(esn0_db * 100.0 + 0.5))), measured,
+               $sformatf("theory %.3e", theory));
+    env.figure($sformatf("top_ber_8psk_esn0_%0d_loss_db", int'($floor(esn0_db * 100.0 + 0.5))), loss,
+               $sformatf("<=%.1f", LOSS_LIMIT_DB));
+    if (env.sb.errors_measured < min_errors)
+      env.error($sformatf("%0d bit errors counted, %0d needed", env.sb.errors_measured, min_errors));
+    if (loss > LOSS_LIMIT_DB)
+      env.error($sformatf("8PSK BER %.3e at Es/N0 %.2f dB, %.2f dB from theory", measured, esn0_db, loss));
+  endtask
