@@ -50,7 +50,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - Gardner loop and estimator correct the same timing error, leaving up to 0.145 T.
      - high
      - The loop is held at the nominal rate from the opening or the previous payload end until the burst's correction.
-     - mf_gardner, mf_warm_open, mf_level, top_ber, top_ber_d2, top_ber_d4, top_gardner_level
+     - mf_gardner, mf_warm_open, mf_level, top_ber, top_ber_d2, top_ber_d4, top_gardner_level, top_ber_8psk_1e2, top_ber_8psk_1e3 (8PSK BER against theory)
    * - R8
      - One threshold per carrier cannot serve UWs with two and four segments.
      - medium

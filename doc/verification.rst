@@ -359,6 +359,12 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_llr_scale``
      - QPSK and pi/2-BPSK (and 8PSK, not measured) at Es/N0 5 dB, UW 64, both LLR widths. For every payload bit the model's LLR is 2 Es/N0 / q times the max-log metric of the matched filter output from the same ADC samples. The slope of the block's LLRs on the model's, over bits within 0.6 of full scale, must lie within 0.71 to 1.41 (the Es/N0 estimate's fixed tolerance of 1.5 dB) for each width and modulation
      - none
+   * - ``top_est_acc_10``, ``top_est_acc_18``
+     - 15 carriers at 3.2 and 2 Msym/s in turn (NCO 0, roll-off drawn per carrier), 96-symbol bursts at Es/N0 10 or 18 dB, half of them back to back, apertures of 0 to 16, offsets within 1% of Rs, five superframes. The entries of each carrier take six kinds in turn (UW of 32, 48 or 64 symbols over all eight UW entries, QPSK or 8PSK payload), about 300 bursts of each. Frequency and phase of every record against the sent burst (phase after one constant per carrier), RMS and mean per kind beside the Cramer-Rao bound of L known symbols, and the same estimates from the model's matched filter at the true timing by the sd_est rule and by maximum likelihood. Fails if a kind's RMS frequency error or RMS phase error at the first UW symbol exceeds twice the bound's deviation (our limit, as the specification sets none), if a kind has fewer than 200 bursts, if a burst is missed, or if a burst slips (the scoreboard's check, and at every Es/N0 a run of 8 payload symbols decided turned alike). Results in ``units/est.rst`` (Accuracy at the top)
+     - none
+   * - ``top_ber_8psk_1e2``, ``top_ber_8psk_1e3``
+     - the plan of ``top_ber`` with 8PSK payloads at Es/N0 12.06 and 14.78 dB, where exact Gray 8PSK theory gives 1.00e-2 and 1.00e-3. The loss is the test's Es/N0 less the Es/N0 at which the theory gives the measured rate, and it must stay within 0.5 dB, the margin of the QPSK target, as the requirements set none for 8PSK. At least 100 and 50 bit errors, no slip (as above)
+     - R7
 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
 It only observes unit ports, and every expected value still comes from the model.
@@ -1005,8 +1011,8 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - ``top_aperture_out``, ``top_detect``
      - UWs sent 4 symbols before S - A or after S + A must end missed (scoreboard outcome); false detections in noise-only apertures
    * - estimates of frequency, phase, timing, amplitude, Es/N0
-     - every test
-     - scoreboard, each estimate within its tolerance
+     - every test, ``top_est_acc_10``, ``top_est_acc_18``
+     - scoreboard, each estimate within its tolerance; RMS frequency and phase error per UW length and modulation against the Cramer-Rao bound (FIGURE)
    * - first payload symbol corrected, seam and late corrections
      - ``top_late_corr``, ``top_est_overflow``, ``top_seam_8psk``
      - every payload symbol of sd_est against the model's interpolation of the tapped sd_mf items (lane tap); LLR signs from payload symbol 0 in every test
@@ -1113,11 +1119,14 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - ``top_window``, every test
      - the effect at the ports (``top_window``), and the concurrent assertion ``a_update_in_window`` inside sd_trk in every test
    * - no cycle slip at the target SNR
-     - every test, ``top_loop_trk_N``
-     - scoreboard slip check where BER(Es/N0 - 2 dB) is below 1%
+     - every test, ``top_loop_trk_N``, ``top_est_acc_10``, ``top_est_acc_18``, ``top_ber_8psk_1e2``, ``top_ber_8psk_1e3``
+     - scoreboard slip check where BER(Es/N0 - 2 dB) is below 1%, and in the four tests named last also a run of 8 payload symbols decided turned alike at any Es/N0
    * - BER target
      - ``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_loop_ber_N``
      - FIGURE against theory at 6.5 dB (Targets)
+   * - 8PSK BER against theory
+     - ``top_ber_8psk_1e2``, ``top_ber_8psk_1e3``
+     - FIGURE of the loss against exact Gray 8PSK theory, at most 0.5 dB
    * - detection target
      - ``top_detect``, ``top_detect_d4``
      - FIGURE, at least 2,000 noise-only apertures

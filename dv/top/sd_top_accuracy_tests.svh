@@ -29,19 +29,25 @@
 
   // Longest run of payload symbols that the LLR signs decide turned by one
   // nonzero multiple of the constellation's symmetry angle, as the
-  // scoreboard's slip check finds it, but at every Es/N0
-  function int turned_run(rec_item r, tx_burst b);
+  // scoreboard's slip check finds it but at every Es/N0, with the run's
+  // first symbol and the share of symbols from there to the payload end that
+  // are turned by the same multiple
+  function int turned_run(rec_item r, tx_burst b, output int first, output real share);
     int nb = bits_per_symbol(b.entry.modulation);
     int steps = (b.entry.modulation == 0) ? 2 : (b.entry.modulation == 1) ? 4 : 8;
+    int ns = b.payload_symbols();
+    int turns[];
     int run = 0;
     int best = 0;
-    int last = -1;
+    int alike = 0;
+    first = 0;
+    share = 0.0;
     if (r.llr.size() != b.llr_count()) return 0;
-    for (int s = 0; s < b.payload_symbols(); s++) begin
+    turns = new[ns];
+    for (int s = 0; s < ns; s++) begin
       int  d[3] = '{0, 0, 0};
       bit  erased = 1'b0;
       int  n = b.uw_len + s;
-      int  turn;
       real dr;
       real di;
       for (int j = 0; j < nb; j++) begin
@@ -49,16 +55,114 @@
         d[j] = (r.llr[s*nb+j] < 0) ? 1 : 0;
       end
       map_symbol(b.entry.modulation, d[0], d[1], d[2], n, dr, di);
-      turn = (int'($floor($atan2(di * b.sym_re[n] - dr * b.sym_im[n],
-                                 dr * b.sym_re[n] + di * b.sym_im[n]) / TWO_PI * steps + 0.5)) +
-              steps) % steps;
-      if (erased || turn == 0) run = 0;
-      else if (turn == last) run++;
+      turns[s] = erased ? -1 : (int'($floor($atan2(di * b.sym_re[n] - dr * b.sym_im[n],
+                                                   dr * b.sym_re[n] + di * b.sym_im[n]) /
+                                            TWO_PI * steps + 0.5)) + steps) % steps;
+      if (turns[s] <= 0) run = 0;
+      else if (s > 0 && turns[s] == turns[s-1]) run++;
       else run = 1;
-      last = erased ? -1 : turn;
-      if (run > best) best = run;
+      if (run > best) begin
+        best  = run;
+        first = s - run + 1;
+      end
     end
+    if (best == 0) return 0;
+    for (int s = first; s < ns; s++) alike += (turns[s] == turns[first]);
+    share = real'(alike) / (ns - first);
     return best;
+  endfunction
+
+  // Matched filter output of a burst at symbol k of its UW from the ADC
+  // samples that the signal generator kept, mixed down by the carrier's
+  // frequency only, so the frequency offset passes the filter as in the chain
+  function void acc_mf_symbol(tx_burst b, int k, output real zr, output real zi);
+    real tp = b.sym_period();
+    real tk = b.t0 + k * tp;
+    longint t_lo = longint'($ceil(tk - PULSE_SPAN * tp));
+    longint t_hi = longint'($floor(tk + PULSE_SPAN * tp));
+    zr = 0.0;
+    zi = 0.0;
+    for (longint t = t_lo; t <= t_hi; t++) begin
+      real xr;
+      real xi;
+      real ph;
+      real h;
+      if (t < env.sig.kept_t0 || t - env.sig.kept_t0 >= env.sig.kept_i.size()) continue;
+      xr = real'(env.sig.kept_i[t-env.sig.kept_t0]) - env.sig.dc_re;
+      xi = real'(env.sig.kept_q[t-env.sig.kept_t0]) - env.sig.dc_im;
+      ph = -TWO_PI * frac(b.fc_norm * real'(t));
+      h = b.pulse.at((real'(t) - tk) / tp);
+      zr += (xr * $cos(ph) - xi * $sin(ph)) * h;
+      zi += (xr * $sin(ph) + xi * $cos(ph)) * h;
+    end
+  endfunction
+
+  // Reference estimates from the model's matched filter at the true timing:
+  // the sd_est rule (phase step between 16-symbol sums of z conj(u)) and the
+  // maximum-likelihood frequency (peak of the UW periodogram, refined on
+  // three grids) with its phase at the UW centre
+  function void acc_reference(tx_burst b, output real f_step, output real f_ml,
+                              output real phase_centre);
+    int  l = b.uw_len;
+    real centre = (l - 1) / 2.0;
+    real dr[];
+    real di[];
+    real xr = 0.0;
+    real xi = 0.0;
+    real sr[4] = '{0.0, 0.0, 0.0, 0.0};
+    real si[4] = '{0.0, 0.0, 0.0, 0.0};
+    real h = 4.0e-4;
+    real ar;
+    real ai;
+    dr = new[l];
+    di = new[l];
+    for (int k = 0; k < l; k++) begin
+      real zr;
+      real zi;
+      acc_mf_symbol(b, k, zr, zi);
+      dr[k] = zr * b.sym_re[k] + zi * b.sym_im[k];
+      di[k] = zi * b.sym_re[k] - zr * b.sym_im[k];
+      sr[k/16] += dr[k];
+      si[k/16] += di[k];
+    end
+    for (int j = 0; j + 1 < l / 16; j++) begin
+      xr += sr[j+1] * sr[j] + si[j+1] * si[j];
+      xi += si[j+1] * sr[j] - sr[j+1] * si[j];
+    end
+    f_step = $atan2(xi, xr) / (TWO_PI * 16.0);
+    f_ml = f_step;
+    repeat (3) begin
+      real best = -1.0;
+      real power[3];
+      real f_best = f_ml;
+      for (int g = -10; g <= 10; g++) begin
+        real f = f_ml + g * h;
+        real p = acc_periodogram(dr, di, f, centre, ar, ai);
+        if (p > best) begin
+          best   = p;
+          f_best = f;
+        end
+      end
+      for (int g = -1; g <= 1; g++) power[g+1] = acc_periodogram(dr, di, f_best + g * h, centre, ar, ai);
+      if (power[0] + power[2] - 2.0 * power[1] < 0.0)
+        f_best += h * (power[0] - power[2]) / (2.0 * (power[0] + power[2] - 2.0 * power[1]));
+      f_ml = f_best;
+      h = h / 10.0;
+    end
+    void'(acc_periodogram(dr, di, f_ml, centre, ar, ai));
+    phase_centre = $atan2(ai, ar) / TWO_PI;
+  endfunction
+
+  static function real acc_periodogram(real dr[], real di[], real f, real centre, output real ar,
+                                       output real ai);
+    ar = 0.0;
+    ai = 0.0;
+    foreach (dr[k]) begin
+      real ph = -TWO_PI * f * (k - centre);
+      ar += dr[k] * $cos(ph) - di[k] * $sin(ph);
+      ai += dr[k] * $sin(ph) + di[k] * $cos(ph);
+    end
+    return ar * ar + ai * ai;
   endfunction
 
   task automatic est_accuracy();
@@ -83,6 +187,16 @@
     real pp_sum[ACC_KINDS];  // first payload symbol
     real pp_sq[ACC_KINDS];
     real p0_worst[ACC_KINDS];
+    real step_sq[ACC_KINDS];  // reference estimates on the model's matched filter
+    real ml_sq[ACC_KINDS];
+    real ml_phase_sq[ACC_KINDS];
+    real uw_step_err[8];
+    real uw_off_step[8];
+    int uw_n[8];  // frequency error against the offset per UW entry
+    real uw_off[8];
+    real uw_off_sq[8];
+    real uw_err[8];
+    real uw_off_err[8];
     string p0_worst_at[ACC_KINDS];
     void'($value$plusargs("esn0_db=%f", esn0_db));
     es = undb(esn0_db);
@@ -102,14 +216,17 @@
     env.mem.w_stall = 10;
     env.mem.b_stall = 10;
     env.reset(8, 1'b1);
+    env.sig.keep = 1'b1;
     begin
       plan_gen g = new(k, env.sf_len);
       plan_bank b = g.make(env.uw);
-      // UW entries 0, 1 and 2 hold the 32, 48 and 64-symbol UWs
+      // UW entry u holds length code u mod 3, so the 32 and 48-symbol UWs
+      // have three entries each and the 64-symbol UW two, taken in turn
       for (int c = 0; c < 16; c++)
         foreach (b.per_carrier[c][i]) begin
           int kind = (i + c) % ACC_KINDS;
-          b.per_carrier[c][i].uw = kind % 3;
+          int turn = (i + c) / ACC_KINDS;
+          b.per_carrier[c][i].uw = kind % 3 + 3 * (turn % ((kind % 3 == 2) ? 2 : 3));
           b.per_carrier[c][i].modulation = (kind < 3) ? 1 : 2;
         end
       bank_run(b, (frames > 0) ? frames : 5);
@@ -143,12 +260,36 @@
       real ep = 360.0 * wrap_half(
           r[i].phase + r[i].freq * l - constant[r[i].carrier] - t[i].phase_at(real'(l)));
       string at = $sformatf("carrier %0d seq %0d", r[i].carrier, r[i].seq);
+      int turn_first;
+      real turn_share;
+      int turned = turned_run(r[i], t[i], turn_first, turn_share);
+      int nbits = t[i].llr_count();
+      int late_errors = 0;
+      real sd_f = $sqrt(3.0 / (2.0 * PI * PI * l * (l * l - 1.0) * es));
+      real f_step;
+      real f_ml;
+      real ml_centre;
+      real em;
+      acc_reference(t[i], f_step, f_ml, ml_centre);
+      em = 360.0 * wrap_half(ml_centre - t[i].phase_at(centre));
+      step_sq[kind] += (f_step - t[i].f_off) ** 2;
+      ml_sq[kind] += (f_ml - t[i].f_off) ** 2;
+      ml_phase_sq[kind] += em * em;
+      uw_step_err[t[i].entry.uw] += f_step - t[i].f_off;
+      uw_off_step[t[i].entry.uw] += t[i].f_off * (f_step - t[i].f_off);
+      if (r[i].llr.size() == nbits)
+        for (int j = nbits / 2; j < nbits; j++) late_errors += ((r[i].llr[j] < 0) != t[i].bits[j]);
       n[kind]++;
       f_sum[kind] += fe;
       f_sq[kind] += fe * fe;
       off_sum[kind] += t[i].f_off;
       off_sq[kind] += t[i].f_off * t[i].f_off;
       off_err[kind] += t[i].f_off * fe;
+      uw_n[t[i].entry.uw]++;
+      uw_off[t[i].entry.uw] += t[i].f_off;
+      uw_off_sq[t[i].entry.uw] += t[i].f_off * t[i].f_off;
+      uw_err[t[i].entry.uw] += fe;
+      uw_off_err[t[i].entry.uw] += t[i].f_off * fe;
       p0_sum[kind] += e0;
       p0_sq[kind] += e0 * e0;
       pc_sq[kind] += ec * ec;
@@ -162,11 +303,31 @@
         p0_worst[kind] = e0;
         p0_worst_at[kind] = at;
       end
-      if (turned_run(r[i], t[i]) >= ACC_TURN_RUN) begin
+      // Bursts far off in frequency or with many late bit errors, for the record
+      if (fabs(fe) > 3.0 * sd_f || turned >= ACC_TURN_RUN || late_errors > nbits / 16)
+        $display(
+            "burst %s %s: sent %.5f, frequency error %.3e (%.1f bound deviations, the sd_est rule on the model's matched filter %.3e, maximum likelihood %.3e), phase error %.1f at the first UW symbol, %.1f at the centre, %.1f at the first payload symbol, %0d bit errors in the second half of %0d bits, %0d symbols turned alike",
+            at, acc_kind_name(kind), t[i].f_off, fe, fe / sd_f, f_step - t[i].f_off,
+            f_ml - t[i].f_off, e0, ec, ep, late_errors, nbits - nbits / 2, turned);
+      if (turned >= ACC_TURN_RUN) begin
         slips[kind]++;
-        env.error($sformatf("%s: %0d or more payload symbols decided turned alike, a cycle slip (%s)",
-                            at, ACC_TURN_RUN, env.sb.neighbours(t[i])));
+        env.error($sformatf(
+                  "%s: payload symbols from %0d of %0d decided turned alike (%.0f%% of them to the end), a cycle slip (%s)",
+                  at, turn_first, t[i].payload_symbols(), 100.0 * turn_share,
+                  env.sb.neighbours(t[i])));
       end
+    end
+
+    // FREQUENCY ERROR SLOPE PER UW
+    for (int u = 0; u < 8; u++) begin
+      real m = (uw_n[u] > 0) ? uw_n[u] : 1;
+      real v = uw_off_sq[u] / m - (uw_off[u] / m) ** 2;
+      $display(
+          "UW entry %0d (%0d symbols): %0d bursts, frequency error slope on the offset %.4f, bias %.2e; the sd_est rule on the model's matched filter %.4f, %.2e",
+          u, uw_length_of(u % 3), uw_n[u],
+          (v > 0.0) ? (uw_off_err[u] / m - uw_off[u] / m * uw_err[u] / m) / v : 0.0, uw_err[u] / m,
+          (v > 0.0) ? (uw_off_step[u] / m - uw_off[u] / m * uw_step_err[u] / m) / v : 0.0,
+          uw_step_err[u] / m);
     end
 
     // FIGURES AND LIMITS
@@ -188,16 +349,25 @@
       real p0_rms = $sqrt(p0_sq[kind] / m);
       real pc_rms = $sqrt(pc_sq[kind] / m);
       real pp_rms = $sqrt(pp_sq[kind] / m);
+      // First payload symbol from the centre and frequency errors, if they are independent
+      real pp_from = $sqrt(pc_rms * pc_rms + (180.0 * (l + 1) * f_rms) ** 2);
       string tag = $sformatf("top_est_acc_%0ddb_%s", int'(esn0_db), acc_kind_name(kind));
       $display(
           "%s: %0d bursts, %0d slips; frequency RMS %.3e bias %.2e cycles/symbol, bound %.3e, ratio %.2f, error slope on the offset %.4f, worst %.3e at %s",
           acc_kind_name(kind), n[kind], slips[kind], f_rms, f_bias, sd_f, f_rms / sd_f, slope,
           f_worst[kind], f_worst_at[kind]);
       $display(
-          "%s: phase RMS (bias) in degrees at the first UW symbol %.2f (%.2f), bound %.2f, ratio %.2f, worst %.1f at %s; UW centre %.2f, bound %.2f, ratio %.2f; first payload symbol %.2f (%.2f), bound %.2f, ratio %.2f",
+          "%s: phase RMS (bias) in degrees at the first UW symbol %.2f (%.2f), bound %.2f, ratio %.2f, worst %.1f at %s; UW centre %.2f, bound %.2f, ratio %.2f; first payload symbol %.2f (%.2f), bound %.2f, ratio %.2f, %.2f from the centre and frequency errors",
           acc_kind_name(kind), p0_rms, p0_sum[kind] / m, sd_0, p0_rms / sd_0, p0_worst[kind],
           p0_worst_at[kind], pc_rms, sd_c, pc_rms / sd_c, pp_rms, pp_sum[kind] / m, sd_p,
-          pp_rms / sd_p);
+          pp_rms / sd_p, pp_from);
+      $display(
+          "%s: on the model's matched filter at the true timing, frequency RMS %.3e by the sd_est rule (ratio %.2f), %.3e by maximum likelihood (ratio %.2f), phase at the centre %.2f degrees by maximum likelihood (ratio %.2f)",
+          acc_kind_name(kind), $sqrt(step_sq[kind] / m), $sqrt(step_sq[kind] / m) / sd_f,
+          $sqrt(ml_sq[kind] / m), $sqrt(ml_sq[kind] / m) / sd_f, $sqrt(ml_phase_sq[kind] / m),
+          $sqrt(ml_phase_sq[kind] / m) / sd_c);
+      env.figure({tag, "_freq_step_rule_rms"}, $sqrt(step_sq[kind] / m), "-");
+      env.figure({tag, "_freq_ml_rms"}, $sqrt(ml_sq[kind] / m), "-");
       env.figure({tag, "_bursts"}, n[kind], $sformatf(">=%0d", ACC_MIN_BURSTS));
       env.figure({tag, "_freq_rms"}, f_rms, $sformatf("<=%.3e", ACC_LIMIT * sd_f));
       env.figure({tag, "_freq_bias"}, f_bias, "-");
@@ -301,10 +471,14 @@
     knob_run(k, (frames > 0) ? frames : 2);
     detected(epoch_first, r, t);
     foreach (r[i]) begin
-      if (turned_run(r[i], t[i]) >= ACC_TURN_RUN) begin
+      int  turn_first;
+      real turn_share;
+      if (turned_run(r[i], t[i], turn_first, turn_share) >= ACC_TURN_RUN) begin
         slips++;
-        env.error($sformatf("carrier %0d seq %0d: %0d or more payload symbols decided turned alike, a cycle slip (%s)",
-                            r[i].carrier, r[i].seq, ACC_TURN_RUN, env.sb.neighbours(t[i])));
+        env.error($sformatf(
+                  "carrier %0d seq %0d: payload symbols from %0d of %0d decided turned alike (%.0f%% of them to the end), a cycle slip (%s)",
+                  r[i].carrier, r[i].seq, turn_first, t[i].payload_symbols(), 100.0 * turn_share,
+                  env.sb.neighbours(t[i])));
       end
     end
     measured = (env.sb.bits_measured > 0) ? real'(env.sb.errors_measured) / env.sb.bits_measured : 1.0;
