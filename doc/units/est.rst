@@ -310,3 +310,353 @@ Notes
 * The symbol just before the seam is interpolated, as the specification requires for symbols written before the seam. For tau >= 0 its last tap is the seam sample, which lies on the corrected grid, so that one symbol carries a small extra error.
 * The start offset follows the reading above. If the specification means u0 after the timing has moved it, the offset changes by one half symbol for peaks whose timing crosses to the next symbol.
 * The queue counts detections in work, so 8 is the limit of detections waiting and in work together.
+
+Accuracy at the top
+-------------------
+
+We measured the frequency and phase estimates through the whole chain, from the ADC input to the burst records, against the offsets that the model sent.
+Fifteen carriers at 3.2 and 2 Msym/s in turn (NCO 0, roll-off drawn per carrier) carry 96-symbol bursts with offsets within 1% of Rs, random phase and timing, apertures of 0 to 16 symbols and half of them back to back.
+The entries of each carrier take six kinds in turn (UW of 32, 48 or 64 symbols over all eight UW table entries, QPSK or 8PSK payload), so five superframes give 295 to 300 bursts of each kind at each Es/N0.
+The phase is compared after one constant per carrier, because the specification fixes no phase reference for the chain.
+The bounds are those of a data-aided estimate from L known symbols:
+
+* var(f) = 3 / (2 pi^2 L (L^2 - 1) Es/N0) in cycles per symbol squared,
+* var(phase at symbol n) = 1 / (2 L Es/N0) + (2 pi (n - (L - 1) / 2))^2 var(f) in rad^2.
+
+The record gives the phase at the first UW symbol (n = 0), and that is where the test applies its limit.
+The UW centre and the first payload symbol (n = L, the record's phase advanced by its frequency) are reported beside it.
+The specification sets no accuracy, so the tests use a limit of our own, set before the first run: the RMS error of every kind at most 2 x sqrt(CRB) for the frequency and for the phase at the first UW symbol.
+A kind with fewer than 200 bursts, a missed burst or a slip also fails the test.
+For reference the tests apply two estimators to the model's matched filter output at the true timing from the same ADC samples: the rule of sd_est (phase step between 16-symbol sums, L = 32 and 48 with one and two steps) and the maximum-likelihood frequency (peak of the UW periodogram).
+
+Frequency error in cycles per symbol (``make test-top_est_acc_10`` and ``make test-top_est_acc_18``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - UW
+     - payload
+     - bursts
+     - RMS
+     - bias
+     - sqrt(CRB)
+     - RMS / sqrt(CRB)
+     - sd_est rule, model
+     - ML, model
+   * - 10 dB
+     - 32
+     - QPSK
+     - 300
+     - 8.59e-4
+     - 1.6e-5
+     - 6.81e-4
+     - 1.26
+     - 1.23
+     - 1.03
+   * - 10 dB
+     - 48
+     - QPSK
+     - 300
+     - 4.06e-4
+     - -3.6e-5
+     - 3.71e-4
+     - 1.10
+     - 1.10
+     - 1.01
+   * - 10 dB
+     - 64
+     - QPSK
+     - 300
+     - 2.74e-4
+     - 3.8e-6
+     - 2.41e-4
+     - 1.14
+     - 1.13
+     - 1.00
+   * - 10 dB
+     - 32
+     - 8PSK
+     - 295
+     - 8.72e-4
+     - 2.1e-5
+     - 6.81e-4
+     - 1.28
+     - 1.25
+     - 1.03
+   * - 10 dB
+     - 48
+     - 8PSK
+     - 300
+     - 4.12e-4
+     - 9.1e-6
+     - 3.71e-4
+     - 1.11
+     - 1.08
+     - 1.04
+   * - 10 dB
+     - 64
+     - 8PSK
+     - 295
+     - 2.72e-4
+     - -1.8e-5
+     - 2.41e-4
+     - 1.13
+     - 1.12
+     - 1.04
+   * - 18 dB
+     - 32
+     - QPSK
+     - 300
+     - 3.63e-4
+     - 7.3e-6
+     - 2.71e-4
+     - 1.34
+     - 1.24
+     - 1.03
+   * - 18 dB
+     - 48
+     - QPSK
+     - 300
+     - 1.65e-4
+     - -1.8e-5
+     - 1.48e-4
+     - 1.12
+     - 1.10
+     - 1.01
+   * - 18 dB
+     - 64
+     - QPSK
+     - 300
+     - 1.11e-4
+     - 1.2e-6
+     - 9.59e-5
+     - 1.16
+     - 1.13
+     - 1.00
+   * - 18 dB
+     - 32
+     - 8PSK
+     - 295
+     - 3.70e-4
+     - 1.5e-5
+     - 2.71e-4
+     - 1.36
+     - 1.25
+     - 1.02
+   * - 18 dB
+     - 48
+     - 8PSK
+     - 300
+     - 1.71e-4
+     - 6.2e-6
+     - 1.48e-4
+     - 1.16
+     - 1.08
+     - 1.04
+   * - 18 dB
+     - 64
+     - 8PSK
+     - 295
+     - 1.09e-4
+     - -8.4e-6
+     - 9.59e-5
+     - 1.14
+     - 1.11
+     - 1.03
+
+The last two columns are RMS / sqrt(CRB) of the two reference estimators.
+The frequency error lies 1.10 to 1.36 times above the bound, and no mean exceeds 3.6e-5 cycles per symbol, which is within the spread of a mean over 300 bursts.
+Most of the excess is the rule itself.
+At high SNR the phase step between 16-symbol sums has 1.15, 1.06 and 1.09 times the bound's deviation for L = 32, 48 and 64, and on the model's matched filter it gives 1.08 to 1.25.
+The maximum-likelihood estimate on the same samples reaches 1.00 to 1.04.
+The chain adds 0 to 3% to the rule at 10 dB and 2 to 9% at 18 dB.
+
+At 18 dB the 32-symbol UW loses most against its rule (1.34 and 1.36 against 1.24 and 1.25), and the loss comes from one UW table entry.
+The frequency error of UW entry 0 grows with the offset: a least-squares slope of +0.0375 at 10 dB and +0.0362 at 18 dB (200 bursts each), so the estimate is 3.6% too large, which adds 2.1e-4 cycles per symbol RMS over offsets of plus or minus 1% of Rs.
+The sd_est rule on the model's matched filter gives +0.0025 and +0.0006 for the same bursts, and every other UW entry lies within plus or minus 0.0073 at the top.
+The cause lies in the chain and has not been found.
+
+Phase error in degrees, RMS with the mean in parentheses at the first UW symbol, the reference point of the record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - UW
+     - payload
+     - first UW symbol
+     - bound
+     - UW centre
+     - bound
+     - first payload symbol
+     - bound
+     - centre and frequency errors combined
+   * - 10 dB
+     - 32
+     - QPSK
+     - 5.44 (-0.26)
+     - 4.43
+     - 2.25
+     - 2.26
+     - 5.42
+     - 4.64
+     - 5.58
+   * - 10 dB
+     - 48
+     - QPSK
+     - 3.95 (0.42)
+     - 3.64
+     - 1.86
+     - 1.85
+     - 4.00
+     - 3.76
+     - 4.04
+   * - 10 dB
+     - 64
+     - QPSK
+     - 3.65 (0.00)
+     - 3.17
+     - 1.58
+     - 1.60
+     - 3.41
+     - 3.24
+     - 3.58
+   * - 10 dB
+     - 32
+     - 8PSK
+     - 5.37 (0.02)
+     - 4.43
+     - 2.42
+     - 2.26
+     - 5.78
+     - 4.64
+     - 5.72
+   * - 10 dB
+     - 48
+     - 8PSK
+     - 3.94 (-0.13)
+     - 3.64
+     - 1.95
+     - 1.85
+     - 4.19
+     - 3.76
+     - 4.13
+   * - 10 dB
+     - 64
+     - 8PSK
+     - 3.38 (0.12)
+     - 3.17
+     - 1.71
+     - 1.60
+     - 3.76
+     - 3.24
+     - 3.61
+   * - 18 dB
+     - 32
+     - QPSK
+     - 2.23 (-0.11)
+     - 1.76
+     - 0.91
+     - 0.90
+     - 2.33
+     - 1.85
+     - 2.34
+   * - 18 dB
+     - 48
+     - QPSK
+     - 1.60 (0.17)
+     - 1.45
+     - 0.77
+     - 0.74
+     - 1.65
+     - 1.50
+     - 1.65
+   * - 18 dB
+     - 64
+     - QPSK
+     - 1.50 (0.01)
+     - 1.26
+     - 0.67
+     - 0.64
+     - 1.37
+     - 1.29
+     - 1.46
+   * - 18 dB
+     - 32
+     - 8PSK
+     - 2.21 (-0.01)
+     - 1.76
+     - 0.99
+     - 0.90
+     - 2.48
+     - 1.85
+     - 2.41
+   * - 18 dB
+     - 48
+     - 8PSK
+     - 1.62 (-0.08)
+     - 1.45
+     - 0.81
+     - 0.74
+     - 1.74
+     - 1.50
+     - 1.71
+   * - 18 dB
+     - 64
+     - 8PSK
+     - 1.38 (0.07)
+     - 1.26
+     - 0.70
+     - 0.64
+     - 1.50
+     - 1.29
+     - 1.46
+
+The last column is sqrt(centre^2 + (180 (L + 1) f_rms)^2), the first payload symbol's error if the centre and frequency errors were independent.
+The phase at the UW centre lies within 0.99 to 1.10 of its bound, and the error at both ends of the UW is set by the frequency error, so it follows the frequency table.
+The error at the first payload symbol agrees with the centre and frequency errors combined to within 0.17 degrees, so sd_est's phase step from the centre to the payload adds nothing measurable.
+The means are those after the carrier constant, so only differences between kinds could show, and none exceeds 0.42 degrees.
+Every frequency and phase limit is met in both tests.
+
+``top_est_acc_10`` still fails, because 39 of its 1,790 bursts slip in sd_trk: 33 8PSK bursts with the 32-symbol UW and 3 with the 48-symbol UW, and 3 QPSK bursts with the 32-symbol UW.
+The three QPSK bursts had frequency errors of 3.4 to 4.3 bound deviations (2.3e-3 to 2.9e-3 cycles per symbol), which the rule gives on the model's samples as well (2.2e-3 to 2.8e-3), while the maximum-likelihood estimate was 1.4e-3 to 2.1e-3.
+``top_est_acc_18`` has no slip and passes.
+
+8PSK bit error rate against exact Gray 8PSK theory, with the plan of ``top_ber`` (2 Msym/s, 512-symbol payloads, UW 64, odd carriers measured beside even ones 10 dB up).
+The loss is the test's Es/N0 less the Es/N0 at which theory gives the measured rate, and the tests allow 0.5 dB, the margin of the QPSK target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (``make test-NAME``)
+     - Es/N0
+     - theory
+     - bits
+     - errors
+     - BER
+     - loss
+   * - ``top_ber_8psk_1e2``
+     - 12.06 dB
+     - 1.00e-2
+     - 75,264
+     - 960
+     - 1.28e-2
+     - 0.40 dB
+   * - ``top_ber_8psk_1e3``
+     - 14.78 dB
+     - 1.00e-3
+     - 150,528
+     - 192
+     - 1.28e-3
+     - 0.22 dB
+   * - ``top_ber`` (QPSK)
+     - 10.01 dB (Eb/N0 7 dB)
+     - 7.73e-4
+     - about 100,000
+     - not printed in its figure
+     - 1.02e-3
+     - 0.23 dB
+
+At 1e-3 the 8PSK loss equals the QPSK loss of ``top_ber`` within the spread of 192 errors (about 0.08 dB).
+At 1e-2 it is 0.40 dB, where the tracker's decisions are wrong on 4% of the symbols.
