@@ -473,7 +473,7 @@ The maximum-likelihood estimate on the same samples reaches 1.00 to 1.04.
 The chain adds 0 to 3% to the rule at 10 dB and 2 to 9% at 18 dB.
 
 At 18 dB the 32-symbol UW loses most against its rule (1.34 and 1.36 against 1.24 and 1.25), and the loss comes from one UW table entry.
-The frequency error of UW entry 0 grows with the offset: a least-squares slope of +0.0375 at 10 dB and +0.0362 at 18 dB (200 bursts each), so the estimate is 3.6% too large, which adds 2.1e-4 cycles per symbol RMS over offsets of plus or minus 1% of Rs.
+The frequency error of UW entry 0 (words 0x4fda2e47 and 0x8164e786, as the run script's seed draws them) grows with the offset: a least-squares slope of +0.0375 at 10 dB and +0.0362 at 18 dB (200 bursts each), so the estimate is 3.6% too large, which adds 2.1e-4 cycles per symbol RMS over offsets of plus or minus 1% of Rs.
 The sd_est rule on the model's matched filter gives +0.0025 and +0.0006 for the same bursts, and every other UW entry lies within plus or minus 0.0073 at the top.
 The cause lies in the chain and has not been found.
 

@@ -322,6 +322,10 @@
     for (int u = 0; u < 8; u++) begin
       real m = (uw_n[u] > 0) ? uw_n[u] : 1;
       real v = uw_off_sq[u] / m - (uw_off[u] / m) ** 2;
+      int unsigned w[5];
+      env.uw[u].words(w);
+      $display("UW entry %0d: words 0 to 4 of the table %08x %08x %08x %08x %08x", u, w[0], w[1], w[2],
+               w[3], w[4]);
       $display(
           "UW entry %0d (%0d symbols): %0d bursts, frequency error slope on the offset %.4f, bias %.2e; the sd_est rule on the model's matched filter %.4f, %.2e",
           u, uw_length_of(u % 3), uw_n[u],

@@ -124,7 +124,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB, against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam (payload symbol 3, a step of -0.006 symbol, seam item used). The model's matched filter puts that symbol 19.1 degrees off, and sd_trk 23.3 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 5.6e-4 cycles per symbol (sd_est's output is 28.1 degrees off).
 - top_est_acc_10: 39 of 1,790 bursts at Es/N0 10 dB slip in sd_trk (33 8PSK bursts with the 32-symbol UW, 3 with the 48-symbol UW, and 3 QPSK bursts with the 32-symbol UW whose frequency estimates were 3.4 to 4.3 bound deviations off). Every accuracy limit of the test is met.
-- The frequency estimate of UW table entry 0 (32 symbols, as drawn for the run script's seed) is 3.6% too high at both 10 and 18 dB (slope of the error on the offset, 200 bursts each in top_est_acc_10 and top_est_acc_18), which adds 2.1e-4 cycles per symbol RMS at offsets up to 1% of Rs. sd_est's rule applied to the model's matched filter output of the same bursts shows no such slope (0.0025 and 0.0006), nor do the other seven entries at the top (within 0.0073). The cause has not been found. Both tests still meet their limit of 2 x sqrt(CRB) (doc/units/est.rst, Accuracy at the top).
+- The frequency estimate of UW table entry 0 (32 symbols, words 0x4fda2e47 and 0x8164e786 as drawn for the run script's seed) is 3.6% too high at both 10 and 18 dB (slope of the error on the offset, 200 bursts each in top_est_acc_10 and top_est_acc_18), which adds 2.1e-4 cycles per symbol RMS at offsets up to 1% of Rs. sd_est's rule applied to the model's matched filter output of the same bursts shows no such slope (0.0025 and 0.0006), nor do the other seven entries at the top (within 0.0073). The cause has not been found. Both tests still meet their limit of 2 x sqrt(CRB) (doc/units/est.rst, Accuracy at the top).
 - gate_top: the top-level test on netlists (`make gate-top`) passes with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune from their netlists (37 minutes and 4.1 GB to build). sd_chan, sd_mf, sd_det and sd_est have not been run from their netlists in it, because their 2.2 million cells (the lane units twice) would take several hours and about 13 GB to build here.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
