@@ -93,6 +93,10 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
 | the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 | top_loop_trk_N +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12 |
 | UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.37 degrees RMS | top_phase |
+| sd_est frequency error over sqrt(CRB) of L known symbols, UW 32 / 48 / 64, QPSK and 8PSK, Es/N0 10 dB, about 300 bursts each | reported, limit 2 x sqrt(CRB) | 1.26 / 1.10 / 1.14 (QPSK), 1.28 / 1.11 / 1.13 (8PSK); sd_est's rule on the model's matched filter 1.08 to 1.25, maximum likelihood 1.00 to 1.04 | top_est_acc_10 |
+| the same at Es/N0 18 dB | reported, limit 2 x sqrt(CRB) | 1.34 / 1.12 / 1.16 (QPSK), 1.36 / 1.16 / 1.14 (8PSK); UW entry 0 estimates 3.6% too high | top_est_acc_18 |
+| sd_est phase error at the first UW symbol over the bound (which includes the frequency term), 10 and 18 dB | reported, limit 2 x sqrt(CRB) | 1.07 to 1.27 (5.44 degrees RMS at most at 10 dB, 2.23 at 18 dB); at the UW centre 0.99 to 1.10 | top_est_acc_10, top_est_acc_18 |
+| uncoded 8PSK BER at Es/N0 12.06 dB and 14.78 dB (exact Gray theory 1.00e-2 and 1.00e-3), plan of top_ber | reported, loss at most 0.5 dB | 1.28e-2 (960 errors, loss 0.40 dB), 1.28e-3 (192 errors, loss 0.22 dB); QPSK loss of top_ber 0.23 dB | top_ber_8psk_1e2, top_ber_8psk_1e3 |
 | per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges | at most 35% | 26.2% | top_power |
 | the same with 64-symbol bursts only | reported | 42.0% | top_power |
 | detector word length: loss against 16-bit samples at 50% and 90% detection | at most 0.1 dB | 0.035 dB and 0.057 dB | det_curve |
@@ -105,12 +109,12 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 | RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,572 of 4,612), 98.6% branches (5,623 of 5,701) | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.626 ns worst unit (sd_est), 1.626 ns whole design | make synth |
-| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M35) | make mutants |
+| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived (M35 killed by est_reset_seam in a run of its row alone, the other rows from the previous full run) | make mutants |
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
 That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
 Mutants M22 and M23 are proved equivalent by `make formal-equiv-M22` and `make formal-equiv-M23`.
-The record sequencing protocol passes its two Murphi models (`make model`), although seq_pipe needs longer than the script's 300 s on a loaded machine (known issues).
+The record sequencing protocol passes its two Murphi models and a run of seq_pipe with a third record ring slot (`make model`, 154 s on two cores of the loaded build machine, each model within the script's 300 s).
 
 Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.83 million cells and 38.3 mm2 with 61 SRAM macros (4.8 mm2), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane.
 
@@ -119,6 +123,8 @@ Synthesis figures per unit, before and after the area and timing work, are in `d
 Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it.
 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB, against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam (payload symbol 3, a step of -0.006 symbol, seam item used). The model's matched filter puts that symbol 19.1 degrees off, and sd_trk 23.3 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 5.6e-4 cycles per symbol (sd_est's output is 28.1 degrees off).
+- top_est_acc_10: 39 of 1,790 bursts at Es/N0 10 dB slip in sd_trk (33 8PSK bursts with the 32-symbol UW, 3 with the 48-symbol UW, and 3 QPSK bursts with the 32-symbol UW whose frequency estimates were 3.4 to 4.3 bound deviations off). Every accuracy limit of the test is met.
+- The frequency estimate of UW table entry 0 (32 symbols, words 0x4fda2e47 and 0x8164e786 as drawn for the run script's seed) is 3.6% too high at both 10 and 18 dB (slope of the error on the offset, 200 bursts each in top_est_acc_10 and top_est_acc_18), which adds 2.1e-4 cycles per symbol RMS at offsets up to 1% of Rs. sd_est's rule applied to the model's matched filter output of the same bursts shows no such slope (0.0025 and 0.0006), nor do the other seven entries at the top (within 0.0073). The cause has not been found. Both tests still meet their limit of 2 x sqrt(CRB) (doc/units/est.rst, Accuracy at the top).
 - gate_top: the top-level test on netlists (`make gate-top`) passes with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune from their netlists (37 minutes and 4.1 GB to build). sd_chan, sd_mf, sd_det and sd_est have not been run from their netlists in it, because their 2.2 million cells (the lane units twice) would take several hours and about 13 GB to build here.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
@@ -132,10 +138,8 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
 - sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
-- Mutant M35 (a seam valid flag of sd_est set at reset) survives and is waived as a test gap, not an equivalence (dv/mutants_waived.list).
 - The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. No top-level test measures the rates of the 32- and 48-symbol UWs.
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
-- `make model` gives each Murphi model 300 s, which seq_pipe exceeds on a loaded machine (980 s when run alone, no error in 720,384 states).
 - Verilator 5.052 at -O2 was seen to mis-evaluate signed multiplies that write a wider result. The RTL sign-extends multiplier operands by hand, except the shared 25 x 25 multiplier of sd_est_post, whose estimates the est tests check.
 - After a negative timing step the seam symbol is interpolated across the step from mid(n - 1), mid(n), on(n + 1) and mid(n + 1) with fixed least-squares weights. At 2.5 samples per symbol with 0.5 + tau near 0.4 symbol its design error is 4 to 7% RMS of the amplitude and its noise gain 2.3 (doc/units/est.rst, est_seam_step).
 - The reduced layout forms of syn/reduced.txt are linted and elaborated with their defines but not simulated. The whole chip does not elaborate below four channels per lane, because sd_chan takes its FFT size from the lane size. In the reduced forms of sd_btp a register-window write for a carrier without a slot lands on the slot with the same lane and low bits.
