@@ -1,8 +1,8 @@
-# Leave the modules of SD_LEAVE_OUT out of a layout run (SYNTH_CANONICALIZE_TCL).
-# Each module is a black box (SYNTH_BLACKBOXES) instantiated in the run's top.
-# Its instances are removed and their connections become ports of the top,
-# so the rest of the unit is laid out with those nets as pins.
+# Remove the instances of the modules of SD_LEAVE_OUT, their nets becoming pins.
 set top $::env(DESIGN_NAME)
+
+# INSTANCES
+# Each module is a black box (SYNTH_BLACKBOXES) instantiated in the top.
 set selection {}
 foreach module $::env(SD_LEAVE_OUT) {
   set cells [split [string trim [tee -q -s result.string select -list $top/t:$module]] "\n"]
