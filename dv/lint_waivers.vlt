@@ -4,12 +4,14 @@
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/sd_dma.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/sd_dma_axi.sv"
 
-// The burst header and the staging word carry fields that only other units or
-// the other half of the word use.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_pack.sv" -match "*i_hdr*"
+// The staged item and word carry fields that only other units or the other
+// half of the word use.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_pack.sv" -match "*i_rd_word*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_pack.sv" -match "*s5_item_r*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_pack.sv" -match "*word_hi*"
+
+// Each header conversion leaves out the fields that the next unit does not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/sd_pkg.sv" -match "*'hdr'*"
 
 // Queue slots are indexed by the low two bits of the sequence number.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_seq.sv" -match "*'seq'*"

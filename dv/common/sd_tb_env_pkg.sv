@@ -1268,7 +1268,7 @@ package sd_tb_env_pkg;
     endfunction
 
     static function void header(burst_hdr_t h);
-      tap_burst t = get(h.desc.carrier, h.desc.seq);
+      tap_burst t = get(h.carrier, h.desc.seq);
       t.have_hdr = 1'b1;
       t.freq = real'(h.freq) / 65536.0;
       t.phase = real'(h.phase) / 65536.0;
@@ -1293,7 +1293,7 @@ package sd_tb_env_pkg;
       t.est_im[s.index] = real'(s.data.im);
     endfunction
 
-    static function void trk_symbol(sym_item_t s, burst_hdr_t h);
+    static function void trk_symbol(sym_item_t s, map_hdr_t h);
       tap_burst t;
       if (s.first) trk_seq[s.carrier] = h.desc.seq;
       if (s.dropped) return;
@@ -1302,7 +1302,7 @@ package sd_tb_env_pkg;
       t.trk_im[s.index] = real'(s.data.im);
     endfunction
 
-    static function void llrs(llr_item_t l, burst_hdr_t h);
+    static function void llrs(llr_item_t l, dma_hdr_t h);
       tap_burst t;
       if (l.first) map_seq[l.carrier] = h.desc.seq;
       if (l.dropped) return;

@@ -10,9 +10,9 @@ module sd_top_lane_tap
     input sym_item_t   est_sym,
     input burst_hdr_t  est_hdr,
     input sym_item_t   trk_sym,
-    input burst_hdr_t  trk_hdr,
+    input map_hdr_t    trk_hdr,
     input llr_item_t   llr,
-    input burst_hdr_t  llr_hdr
+    input dma_hdr_t    llr_hdr
 );
   import sd_tb_env_pkg::lane_tap;
 

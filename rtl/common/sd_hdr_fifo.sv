@@ -2,25 +2,26 @@
 module sd_hdr_fifo
   import sd_pkg::*;
 #(
+    parameter  type         HDR_T     = burst_hdr_t,
     parameter  int unsigned DEPTH     = 2,             // headers between push and pop
     parameter  int unsigned FIRST_GAP = 3,             // clocks between two pushes, at least
     localparam int unsigned PTR_W     = $clog2(DEPTH)
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_push,
-    input  burst_hdr_t             i_hdr,
-    output logic       [PTR_W-1:0] o_slot,      // slot of the next push
-    input  logic                   i_pop,
-    input  logic       [PTR_W-1:0] i_pop_slot,
-    output burst_hdr_t             o_hdr
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_push,
+    input  HDR_T             i_hdr,
+    output logic [PTR_W-1:0] o_slot,      // slot of the next push
+    input  logic             i_pop,
+    input  logic [PTR_W-1:0] i_pop_slot,
+    output HDR_T             o_hdr
 );
 
   logic [PTR_W-1:0] wr_r;
   logic [PTR_W-1:0] rd_r;
   logic [PTR_W:0] count_r;
-  burst_hdr_t mem_r[DEPTH];
-  burst_hdr_t out_r;
+  HDR_T mem_r[DEPTH];
+  HDR_T out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

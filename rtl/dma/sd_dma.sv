@@ -6,7 +6,7 @@ module sd_dma
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
     input  llr_item_t     [   NUM_LANES-1:0]                 i_llr,
-    input  burst_hdr_t    [   NUM_LANES-1:0]                 i_hdr,
+    input  dma_hdr_t      [   NUM_LANES-1:0]                 i_hdr,
     input  ticket_t                                          i_ticket,
     input  outcome_t      [   NUM_LANES-1:0]                 i_miss,
     input  llr_ring_cfg_t [NUM_CARRIERS-1:0]                 i_llr_ring,

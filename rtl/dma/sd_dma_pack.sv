@@ -8,7 +8,7 @@ module sd_dma_pack
     input  logic                                                      i_clk,
     input  logic                                                      i_rst_n,
     input  llr_item_t                                                 i_llr,
-    input  burst_hdr_t                                                i_hdr,
+    input  dma_hdr_t                                                  i_hdr,
     input  llr_ring_cfg_t [LANE_CHANNELS-1:0]                         i_ring,
     output logic          [LANE_CHANNELS-1:0][        RING_OFS_W-1:0] o_llr_wr,
     // staged bursts
@@ -63,7 +63,7 @@ module sd_dma_pack
     if (i_llr.valid) s1_item_r <= i_llr;
     if (hdr_in) begin
       s1_seq_r  <= i_hdr.desc.seq;
-      s1_llr6_r <= i_hdr.desc.cfg.llr6;
+      s1_llr6_r <= i_hdr.desc.llr6;
       case (i_hdr.desc.modulation)
         MOD_BPSK: s1_bits_r <= 2'd1;
         MOD_8PSK: s1_bits_r <= 2'd3;
@@ -77,7 +77,7 @@ module sd_dma_pack
   always_comb begin
     est_wdata              = '0;
     est_wdata.modulation   = i_hdr.desc.modulation;
-    est_wdata.llr6         = i_hdr.desc.cfg.llr6;
+    est_wdata.llr6         = i_hdr.desc.llr6;
     est_wdata.freq         = i_hdr.freq;
     est_wdata.phase        = i_hdr.phase;
     est_wdata.timing       = i_hdr.timing;

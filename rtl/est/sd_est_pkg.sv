@@ -46,14 +46,59 @@ package sd_est_pkg;
     burst_desc_t desc;
   } det_entry_t;
 
+  // Estimates with the whole descriptor, of which the readout keeps what
+  // the later units read
+  typedef struct packed {
+    burst_desc_t desc;
+    logic signed [15:0] freq;
+    logic signed [15:0] phase;
+    logic signed [15:0] phase_payload;
+    logic signed [15:0] timing;
+    logic [15:0] amplitude;
+    logic signed [15:0] snr_db;
+    logic [15:0] metric;
+    logic signed [15:0] start_offset;
+    logic [15:0] llr_mant;
+    logic [4:0] llr_exp;
+  } est_hdr_t;
+
   // Finished estimate, handed to the readout
   typedef struct packed {
-    burst_hdr_t hdr;
+    est_hdr_t hdr;
     sym_num_t first_sym;  // symbol number of the first payload symbol
     logic [6:0] uw_len;
     logic dropped;  // UW overwritten before it was read
     ring_sym_t hist;  // last UW symbol
   } est_result_t;
+
+  function automatic burst_hdr_t burst_hdr_of(input est_hdr_t hdr);
+    return '{
+        carrier: hdr.desc.carrier,
+        desc: '{
+            seq: hdr.desc.seq,
+            modulation: hdr.desc.modulation,
+            length_m1: hdr.desc.length_m1,
+            uw_length: hdr.desc.uw_length,
+            llr6: hdr.desc.cfg.llr6
+        },
+        trk: '{
+            car_kp_shift: hdr.desc.cfg.car_kp_shift,
+            car_ki_shift: hdr.desc.cfg.car_ki_shift,
+            win_tan: hdr.desc.cfg.win_tan,
+            win_track: hdr.desc.cfg.win_track
+        },
+        freq: hdr.freq,
+        phase: hdr.phase,
+        phase_payload: hdr.phase_payload,
+        timing: hdr.timing,
+        amplitude: hdr.amplitude,
+        snr_db: hdr.snr_db,
+        metric: hdr.metric,
+        start_offset: hdr.start_offset,
+        llr_mant: hdr.llr_mant,
+        llr_exp: hdr.llr_exp
+    };
+  endfunction
 
   // Interpolator position from the timing estimate
   function automatic logic [MU_W-1:0] mu_of(input logic signed [15:0] timing);

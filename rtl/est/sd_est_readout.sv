@@ -131,7 +131,7 @@ module sd_est_readout
   // The estimator's result register stays the header bus until the burst's
   // first item has left, so the result is released then, not at the handoff.
   assign o_res_ready = o_sym.valid && o_sym.first;
-  assign o_hdr = i_res.hdr;
+  assign o_hdr = burst_hdr_of(i_res.hdr);
   assign res_index = LEN_M1_W'(i_res.uw_len);
 
   // ---------------------------------------------------------------------------

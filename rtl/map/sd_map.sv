@@ -5,9 +5,9 @@ module sd_map
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  sym_item_t  i_sym,
-    input  burst_hdr_t i_hdr,
+    input  map_hdr_t   i_hdr,
     output llr_item_t  o_llr,
-    output burst_hdr_t o_hdr,
+    output dma_hdr_t   o_hdr,
     output burst_end_t o_end
 );
 
@@ -103,7 +103,7 @@ module sd_map
     in_tag.hdr_slot = hdr_wr;
     if (i_sym.first) begin
       in_tag.modulation = i_hdr.desc.modulation;
-      in_tag.llr6 = i_hdr.desc.cfg.llr6;
+      in_tag.llr6 = i_hdr.desc.llr6;
       in_tag.mant = i_hdr.llr_mant;
       in_tag.exponent = i_hdr.llr_exp;
     end else begin
@@ -117,7 +117,7 @@ module sd_map
   always_ff @(posedge i_clk) begin
     if (i_sym.valid && i_sym.first) begin
       mod_r[in_channel] <= i_hdr.desc.modulation;
-      llr6_r[in_channel] <= i_hdr.desc.cfg.llr6;
+      llr6_r[in_channel] <= i_hdr.desc.llr6;
       mant_r[in_channel] <= i_hdr.llr_mant;
       exponent_r[in_channel] <= i_hdr.llr_exp;
     end
@@ -148,13 +148,14 @@ module sd_map
   end
 
   sd_hdr_fifo #(
+      .HDR_T    (dma_hdr_t),
       .DEPTH    (HDR_DEPTH),
       .FIRST_GAP(FIRST_GAP)
   ) u_hdr_fifo (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_push    (hdr_push),
-      .i_hdr     (i_hdr),
+      .i_hdr     (dma_hdr_of(i_hdr)),
       .o_slot    (hdr_wr),
       .i_pop     (hdr_pop),
       .i_pop_slot(tag_r[STAGES-2].hdr_slot),
@@ -365,7 +366,7 @@ module sd_map
 
   a_header_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sym.valid && i_sym.first |-> i_hdr.desc.carrier == i_sym.carrier);
+    i_sym.valid && i_sym.first |-> i_hdr.carrier == i_sym.carrier);
 
   a_out_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

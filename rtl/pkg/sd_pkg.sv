@@ -282,9 +282,29 @@ package sd_pkg;
     logic detected;  // 1: detection, 0: miss
   } det_note_t;
 
-  // Per-burst estimates and scaling, sent with the first payload symbol.
+  // Descriptor fields read after sd_est
   typedef struct packed {
-    burst_desc_t desc;
+    seq_t seq;
+    mod_t modulation;
+    logic [LEN_M1_W-1:0] length_m1;
+    uw_len_t uw_length;
+    logic llr6;
+  } hdr_desc_t;
+
+  // Carrier loop and window settings of sd_trk
+  typedef struct packed {
+    logic [3:0] car_kp_shift;
+    logic [3:0] car_ki_shift;
+    logic [WIN_TAN_W-1:0] win_tan;
+    logic win_track;
+  } trk_cfg_t;
+
+  // Per-burst estimates and scaling, sent with the first payload symbol.
+  // Each unit passes on only the fields that the units after it read.
+  typedef struct packed {
+    carrier_t carrier;
+    hdr_desc_t desc;
+    trk_cfg_t trk;
     logic signed [15:0] freq;  // cycles per symbol, signed 0.16
     logic signed [15:0] phase;  // cycles at the first UW symbol, signed 0.16
     logic signed [15:0] phase_payload;  // cycles at the first payload symbol
@@ -296,6 +316,33 @@ package sd_pkg;
     logic [15:0] llr_mant;  // LLR = Lambda * llr_mant * 2^-llr_exp, in output LSBs
     logic [4:0] llr_exp;
   } burst_hdr_t;
+
+  // Header from sd_trk to sd_map
+  typedef struct packed {
+    carrier_t carrier;
+    hdr_desc_t desc;
+    logic signed [15:0] freq;
+    logic signed [15:0] phase;
+    logic signed [15:0] timing;
+    logic [15:0] amplitude;
+    logic signed [15:0] snr_db;
+    logic [15:0] metric;
+    logic signed [15:0] start_offset;
+    logic [15:0] llr_mant;
+    logic [4:0] llr_exp;
+  } map_hdr_t;
+
+  // Header from sd_map to sd_dma
+  typedef struct packed {
+    hdr_desc_t desc;
+    logic signed [15:0] freq;
+    logic signed [15:0] phase;
+    logic signed [15:0] timing;
+    logic [15:0] amplitude;
+    logic signed [15:0] snr_db;
+    logic [15:0] metric;
+    logic signed [15:0] start_offset;
+  } dma_hdr_t;
 
   // Payload symbols from sd_est to sd_trk and from sd_trk to sd_map.
   typedef struct packed {
@@ -423,6 +470,35 @@ package sd_pkg;
 
   function automatic logic lane_of(input carrier_t carrier);
     return carrier[CARRIER_W-1];
+  endfunction
+
+  function automatic map_hdr_t map_hdr_of(input burst_hdr_t hdr);
+    return '{
+        carrier: hdr.carrier,
+        desc: hdr.desc,
+        freq: hdr.freq,
+        phase: hdr.phase,
+        timing: hdr.timing,
+        amplitude: hdr.amplitude,
+        snr_db: hdr.snr_db,
+        metric: hdr.metric,
+        start_offset: hdr.start_offset,
+        llr_mant: hdr.llr_mant,
+        llr_exp: hdr.llr_exp
+    };
+  endfunction
+
+  function automatic dma_hdr_t dma_hdr_of(input map_hdr_t hdr);
+    return '{
+        desc: hdr.desc,
+        freq: hdr.freq,
+        phase: hdr.phase,
+        timing: hdr.timing,
+        amplitude: hdr.amplitude,
+        snr_db: hdr.snr_db,
+        metric: hdr.metric,
+        start_offset: hdr.start_offset
+    };
   endfunction
 
 endpackage

@@ -78,7 +78,7 @@ module sd_bdm
   outcome_t [NUM_LANES-1:0] miss;
   det_note_t [NUM_LANES-1:0] note;
   llr_item_t [NUM_LANES-1:0] llr;
-  burst_hdr_t [NUM_LANES-1:0] hdr;
+  dma_hdr_t [NUM_LANES-1:0] hdr;
   burst_end_t [NUM_LANES-1:0] burst_end;
   logic [NUM_LANES-1:0] late_corr;
 

@@ -14,7 +14,7 @@ module sd_lane
     output outcome_t                     o_miss,
     output det_note_t                    o_note,
     output llr_item_t                    o_llr,
-    output burst_hdr_t                   o_hdr,
+    output dma_hdr_t                     o_hdr,
     output burst_end_t                   o_end,
     output logic                         o_late_corr
 );
@@ -28,7 +28,7 @@ module sd_lane
   sym_item_t est_sym;
   burst_hdr_t est_hdr;
   sym_item_t trk_sym;
-  burst_hdr_t trk_hdr;
+  map_hdr_t trk_hdr;
 
   // FRONT
   sd_tune #(

@@ -8,7 +8,7 @@ module sd_trk
     input  burst_hdr_t                     i_hdr,
     input  logic       [LANE_CHANNELS-1:0] i_active,
     output sym_item_t                      o_sym,
-    output burst_hdr_t                     o_hdr
+    output map_hdr_t                       o_hdr
 );
 
   localparam int unsigned PHASE_W = 32;  // cycles, 0.32
@@ -122,7 +122,7 @@ module sd_trk
   assign in_quarter = (in_mod == MOD_BPSK) ? {i_sym.index[1:0], {(IDX_W - 2) {1'b0}}} : '0;
 
   always_comb begin
-    hdr_tan = i_hdr.desc.cfg.win_tan;
+    hdr_tan = i_hdr.trk.win_tan;
     case (i_hdr.desc.modulation)
       MOD_BPSK: ;
       MOD_8PSK: if (hdr_tan > TAN_MAX_8PSK) hdr_tan = TAN_MAX_8PSK;
@@ -283,13 +283,14 @@ module sd_trk
   assign hdr_pop  = s4_valid_r && s4_tag_r.first;
 
   sd_hdr_fifo #(
+      .HDR_T    (map_hdr_t),
       .DEPTH    (HDR_DEPTH),
       .FIRST_GAP(FIRST_GAP)
   ) u_hdr_fifo (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_push    (hdr_push),
-      .i_hdr     (i_hdr),
+      .i_hdr     (map_hdr_of(i_hdr)),
       .o_slot    (hdr_wr),
       .i_pop     (hdr_pop),
       .i_pop_slot(s4_tag_r.hdr_slot),
@@ -609,8 +610,8 @@ module sd_trk
       .i_valid    (in_start),
       .i_channel  (in_channel),
       .i_amplitude(i_hdr.amplitude),
-      .i_kp_shift (i_hdr.desc.cfg.car_kp_shift),
-      .i_ki_shift (i_hdr.desc.cfg.car_ki_shift),
+      .i_kp_shift (i_hdr.trk.car_kp_shift),
+      .i_ki_shift (i_hdr.trk.car_ki_shift),
       .o_valid    (gain_valid),
       .o_channel  (gain_channel),
       .o_gain_even(gain_even),
@@ -626,7 +627,7 @@ module sd_trk
         freq_r[c] <= hdr_freq;
         offset_r[c] <= '0;
         mod_r[c] <= i_hdr.desc.modulation;
-        track_r[c] <= i_hdr.desc.cfg.win_track;
+        track_r[c] <= i_hdr.trk.win_track;
         tan_r[c] <= hdr_tan;
       end else if (s11_valid_r && s11_channel_r == channel_t'(c)) begin
         theta_r[c]  <= theta_r[c] + phase_t'(s11_step_r);
@@ -708,7 +709,7 @@ module sd_trk
 
   a_header_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_start |-> i_hdr.desc.carrier == i_sym.carrier);
+    in_start |-> i_hdr.carrier == i_sym.carrier);
 
   // Expected updates, LOOP_LATENCY - 1 clocks after arrival
   logic [LOOP_LATENCY-2:0] expect_valid;

@@ -9,7 +9,7 @@ module tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   llr_item_t [NUM_LANES-1:0] llr;
-  burst_hdr_t [NUM_LANES-1:0] hdr;
+  dma_hdr_t [NUM_LANES-1:0] hdr;
   ticket_t ticket;
   outcome_t [NUM_LANES-1:0] miss;
   llr_ring_cfg_t [NUM_CARRIERS-1:0] llr_ring;
@@ -321,13 +321,18 @@ module tb;
       if (item_idx[c] == 0) begin
         // ring settings stay still around a header
         if (cycle - last_rd_write[c] < 8) continue;
-        hdr[lane] = job.hdr;
+        hdr[lane].freq = job.hdr.freq;
+        hdr[lane].phase = job.hdr.phase;
+        hdr[lane].timing = job.hdr.timing;
+        hdr[lane].amplitude = job.hdr.amplitude;
+        hdr[lane].snr_db = job.hdr.snr_db;
+        hdr[lane].metric = job.hdr.metric;
+        hdr[lane].start_offset = job.hdr.start_offset;
         hdr[lane].desc.seq = job.seq;
-        hdr[lane].desc.carrier = carrier_t'(c);
         hdr[lane].desc.modulation = job.modulation;
         hdr[lane].desc.length_m1 = LEN_M1_W'(job.length_m1);
         hdr[lane].desc.uw_length = job.uw_length;
-        hdr[lane].desc.cfg.llr6 = job.llr6;
+        hdr[lane].desc.llr6 = job.llr6;
         model.header(job, llr_ring[c], cycle);
         last_header[c] = cycle;
       end

@@ -102,7 +102,9 @@ package tb_pkg;
     int length_m1;
     uw_len_t uw_length;
     int drop_at;  // item index of an upstream drop, -1 none
-    burst_hdr_t hdr;
+    // Estimates in sd_est's layout. Verilator orders the $urandom draws into a
+    // packed struct by its layout, and this keeps each seed's stimulus.
+    sd_est_pkg::est_hdr_t hdr;
     logic [5:0] llrs[$];
     // filled by the model at the header
     bit header_sent;

@@ -60,6 +60,7 @@ module tb;
   real freq_min;  // smallest frequency offset magnitude, cycles per symbol
   real esn0_max;  // Es/N0 drawn per burst from esn0_db to esn0_max
   bit clamp_seam;  // seam item after a negative step clamped as by sd_mf, steps near -0.5
+  int loop_seed = 1;  // sd_trk settings, drawn apart from the estimator stimulus
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -193,6 +194,9 @@ module tb;
     b.desc.cfg.sym_period = PERIOD_W'(period[c] << 16);
     b.desc.cfg.nco_freq = NCO_W'($urandom);
     b.desc.cfg.win_tan = WIN_TAN_W'($urandom);
+    b.desc.cfg.car_kp_shift = 4'($random(loop_seed));
+    b.desc.cfg.car_ki_shift = 4'($random(loop_seed));
+    b.desc.cfg.win_track = 1'($random(loop_seed));
     u0_min = b.u0 + b.length + (aligned ? 0 : guard_min + int'($urandom % (guard_max - guard_min + 1)));
     return b;
   endfunction
@@ -545,7 +549,12 @@ module tb;
     int start_expected;
     b.hdr = hdr;
     b.header_seen = 1'b1;
-    if (hdr.desc != b.desc)
+    if (hdr.carrier != b.desc.carrier || hdr.desc.seq != b.desc.seq
+        || hdr.desc.modulation != b.desc.modulation || hdr.desc.length_m1 != b.desc.length_m1
+        || hdr.desc.uw_length != b.desc.uw_length || hdr.desc.llr6 != b.desc.cfg.llr6
+        || hdr.trk.car_kp_shift != b.desc.cfg.car_kp_shift
+        || hdr.trk.car_ki_shift != b.desc.cfg.car_ki_shift || hdr.trk.win_tan != b.desc.cfg.win_tan
+        || hdr.trk.win_track != b.desc.cfg.win_track)
       fail($sformatf("carrier %0d ticket %0d descriptor differs", b.carrier, b.seq));
     start_expected = 2 * (b.peak_sym - b.uw_len + 1 - b.open_sym - int'(FILL_SYMBOLS) - b.aperture) +
         int'(b.peak_mid);

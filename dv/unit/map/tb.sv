@@ -13,9 +13,9 @@ module tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   sym_item_t sym_in;
-  burst_hdr_t hdr_in;
+  map_hdr_t hdr_in;
   llr_item_t llr_out;
-  burst_hdr_t hdr_out;
+  dma_hdr_t hdr_out;
   burst_end_t end_out;
 
   always #5 clk = ~clk;
@@ -102,7 +102,7 @@ module tb;
     int llr[3];
     bit either[3];  // the value lies on a rounding edge within the design's error
     int alt[3];  // the neighbour accepted on a rounding edge
-    burst_hdr_t hdr;
+    dma_hdr_t hdr;
     longint sent;
   } expect_t;
 
@@ -118,7 +118,7 @@ module tb;
   // STIMULUS
   // ---------------------------------------------------------------------------
   typedef struct {
-    burst_hdr_t hdr;
+    map_hdr_t hdr;
     int count;
     int drop_at;
     int position;
@@ -162,7 +162,7 @@ module tb;
   function automatic void new_burst(int c);
     burst_t b;
     mod_t   mods[3] = '{MOD_BPSK, MOD_QPSK, MOD_8PSK};
-    b.hdr = burst_hdr_t'({
+    b.hdr = map_hdr_t'({
       $urandom(),
       $urandom(),
       $urandom(),
@@ -176,9 +176,9 @@ module tb;
       $urandom(),
       $urandom()
     });
-    b.hdr.desc.carrier = carrier_t'(base_carrier + c);
+    b.hdr.carrier = carrier_t'(base_carrier + c);
     b.hdr.desc.modulation = mods[$urandom_range(2, 0)];
-    b.hdr.desc.cfg.llr6 = 1'($urandom());
+    b.hdr.desc.llr6 = 1'($urandom());
     do b.kind = $urandom_range(3, 0); while (!kind_mask[b.kind]);
     b.amplitude = real'($urandom_range(20000, 100));
     b.sigma = b.amplitude * real'($urandom_range(60, 5)) / 100.0;
@@ -194,7 +194,7 @@ module tb;
     open_burst[c] = 1'b1;
   endfunction
 
-  function automatic expect_t predict(sym_item_t item, burst_hdr_t hdr, burst_t b, int label,
+  function automatic expect_t predict(sym_item_t item, map_hdr_t hdr, burst_t b, int label,
                                       bit exact);
     expect_t e;
     real zr;
@@ -205,9 +205,16 @@ module tb;
     e.first = item.first;
     e.last = item.last;
     e.dropped = item.dropped;
-    e.hdr = hdr;
+    e.hdr.desc = hdr.desc;
+    e.hdr.freq = hdr.freq;
+    e.hdr.phase = hdr.phase;
+    e.hdr.timing = hdr.timing;
+    e.hdr.amplitude = hdr.amplitude;
+    e.hdr.snr_db = hdr.snr_db;
+    e.hdr.metric = hdr.metric;
+    e.hdr.start_offset = hdr.start_offset;
     e.count = item.dropped ? 0 : bits_of(b.hdr.desc.modulation);
-    e.llr6 = b.hdr.desc.cfg.llr6;
+    e.llr6 = b.hdr.desc.llr6;
     zr = real'($signed(item.data.re));
     zi = real'($signed(item.data.im));
     e.info = $sformatf(
@@ -233,14 +240,14 @@ module tb;
         if (v > 1000.0) v = 1000.0;
         if (v < -1000.0) v = -1000.0;
         low = $floor(v + 0.5);
-        e.llr[k] = saturate(int'(low), b.hdr.desc.cfg.llr6);
+        e.llr[k] = saturate(int'(low), b.hdr.desc.llr6);
         tol = METRIC_ERROR * scale + 1.0e-9;
         if (v + 0.5 - low < tol) begin
           e.either[k] = 1'b1;
-          e.alt[k] = saturate(int'(low) - 1, b.hdr.desc.cfg.llr6);
+          e.alt[k] = saturate(int'(low) - 1, b.hdr.desc.llr6);
         end else if (low + 1.0 - (v + 0.5) < tol) begin
           e.either[k] = 1'b1;
-          e.alt[k] = saturate(int'(low) + 1, b.hdr.desc.cfg.llr6);
+          e.alt[k] = saturate(int'(low) + 1, b.hdr.desc.llr6);
         end
         // Gray map: an exact point gives every bit's sign
         if (exact && !item.dropped) begin
@@ -308,7 +315,7 @@ module tb;
           item.data.im = corners[$urandom_range(3, 0)];
         end
       endcase
-      hdr_in <= item.first ? b.hdr : burst_hdr_t'({$urandom(), $urandom(), $urandom()});
+      hdr_in <= item.first ? b.hdr : map_hdr_t'({$urandom(), $urandom(), $urandom()});
       begin
         expect_t e;
         e = predict(item, b.hdr, b, label, b.kind == 1);

@@ -1,6 +1,7 @@
 // Unit testbench of sd_trk.
 module tb;
   import sd_pkg::*;
+  import sd_est_pkg::*;
   import trk_model_pkg::*;
 
   localparam int unsigned OUT_LATENCY = 5;
@@ -17,7 +18,7 @@ module tb;
   burst_hdr_t hdr_in;
   logic [LANE_CHANNELS-1:0] active;
   sym_item_t sym_out;
-  burst_hdr_t hdr_out;
+  map_hdr_t hdr_out;
 
   always #5 clk = ~clk;
 
@@ -140,7 +141,7 @@ module tb;
       if (!item.dropped) accept_queue[c].push_back(e);
       outstanding[c]++;
       active[c] <= 1'b1;
-      hdr_in <= item.first ? b.hdr : burst_hdr_t'({$urandom(), $urandom(), $urandom()});
+      hdr_in <= item.first ? burst_hdr_of(b.hdr) : burst_hdr_t'({$urandom(), $urandom(), $urandom()});
       next_item[c]++;
       ready_at[c] = cycle + longint'($urandom_range(max_gap, min_gap));
       if (item.last) begin
@@ -154,6 +155,17 @@ module tb;
   // ---------------------------------------------------------------------------
   // MONITOR
   // ---------------------------------------------------------------------------
+  // Fields that sd_trk passes on to sd_map
+  function automatic bit header_passed(map_hdr_t out, est_hdr_t in);
+    return out.carrier == in.desc.carrier && out.desc.seq == in.desc.seq
+        && out.desc.modulation == in.desc.modulation && out.desc.length_m1 == in.desc.length_m1
+        && out.desc.uw_length == in.desc.uw_length && out.desc.llr6 == in.desc.cfg.llr6
+        && out.freq == in.freq && out.phase == in.phase && out.timing == in.timing
+        && out.amplitude == in.amplitude && out.snr_db == in.snr_db && out.metric == in.metric
+        && out.start_offset == in.start_offset && out.llr_mant == in.llr_mant
+        && out.llr_exp == in.llr_exp;
+  endfunction
+
   task automatic check_output();
     int c;
     expect_t e;
@@ -177,7 +189,8 @@ module tb;
         ))) begin
       fail($sformatf("flags of carrier %0d item %0d", b.carrier, i));
     end
-    if (sym_out.first && hdr_out != b.hdr) fail($sformatf("header of carrier %0d", b.carrier));
+    if (sym_out.first && !header_passed(hdr_out, b.hdr))
+      fail($sformatf("header of carrier %0d", b.carrier));
     if (i == b.drop_at) return;
     begin
       real in_re;

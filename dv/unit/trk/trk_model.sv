@@ -1,6 +1,7 @@
 // Burst generator and real-valued carrier loop model for the tracker testbench.
 package trk_model_pkg;
   import sd_pkg::*;
+  import sd_est_pkg::*;
 
   localparam real PI = 3.14159265358979323846;
   localparam real TAN_SCALE = 16384.0;  // win_tan, unsigned 2.14
@@ -79,7 +80,7 @@ package trk_model_pkg;
     real truth[];  // carrier phase per symbol, cycles
     int in_re[];
     int in_im[];
-    burst_hdr_t hdr;
+    est_hdr_t hdr;  // as sd_est holds it, with the whole descriptor
 
     // model
     real m_rotation[];  // derotation phase, cycles, with the pi/2-BPSK turn
@@ -137,6 +138,8 @@ package trk_model_pkg;
       hdr.metric = 16'($urandom());
       hdr.llr_mant = 16'($urandom());
       hdr.llr_exp = 5'($urandom());
+      hdr.desc.uw_length = (uw_len == 32) ? UW_LEN_32 : (uw_len == 48) ? UW_LEN_48 : UW_LEN_64;
+      hdr.start_offset = 16'(-uw_len);
       model_init();
       for (int i = 0; i < count; i++) begin
         real angle;
