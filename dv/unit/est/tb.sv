@@ -60,7 +60,6 @@ module tb;
   real freq_min;  // smallest frequency offset magnitude, cycles per symbol
   real esn0_max;  // Es/N0 drawn per burst from esn0_db to esn0_max
   bit clamp_seam;  // seam item after a negative step clamped as by sd_mf, steps near -0.5
-  int loop_seed = 1;  // sd_trk settings, drawn apart from the estimator stimulus
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -194,9 +193,10 @@ module tb;
     b.desc.cfg.sym_period = PERIOD_W'(period[c] << 16);
     b.desc.cfg.nco_freq = NCO_W'($urandom);
     b.desc.cfg.win_tan = WIN_TAN_W'($urandom);
-    b.desc.cfg.car_kp_shift = 4'($random(loop_seed));
-    b.desc.cfg.car_ki_shift = 4'($random(loop_seed));
-    b.desc.cfg.win_track = 1'($random(loop_seed));
+    // sd_trk settings follow the ticket, so the estimator stimulus keeps its draws
+    b.desc.cfg.car_kp_shift = 4'(b.seq);
+    b.desc.cfg.car_ki_shift = 4'(b.seq >> 2);
+    b.desc.cfg.win_track = 1'(b.seq >> 1);
     u0_min = b.u0 + b.length + (aligned ? 0 : guard_min + int'($urandom % (guard_max - guard_min + 1)));
     return b;
   endfunction
