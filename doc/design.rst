@@ -149,6 +149,32 @@ Every datapath register loads only when it holds a valid item of an active carri
   The output is sat(round(Lambda * llr_mant * 2^-llr_exp)) to 6 bits (-32 to 31) or 4 bits (-8 to 7).
   A positive LLR favours bit 0.
   sd_est sets llr_mant and llr_exp to K / q, where K = 2a / N0 with the amplitude a and the noise energy per complex sample N0, and q is 0.25 for 6-bit and 1 for 4-bit LLRs.
+* **Burst header.**
+  sd_est sends the header with a burst's first payload item, and sd_trk and sd_map each hold it in a two-entry FIFO beside their pipelines.
+  Each of them passes on only the fields that the units after it read, as listed below.
+  The descriptor fields that end at sd_est (superframe, entry, bank, UW index, aperture and the carrier's enable, tuning, rolloff and timing-loop settings) are used by sd_btp and the front of the lane only, and a record takes its superframe, entry and bank from the ticket.
+
+.. list-table:: Burst header between the lane units
+   :header-rows: 1
+
+   * - type
+     - path
+     - fields
+     - bits
+   * - ``burst_hdr_t``
+     - sd_est to sd_trk
+     - carrier, seq, modulation, length_m1, uw_length, llr6, car_kp_shift, car_ki_shift, win_tan, win_track, freq, phase, phase_payload, timing, amplitude, snr_db, metric, start_offset, llr_mant, llr_exp
+     - 211
+   * - ``map_hdr_t``
+     - sd_trk to sd_map
+     - as ``burst_hdr_t`` without the four sd_trk settings and phase_payload
+     - 170
+   * - ``dma_hdr_t``
+     - sd_map to sd_dma
+     - as ``map_hdr_t`` without carrier, llr_mant and llr_exp
+     - 145
+
+The carrier stays in ``map_hdr_t`` because sd_map asserts that it matches the first item's carrier.
 
 Bursts, tickets and records
 ---------------------------

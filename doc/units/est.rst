@@ -139,6 +139,7 @@ Readout
 
 A finished estimate is handed over when its carrier has no burst in readout, 14 clocks have passed since the carrier's last symbol and the first payload symbol can be read.
 The handoff issues the first symbol itself, together with the header, so the readout keeps only a small context per carrier (next symbol, index, last index, ticket, mu, the previous symbol's two samples and a 4-bit spacing counter).
+The estimate carries the whole descriptor (``est_hdr_t``), and the header sent with the first symbol keeps only the fields that sd_trk, sd_map and sd_dma read (``burst_hdr_t``, ``design.rst``).
 A handoff that must wait holds the estimator's last stage, while the timing stage and the UW stage go on with later detections.
 
 In every clock the readout takes, in this order: the handoff, the UW read of the estimator or a ready carrier (alternating when both wait), chosen round robin from the carrier after the last one served.

@@ -5,6 +5,7 @@ sd_map turns each derotated symbol into max-log LLRs, scales them by the burst's
 It is a seven-stage pipeline with one symbol per clock and no stall.
 The modulation, width and scale of a carrier are taken from the header with the first symbol and held per carrier, and each item carries them down the pipeline.
 The header itself waits in a two-entry FIFO beside the pipeline, and a first item carries only the entry's index.
+The FIFO keeps the 145 bits of ``dma_hdr_t``, without the carrier and the LLR scale, which sd_dma does not read.
 The output register ``o_hdr`` loads the entry when the item reaches M7, so it changes in the same clocks as ``o_llr`` with ``first``.
 Two entries hold every header in flight when first items arrive at least 3 clocks apart, which sd_est guarantees through sd_trk.
 Assertions check the spacing, that the FIFO never overflows or underflows, and that the entry read is the one named by the item's tag.

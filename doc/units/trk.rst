@@ -73,6 +73,8 @@ Headers
 The header is not carried down the pipeline.
 A first item writes it into a two-entry FIFO beside the pipeline and carries the entry's index in its tag, and the output register ``o_hdr`` loads it from there when the item reaches S5.
 ``o_hdr`` therefore changes in the same clocks as before, and it is valid with ``first`` on the output.
+The FIFO holds the 170 bits of ``map_hdr_t``.
+The loop settings and ``phase_payload`` are taken from ``i_hdr`` on the first item and are not stored with it, because no later unit reads them.
 Two entries are enough when first items arrive at least 3 clocks apart, which sd_est guarantees (it hands out one header at a time, 11 clocks or more apart).
 An assertion checks the spacing, and others check that the FIFO never overflows or underflows and that the popped entry is the one named by the item's tag.
 
