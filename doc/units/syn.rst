@@ -582,6 +582,12 @@ The worst path of ``sd_det`` starts at its UW table input, whose 3.906 ns input 
 The worst paths of the other large units run between registers: a coefficient into a product in ``sd_chan``, the channel register into the delay-line write select in ``sd_mf``, a squarer in ``sd_est`` and a multiply of the period pipeline in ``sd_btp``.
 ``sd_map`` went from 31,041 to 24,322 cells when the header FIFO of ``sd_trk`` and ``sd_map`` became one module (``sd_hdr_fifo``), and ``sd_btp`` grew by 1,500 cells for its wrap-safe instant compares.
 
+After the table was made, the burst header was cut to the fields that the units after sd_est read (``doc/design.rst``, Burst header).
+The header FIFO holds two entries and the output register, so it lost 3 x 183 flops in ``sd_trk`` and 3 x 208 in ``sd_map``.
+``make synth-sd_trk`` went from 93,940 cells, 3,979 flops and 1,205,885 um2 to 92,567 cells, 3,430 flops and 1,154,284 um2, and ``make synth-sd_map`` from 24,322 cells, 2,149 flops and 348,706 um2 to 23,007 cells, 1,525 flops and 301,026 um2.
+Counting both lanes, that is 2,346 flops and 0.20 mm2 less.
+The worst setup slack moved from 3.940 to 3.028 ns in ``sd_trk`` (a multiply at S10 that synthesis mapped differently) and from 8.267 to 7.935 ns in ``sd_map``, before buffering.
+
 The whole design
 ^^^^^^^^^^^^^^^^
 
