@@ -586,7 +586,7 @@ After the table was made, the burst header was cut to the fields that the units 
 The header FIFO holds two entries and the output register, so it lost 3 x 183 flops in ``sd_trk`` and 3 x 208 in ``sd_map``.
 ``make synth-sd_trk`` went from 93,940 cells, 3,979 flops and 1,205,885 um2 to 92,567 cells, 3,430 flops and 1,154,284 um2, and ``make synth-sd_map`` from 24,322 cells, 2,149 flops and 348,706 um2 to 23,007 cells, 1,525 flops and 301,026 um2.
 Counting both lanes, that is 2,346 flops and 0.20 mm2 less.
-The worst setup slack moved from 3.940 to 3.028 ns in ``sd_trk`` (a multiply at S10 that synthesis mapped differently) and from 8.267 to 7.935 ns in ``sd_map``, before buffering.
+The worst setup slack before buffering moved from 3.940 to 3.028 ns in ``sd_trk``, where the worst path is now the tan(m) multiply at S10, whose RTL did not change, and from 8.267 to 7.935 ns in ``sd_map``.
 
 The whole design
 ^^^^^^^^^^^^^^^^
