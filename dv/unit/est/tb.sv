@@ -213,6 +213,10 @@ module tb;
     b.desc.cfg.sym_period = PERIOD_W'(period[c] << 16);
     b.desc.cfg.nco_freq = NCO_W'($urandom);
     b.desc.cfg.win_tan = WIN_TAN_W'($urandom);
+    // sd_trk settings follow the ticket, so the estimator stimulus keeps its draws
+    b.desc.cfg.car_kp_shift = 4'(b.seq);
+    b.desc.cfg.car_ki_shift = 4'(b.seq >> 2);
+    b.desc.cfg.win_track = 1'(b.seq >> 1);
     u0_min = b.u0 + b.length + (aligned ? 0 : guard_min + int'($urandom % (guard_max - guard_min + 1)));
     return b;
   endfunction
@@ -568,7 +572,12 @@ module tb;
     int start_expected;
     b.hdr = hdr;
     b.header_seen = 1'b1;
-    if (hdr.desc != b.desc)
+    if (hdr.carrier != b.desc.carrier || hdr.desc.seq != b.desc.seq
+        || hdr.desc.modulation != b.desc.modulation || hdr.desc.length_m1 != b.desc.length_m1
+        || hdr.desc.uw_length != b.desc.uw_length || hdr.desc.llr6 != b.desc.cfg.llr6
+        || hdr.trk.car_kp_shift != b.desc.cfg.car_kp_shift
+        || hdr.trk.car_ki_shift != b.desc.cfg.car_ki_shift || hdr.trk.win_tan != b.desc.cfg.win_tan
+        || hdr.trk.win_track != b.desc.cfg.win_track)
       fail($sformatf("carrier %0d ticket %0d descriptor differs", b.carrier, b.seq));
     start_expected = 2 * (b.peak_sym - b.uw_len + 1 - b.open_sym - int'(FILL_SYMBOLS) - b.aperture) +
         int'(b.peak_mid);
