@@ -2,6 +2,7 @@
 module sd_est_post
   import sd_pkg::*;
   import sd_est_pkg::*;
+  import sd_est_post_pkg::*;
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -32,175 +33,28 @@ module sd_est_post
     input  logic                        i_res_ready
 );
 
-  import sd_est_lut::*;
+  // shared multiplier ports
+  localparam int unsigned MUL_PORTS = 4;
+  localparam int unsigned PORT_FREQUENCY = 0;
+  localparam int unsigned PORT_ROTATION = 1;
+  localparam int unsigned PORT_AMPLITUDE = 2;
+  localparam int unsigned PORT_SCALE = 3;
 
-  localparam int unsigned CORDIC_W = 20;
-  localparam int unsigned ANGLE_W = 18;
-  localparam int unsigned T_W = CORDIC_W + 3;
-  localparam int unsigned SUBS = EST_SUBS;
-  localparam int unsigned SEGS = SUBS / 2;  // 16-symbol sums
-  localparam int unsigned WIDE_W = 54;
-  localparam int unsigned LOG_W = 14;
-  localparam int unsigned BLOCK_SQ_W = 44;
-  localparam int unsigned ENERGY_W = 44;
-  localparam int unsigned GAIN_SQ_W = 18;
-  localparam int unsigned PAIR_W = ENERGY_W + 2;  // sum of abs(D'_j + E'_j)^2
-  localparam logic signed [LOG_W+2:0] CORR_SHIFT_MAX = (LOG_W + 3)'(WIDE_W - 18);
-  localparam int unsigned OMEGA_PI_W = 22;
-  localparam int unsigned CROSS_W = ACC_W + OMEGA_PI_W;
-
-  typedef logic signed [CORDIC_W-1:0] cdata_t;
-  typedef logic signed [ANGLE_W-1:0] angle_t;
-  typedef logic signed [WIDE_W-1:0] wide_t;
-
-  function automatic logic [5:0] msb_of(input logic [WIDE_W-1:0] value);
-    logic [5:0] position;
-    position = '0;
-    for (int i = 0; i < WIDE_W; i++) begin
-      if (value[i]) position = 6'(i);
-    end
-    return position;
-  endfunction
-
-  function automatic logic [WIDE_W-1:0] magnitude_bits(input wide_t value);
-    return value < 0 ? WIDE_W'(-value) : WIDE_W'(value);
-  endfunction
-
-  typedef enum logic [4:0] {
+  typedef enum logic [1:0] {
     P_IDLE,
-    P_SUM16,
-    P_XPROD,
-    P_XNORM,
-    P_XLOAD,
-    P_XWAIT,
-    P_ROT,
-    P_RWAIT,
-    P_TNORM,
-    P_TLOAD,
-    P_TWAIT,
-    P_AMP,
-    P_LOG,
-    P_LWAIT,
-    P_CORR1,
-    P_CORR2,
-    P_CORR3,
-    P_CORR4,
-    P_NLOG,
-    P_NWAIT,
-    P_SCALE,
-    P_EXP,
+    P_STEPS,
     P_DONE
   } p_state_e;
 
   p_state_e p_state_r;
   logic p_start;
-  logic [3:0] p_count_r;
-  logic [3:0] xprod_issues;  // four products per segment pair
+  logic block_busy_d;
   logic [DET_PTR_W-1:0] p_slot_r;
   det_entry_t p_entry;
   logic [6:0] p_len_r;
-  localparam int unsigned BLOCK_ARRAYS = 4;  // block and moment sums, re and im
-  localparam int unsigned BLOCK_WORDS = 2 * SUBS;  // D_j and E_j interleaved
-  localparam int unsigned ROT_STEPS = 3 * SUBS;  // D_j, E_j and their sum per block
-  acc_t [SUBS-1:0] p_seg_re_r;
-  logic signed [ACC_W:0] seg16_re_r[SEGS + 1];
-  logic signed [ACC_W:0] seg16_im_r[SEGS + 1];
-  acc_t [SUBS-1:0] p_seg_im_r;
-  acc_t p_front_re_r;  // front word of the block arrays
-  acc_t p_front_im_r;
-  acc_t p_mom_re_r;
-  acc_t p_mom_im_r;
   logic [POW_W-1:0] p_pow_r;
   logic signed [POW_W:0] p_zs_r;
   logic [POW_W-1:0] p_ss_r;
-
-  logic [1:0] xp_part_r[2];  // rr, ii, ir or ri
-  wide_t x_re_r, x_im_r;
-  logic [1:0] xp_valid_r;
-  logic [5:0] shift_r;
-  logic [5:0] seg_shift_r;
-  logic [5:0] t_shift_r;
-
-  logic cordic_valid_r;
-  logic cordic_vector_r;
-  cdata_t cordic_x_r, cordic_y_r;
-  angle_t cordic_angle_r;
-  logic   cordic_out_valid;
-  cdata_t cordic_out_x, cordic_out_y;
-  angle_t cordic_out_angle;
-
-  angle_t omega_r;  // phase advance over one segment
-  logic [4:0] rot_count_r;  // block steps, three per block
-  logic [1:0] rot_phase_r;  // D_j, E_j, then their sum
-  logic [3:0] rot_out_r;  // rotated blocks back from the CORDIC
-  logic signed [ANGLE_W+3:0] turns_r;  // rotation of the next block, 4 times its angle
-  logic signed [T_W-1:0] t_re_r, t_im_r;
-  angle_t center_r;
-  cdata_t mag_r;
-  logic [16:0] sinc_gain_r;  // 1.16
-  logic [23:0] amp_r;  // 20.4
-  logic [23:0] amp_c_r;  // 20.4
-  logic [47:0] amp_sq_r;  // 40.8
-  wide_t noise_r;  // (L - L/8) N0, 8 fraction bits
-  logic [1:0] blk_valid_r;
-  logic [1:0] blk_slope_r;  // the item is E_j
-  logic blk_pair_valid_r;
-  logic [2:0] blk_sq_valid_r;
-  logic [1:0] blk_kind_r[3];  // D_j, E_j or D_j + E_j
-  logic signed [OMEGA_PI_W-1:0] omega_pi_r;  // pi omega, omega / 2 = omega_pi 2^-22 rad/symbol
-  logic signed [CROSS_W-1:0] blk_cross_re_r, blk_cross_im_r;
-  acc_t blk_sum_re_r, blk_sum_im_r;
-  logic signed [ACC_W:0] blk_derot_re_r, blk_derot_im_r;
-  logic signed [ACC_W:0] blk_keep_re_r, blk_keep_im_r;  // D'_j until E'_j arrives
-  logic signed [ACC_W:0] blk_pair_re_r, blk_pair_im_r;  // D'_j + E'_j
-  logic [ACC_W:0] blk_mag_re_r, blk_mag_im_r;
-  logic [BLOCK_SQ_W-1:0] blk_sq_re_r, blk_sq_im_r;
-  logic [ENERGY_W-1:0] blk_sq_r;
-  logic [ENERGY_W-1:0] blk_energy_r;  // sum of abs(D'_j)^2
-  logic [ENERGY_W-1:0] slope_energy_r;  // sum of abs(E'_j)^2
-  logic [PAIR_W-1:0] pair_energy_r;  // sum of abs(D'_j + E'_j)^2
-  logic [GAIN_SQ_W-1:0] gain_sq_r;  // 1.16
-  logic [ENERGY_W+GAIN_SQ_W-23:0] coherent_hi_r;  // upper energy bits times 1/g^2
-  wide_t coherent_r;  // energy over g^2, 4 fraction bits
-  logic [3:0] amp_step_r;
-
-  // Shared multiplier of the segment cross products and of the products
-  // used once per detection
-  localparam int unsigned MUL_W = ACC_W + 1;
-  logic signed [MUL_W-1:0] mul_a_r, mul_b_r;
-  logic signed [2*MUL_W-1:0] mul_p_r;
-  logic [LOG_W-1:0] log_amp_r, log_noise_r, log_peak_r, log_power_r;
-  logic signed [LOG_W+2:0] llr_log_r, metric_log_r;
-  logic [15:0] llr_mant_r;
-  logic [4:0] llr_exp_r;
-  logic [15:0] metric_r;
-  logic [17:0] amp_scale_r;
-  logic [LOG_W-1:0] log_length_r;
-  logic signed [15:0] omega_q16_r, center_q16_r;
-  logic signed [15:0] back_round_r, ahead_round_r;
-  logic signed [15:0] phase_r, phase_payload_r;
-  logic [47:0] noise_in_r;  // noise as the logarithm reads it
-  logic [LOG_W-1:0] dof_log_r;  // log2(L / (L - L/8 - 1/2)), 6.8
-
-  // Slope fit of the noise
-  logic signed [PAIR_W:0] pair_less_r;  // abs(D' + E')^2 less abs(D')^2
-  logic signed [PAIR_W:0] dot_twice_r;  // 2 sum of Re(D'_j conj(E'_j))
-  logic signed [POW_W+1:0] fit_num_r;  // Re(z conj(s)) left after the blocks
-  logic signed [POW_W+1:0] fit_den_r;  // abs(s)^2 left after the blocks
-  logic [47:0] fit_num_mag_r;
-  logic [47:0] fit_den_pos_r;
-  logic fit_ok_r;
-  logic [LOG_W-1:0] log_num_r, log_den_r;
-  logic signed [LOG_W+2:0] corr_log_r;
-  logic corr_ok_r;
-  wide_t corr_r;  // num^2 / den, 8 fraction bits
-  wide_t noise_fit_r;
-  logic [2:0] log_issue_r;
-  logic [2:0] log_count_r;
-  logic log_in_valid;
-  logic [47:0] log_in;
-  logic log_out_valid;
-  logic [LOG_W-1:0] log_out;
 
   // Values passed through post-processing unchanged
   logic signed [15:0] ar_tau_keep_r;
@@ -214,75 +68,24 @@ module sd_est_post
   est_result_t pr_res_r;
 
   assign p_start = p_state_r == P_IDLE && i_valid;
-  // L / 16 - 1 segment pairs, and 64 wraps to 3 in the two bits
-  assign xprod_issues = {p_len_r[5:4] - 2'd1, 2'b00};
   assign p_entry = i_entry;
 
-  function automatic logic [17:0] amp_scale(input logic [6:0] length);
-    case (length)
-      7'd32:   return 18'd136708;
-      7'd48:   return 18'd91139;
-      default: return 18'd68354;
-    endcase
-  endfunction
-
-  function automatic logic [LOG_W-1:0] dof_log(input logic [6:0] length);
-    case (length)
-      7'd32:   return LOG_W'(56);
-      7'd48:   return LOG_W'(54);
-      default: return LOG_W'(53);
-    endcase
-  endfunction
-
-  function automatic logic [LOG_W-1:0] log_length(input logic [6:0] length);
-    case (length)
-      7'd32:   return LOG_W'(1280);
-      7'd48:   return LOG_W'(1430);
-      default: return LOG_W'(1536);
-    endcase
-  endfunction
+  // Step handshakes, each done starts the next step
+  logic frequency_busy, frequency_done;
+  logic rotation_busy, rotation_done;
+  logic amplitude_busy, amplitude_done;
+  logic noise_busy, noise_done;
+  logic scale_busy, scale_done;
 
   // CONTROL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p_state_r <= P_IDLE;
+      p_state_r  <= P_IDLE;
       pr_valid_r <= 1'b0;
-      xp_valid_r <= '0;
-      blk_valid_r <= '0;
-      cordic_valid_r <= 1'b0;
-      log_issue_r <= '0;
     end else begin
-      xp_valid_r <= {xp_valid_r[0], p_state_r == P_XPROD && p_count_r < xprod_issues};
-      blk_valid_r <= {blk_valid_r[0], p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS) && rot_phase_r != 2'd2};
-      blk_slope_r <= {blk_slope_r[0], rot_phase_r == 2'd1};
-      blk_pair_valid_r <= blk_valid_r[1] && blk_slope_r[1];
-      blk_sq_valid_r <= {blk_sq_valid_r[1:0], blk_valid_r[1] || blk_pair_valid_r};
-      cordic_valid_r <= p_state_r == P_XLOAD || p_state_r == P_TLOAD ||
-          (p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS) && rot_phase_r == 2'd0);
-      log_issue_r <= p_state_r == P_LOG ? log_issue_r + 1'b1 : '0;
       case (p_state_r)
-        P_IDLE:  if (p_start) p_state_r <= P_SUM16;
-        P_SUM16: p_state_r <= P_XPROD;
-        P_XPROD: if (p_count_r == xprod_issues + 4'd1) p_state_r <= P_XNORM;
-        P_XNORM: p_state_r <= P_XLOAD;
-        P_XLOAD: p_state_r <= P_XWAIT;
-        P_XWAIT: if (cordic_out_valid) p_state_r <= P_ROT;
-        P_ROT:   if (rot_count_r == 5'(ROT_STEPS - 1)) p_state_r <= P_RWAIT;
-        P_RWAIT: if (cordic_out_valid && rot_out_r == 4'(SUBS - 1)) p_state_r <= P_TNORM;
-        P_TNORM: p_state_r <= P_TLOAD;
-        P_TLOAD: p_state_r <= P_TWAIT;
-        P_TWAIT: if (cordic_out_valid) p_state_r <= P_AMP;
-        P_AMP:   if (amp_step_r == 4'd8) p_state_r <= P_LOG;
-        P_LOG:   if (log_issue_r == 3'd4) p_state_r <= P_LWAIT;
-        P_LWAIT: if (log_out_valid && log_count_r == 3'd4) p_state_r <= P_CORR1;
-        P_CORR1: p_state_r <= P_CORR2;
-        P_CORR2: p_state_r <= P_CORR3;
-        P_CORR3: p_state_r <= P_CORR4;
-        P_CORR4: p_state_r <= P_NLOG;
-        P_NLOG:  p_state_r <= P_NWAIT;
-        P_NWAIT: if (log_out_valid) p_state_r <= P_SCALE;
-        P_SCALE: p_state_r <= P_EXP;
-        P_EXP:   p_state_r <= P_DONE;
+        P_IDLE:  if (p_start) p_state_r <= P_STEPS;
+        P_STEPS: if (scale_done) p_state_r <= P_DONE;
         P_DONE: begin
           if (!pr_valid_r) begin
             p_state_r  <= P_IDLE;
@@ -295,447 +98,81 @@ module sd_est_post
     end
   end
 
-  // BLOCK ARRAYS
-  // The load and step enables of the block arrays reach 3,072 flops, so
-  // each word of each array has its own registered copy. busy copies
-  // p_state_r != P_IDLE, step copies a P_ROT step that takes a word.
-  logic block_busy_d, block_step_d;
-
+  // The block arrays take new sums only while post-processing is idle
   assign block_busy_d = p_start || (p_state_r != P_IDLE && !(p_state_r == P_DONE && !pr_valid_r));
-  assign block_step_d = (p_state_r == P_XWAIT && cordic_out_valid) ||
-      (p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS - 2) && rot_phase_r != 2'd1);
 
-  acc_t [BLOCK_WORDS-1:0] block_in[BLOCK_ARRAYS];
-  acc_t [BLOCK_WORDS-1:0] block_r[BLOCK_ARRAYS];
-  logic [BLOCK_WORDS-1:0] block_busy_q[BLOCK_ARRAYS];
-  logic [BLOCK_WORDS-1:0] block_step_q[BLOCK_ARRAYS];
-
-  for (genvar j = 0; j < SUBS; j++) begin : g_interleave
-    assign block_in[0][2*j] = i_seg_re[j];
-    assign block_in[1][2*j] = i_seg_im[j];
-    assign block_in[2][2*j] = i_mom_re[j];
-    assign block_in[3][2*j] = i_mom_im[j];
-    assign block_in[0][2*j+1] = i_slope_re[j];
-    assign block_in[1][2*j+1] = i_slope_im[j];
-    assign block_in[2][2*j+1] = i_slope_mom_re[j];
-    assign block_in[3][2*j+1] = i_slope_mom_im[j];
-    assign p_seg_re_r[j] = block_r[0][2*j];
-    assign p_seg_im_r[j] = block_r[1][2*j];
-  end
-
-  for (genvar array = 0; array < BLOCK_ARRAYS; array++) begin : g_block_array
-    for (genvar word = 0; word < BLOCK_WORDS; word++) begin : g_word
-      sd_reg_copy #(
-          .WIDTH(2)
-      ) u_enable (
-          .i_clk(i_clk),
-          .i_rst_n(i_rst_n),
-          .i_d({block_busy_d, block_step_d}),
-          .o_q({block_busy_q[array][word], block_step_q[array][word]})
-      );
-
-      acc_t next_word;
-
-      if (word < BLOCK_WORDS - 1) begin : g_shift
-        assign next_word = block_r[array][word+1];
-      end else begin : g_last
-        assign next_word = '0;
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (!block_busy_q[array][word] && i_valid) begin
-          block_r[array][word] <= block_in[array][word];
-        end else if (block_step_q[array][word]) begin
-          block_r[array][word] <= next_word;
-        end
-      end
-    end
-  end
-
-  assign p_front_re_r = block_r[0][0];
-  assign p_front_im_r = block_r[1][0];
-  assign p_mom_re_r = block_r[2][0];
-  assign p_mom_im_r = block_r[3][0];
-
-  // DATAPATH
   always_ff @(posedge i_clk) begin
-    case (p_state_r)
-      P_IDLE: begin
-        if (p_start) begin
-          p_slot_r <= i_slot;
-          p_len_r <= i_len;
-          amp_scale_r <= amp_scale(i_len);
-          log_length_r <= log_length(i_len);
-          dof_log_r <= dof_log(i_len);
-          p_pow_r <= i_pow;
-          p_zs_r <= i_zs;
-          p_ss_r <= i_ss;
-          p_count_r <= '0;
-          x_re_r <= '0;
-          x_im_r <= '0;
-        end
-      end
-      P_XPROD: begin
-        p_count_r <= p_count_r + 1'b1;
-      end
-      P_XNORM: begin
-        logic [WIDE_W-1:0] seg_bits;
-        shift_r <= msb_of(magnitude_bits(x_re_r) | magnitude_bits(x_im_r));
-        seg_bits = '0;
-        for (int j = 0; j < SUBS; j++) begin
-          seg_bits = seg_bits | magnitude_bits(WIDE_W'(p_seg_re_r[j])) |
-              magnitude_bits(WIDE_W'(p_seg_im_r[j]));
-        end
-        seg_shift_r <= msb_of(seg_bits) > 6'd15 ? msb_of(seg_bits) - 6'd15 : 6'd0;
-      end
-      P_XLOAD: begin
-        logic [5:0] down;
-        down = shift_r > 6'd16 ? shift_r - 6'd16 : 6'd0;
-        cordic_vector_r <= 1'b1;
-        cordic_x_r <= CORDIC_W'(x_re_r >>> down);
-        cordic_y_r <= CORDIC_W'(x_im_r >>> down);
-        cordic_angle_r <= '0;
-        rot_count_r <= '0;
-        rot_phase_r <= '0;
-        rot_out_r <= '0;
-      end
-      P_XWAIT: begin
-        if (cordic_out_valid) begin
-          omega_r <= cordic_out_angle;
-          omega_pi_r <= OMEGA_PI_W'((36'(cordic_out_angle) * 36'sd51472) >>> 14);
-          turns_r <= (ANGLE_W + 4)'(cordic_out_angle) *
-              (ANGLE_W + 4)'(signed'({1'b0, p_len_r[6:3]}) - 5'sd1);
-        end
-        t_re_r <= '0;
-        t_im_r <= '0;
-      end
-      P_ROT: begin
-        // Block j is centred 4 (nsub - 1 - 2j) symbols before the UW centre.
-        // The words shift down by one per step and the angle moves by
-        // -omega / 2 per block, so no index mux sits before the CORDIC or a
-        // multiply. Each block takes three steps (D_j, E_j, then a free
-        // slot in which the squarer takes D'_j + E'_j).
-        if (rot_count_r < 5'(ROT_STEPS)) begin
-          if (rot_phase_r == 2'd0) begin
-            cordic_vector_r <= 1'b0;
-            cordic_x_r <= CORDIC_W'(p_front_re_r >>> seg_shift_r);
-            cordic_y_r <= CORDIC_W'(p_front_im_r >>> seg_shift_r);
-            cordic_angle_r <= ANGLE_W'(turns_r >>> 2);
-            turns_r <= turns_r - ((ANGLE_W + 4)'(omega_r) <<< 1);
-          end
-          rot_count_r <= rot_count_r + 1'b1;
-          rot_phase_r <= rot_phase_r == 2'd2 ? 2'd0 : rot_phase_r + 1'b1;
-        end
-        // Sinc loss of the blocks on the shared multiplier, whose product
-        // arrives two steps after its operands.
-        case (rot_count_r)
-          5'd0: begin
-            logic signed [15:0] omega_q16;
-            omega_q16 = 16'(omega_r >>> 2);
-            mul_a_r <= MUL_W'(unsigned'(omega_q16 < 0 ? -omega_q16 : omega_q16));
-            mul_b_r <= MUL_W'(unsigned'(omega_q16 < 0 ? -omega_q16 : omega_q16));
-          end
-          // 1 + (8 pi f)^2 (1 - 1/64) / 6 with f = omega / 2^20
-          5'd2: begin
-            mul_a_r <= MUL_W'(mul_p_r[31:8]);
-            mul_b_r <= MUL_W'(1658);
-          end
-          5'd4: sinc_gain_r <= 17'(65536 + (mul_p_r >> 20));
-          // 1 / g^2 = 1 - 2x + 4.75 x^2 for the derotated blocks, x = sinc_gain - 1
-          5'd5: begin
-            mul_a_r <= MUL_W'(sinc_gain_r[15:0]);
-            mul_b_r <= MUL_W'(sinc_gain_r[15:0]);
-          end
-          5'd7: begin
-            mul_a_r <= MUL_W'(mul_p_r[31:8]);
-            mul_b_r <= MUL_W'(152);
-          end
-          5'd9: begin
-            gain_sq_r <= GAIN_SQ_W'(18'(65536) - (18'(sinc_gain_r[15:0]) << 1) + 18'(mul_p_r >> 13));
-          end
-          default: ;
-        endcase
-      end
-      P_TNORM: begin
-        logic [5:0] top;
-        top = msb_of(magnitude_bits(WIDE_W'(t_re_r)) | magnitude_bits(WIDE_W'(t_im_r)));
-        t_shift_r <= top > 6'd16 ? top - 6'd16 : 6'd0;
-      end
-      P_TLOAD: begin
-        cordic_vector_r <= 1'b1;
-        cordic_x_r <= CORDIC_W'(t_re_r >>> t_shift_r);
-        cordic_y_r <= CORDIC_W'(t_im_r >>> t_shift_r);
-        cordic_angle_r <= '0;
-      end
-      P_TWAIT: begin
-        if (cordic_out_valid) begin
-          center_r <= cordic_out_angle;
-          mag_r <= cordic_out_x;
-        end
-        amp_step_r <= '0;
-      end
-      // Amplitude and noise, one product per step on the shared multiplier.
-      // The energy is multiplied by 1/g^2 in two halves of 22 bits.
-      P_AMP: begin
-        amp_step_r <= amp_step_r + 1'b1;
-        case (amp_step_r)
-          4'd0: begin
-            mul_a_r <= MUL_W'(unsigned'(mag_r));
-            mul_b_r <= MUL_W'(amp_scale_r);
-            omega_q16_r <= 16'((omega_r + angle_t'(2)) >>> 2);
-            center_q16_r <= 16'((center_r + angle_t'(2)) >>> 2);
-            pair_less_r <= signed'((PAIR_W + 1)'(pair_energy_r)) - signed'((PAIR_W + 1)'(blk_energy_r));
-          end
-          4'd1: begin
-            mul_a_r <= MUL_W'(blk_energy_r[ENERGY_W-1:22]);
-            mul_b_r <= MUL_W'(gain_sq_r);
-            dot_twice_r <= pair_less_r - signed'((PAIR_W + 1)'(slope_energy_r));
-            fit_den_r <= signed'((POW_W + 2)'(p_ss_r)) - signed'((POW_W + 2)'(slope_energy_r >> 4));
-          end
-          4'd2: begin
-            logic [5:0] total;
-            total = seg_shift_r + t_shift_r;
-            amp_r <= total >= 6'd20 ? 24'(mul_p_r[39:0] << (total - 6'd20)) :
-                24'(mul_p_r[39:0] >> (6'd20 - total));
-            mul_a_r <= MUL_W'(blk_energy_r[21:0]);
-            mul_b_r <= MUL_W'(gain_sq_r);
-            fit_num_r <= (POW_W + 2)'(p_zs_r) - (POW_W + 2)'(dot_twice_r >>> 5);
-          end
-          4'd3: begin
-            coherent_hi_r <= (ENERGY_W + GAIN_SQ_W - 22)'(mul_p_r);
-            mul_a_r <= MUL_W'(amp_r);
-            mul_b_r <= MUL_W'(sinc_gain_r);
-            fit_num_mag_r <= 48'(unsigned'(fit_num_r < 0 ? -fit_num_r : fit_num_r));
-            fit_den_pos_r <= 48'(fit_den_r);
-            fit_ok_r <= fit_den_r > 0 && fit_num_r != 0;
-          end
-          // phase turned back to the first UW symbol and on to the payload
-          4'd4: begin
-            coherent_r <= (WIDE_W'(coherent_hi_r) << 10) + WIDE_W'(mul_p_r[39:12]);
-            mul_a_r <= MUL_W'(omega_q16_r);
-            mul_b_r <= MUL_W'(p_len_r - 1'b1);
-          end
-          4'd5: begin
-            amp_c_r <= 24'(mul_p_r >> 16);
-            // The noise is taken from the block energies rather than from L a^2,
-            // because an amplitude error enters L a^2 multiplied by the SNR.
-            noise_r <= (WIDE_W'(p_pow_r) << 8) - coherent_r;
-            mul_a_r <= MUL_W'(omega_q16_r);
-            mul_b_r <= MUL_W'(p_len_r + 1'b1);
-          end
-          4'd6: begin
-            back_round_r <= 16'((mul_p_r + (2 * MUL_W)'(16)) >>> 5);
-            mul_a_r <= MUL_W'(amp_c_r);
-            mul_b_r <= MUL_W'(amp_c_r);
-          end
-          4'd7: begin
-            ahead_round_r <= 16'((mul_p_r + (2 * MUL_W)'(16)) >>> 5);
-            phase_r <= center_q16_r - back_round_r;
-          end
-          4'd8: begin
-            amp_sq_r <= 48'(mul_p_r);
-            phase_payload_r <= center_q16_r + ahead_round_r;
-          end
-          default: ;
-        endcase
-      end
-      // num^2 / den in the log domain, then taken from the noise
-      P_CORR1: begin
-        corr_log_r <= signed'((LOG_W + 3)'(log_num_r) <<< 1) - signed'((LOG_W + 3)'(log_den_r));
-        corr_ok_r  <= fit_ok_r;
-      end
-      P_CORR2: begin
-        logic signed [LOG_W+2:0] whole;
-        logic [15:0] frac;
-        // 8 fraction bits in the result, 15 in the table value
-        whole = (corr_log_r >>> 8) - (LOG_W + 3)'(7);
-        frac  = exp2_frac(corr_log_r[7:2]);
-        if (!corr_ok_r || whole < -16) begin
-          corr_r <= '0;
-        end else if (whole > CORR_SHIFT_MAX) begin
-          corr_r <= {2'b01, {(WIDE_W - 2) {1'b0}}};
-        end else if (whole < 0) begin
-          corr_r <= WIDE_W'(frac >> (-whole));
-        end else begin
-          corr_r <= WIDE_W'(frac) << whole;
-        end
-      end
-      P_CORR3: noise_fit_r <= noise_r - corr_r;
-      P_CORR4: noise_in_r <= noise_fit_r <= 0 ? 48'd1 : 48'(noise_fit_r);
-      P_SCALE: begin
-        logic signed [LOG_W+2:0] ratio;
-        ratio = signed'((LOG_W + 3)'(log_amp_r)) + signed'((LOG_W + 3)'(log_length_r)) -
-            signed'((LOG_W + 3)'(log_noise_r)) - signed'((LOG_W + 3)'(dof_log_r));
-        // dB = 10 log10(2) log2, 49321 in 1.14, on the shared multiplier
-        mul_a_r <= MUL_W'(ratio);
-        mul_b_r <= MUL_W'(49321);
-        llr_log_r <= signed'((LOG_W + 3)'(log_amp_r >> 1)) + signed'((LOG_W + 3)'(log_length_r)) +
-            (LOG_W + 3)'(5 * 256) - signed'((LOG_W + 3)'(dof_log_r)) -
-            signed'((LOG_W + 3)'(log_noise_r)) + (p_entry.desc.cfg.llr6 ? (LOG_W + 3)'(512) : '0);
-        metric_log_r <= signed'((LOG_W + 3)'(log_peak_r)) - signed'((LOG_W + 3)'(log_power_r)) +
-            (LOG_W + 3)'(7 * 256);
-      end
-      P_EXP: begin
-        logic signed [LOG_W+2:0] whole;
-        logic [15:0] frac;
-        logic [31:0] shifted;
-        // LLR scale
-        whole = llr_log_r >>> 8;
-        frac  = exp2_frac(llr_log_r[7:2]);
-        if (whole > 15) begin
-          llr_mant_r <= 16'hFFFF;
-          llr_exp_r  <= '0;
-        end else if (whole < -16) begin
-          llr_mant_r <= '0;
-          llr_exp_r  <= 5'd31;
-        end else begin
-          llr_mant_r <= frac;
-          llr_exp_r  <= 5'(15 - whole);
-        end
-        // C / 2P
-        whole = metric_log_r >>> 8;
-        frac = exp2_frac(metric_log_r[7:2]);
-        shifted = 32'(frac) << whole[4:0];
-        if (whole > 15) metric_r <= 16'hFFFF;
-        else if (whole < 0) metric_r <= '0;
-        else metric_r <= 16'(shifted >> 15);
-      end
-      default: ;
-    endcase
-
-    // logarithms return in issue order
-    if (p_state_r == P_AMP) begin
-      log_count_r <= '0;
-    end else if (log_out_valid) begin
-      log_count_r <= log_count_r + 1'b1;
-      case (log_count_r)
-        3'd0: log_amp_r <= log_out;
-        3'd1: log_num_r <= log_out;
-        3'd2: log_den_r <= log_out;
-        3'd3: log_peak_r <= log_out;
-        3'd4: log_power_r <= log_out;
-        default: log_noise_r <= log_out;
-      endcase
-    end
-
-    // rotated blocks, issued on P_ROT steps and summed in P_ROT and P_RWAIT
-    if ((p_state_r == P_ROT || p_state_r == P_RWAIT) && cordic_out_valid) begin
-      t_re_r <= t_re_r + T_W'(cordic_out_x);
-      t_im_r <= t_im_r + T_W'(cordic_out_y);
-      rot_out_r <= rot_out_r + 1'b1;
-    end
-
-    // 16-symbol sums from pairs of 8-symbol sums
-    if (p_state_r == P_SUM16) begin
-      for (int j = 0; j < SEGS; j++) begin
-        seg16_re_r[j] <= (ACC_W + 1)'(p_seg_re_r[2*j]) + (ACC_W + 1)'(p_seg_re_r[2*j+1]);
-        seg16_im_r[j] <= (ACC_W + 1)'(p_seg_im_r[2*j]) + (ACC_W + 1)'(p_seg_im_r[2*j+1]);
-      end
-      seg16_re_r[SEGS] <= '0;
-      seg16_im_r[SEGS] <= '0;
-    end
-
-    // SEGMENT CROSS PRODUCTS
-    // sum of S(j+1) conj(S(j)), one real product per clock on the shared
-    // multiplier. The sums shift down by one per pair, so only the two
-    // front registers feed the operand select.
-    if (p_state_r == P_XPROD && p_count_r < xprod_issues) begin
-      case (p_count_r[1:0])
-        2'd0: begin
-          mul_a_r <= seg16_re_r[1];
-          mul_b_r <= seg16_re_r[0];
-        end
-        2'd1: begin
-          mul_a_r <= seg16_im_r[1];
-          mul_b_r <= seg16_im_r[0];
-        end
-        2'd2: begin
-          mul_a_r <= seg16_im_r[1];
-          mul_b_r <= seg16_re_r[0];
-        end
-        default: begin
-          mul_a_r <= seg16_re_r[1];
-          mul_b_r <= seg16_im_r[0];
-          for (int j = 0; j < SEGS; j++) begin
-            seg16_re_r[j] <= seg16_re_r[j+1];
-            seg16_im_r[j] <= seg16_im_r[j+1];
-          end
-        end
-      endcase
-    end
-    xp_part_r[0] <= p_count_r[1:0];
-    xp_part_r[1] <= xp_part_r[0];
-    if (xp_valid_r[1]) begin
-      case (xp_part_r[1])
-        2'd0, 2'd1: x_re_r <= x_re_r + WIDE_W'(mul_p_r);
-        2'd2: x_im_r <= x_im_r + WIDE_W'(mul_p_r);
-        default: x_im_r <= x_im_r - WIDE_W'(mul_p_r);
-      endcase
-    end
-
-    // COHERENT ENERGY OF THE BLOCKS
-    // Each block is derotated to first order with its moment sum M_j, as
-    // D'_j = D_j - j (omega / 2) M_j. Without it the signal-noise cross term
-    // inside a block grows with f sqrt(Es/N0) and swamps the noise at 20 dB.
-    // The slope sums E_j follow their blocks through the same derotation
-    // and squarer, and sum Re(D'_j conj(E'_j)) is taken from the squares of
-    // D'_j, E'_j and D'_j + E'_j, so the fit needs no multiplier of its own.
-    if (p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS) && rot_phase_r != 2'd2) begin
-      logic signed [CROSS_W-1:0] factor;
-      factor = CROSS_W'(omega_pi_r);
-      blk_cross_re_r <= CROSS_W'(p_mom_im_r) * factor;
-      blk_cross_im_r <= CROSS_W'(p_mom_re_r) * factor;
-      blk_sum_re_r   <= p_front_re_r;
-      blk_sum_im_r   <= p_front_im_r;
-    end
-    if (blk_valid_r[0]) begin
-      blk_derot_re_r <= (ACC_W + 1)'(blk_sum_re_r) + (ACC_W + 1)'(blk_cross_re_r >>> 22);
-      blk_derot_im_r <= (ACC_W + 1)'(blk_sum_im_r) - (ACC_W + 1)'(blk_cross_im_r >>> 22);
-    end
-    if (blk_valid_r[1]) begin
-      if (blk_slope_r[1]) begin
-        blk_pair_re_r <= blk_keep_re_r + blk_derot_re_r;
-        blk_pair_im_r <= blk_keep_im_r + blk_derot_im_r;
-      end else begin
-        blk_keep_re_r <= blk_derot_re_r;
-        blk_keep_im_r <= blk_derot_im_r;
-      end
-    end
-
-    // SQUARES
-    if (blk_valid_r[1]) begin
-      blk_mag_re_r <= blk_derot_re_r < 0 ? (ACC_W + 1)'(-blk_derot_re_r) : (ACC_W + 1)'(blk_derot_re_r);
-      blk_mag_im_r <= blk_derot_im_r < 0 ? (ACC_W + 1)'(-blk_derot_im_r) : (ACC_W + 1)'(blk_derot_im_r);
-      blk_kind_r[0] <= blk_slope_r[1] ? 2'd1 : 2'd0;
-    end else if (blk_pair_valid_r) begin
-      blk_mag_re_r <= blk_pair_re_r < 0 ? (ACC_W + 1)'(-blk_pair_re_r) : (ACC_W + 1)'(blk_pair_re_r);
-      blk_mag_im_r <= blk_pair_im_r < 0 ? (ACC_W + 1)'(-blk_pair_im_r) : (ACC_W + 1)'(blk_pair_im_r);
-      blk_kind_r[0] <= 2'd2;
-    end
-    if (blk_sq_valid_r[0]) begin
-      blk_sq_re_r <= BLOCK_SQ_W'(blk_mag_re_r) * BLOCK_SQ_W'(blk_mag_re_r);
-      blk_sq_im_r <= BLOCK_SQ_W'(blk_mag_im_r) * BLOCK_SQ_W'(blk_mag_im_r);
-      blk_kind_r[1] <= blk_kind_r[0];
-    end
-    if (blk_sq_valid_r[1]) begin
-      blk_sq_r <= ENERGY_W'(blk_sq_re_r) + ENERGY_W'(blk_sq_im_r);
-      blk_kind_r[2] <= blk_kind_r[1];
-    end
     if (p_start) begin
-      blk_energy_r <= '0;
-      slope_energy_r <= '0;
-      pair_energy_r <= '0;
-    end else if (blk_sq_valid_r[2]) begin
-      case (blk_kind_r[2])
-        2'd0: blk_energy_r <= blk_energy_r + blk_sq_r;
-        2'd1: slope_energy_r <= slope_energy_r + blk_sq_r;
-        default: pair_energy_r <= pair_energy_r + PAIR_W'(blk_sq_r);
-      endcase
+      p_slot_r <= i_slot;
+      p_len_r <= i_len;
+      p_pow_r <= i_pow;
+      p_zs_r <= i_zs;
+      p_ss_r <= i_ss;
+      ar_tau_keep_r <= i_tau;
+      ar_start_keep_r <= i_start_offset;
+      ar_u0_keep_r <= i_u0;
+      ar_ovf_keep_r <= i_overwritten;
+      ar_hist_keep_r <= i_hist;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SHARED MULTIPLIER
+  // ---------------------------------------------------------------------------
+  logic [MUL_PORTS-1:0] mul_valid;
+  operand_t [MUL_PORTS-1:0] mul_a;
+  operand_t [MUL_PORTS-1:0] mul_b;
+  product_t mul_product;
+
+  sd_est_post_multiplier #(
+      .PORTS(MUL_PORTS)
+  ) u_multiplier (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (mul_valid),
+      .i_a      (mul_a),
+      .i_b      (mul_b),
+      .o_product(mul_product)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SHARED CORDIC
+  // ---------------------------------------------------------------------------
+  logic frequency_cordic_valid;
+  cdata_t frequency_cordic_x, frequency_cordic_y;
+  logic rotation_cordic_valid;
+  logic rotation_cordic_vector;
+  cdata_t rotation_cordic_x, rotation_cordic_y;
+  angle_t rotation_cordic_angle;
+
+  logic   cordic_valid_r;
+  logic   cordic_vector_r;
+  cdata_t cordic_x_r, cordic_y_r;
+  angle_t cordic_angle_r;
+  logic   cordic_out_valid;
+  cdata_t cordic_out_x, cordic_out_y;
+  angle_t cordic_out_angle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cordic_valid_r <= 1'b0;
+    end else begin
+      cordic_valid_r <= frequency_cordic_valid || rotation_cordic_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mul_p_r <= mul_a_r * mul_b_r;
+    if (frequency_cordic_valid) begin
+      cordic_vector_r <= 1'b1;
+      cordic_x_r <= frequency_cordic_x;
+      cordic_y_r <= frequency_cordic_y;
+      cordic_angle_r <= '0;
+    end else if (rotation_cordic_valid) begin
+      cordic_vector_r <= rotation_cordic_vector;
+      cordic_x_r <= rotation_cordic_x;
+      cordic_y_r <= rotation_cordic_y;
+      cordic_angle_r <= rotation_cordic_angle;
+    end
   end
 
   sd_est_cordic #(
@@ -756,61 +193,201 @@ module sd_est_post
       .o_angle (cordic_out_angle)
   );
 
-  // LOGARITHMS
-  always_comb begin
-    log_in_valid = p_state_r == P_LOG || p_state_r == P_NLOG;
-    if (p_state_r == P_NLOG) begin
-      log_in = noise_in_r;
-    end else begin
-      case (log_issue_r)
-        3'd0: log_in = amp_sq_r;
-        3'd1: log_in = fit_num_mag_r;
-        3'd2: log_in = fit_den_pos_r;
-        3'd3: log_in = 48'(p_entry.metric_peak);
-        default: log_in = 48'(p_entry.power);
-      endcase
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // STEPS
+  // ---------------------------------------------------------------------------
+  acc_t [EST_SUBS-1:0] block_seg_re, block_seg_im;
+  angle_t omega;
+  omega_pi_t omega_pi;
+  logic [5:0] seg_shift;
 
-  sd_est_log2 #(
-      .IN_W(48)
-  ) u_log2 (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(log_in_valid),
-      .i_value(log_in),
-      .o_valid(log_out_valid),
-      .o_log  (log_out)
+  sd_est_post_frequency u_frequency (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (p_start),
+      .o_busy        (frequency_busy),
+      .o_done        (frequency_done),
+      .i_len         (p_len_r),
+      .i_seg_re      (block_seg_re),
+      .i_seg_im      (block_seg_im),
+      .o_mul_valid   (mul_valid[PORT_FREQUENCY]),
+      .o_mul_a       (mul_a[PORT_FREQUENCY]),
+      .o_mul_b       (mul_b[PORT_FREQUENCY]),
+      .i_product     (mul_product),
+      .o_cordic_valid(frequency_cordic_valid),
+      .o_cordic_x    (frequency_cordic_x),
+      .o_cordic_y    (frequency_cordic_y),
+      .i_cordic_valid(cordic_out_valid),
+      .i_cordic_angle(cordic_out_angle),
+      .o_omega       (omega),
+      .o_omega_pi    (omega_pi),
+      .o_seg_shift   (seg_shift)
   );
 
+  angle_t center;
+  cdata_t magnitude;
+  logic [5:0] t_shift;
+  logic [16:0] sinc_gain;
+  logic [GAIN_SQ_W-1:0] gain_sq;
+  logic [ENERGY_W-1:0] block_energy, slope_energy;
+  logic [PAIR_W-1:0] pair_energy;
+
+  sd_est_post_rotation u_rotation (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (i_valid),
+      .i_hold         (block_busy_d),
+      .i_seg_re       (i_seg_re),
+      .i_seg_im       (i_seg_im),
+      .i_mom_re       (i_mom_re),
+      .i_mom_im       (i_mom_im),
+      .i_slope_re     (i_slope_re),
+      .i_slope_im     (i_slope_im),
+      .i_slope_mom_re (i_slope_mom_re),
+      .i_slope_mom_im (i_slope_mom_im),
+      .o_seg_re       (block_seg_re),
+      .o_seg_im       (block_seg_im),
+      .i_start        (frequency_done),
+      .o_busy         (rotation_busy),
+      .o_done         (rotation_done),
+      .i_len          (p_len_r),
+      .i_omega        (omega),
+      .i_omega_pi     (omega_pi),
+      .i_seg_shift    (seg_shift),
+      .o_mul_valid    (mul_valid[PORT_ROTATION]),
+      .o_mul_a        (mul_a[PORT_ROTATION]),
+      .o_mul_b        (mul_b[PORT_ROTATION]),
+      .i_product      (mul_product),
+      .o_cordic_valid (rotation_cordic_valid),
+      .o_cordic_vector(rotation_cordic_vector),
+      .o_cordic_x     (rotation_cordic_x),
+      .o_cordic_y     (rotation_cordic_y),
+      .o_cordic_angle (rotation_cordic_angle),
+      .i_cordic_valid (cordic_out_valid),
+      .i_cordic_x     (cordic_out_x),
+      .i_cordic_y     (cordic_out_y),
+      .i_cordic_angle (cordic_out_angle),
+      .o_center       (center),
+      .o_magnitude    (magnitude),
+      .o_t_shift      (t_shift),
+      .o_sinc_gain    (sinc_gain),
+      .o_gain_sq      (gain_sq),
+      .o_block_energy (block_energy),
+      .o_slope_energy (slope_energy),
+      .o_pair_energy  (pair_energy)
+  );
+
+  logic signed [15:0] omega_q16;
+  logic signed [15:0] phase, phase_payload;
+  logic [23:0] amplitude;
+  logic [47:0] amp_sq;
+  wide_t noise;
+  logic [47:0] fit_num, fit_den;
+  logic fit_ok;
+
+  sd_est_post_amplitude u_amplitude (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (rotation_done),
+      .o_busy         (amplitude_busy),
+      .o_done         (amplitude_done),
+      .i_len          (p_len_r),
+      .i_pow          (p_pow_r),
+      .i_zs           (p_zs_r),
+      .i_ss           (p_ss_r),
+      .i_omega        (omega),
+      .i_seg_shift    (seg_shift),
+      .i_center       (center),
+      .i_magnitude    (magnitude),
+      .i_t_shift      (t_shift),
+      .i_sinc_gain    (sinc_gain),
+      .i_gain_sq      (gain_sq),
+      .i_block_energy (block_energy),
+      .i_slope_energy (slope_energy),
+      .i_pair_energy  (pair_energy),
+      .o_mul_valid    (mul_valid[PORT_AMPLITUDE]),
+      .o_mul_a        (mul_a[PORT_AMPLITUDE]),
+      .o_mul_b        (mul_b[PORT_AMPLITUDE]),
+      .i_product      (mul_product),
+      .o_omega_q16    (omega_q16),
+      .o_phase        (phase),
+      .o_phase_payload(phase_payload),
+      .o_amplitude    (amplitude),
+      .o_amp_sq       (amp_sq),
+      .o_noise        (noise),
+      .o_fit_num      (fit_num),
+      .o_fit_den      (fit_den),
+      .o_fit_ok       (fit_ok)
+  );
+
+  log_t log_amp, log_peak, log_power, log_noise;
+
+  sd_est_post_noise u_noise (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (amplitude_done),
+      .o_busy       (noise_busy),
+      .o_done       (noise_done),
+      .i_amp_sq     (amp_sq),
+      .i_fit_num    (fit_num),
+      .i_fit_den    (fit_den),
+      .i_fit_ok     (fit_ok),
+      .i_noise      (noise),
+      .i_metric_peak(p_entry.metric_peak),
+      .i_power      (p_entry.power),
+      .o_log_amp    (log_amp),
+      .o_log_peak   (log_peak),
+      .o_log_power  (log_power),
+      .o_log_noise  (log_noise)
+  );
+
+  logic [15:0] llr_mant;
+  logic [ 4:0] llr_exp;
+  logic [15:0] metric;
+
+  sd_est_post_scale u_scale (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (noise_done),
+      .o_busy     (scale_busy),
+      .o_done     (scale_done),
+      .i_len      (p_len_r),
+      .i_llr6     (p_entry.desc.cfg.llr6),
+      .i_log_amp  (log_amp),
+      .i_log_noise(log_noise),
+      .i_log_peak (log_peak),
+      .i_log_power(log_power),
+      .o_mul_valid(mul_valid[PORT_SCALE]),
+      .o_mul_a    (mul_a[PORT_SCALE]),
+      .o_mul_b    (mul_b[PORT_SCALE]),
+      .o_llr_mant (llr_mant),
+      .o_llr_exp  (llr_exp),
+      .o_metric   (metric)
+  );
+
+  // ---------------------------------------------------------------------------
   // RESULT
+  // ---------------------------------------------------------------------------
+  // Es/N0 in dB is the last product of the scale step. The multiplier is idle
+  // until the next detection starts, so the product is still there when the
+  // result is taken.
   always_ff @(posedge i_clk) begin
     if (p_state_r == P_DONE && !pr_valid_r) begin
       pr_res_r.hdr.desc <= p_entry.desc;
-      pr_res_r.hdr.freq <= (omega_q16_r + 16'sd8) >>> 4;
-      pr_res_r.hdr.phase <= phase_r;
-      pr_res_r.hdr.phase_payload <= phase_payload_r;
+      pr_res_r.hdr.freq <= (omega_q16 + 16'sd8) >>> 4;
+      pr_res_r.hdr.phase <= phase;
+      pr_res_r.hdr.phase_payload <= phase_payload;
       pr_res_r.hdr.timing <= ar_tau_keep_r;
-      pr_res_r.hdr.amplitude <= amp_c_r[23:20] != 0 ? 16'hFFFF : amp_c_r[19:4];
-      pr_res_r.hdr.snr_db <= 16'(mul_p_r >>> 14);
-      pr_res_r.hdr.metric <= metric_r;
+      pr_res_r.hdr.amplitude <= amplitude[23:20] != 0 ? 16'hFFFF : amplitude[19:4];
+      pr_res_r.hdr.snr_db <= 16'(mul_product >>> 14);
+      pr_res_r.hdr.metric <= metric;
       pr_res_r.hdr.start_offset <= ar_start_keep_r;
-      pr_res_r.hdr.llr_mant <= llr_mant_r;
-      pr_res_r.hdr.llr_exp <= llr_exp_r;
+      pr_res_r.hdr.llr_mant <= llr_mant;
+      pr_res_r.hdr.llr_exp <= llr_exp;
       pr_res_r.first_sym <= ar_u0_keep_r + sym_num_t'(p_len_r);
       pr_res_r.uw_len <= p_len_r;
       pr_res_r.dropped <= ar_ovf_keep_r;
       pr_res_r.hist <= ar_hist_keep_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (p_start) begin
-      ar_tau_keep_r <= i_tau;
-      ar_start_keep_r <= i_start_offset;
-      ar_u0_keep_r <= i_u0;
-      ar_ovf_keep_r <= i_overwritten;
-      ar_hist_keep_r <= i_hist;
     end
   end
 
@@ -822,6 +399,10 @@ module sd_est_post
   // Detection fields that only the header copies
   logic unused_entry;
   assign unused_entry = ^p_entry;
+
+  // amplitude bits below the header's LSB
+  logic unused_amplitude;
+  assign unused_amplitude = ^amplitude[3:0];
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -839,16 +420,27 @@ module sd_est_post
   ))
   else $error("result changed before it was taken");
 
-  a_block_enables :
+  a_one_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {frequency_busy, rotation_busy, amplitude_busy, noise_busy, scale_busy}
+  ))
+  else $error("two post-processing steps at once");
+
+  a_steps_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      block_busy_q[0][0] == (p_state_r != P_IDLE) &&
-      block_step_q[0][0] == (p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS - 1) && rot_phase_r != 2'd2))
-  else $error("block array enable copy differs from the state");
+      frequency_busy || rotation_busy || amplitude_busy || noise_busy || scale_busy
+      |-> p_state_r == P_STEPS)
+  else $error("post-processing step outside the busy state");
+
+  a_one_cordic_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(frequency_cordic_valid && rotation_cordic_valid))
+  else $error("two steps on the shared CORDIC");
 
   a_cordic_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cordic_out_valid |-> p_state_r inside {P_XWAIT, P_ROT, P_RWAIT, P_TWAIT})
-  else $error("CORDIC result outside a wait state");
+      cordic_out_valid |-> frequency_busy || rotation_busy)
+  else $error("CORDIC result outside the frequency and rotation steps");
 `endif
 
 endmodule
