@@ -38,10 +38,18 @@ module sd_est_post_multiplier
   end
 
   // PRODUCT
+  // Operands are sign-extended by hand to the product width, because the
+  // simulator (Verilator 5.052 at -O2) mis-evaluates signed multiplies that
+  // write a wider result.
+  logic [PRODUCT_W-1:0] a_wide;
+  logic [PRODUCT_W-1:0] b_wide;
   product_t product_r;
 
+  assign a_wide = {{(PRODUCT_W - MUL_W) {a_r[MUL_W-1]}}, a_r};
+  assign b_wide = {{(PRODUCT_W - MUL_W) {b_r[MUL_W-1]}}, b_r};
+
   always_ff @(posedge i_clk) begin
-    product_r <= a_r * b_r;
+    product_r <= a_wide * b_wide;
   end
 
   assign o_product = product_r;
