@@ -93,8 +93,50 @@ log2 uses a leading-one detector and a 64-entry table of log2(1 + (i + 0.5)/64),
 Both are accurate to 0.012 in log2, which is 0.034 dB of Es/N0.
 A noise estimate of zero or less counts as 1 LSB^2.
 
+**Post-processing steps.**
+``sd_est_post`` keeps what comes with a detection (slot, L, the UW energy sums, timing, start offset, u0, the last UW symbol), the operand registers of the shared CORDIC, the shared multiplier and the result register.
+The work itself is done by five step modules that run one after another:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - work
+     - shared units
+   * - ``sd_est_post_frequency``
+     - 16-symbol sums, their cross products, Omega and pi omega, the shift of the block sums to the CORDIC width
+     - multiplier, CORDIC
+   * - ``sd_est_post_rotation``
+     - block registers, rotation of D_j to the UW centre, centre phase and magnitude, derotated block energies, block loss and 1/g^2
+     - multiplier, CORDIC
+   * - ``sd_est_post_amplitude``
+     - amplitude and a^2, the two header phases, coherent and noise energy, b1 and b2
+     - multiplier
+   * - ``sd_est_post_noise``
+     - log2 of a^2, b1, b2, C and P, b1^2 / b2 taken from the noise, log2 of the noise
+     - none (own log2)
+   * - ``sd_est_post_scale``
+     - Es/N0, LLR scale and metric
+     - multiplier
+
+The steps hand over with a start and done pair:
+
+* ``i_start`` is a one-clock pulse and is accepted only while the step is idle.
+* ``o_done`` is high for one clock, in the last clock of the step, and is the start of the next step, so no clock is lost between steps and the schedule is that of one state machine.
+* The first step starts with ``o_start`` of ``sd_est_post``, and the done of the last one moves ``sd_est_post`` to the handover of the result.
+* A step holds its results in its own registers until it runs again for the next detection, after the later steps have read them.
+
+Two hand-overs go beyond the pair.
+The rotation takes its first angle from Omega on the CORDIC output in the clock of its start, which is the clock in which the frequency step takes Omega.
+The block registers sit in the rotation module but take the UW stage's sums in any clock in which ``sd_est_post`` is idle, and the frequency step reads the segment sums D_j from them.
+
 **Shared multiplier.**
-Products that are needed once per detection, or once per segment pair, go through one signed 25 x 25 multiplier whose operands are registered, so each product is ready two clocks after its operands:
+Products that are needed once per detection, or once per segment pair, go through one signed 25 x 25 multiplier (``sd_est_post_multiplier``) whose operands are registered, so each product is ready two clocks after its operands.
+It has one operand port with a valid for each step that uses it (frequency, rotation, amplitude and scale).
+Because the steps run one at a time, at most one port is valid, and the operand registers take that port's operands as an AND-OR of the ports and hold them otherwise.
+Every step reads the one product bus, and the Es/N0 of the header is the product that is left on it when the scale step ends.
+The operands are sign-extended by hand to the 50-bit product, because Verilator 5.052 at -O2 mis-evaluates signed multiplies that write a wider result.
+The products are:
 
 * the segment cross products, one real product per clock,
 * omega^2, x^2 and their constant factors for the block loss and 1/g^2, during the block steps,
@@ -213,7 +255,10 @@ Assertions
 * a first item only outside a burst of its carrier and every other item inside one,
 * the header is not replaced before its first symbol has left, and first items leave at least 11 clocks apart,
 * the seam of a later burst never replaces the seam of a burst still in readout,
-* ring writes of a carrier come in symbol order.
+* ring writes of a carrier come in symbol order,
+* the post-processing steps run one at a time and only while a detection is in post-processing, each starts only when idle, and at most one step drives the shared multiplier or the CORDIC in a clock,
+* CORDIC and log2 results arrive only in a step that waits for them, and cross products and block energies are summed before their step ends,
+* the block registers take no load during the rotation, and the copies of their step enable follow the rotation state.
 
 Verification
 ------------
