@@ -145,6 +145,9 @@ The products are:
 
 The 16 derotation and squaring products of the blocks keep their own multipliers, because they run one per clock.
 With the slope fit and the shared multiplier, ``make synth-sd_est`` gives 280,461 cells and 15,756 flops, against 274,721 and 13,126 without the fit, and a worst setup slack of 2.68 ns at the slow corner before and after ``repair_design``.
+With post-processing split into its step modules, ``make synth-sd_est`` gives 258,751 cells and 15,836 flops and a worst setup slack of 3.21 ns (a port path into the UW stage), against 293,891 cells, 15,828 flops and 1.63 ns for the same flow and constraints on the revision just before the split.
+Post-processing without its CORDIC and log2 went from 101,379 to 65,632 cells, and the path from pi omega into the block cross products, its worst before the split, from 1.63 ns to 7.94 ns of slack.
+We have not traced which synthesis steps treat the single module differently.
 
 **Start offset.**
 The start offset is 2 (u0_peak - s0 - F - A) + peak phase, where u0_peak = peak - L + 1 is taken before the timing moves u0, so it is the half-symbol position of the detected peak.
