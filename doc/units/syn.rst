@@ -104,11 +104,9 @@ The pieces are left out rather than placed as hard macros, because a macro needs
   ``sd_bdm_rest`` leaves it out with the other units and lays out the logic of ``sd_bdm`` itself, the late-correction counter and the interrupt events, with about 30 cells and 20 pins.
   Its core is fixed at 110 um, the smallest that takes the power ring, instead of following the utilization.
 * The second lane's ``sd_tune`` differs from the laid-out one by its ``LANE`` parameter only and has no run of its own.
-* ``sd_hdr_fifo`` of ``sd_trk`` is laid out in ``sd_map``, which has it with the same parameters.
 * The UW interpolator of ``sd_est_calc`` is ``sd_est_cubic`` with its slope output (``TAG_W = 6``, ``SLOPE = 1``) and is a run of its own, while the readout's interpolator stays in ``sd_est_lc2uw4_rest``.
 * ``sd_trk_sincos`` is combinational between two registers of ``sd_trk``, so it stays in ``sd_trk_lc2_rest``.
-* ``sd_est_post`` is left out of ``sd_est_calc_lc2uw4_rest`` and has no run of its own yet, because as one module it is well above the run size (101,379 cells in the full-size unit).
-  Until it has, the layout does not cover it.
+* ``sd_est_post`` is left out of ``sd_est_calc_lc2uw4_rest`` and laid out in ``sd_est_post_lc2uw4_rest``, which in turn leaves out its rotation step (``sd_est_post_rotation``).
 
 .. list-table:: Layout runs (cells after flow synthesis, ``make synth-<run>``; layout figures from ``make pnr``, slack in ns)
    :header-rows: 1
@@ -146,7 +144,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_map``
      - ``sd_map``
      - none
-     - 24,322
+     - 23,007
      - not run
      - not run
      - not run
@@ -266,7 +264,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_est_lc2uw4_rest``
      - ``sd_est`` without ``sd_est_calc``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 43,028
+     - 42,156
      - not run
      - not run
      - not run
@@ -293,10 +291,30 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - not run
      - not run
      - not run
+   * - ``sd_est_post_lc2uw4_rest``
+     - ``sd_est_post`` without ``sd_est_post_rotation``
+     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
+     - 38,878
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``sd_est_post_rotation_lc2uw4``
+     - ``sd_est_post_rotation``
+     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
+     - 34,636
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
    * - ``sd_trk_lc2_rest``
-     - ``sd_trk`` without ``sd_trk_gain``, ``sd_hdr_fifo``
+     - ``sd_trk`` without ``sd_trk_gain``
      - ``SD_LANE_CHANNELS=2``
-     - 48,675
+     - 49,827
      - not run
      - not run
      - not run
@@ -324,11 +342,13 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - not run
      - not run
 
-The cells of ``sd_fe``, ``sd_regs`` and ``sd_map`` are those of ``make synth`` in this revision (Results below).
-Every other run was synthesized with ``make synth-<run>`` on the sources of this table, one at a time on a machine shared with layout and simulation jobs.
+The cells of ``sd_fe`` and ``sd_regs`` are those of ``make synth`` in this revision, and those of ``sd_map`` of ``make synth-sd_map`` after the header was cut (Results below).
+Every other run was synthesized with ``make synth-<run>`` in this revision, one at a time on a machine shared with layout and simulation jobs.
+``sd_trk_lc2_rest``, ``sd_dma_rest``, ``sd_est_lc2uw4_rest`` and ``sd_bdm_rest`` were run after the header was cut, and the two runs of ``sd_est_post`` after it was split into step modules.
+The others were synthesized before the header was cut and were not run again.
 Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of 2.848 ns (``sd_det_lc2_uw32_rest``) to 10.480 ns (``sd_det_hist_lc2_uw32``) after ``repair_design``.
-``sd_trk_lc2_rest`` is 48,675 cells against 81,477 for ``sd_trk_lc2``, although the modules that it leaves out hold 10,857 of those.
-In ``sd_trk_lc2`` ABC maps the top module with about 21,700 more buffers, and the flow removes the buffers of synthesis at global placement in any case.
+``sd_trk_lc2_rest`` is 49,827 cells against 81,477 for ``sd_trk_lc2`` (synthesized before the header was cut), although ``sd_trk_gain`` holds only 8,217 of those.
+In ``sd_trk_lc2`` ABC maps the top module with about 21,800 more buffers, and the flow removes the buffers of synthesis at global placement in any case.
 
 Gate-level checks
 -----------------

@@ -132,7 +132,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The phase target is met with a small margin: 2.65 to 2.97 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold is met only after layout repair, and the repair is large: at clock tree synthesis sd_regs took 4,861 hold buffers, sd_map 4,876, sd_chan_lc4t2 4,188, sd_trk_lc2 7,039 and sd_tune 17,592 (8,484 endpoints), while sd_dma needed 365. The SDC applies its clock uncertainty of 0.3 ns to hold as well as setup, the flow adds a hold margin of 0.2 ns, and every unit input has a minimum delay of 0.5 ns against the propagated clock. Which of these the buffers are for has not been broken down, and a hold uncertainty that stands for the skew left after clock tree synthesis has not been reviewed.
-- Layout (`make pnr`): no run of `syn/runs.txt` had finished `make pnr` when this list was written. Of the earlier runs, made with whole units and reduced forms of up to 88,000 cells and the SDC before the virtual clock, only sd_fe finished with every check met, and the hold repair at clock tree synthesis took 9 % to 31 % of the cells of sd_regs, sd_map, sd_chan_lc4t2, sd_trk_lc2 and sd_tune (doc/units/syn.rst), above the 5 % that `make pnr` now accepts. sd_est_post, which sd_est_calc_lc2uw4_rest leaves out, has no layout run of its own, because as one module it is well above the run size.
+- Layout (`make pnr`): no run of `syn/runs.txt` had finished `make pnr` when this list was written. Of the earlier runs, made with whole units and reduced forms of up to 88,000 cells and the SDC before the virtual clock, only sd_fe finished with every check met, and the hold repair at clock tree synthesis took 9 % to 31 % of the cells of sd_regs, sd_map, sd_chan_lc4t2, sd_trk_lc2 and sd_tune (doc/units/syn.rst), above the 5 % that `make pnr` now accepts.
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
