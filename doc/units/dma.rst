@@ -142,6 +142,7 @@ Verification
 The unit testbench (``dv/unit/dma``) plays sd_btp and the lanes and has an AXI memory with random stalls on AW, W and B, W ahead of AW, and error injection.
 Its reference model follows the interface note and checks every record field, the LLR bytes with their padding, LLR_WR, REC_WR and the event pulse counts.
 Drops that depend on bus timing (LLR overflow, bus error) are accepted only where they are possible: overflow in the tests that allow it, bus error only when an error response hit the burst's allocation.
+A record whose write gets an error response cannot be read back, but the model still counts its status and carries its allocation end to the carrier's next RING_NEXT, because the ring advances as if the write had succeeded.
 
 .. list-table::
    :header-rows: 1
@@ -160,8 +161,8 @@ Drops that depend on bus timing (LLR overflow, bus error) are accepted only wher
      - small LLR rings
    * - dma_bus_error
      - error responses on LLR writes
-   * - dma_rec_error
-     - error response on a record write
+   * - dma_rec_error, dma_rec_error_s12, _s14, _s15, _s16
+     - error response on the first record write after ticket 50, on seeds 7, 12, 14, 15 and 16
    * - dma_reset
      - reset in mid-traffic with the memory reset, ticket in the first clock after
    * - dma_sticky_run
@@ -169,5 +170,5 @@ Drops that depend on bus timing (LLR overflow, bus error) are accepted only wher
    * - dma_ring_next
      - records of one carrier back to back with and without allocation
 
-All ten pass (``make test-<name> BUILD=build/dma``).
+All fourteen pass (``make test-<name>``).
 The SymbiYosys run in ``formal/dma`` proves the sequencer at two carriers without a bound (k-induction with strengthening invariants, see the verification plan): records leave in sequence order, the queue and run account for every ticket without a record, open tickets stay in the queue, and a ready head leaves when the ring has room.

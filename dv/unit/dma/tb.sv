@@ -103,6 +103,7 @@ module tb;
   bit sw_hold = 0;
   int cnt_rec_written = 0, cnt_detected = 0, cnt_dropped = 0, cnt_bus_error = 0, cnt_ring_full = 0;
   int rec_errors_seen = 0;
+  bit rec_error_armed = 0;
   bit plan_bank = 0;
   logic [SF_W-1:0] superframe = 0;
 
@@ -389,6 +390,7 @@ module tb;
           fake = '0;
           fake.carrier = carrier_t'(c);
           fake.seq = model.expect_q[c][0].seq;
+          $display("record write error: carrier %0d seq %0d", c, fake.seq);
           model.check(fake, memory, 1);
           break;
         end
@@ -603,8 +605,11 @@ module tb;
             continue;
           end
           if (rec_error_at >= 0 && issued == rec_error_at) begin
-            memory.err_on_write = memory.writes + 1;
+            memory.rec_lo = rec_ring.base;
+            memory.rec_hi = rec_ring.base + 32 * rec_ring.size;
+            memory.err_on_record = memory.writes + 1;
             rec_error_at = -1;
+            rec_error_armed = 1;
           end
           if ($urandom_range(99) < ticket_pct) begin
             int c;
@@ -658,6 +663,8 @@ module tb;
     for (int c = 0; c < NUM_CARRIERS; c++)
     if (llr_wr[c] !== RING_OFS_W'(model.wr[c])) model.fail($sformatf("LLR_WR of carrier %0d", c));
     if (rec_wr !== 16'(sw_rd)) model.fail("REC_WR");
+    if (rec_error_armed && rec_errors_seen != 1)
+      model.fail($sformatf("%0d lost records, expected 1", rec_errors_seen));
     if ($test$plusargs("expect_full") && cnt_ring_full == 0) model.fail("record ring never full");
     if ($test$plusargs("expect_overflow") && model.n_reason[REASON_LLR_OVERFLOW] == 0)
       model.fail("no LLR overflow");

@@ -13,7 +13,9 @@ package tb_pkg;
     int err_pct;  // error responses on writes inside [err_lo, err_hi)
     longint unsigned err_lo;
     longint unsigned err_hi;
-    int err_on_write;  // error on this write number, -1 none
+    int err_on_record;  // error on the first record write from this write number, -1 none
+    longint unsigned rec_lo;  // record ring
+    longint unsigned rec_hi;
     int writes;
     int errors;
     // write addresses that got an error response, with the cycle
@@ -28,7 +30,9 @@ package tb_pkg;
       err_pct = 0;
       err_lo = 0;
       err_hi = 0;
-      err_on_write = -1;
+      err_on_record = -1;
+      rec_lo = 0;
+      rec_hi = 0;
       clear();
     endfunction
 
@@ -55,7 +59,10 @@ package tb_pkg;
     function bit decide_error(longint unsigned addr, int beats, longint unsigned now);
       bit err;
       err = 0;
-      if (err_on_write == writes) err = 1;
+      if (err_on_record >= 0 && writes >= err_on_record && addr >= rec_lo && addr < rec_hi) begin
+        err = 1;
+        err_on_record = -1;
+      end
       if (err_pct > 0 && addr >= err_lo && addr < err_hi && $urandom_range(99) < err_pct) err = 1;
       writes++;
       if (err) begin
@@ -286,9 +293,7 @@ package tb_pkg;
           end
         end
       endcase
-      if (rec_error) return;
-
-      if (rec.status !== status || rec.reason !== reason)
+      if (!rec_error && (rec.status !== status || rec.reason !== reason))
         fail($sformatf(
              "carrier %0d seq %0d: status %0d reason %0d, expected %0d %0d",
              c,
@@ -304,6 +309,13 @@ package tb_pkg;
       n_reason[reason]++;
       if (reason == REASON_LLR_OVERFLOW) overflow_of[c]++;
       if (status == STATUS_DETECTED) detected_of[c]++;
+
+      // A record lost to a bus error counts and moves RING_NEXT as if it had
+      // been written, but its fields cannot be read back.
+      if (rec_error) begin
+        if (job.fate == FATE_DETECT && job.allocated) last_next[c] = job.ring_next;
+        return;
+      end
 
       // identity
       if (job.fate == FATE_RUN) begin
