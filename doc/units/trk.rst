@@ -120,8 +120,13 @@ Verification
 
 The testbench (``dv/unit/trk``) drives bursts through a real-valued model of the loop above and compares the derotation of every symbol with the model.
 It also compares every window decision at S11 with the model, except those within 0.5 degrees of the window edge.
+Near the edge the design's 10-bit table phases of theta and delta (0.35 degrees together) can decide either way.
+Where such a decision differs from the model's, the model runs the rest of the burst again from that symbol with the design's decision, so the later symbols of the burst are still held to the model.
+Without this, one such decision in fixed mode leaves delta apart by 2^-kp e for the rest of the burst, and the derotation was seen to drift up to 3.2 degrees from the model on seeds 1 to 16 (2.4 degrees in tracking mode).
 It sends first items at least 3 clocks apart, as sd_est does, and any other item of any carrier in any clock.
 In the window test outliers are placed against the model's own reference, 1.5 to 2.5 degrees outside or 1.5 degrees inside the edge.
+An outlier is also kept 1.5 degrees inside the decision region of its point, and where that clamp would bring it within 1.5 degrees of the window edge it is moved to 1.5 degrees inside the edge.
+This happens for 8PSK in fixed mode, whose window equals the decision region.
 QPSK bursts of the phase tests run at Es/N0 10 dB with kp = 5, ki = 10 and m = 30 degrees, with phase errors of up to 7.2 degrees and frequency errors of up to 4e-4 cycles per symbol in the header.
 
 .. list-table::
@@ -134,11 +139,16 @@ QPSK bursts of the phase tests run at Es/N0 10 dB with kp = 5, ki = 10 and m = 3
    * - trk_phase_fixed
      - 2.46 degrees RMS, no cycle slip, peak 10.2 degrees
    * - trk_window
-     - 327 rejected and 1,593 accepted decisions equal to the model
+     - 320 rejected and 1,600 accepted decisions equal to the model, none near the edge
    * - trk_walk
      - slow walk to 60 degrees: tracking mode ends 0.07 degrees off; outlier walk to 70 degrees: fixed mode moves 16.5 degrees and returns, tracking mode follows it and slips by 90 degrees
    * - trk_mods, trk_interleave, trk_latency, trk_reset
      - 8PSK and pi/2-BPSK, eight interleaved carriers, minimum spacing equal to wide spacing bit for bit, reset with bursts in flight
+   * - trk_phase_track_s9, trk_phase_fixed_s3, _s6, trk_window_s2 to _s6, trk_mods_s3
+     - the same tests on seeds (``+seed=N``) that failed before the model followed the design's decisions near the edge
+
+Outside the list, all eight tests also pass on seeds 1 to 16, and trk_window and trk_phase_fixed on seeds 17 to 28 (``+seed=N``).
+In those runs the derotation stays within 0.35 degrees of the model, and 3 to 15 of the 63 to 94 decisions near the edge in each phase test differ from the model's, in either direction.
 
 The peak error of 10.2 degrees at 10 dB exceeds the plus or minus 6 degrees of the phase budget in the architecture notes (Targets and how they are measured).
 It is loop jitter, not a slip, and a narrower loop lowers it at the cost of frequency pull-in.

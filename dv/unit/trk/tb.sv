@@ -55,6 +55,7 @@ module tb;
   int checked = 0;
   int accept_checked = 0;
   int accept_ambiguous = 0;
+  int accept_branched = 0;
   int accepts = 0;
   int rejects = 0;
   real max_model_deg = 0.0;
@@ -251,7 +252,13 @@ module tb;
     else rejects++;
     if ((e.burst.m_margin[e.position] < 0 ? -e.burst.m_margin[e.position] : e.burst.m_margin[e.position])
         < AMBIGUOUS_DEG) begin
+      // Near the edge either decision is correct for the design's table phases.
+      // The model then continues on the branch the design took.
       accept_ambiguous++;
+      if (u_dut.s11_accept_r != e.burst.m_accept[e.position]) begin
+        accept_branched++;
+        e.burst.model_branch(e.position, u_dut.s11_accept_r);
+      end
       return;
     end
     accept_checked++;
@@ -523,8 +530,8 @@ module tb;
   // ---------------------------------------------------------------------------
   task automatic finish_test();
     $display(
-        "checked %0d symbols, %0d window decisions (%0d near the edge), %0d accepted, %0d rejected",
-        checked, accept_checked, accept_ambiguous, accepts, rejects);
+        "checked %0d symbols, %0d window decisions (%0d near the edge, %0d of them against the model's), %0d accepted, %0d rejected",
+        checked, accept_checked, accept_ambiguous, accept_branched, accepts, rejects);
     $display("largest derotation difference from the model %0.3f deg", max_model_deg);
     if (residual_count != 0) begin
       $display(

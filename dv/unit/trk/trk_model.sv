@@ -89,6 +89,9 @@ package trk_model_pkg;
     bit m_accept[];
     real m_margin[];  // degrees inside the window edge, negative outside
     real m_theta[];
+    real m_nu[];
+    real m_offset[];
+    int m_taken[];  // decision the loop follows where it differs from m_accept, -1 none
 
     function int items();
       return (drop_at >= 0) ? drop_at + 1 : count;
@@ -154,8 +157,19 @@ package trk_model_pkg;
           // kept 1.5 degrees inside the decision region of its own point
           limit = 0.5 / real'(1 << bits_of(modulation)) - 1.5 / 360.0;
           relative = outlier[i] - mdl_offset;
-          if (relative > limit) relative = limit;
-          if (relative < -limit) relative = -limit;
+          if (relative > limit || relative < -limit) begin
+            real window_edge;
+            real against;
+            relative = (relative > 0.0) ? limit : -limit;
+            // A clamped outlier can land on the window edge, where the design's
+            // table phases may decide either way. It is moved 1.5 degrees inside.
+            window_edge = mdl_m_deg / 360.0;
+            against = relative + mdl_offset;
+            if (against < 0.0) against = -against;
+            if (against > window_edge - 1.5 / 360.0 && against < window_edge + 1.5 / 360.0)
+              relative = ((relative + mdl_offset > 0.0) ? 1.0 : -1.0) * (window_edge - 1.5 / 360.0)
+                  - mdl_offset;
+          end
           angle = point_angle(modulation, label[i]) + mdl_theta + relative;
         end else angle = point_angle(modulation, label[i]) + truth[i] + excursion[i];
         if (modulation == MOD_BPSK) angle += 0.25 * real'(index_of(i) % 4);
@@ -200,6 +214,10 @@ package trk_model_pkg;
       m_accept = new[n];
       m_margin = new[n];
       m_theta = new[n];
+      m_nu = new[n];
+      m_offset = new[n];
+      m_taken = new[n];
+      foreach (m_taken[i]) m_taken[i] = -1;
       mdl_theta = real'($signed(hdr.phase_payload)) / 65536.0;
       mdl_nu = real'($signed(hdr.freq)) / 65536.0;
       mdl_offset = 0.0;
@@ -223,6 +241,7 @@ package trk_model_pkg;
       real wi;
       real error;
       real angle;
+      bit accept;
       rotation = mdl_theta;
       if (modulation == MOD_BPSK) rotation += 0.25 * real'(index_of(i) % 4);
       zr   = in_re[i] * $cos(2.0 * PI * rotation) + in_im[i] * $sin(2.0 * PI * rotation);
@@ -247,17 +266,29 @@ package trk_model_pkg;
       angle = $atan2(wi, wr) * 180.0 / PI;
       m_rotation[i] = rotation;
       m_theta[i] = mdl_theta;
+      m_nu[i] = mdl_nu;
+      m_offset[i] = mdl_offset;
       m_re[i] = zr;
       m_im[i] = zi;
       m_accept[i] = ((wi < 0.0 ? -wi : wi) <= mdl_tan * wr);
       m_margin[i] = mdl_m_deg - ((angle < 0.0) ? -angle : angle);
-      if (m_accept[i]) begin
+      accept = (m_taken[i] < 0) ? m_accept[i] : 1'(m_taken[i]);
+      if (accept) begin
         mdl_nu += mdl_gain_i * error;
         mdl_theta += mdl_nu + mdl_gain_p * error;
         mdl_offset = track ? 0.0 : mdl_offset + mdl_gain_p * error;
       end else begin
         mdl_theta += mdl_nu;
       end
+    endfunction
+
+    // Runs the loop again from symbol i with the other window decision there
+    function void model_branch(int i, bit accept);
+      m_taken[i] = accept;
+      mdl_theta = m_theta[i];
+      mdl_nu = m_nu[i];
+      mdl_offset = m_offset[i];
+      for (int k = i; k < m_rotation.size(); k++) model_step(k);
     endfunction
 
   endclass
