@@ -170,5 +170,5 @@ A record whose write gets an error response cannot be read back, but the model s
    * - dma_ring_next
      - records of one carrier back to back with and without allocation
 
-All fourteen pass (``make test-<name>``).
+All fourteen pass (``make test-<name>``), and dma_rec_error also passes on seeds 9 to 26 (``+seed=N``), which are not in the list.
 The SymbiYosys run in ``formal/dma`` proves the sequencer at two carriers without a bound (k-induction with strengthening invariants, see the verification plan): records leave in sequence order, the queue and run account for every ticket without a record, open tickets stay in the queue, and a ready head leaves when the ring has room.

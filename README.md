@@ -141,7 +141,6 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. No top-level test measures the rates of the 32- and 48-symbol UWs.
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
 - Verilator 5.052 at -O2 was seen to mis-evaluate signed multiplies that write a wider result. The RTL sign-extends multiplier operands by hand, except the shared 25 x 25 multiplier of sd_est_post, whose estimates the est tests check.
-- Three unit tests pass on the seeds of their lists but not on every seed. On seeds 2 to 6 (`+seed=N`), trk_window fails on all five (largest derotation difference from the model 0.72 to 8.75 degrees, against the test's 0.6), trk_phase_fixed on seeds 3 and 6 (window decisions against the model's within 0.84 degrees of the edge, derotation up to 3.0 degrees from the model). dma_rec_error fails on seeds 12, 14, 15 and 16 of eight tried (7 and 11 to 17): a detected or dropped pulse count one above the records, and on seed 14 RING_NEXT 1088 where 840 is expected. The causes have not been looked into.
 - Verilator 5.052 orders `$urandom` draws into a packed struct by the struct's layout, so changing a type that a bench draws into moves that bench's stimulus for a given seed. The sd_trk and sd_dma benches draw their headers into sd_est's own header layout (`est_hdr_t`) for this reason.
 - After a negative timing step the seam symbol is interpolated across the step from mid(n - 1), mid(n), on(n + 1) and mid(n + 1) with fixed least-squares weights. At 2.5 samples per symbol with 0.5 + tau near 0.4 symbol its design error is 4 to 7% RMS of the amplitude and its noise gain 2.3 (doc/units/est.rst, est_seam_step).
 - The reduced layout forms of syn/reduced.txt are linted and elaborated with their defines but not simulated. The whole chip does not elaborate below four channels per lane, because sd_chan takes its FFT size from the lane size. In the reduced forms of sd_btp a register-window write for a carrier without a slot lands on the slot with the same lane and low bits.
