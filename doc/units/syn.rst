@@ -41,11 +41,15 @@ The glue itself is not buffered.
      - value
    * - clock ``clk`` on ``i_clk``
      - 15.625 ns (64 MHz)
-   * - clock uncertainty, transition
-     - 0.3 ns, 0.15 ns
-   * - input delay, every input but ``i_clk``
+   * - clock uncertainty, setup and hold
+     - 0.3 ns, 0.1 ns
+   * - clock transition
+     - 0.15 ns
+   * - virtual clock ``vclk`` for the ports
+     - 15.625 ns, source latency 0 before clock tree synthesis, then early 0.338 ns and late 0.670 ns
+   * - input delay against ``vclk``, every input but ``i_clk``
      - max 3.906 ns (a quarter period), min 0.5 ns
-   * - output delay, every output
+   * - output delay against ``vclk``, every output
      - max 3.906 ns, min -0.3 ns
    * - input drive, output load
      - ``sg13g2_buf_4``, 6 fF
@@ -73,6 +77,42 @@ It also counts the cells, the area, the routed nets and the signal nets that hav
 ``syn/pnr_check.py`` reads these figures for every run, with the hold buffers that the repair logs of clock tree synthesis and global routing report (``Inserted N hold buffers``), the cells of the run's own flow synthesis, the router's log and its DRC report, and the wall time of the flow.
 It fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, a slack is negative at either corner, the final SDC carries no latency of ``vclk``, or the hold buffers exceed 5 % of the run's cells.
 A run over that share is fixed in the RTL or the floorplan, not accepted.
+
+The latency of ``vclk`` is the insertion delay of the ``sd_fe`` tree after clock tree synthesis with placement parasitics (``report_clock_latency`` on the flow's ``4_1_cts.odb``): 0.624 to 0.670 ns at the slow corner and 0.338 to 0.388 ns at the fast corner.
+The early latency is the smallest over both corners and the late one the largest, so a hold check at the fast corner captures an output against 0.670 ns while the unit's own flops launch at about 0.34 ns.
+
+Hold endpoints before repair
+""""""""""""""""""""""""""""
+
+To see what the hold buffers are for, we ran clock tree synthesis again on the placed databases of the first three runs of this revision without its repair (``SKIP_CTS_REPAIR_TIMING=1``, outside ``make``) and counted the endpoints whose hold slack is below the flow's 0.2 ns margin.
+
+.. list-table:: Hold endpoints below 0.2 ns after clock tree synthesis, before repair
+   :header-rows: 1
+
+   * - run
+     - output ports, fast corner (negative)
+     - register pins, fast corner (negative)
+     - endpoints at the slow corner (negative)
+     - hold buffers of the repair
+   * - ``sd_fe``
+     - 98 (94)
+     - 523 (0)
+     - 65 ports (2)
+     - 839
+   * - ``sd_map``
+     - 386 (386)
+     - 2,018 (0)
+     - 606 register pins (0)
+     - 3,132
+   * - ``sd_regs``
+     - 2,524 (2,515)
+     - 2,574 (0)
+     - 45 register pins (0)
+     - 5,666
+
+No register-to-register or input-to-register path has negative hold slack at either corner.
+Every negative endpoint is an output port at the fast corner, whose capture is timed with the late latency of the slow corner, and the remaining endpoints have positive slack below the 0.2 ns margin.
+The share of hold buffers in these three runs (8 %, 14 % and 36 % of their cells) therefore follows from the constraints and the margin, not from short paths in the RTL.
 It writes the rows of the table below to ``build/pnr/syn_runs_table.rst``.
 
 Runs
