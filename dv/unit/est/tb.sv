@@ -60,6 +60,7 @@ module tb;
   real freq_min;  // smallest frequency offset magnitude, cycles per symbol
   real esn0_max;  // Es/N0 drawn per burst from esn0_db to esn0_max
   bit clamp_seam;  // seam item after a negative step clamped as by sd_mf, steps near -0.5
+  bit bound_cells;  // UW length and Es/N0 of each burst from its ticket, six cells
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -143,6 +144,12 @@ module tb;
       offset = int'($urandom % (2 * b.aperture + 1)) - b.aperture;
       b.tau = uniform_in(-0.4, 0.4);
     end
+    // group = ticket mod 6: UW 32, 48, 64 at Es/N0 10 dB, then the same at 18 dB
+    if (bound_cells) begin
+      int group;
+      group = b.seq % BOUND_CELLS;
+      b.uw_index = group % 3 + 3 * int'($urandom % (group % 3 == 2 ? 2 : 3));
+    end
     // timing within one input sample above -0.5, where the seam item can be clamped
     if (clamp_seam) b.tau = uniform_in(-0.47, -0.5 + 0.9 * input_spacing_of(c));
     b.uw_len = uw_len_of(b.uw_index);
@@ -159,6 +166,7 @@ module tb;
     b.phase = uniform();
     b.amp = uniform_in(1500.0, 6000.0);
     b.esn0_db = esn0_max > esn0_db ? uniform_in(esn0_db, esn0_max) : esn0_db;
+    if (bound_cells) b.esn0_db = bound_esn0[(b.seq%BOUND_CELLS)/3];
     b.n0 = b.amp * b.amp / $pow(10.0, b.esn0_db / 10.0);
     b.rolloff = cars[c].alpha > 0.3 ? ROLLOFF_35 : (cars[c].alpha > 0.22 ? ROLLOFF_25 : ROLLOFF_20);
     b.alpha = cars[c].alpha;
@@ -540,6 +548,202 @@ module tb;
                      b.seq, reported, b.esn0_db, floor));
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // FREQUENCY AND PHASE AGAINST THE BOUND
+  // ---------------------------------------------------------------------------
+  localparam int BOUND_CELLS = 6;
+  real bound_esn0[2] = '{10.0, 18.0};
+  // per group: sums of squared errors of sd_est, of the ML estimator and of the
+  // block estimator in real arithmetic on the same samples, and of the bounds
+  int bound_count[BOUND_CELLS];
+  real bound_sq[BOUND_CELLS][6];  // f sd_est, f ML, f blocks, centre phase sd_est, ML, blocks
+  real bound_crb[BOUND_CELLS][2];  // frequency, centre phase
+  real bound_diff_sq[BOUND_CELLS];  // sd_est less the block estimator, frequency
+
+  // UW products z conj(u) on the readout's cubic at timing tau
+  function automatic void uw_products(burst_c b, real tau, ref real xr[], ref real xi[]);
+    carrier_c car;
+    car = cars[b.carrier];
+    xr = new[b.uw_len];
+    xi = new[b.uw_len];
+    for (int k = 0; k < b.uw_len; k++) begin
+      int m;
+      real zr, zi, mu;
+      m = b.u0 + k;
+      if (tau < 0) begin
+        mu = 1.0 + 2.0 * tau;
+        zr = cubic(car.on_re[m-1], car.mid_re[m-1], car.on_re[m], car.mid_re[m], mu);
+        zi = cubic(car.on_im[m-1], car.mid_im[m-1], car.on_im[m], car.mid_im[m], mu);
+      end else begin
+        mu = 2.0 * tau;
+        zr = cubic(car.mid_re[m-1], car.on_re[m], car.mid_re[m], car.on_re[m+1], mu);
+        zi = cubic(car.mid_im[m-1], car.on_im[m], car.mid_im[m], car.on_im[m+1], mu);
+      end
+      xr[k] = zr * b.re[k] + zi * b.im[k];
+      xi[k] = zi * b.re[k] - zr * b.im[k];
+    end
+  endfunction
+
+  // Maximum of abs(sum x_k exp(-j 2 pi f k)) by a grid of 1/(8L) and Newton
+  // steps on the periodogram, and the phase of the sum at the UW centre
+  function automatic void ml_estimate(real xr[], real xi[], output real f, output real centre);
+    int n;
+    real best, c;
+    n = xr.size();
+    c = real'(n - 1) / 2.0;
+    best = -1.0;
+    f = 0.0;
+    for (int g = -int'(0.03 * 8 * n); g <= int'(0.03 * 8 * n); g++) begin
+      real fg, ar, ai;
+      fg = real'(g) / real'(8 * n);
+      ar = 0.0;
+      ai = 0.0;
+      for (int k = 0; k < n; k++) begin
+        real w;
+        w = -2.0 * PI * fg * (real'(k) - c);
+        ar += xr[k] * $cos(w) - xi[k] * $sin(w);
+        ai += xr[k] * $sin(w) + xi[k] * $cos(w);
+      end
+      if (ar * ar + ai * ai > best) begin
+        best = ar * ar + ai * ai;
+        f = fg;
+      end
+    end
+    for (int iter = 0; iter < 8; iter++) begin
+      real ar, ai, br, bi, dr, di, grad, curv;
+      ar = 0.0;
+      ai = 0.0;
+      br = 0.0;
+      bi = 0.0;
+      dr = 0.0;
+      di = 0.0;
+      for (int k = 0; k < n; k++) begin
+        real w, t, er, ei;
+        t = real'(k) - c;
+        w = -2.0 * PI * f * t;
+        er = xr[k] * $cos(w) - xi[k] * $sin(w);
+        ei = xr[k] * $sin(w) + xi[k] * $cos(w);
+        ar += er;
+        ai += ei;
+        // first and second derivatives in f: factors -j 2 pi t and -(2 pi t)^2
+        br += 2.0 * PI * t * ei;
+        bi -= 2.0 * PI * t * er;
+        dr -= (2.0 * PI * t) ** 2 * er;
+        di -= (2.0 * PI * t) ** 2 * ei;
+      end
+      grad = 2.0 * (br * ar + bi * ai);
+      curv = 2.0 * (dr * ar + di * ai) + 2.0 * (br * br + bi * bi);
+      if (curv < 0.0) f -= grad / curv;
+    end
+    begin
+      real ar, ai;
+      ar = 0.0;
+      ai = 0.0;
+      for (int k = 0; k < n; k++) begin
+        real w;
+        w = -2.0 * PI * f * (real'(k) - c);
+        ar += xr[k] * $cos(w) - xi[k] * $sin(w);
+        ai += xr[k] * $sin(w) + xi[k] * $cos(w);
+      end
+      centre = $atan2(ai, ar) / (2.0 * PI);
+    end
+  endfunction
+
+  // sd_est's own estimator in real arithmetic: 16-symbol sums, their cross
+  // products, and the 8-symbol blocks turned to the UW centre
+  function automatic void block_estimate(real xr[], real xi[], output real f, output real centre);
+    int n, nsub;
+    real dr[], di[], pr, p_im, omega, tr, ti;
+    n = xr.size();
+    nsub = n / 8;
+    dr = new[nsub];
+    di = new[nsub];
+    for (int j = 0; j < nsub; j++) begin
+      dr[j] = 0.0;
+      di[j] = 0.0;
+      for (int k = 8 * j; k < 8 * j + 8; k++) begin
+        dr[j] += xr[k];
+        di[j] += xi[k];
+      end
+    end
+    pr = 0.0;
+    p_im = 0.0;
+    for (int j = 0; j + 1 < nsub / 2; j++) begin
+      real ar, ai, br, bi;
+      ar = dr[2*j+2] + dr[2*j+3];
+      ai = di[2*j+2] + di[2*j+3];
+      br = dr[2*j] + dr[2*j+1];
+      bi = di[2*j] + di[2*j+1];
+      pr += ar * br + ai * bi;
+      p_im += ai * br - ar * bi;
+    end
+    omega = $atan2(p_im, pr);
+    f = omega / (2.0 * PI * 16.0);
+    tr = 0.0;
+    ti = 0.0;
+    for (int j = 0; j < nsub; j++) begin
+      real w;
+      w = omega * real'(nsub - 1 - 2 * j) / 4.0;
+      tr += dr[j] * $cos(w) - di[j] * $sin(w);
+      ti += dr[j] * $sin(w) + di[j] * $cos(w);
+    end
+    centre = $atan2(ti, tr) / (2.0 * PI);
+  endfunction
+
+  function automatic void check_bound(burst_c b);
+    real xr[], xi[], snr, n, f_ml, c_ml, f_blk, c_blk, f_rtl, c_rtl, c_true;
+    int group;
+    group = b.seq % BOUND_CELLS;
+    snr = $pow(10.0, b.esn0_db / 10.0);
+    n = real'(b.uw_len);
+    uw_products(b, real'(hdr.timing) / 32768.0, xr, xi);
+    ml_estimate(xr, xi, f_ml, c_ml);
+    block_estimate(xr, xi, f_blk, c_blk);
+    f_rtl = real'(hdr.freq) / 65536.0;
+    c_rtl = real'(hdr.phase) / 65536.0 + f_rtl * (n - 1.0) / 2.0;
+    c_true = b.phase + b.freq * (n - 1.0) / 2.0;
+    bound_count[group]++;
+    bound_sq[group][0] += (f_rtl - b.freq) ** 2;
+    bound_sq[group][1] += (f_ml - b.freq) ** 2;
+    bound_sq[group][2] += (f_blk - b.freq) ** 2;
+    bound_sq[group][3] += wrap_cycles(c_rtl - c_true) ** 2;
+    bound_sq[group][4] += wrap_cycles(c_ml - c_true) ** 2;
+    bound_sq[group][5] += wrap_cycles(c_blk - c_true) ** 2;
+    bound_diff_sq[group] += (f_rtl - f_blk) ** 2;
+    bound_crb[group][0] += 3.0 / (2.0 * PI * PI * n * (n * n - 1.0) * snr);
+    bound_crb[group][1] += 1.0 / (2.0 * n * snr) / (4.0 * PI * PI);
+    if (trace)
+      $display("TRACE bound c=%0d ticket=%0d L=%0d %.1f dB f err sd_est %.6f ML %.6f blocks %.6f centre err %.5f %.5f %.5f",
+               b.carrier, b.seq, b.uw_len, b.esn0_db, f_rtl - b.freq, f_ml - b.freq, f_blk - b.freq,
+               wrap_cycles(c_rtl - c_true), wrap_cycles(c_ml - c_true), wrap_cycles(c_blk - c_true));
+  endfunction
+
+  // Limits set from the estimator's own loss against the bound (1.08 to 1.17
+  // times in RMS for 16-symbol cross products, NumPy Monte Carlo), before the
+  // design was measured: RMS frequency and centre phase errors at most 1.3
+  // times the bound, and sd_est within 0.1 of the bound of its own algorithm in
+  // real arithmetic on the same samples.
+  function automatic void report_bound();
+    for (int group = 0; group < BOUND_CELLS; group++) begin
+      real cnt, crb_f, crb_c, rms[6], diff;
+      cnt = real'(bound_count[group] > 0 ? bound_count[group] : 1);
+      crb_f = $sqrt(bound_crb[group][0] / cnt);
+      crb_c = $sqrt(bound_crb[group][1] / cnt);
+      for (int i = 0; i < 6; i++) rms[i] = $sqrt(bound_sq[group][i] / cnt);
+      diff = $sqrt(bound_diff_sq[group] / cnt);
+      $display("BOUND UW %0d Es/N0 %.0f dB, %0d bursts: frequency RMS sd_est %.3e, ML %.3e, blocks %.3e, bound %.3e (sd_est %.2f times, ML %.2f, blocks %.2f); sd_est less blocks %.3e",
+               uw_len_of(group % 3), bound_esn0[group/3], bound_count[group], rms[0], rms[1], rms[2], crb_f,
+               rms[0] / crb_f, rms[1] / crb_f, rms[2] / crb_f, diff);
+      $display("BOUND UW %0d Es/N0 %.0f dB: centre phase RMS sd_est %.2e, ML %.2e, blocks %.2e, bound %.2e cycles (sd_est %.2f times, ML %.2f, blocks %.2f)",
+               uw_len_of(group % 3), bound_esn0[group/3], rms[3], rms[4], rms[5], crb_c, rms[3] / crb_c,
+               rms[4] / crb_c, rms[5] / crb_c);
+      if (bound_count[group] < 40) fail($sformatf("group %0d has %0d bursts", group, bound_count[group]));
+      if (rms[0] > 1.3 * crb_f) fail($sformatf("frequency RMS %.2f times the bound", rms[0] / crb_f));
+      if (rms[3] > 1.3 * crb_c) fail($sformatf("centre phase RMS %.2f times the bound", rms[3] / crb_c));
+      if (diff > 0.1 * crb_f) fail($sformatf("frequency %.2f of the bound off the real-valued estimator", diff / crb_f));
+    end
+  endfunction
+
   function automatic void check_header(burst_c b);
     real value, metric_truth, llr_truth, llr_value, snr, n, var_omega, var_center;
     int start_expected;
@@ -579,6 +783,7 @@ module tb;
     st_amp.add_theory(real'(hdr.amplitude) / b.amp - 1.0, var_center);
     st_snr.add_theory(real'(hdr.snr_db) / 256.0 - b.esn0_db, ideal_rms(b.uw_len, 1'b0) ** 2);
     if (test_name == "high_snr") check_high_snr(b);
+    if (bound_cells) check_bound(b);
     if (trace)
       $display("TRACE ref snr %.2f at the estimated timing %.2f", reference_snr(b, b.tau),
                reference_snr(b, real'(hdr.timing) / 32768.0));
@@ -913,6 +1118,7 @@ module tb;
     freq_min = 0.0;
     esn0_max = 0.0;
     clamp_seam = 1'b0;
+    bound_cells = 1'b0;
     watchdog_cycles = 3_000_000;
     reset_at = -1;
     for (int c = 0; c < LANE; c++) begin
@@ -1013,6 +1219,15 @@ module tb;
         payload_min = 32;
         payload_max = 64;
         guard_min = 8;
+      end
+      // frequency and phase against the bound, UW 32, 48 and 64 at 10 and 18 dB
+      "freq_bound": begin
+        bound_cells = 1'b1;
+        guard_min = 8;
+        bursts_per_carrier = 150;
+        payload_min = 32;
+        payload_max = 64;
+        watchdog_cycles = 6_000_000;
       end
       "reset": begin
         bursts_per_carrier = 6;
@@ -1183,6 +1398,7 @@ module tb;
         if (high_snr_checked != planned_bursts) fail("not every burst gave a checked header");
         if (bias > 0.5 || bias < -0.5) fail("Es/N0 biased against the reference estimate");
       end
+      "freq_bound": report_bound();
       "opening": begin
         $display("OPENING detections sent after a later opening of their carrier: %0d",
                  behind_later_open);
