@@ -482,7 +482,8 @@ module tb;
 
     // timing-loop stand-in
     last_sent = cars[c].next_mid ? cars[c].next_sym : cars[c].next_sym - 1;
-    if (cars[c].discard_all || last_sent > b.u0 + b.length - 1) begin
+    // applied at the next on-time item, so only if that symbol lies in the payload
+    if (cars[c].discard_all || last_sent + 1 > b.u0 + b.length - 1) begin
       b.discarded = 1'b1;
     end else begin
       cars[c].correction_pending = 1'b1;
