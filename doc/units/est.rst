@@ -40,7 +40,7 @@ No copy sits in between, because post-processing copies the sums as soon as it i
      - 40 (L = 32) to 80 (L = 64)
    * - post-processing
      - frequency, phase, amplitude, noise with its slope fit, logarithms and scales, one step per clock with a shared 16-stage CORDIC, a shared 25 x 25 multiplier and a two-clock log2
-     - about 110 (L = 32) to 120 (L = 64)
+     - about 119 (L = 32) to 137 (L = 64)
 
 **Timing.**
 The parabola through the metrics one half symbol before, at and after the peak gives a vertex offset in half symbols, clamped to plus or minus one half.
@@ -51,9 +51,11 @@ With p = 2 (peak - L + 1) + peak phase + 2 x offset in half symbols, u0 is the o
 The correction (ticket, step tau, payload end u0 + length - 1) leaves as soon as the timing stage ends, so it reaches sd_mf within about 15 clocks of the detection when the queue is empty.
 
 **Frequency and phase.**
-With D_j the sums over blocks of 8 UW symbols, the 16-symbol sums S_k = D_2k + D_2k+1 give Omega = arg(sum of S_k+1 conj S_k), the phase advance over 16 symbols.
+With D_j the sums over blocks of 8 UW symbols and nsub = L / 8, the weighted cross products of neighbouring blocks give Omega = 2 arg(sum of w_j D_j+1 conj D_j), the phase advance over 16 symbols.
+The weights w_j = (j + 1) (nsub - 1 - j) are 3 4 3, 5 8 9 8 5 and 7 12 15 16 15 12 7, each a sum or difference of two powers of two, applied to the product in a stage of its own.
+With them the angle is close to the least-squares slope of the block phases.
 The frequency is Omega / 16 cycles per symbol and is unambiguous for plus or minus 1/32 cycles per symbol, three times the required 1%.
-The cross products take four real products per segment pair on the shared multiplier (below), so L = 32 needs 4 of them and L = 64 needs 12.
+The cross products take four real products per block pair on the shared multiplier (below), so L = 32 needs 12 of them and L = 64 needs 28.
 Each D_j is rotated by Omega (nsub - 1 - 2j) / 4, with nsub = L / 8, which moves its phase to the UW centre, and the angle of their sum is the phase at the centre.
 The header's phase is that phase minus f (L - 1) / 2, and ``phase_payload`` adds f (L + 1) / 2 instead.
 
@@ -94,9 +96,9 @@ Both are accurate to 0.012 in log2, which is 0.034 dB of Es/N0.
 A noise estimate of zero or less counts as 1 LSB^2.
 
 **Shared multiplier.**
-Products that are needed once per detection, or once per segment pair, go through one signed 25 x 25 multiplier whose operands are registered, so each product is ready two clocks after its operands:
+Products that are needed once per detection, or once per block pair, go through one signed 25 x 25 multiplier whose operands are registered, so each product is ready two clocks after its operands:
 
-* the segment cross products, one real product per clock,
+* the block cross products, one real product per clock,
 * omega^2, x^2 and their constant factors for the block loss and 1/g^2, during the block steps,
 * the amplitude, the block energy times 1/g^2 in two halves of 22 bits, the block-loss correction of the amplitude and a^2,
 * f (L - 1) and f (L + 1) for the two phases, and the conversion of log2 to dB.
@@ -240,7 +242,7 @@ For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimato
      - result
    * - est_accuracy
      - 240 QPSK bursts on 8 carriers, Es/N0 10 dB, L of 32, 48 and 64, frequency within 1% of Rs, timing within 0.4 symbols
-     - timing 0.022 symbols RMS, frequency 5.5e-4 cycles per symbol RMS (bound 4.9e-4), phase 0.0116 cycles RMS (bound 0.0107), amplitude -2.0 % bias and 4.2 % RMS, SNR +0.02 dB bias and 0.84 dB RMS, metric 0.6 % RMS, LLR scale +4 % bias and 20 % RMS
+     - timing 0.022 symbols RMS, frequency 5.0e-4 cycles per symbol RMS (bound 4.9e-4), phase 0.0108 cycles RMS (bound 0.0107), amplitude -2.0 % bias and 4.2 % RMS, SNR +0.02 dB bias and 0.84 dB RMS, metric 0.6 % RMS, LLR scale +4 % bias and 20 % RMS
    * - est_seam
      - 56 bursts on lane 1, Es/N0 30 dB
      - every burst has interpolated symbols before its seam and straight ones after it
@@ -252,7 +254,10 @@ For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimato
      - 64 payloads delivered fully interpolated
    * - est_catchup
      - 8 aligned carriers, back-to-back bursts of 64 symbols (L = 32), 6 groups
-     - 125.7 clocks per detection from the first detection to the eighth first symbol, all payloads delivered with 14-clock spacing
+     - 133.3 clocks per detection from the first detection to the eighth first symbol, all payloads delivered with 14-clock spacing
+   * - est_freq_bound
+     - 1,200 QPSK bursts on 8 carriers, 200 for each UW length (32, 48, 64) at Es/N0 10 and 18 dB
+     - frequency RMS 0.99 to 1.07 times the bound, centre phase 0.96 to 1.11 times, see the table below
    * - est_backlog
      - one carrier at 6 clocks per symbol with back-to-back short bursts
      - 3 estimates waited for the readout of their carrier's previous burst, nothing lost
@@ -265,6 +270,56 @@ For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimato
    * - est_reset
      - reset with a detection queued and five carriers in readout
      - no output from the second clock of reset, every burst after reset delivered
+
+The frequency of est_freq_bound is compared with the Cramer-Rao bound of a data-aided tone, var(f) = 3 / (2 pi^2 L (L^2 - 1) Es/N0), and with two estimators in real arithmetic on the same UW samples (the readout's cubic at the header's timing): the maximum of the periodogram of z conj(u), and the estimator of sd_est itself.
+The test fails if the RMS frequency or centre phase error of a group exceeds 1.3 times its bound, or if sd_est differs from its own estimator in real arithmetic by more than 0.1 of the bound in RMS.
+Both limits were set before the design was measured, from a NumPy Monte Carlo of the estimators, which gave 1.08 to 1.17 times the bound for the 16-symbol cross products used before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - UW, Es/N0
+     - bound (cycles per symbol)
+     - 16-symbol sums (before)
+     - sd_est, weighted blocks
+     - periodogram maximum
+   * - 32, 10 dB
+     - 6.8e-4
+     - 1.09
+     - 1.00
+     - 0.97
+   * - 48, 10 dB
+     - 3.7e-4
+     - 0.98
+     - 0.99
+     - 0.92
+   * - 64, 10 dB
+     - 2.4e-4
+     - 1.09
+     - 1.07
+     - 1.03
+   * - 32, 18 dB
+     - 2.7e-4
+     - 1.31
+     - 1.02
+     - 0.97
+   * - 48, 18 dB
+     - 1.5e-4
+     - 1.10
+     - 1.02
+     - 0.98
+   * - 64, 18 dB
+     - 9.6e-5
+     - 1.12
+     - 1.05
+     - 1.02
+
+The column of 16-symbol sums is that estimator in real arithmetic on the same samples. Before the change, sd_est ran it and gave 1.03 to 1.30 times the bound in the same test.
+In both versions sd_est matches its own estimator in real arithmetic to 4.5e-6 cycles per symbol RMS, which is the rounding of the header's 16 fraction bits, so the loss came from the estimator and not from word lengths, the CORDIC or the timing.
+Cross products of 16-symbol sums weigh the phase of every segment equally, and for L = 32 they use two segments only.
+Weighting the products of neighbouring 8-symbol blocks by (j + 1) (nsub - 1 - j) makes the angle close to the least-squares slope of the block phases.
+This takes 8 (L = 32) to 16 (L = 64) more products on the shared multiplier and one shift-and-add stage of 54 bits, and the operands are now selected from the block arrays, so the 16-symbol sum registers are gone.
+At Es/N0 2 dB the weighted blocks are 10 % worse than the 16-symbol sums for L = 48 and 64 in the NumPy Monte Carlo (1.17 and 1.25 times the bound against 1.10 and 1.14), which no target measures.
 
 The amplitude carries the cubic interpolator's loss, up to 3 % near tau = plus or minus 0.25.
 With the amplitude error entering the noise estimate, the SNR and LLR scale errors are 1.10 and 1.09 times those of the ideal estimator.

@@ -38,7 +38,6 @@ module sd_est_post
   localparam int unsigned ANGLE_W = 18;
   localparam int unsigned T_W = CORDIC_W + 3;
   localparam int unsigned SUBS = EST_SUBS;
-  localparam int unsigned SEGS = SUBS / 2;  // 16-symbol sums
   localparam int unsigned WIDE_W = 54;
   localparam int unsigned LOG_W = 14;
   localparam int unsigned BLOCK_SQ_W = 44;
@@ -68,7 +67,6 @@ module sd_est_post
 
   typedef enum logic [4:0] {
     P_IDLE,
-    P_SUM16,
     P_XPROD,
     P_XNORM,
     P_XLOAD,
@@ -94,8 +92,8 @@ module sd_est_post
 
   p_state_e p_state_r;
   logic p_start;
-  logic [3:0] p_count_r;
-  logic [3:0] xprod_issues;  // four products per segment pair
+  logic [5:0] p_count_r;
+  logic [5:0] xprod_issues;  // four products per block pair
   logic [DET_PTR_W-1:0] p_slot_r;
   det_entry_t p_entry;
   logic [6:0] p_len_r;
@@ -103,9 +101,9 @@ module sd_est_post
   localparam int unsigned BLOCK_WORDS = 2 * SUBS;  // D_j and E_j interleaved
   localparam int unsigned ROT_STEPS = 3 * SUBS;  // D_j, E_j and their sum per block
   acc_t [SUBS-1:0] p_seg_re_r;
-  logic signed [ACC_W:0] seg16_re_r[SEGS + 1];
-  logic signed [ACC_W:0] seg16_im_r[SEGS + 1];
   acc_t [SUBS-1:0] p_seg_im_r;
+  localparam int unsigned BLOCK_IDX_W = $clog2(SUBS);
+  logic [BLOCK_IDX_W-1:0] pair_index;  // D_j and D_j+1 at the multiplier
   acc_t p_front_re_r;  // front word of the block arrays
   acc_t p_front_im_r;
   acc_t p_mom_re_r;
@@ -114,9 +112,11 @@ module sd_est_post
   logic signed [POW_W:0] p_zs_r;
   logic [POW_W-1:0] p_ss_r;
 
-  logic [1:0] xp_part_r[2];  // rr, ii, ir or ri
+  logic [1:0] xp_part_r[3];  // rr, ii, ir or ri
+  logic [4:0] xp_weight_r[2];
+  wide_t xp_weighted_r;
   wide_t x_re_r, x_im_r;
-  logic [1:0] xp_valid_r;
+  logic [2:0] xp_valid_r;
   logic [5:0] shift_r;
   logic [5:0] seg_shift_r;
   logic [5:0] t_shift_r;
@@ -214,8 +214,9 @@ module sd_est_post
   est_result_t pr_res_r;
 
   assign p_start = p_state_r == P_IDLE && i_valid;
-  // L / 16 - 1 segment pairs, and 64 wraps to 3 in the two bits
-  assign xprod_issues = {p_len_r[5:4] - 2'd1, 2'b00};
+  // four products for each of the L / 8 - 1 block pairs
+  assign xprod_issues = p_len_r[6:1] - 6'd4;
+  assign pair_index = p_count_r[BLOCK_IDX_W+1:2];
   assign p_entry = i_entry;
 
   function automatic logic [17:0] amp_scale(input logic [6:0] length);
@@ -242,6 +243,36 @@ module sd_est_post
     endcase
   endfunction
 
+  // Weight (j + 1) (N - 1 - j) of pair j of N = L / 8 blocks
+  function automatic logic [4:0] pair_weight(input logic [3:0] blocks, input logic [2:0] pair);
+    case ({blocks, pair})
+      {4'd4, 3'd1}: return 5'd4;
+      {4'd4, 3'd0}, {4'd4, 3'd2}: return 5'd3;
+      {4'd6, 3'd0}, {4'd6, 3'd4}: return 5'd5;
+      {4'd6, 3'd1}, {4'd6, 3'd3}: return 5'd8;
+      {4'd6, 3'd2}: return 5'd9;
+      {4'd8, 3'd0}, {4'd8, 3'd6}: return 5'd7;
+      {4'd8, 3'd1}, {4'd8, 3'd5}: return 5'd12;
+      {4'd8, 3'd2}, {4'd8, 3'd4}: return 5'd15;
+      default: return 5'd16;
+    endcase
+  endfunction
+
+  // w p, each weight a sum or difference of two powers of two
+  function automatic wide_t pair_weighted(input wide_t product, input logic [4:0] weight);
+    case (weight)
+      5'd3:    return (product <<< 1) + product;
+      5'd4:    return product <<< 2;
+      5'd5:    return (product <<< 2) + product;
+      5'd7:    return (product <<< 3) - product;
+      5'd8:    return product <<< 3;
+      5'd9:    return (product <<< 3) + product;
+      5'd12:   return (product <<< 3) + (product <<< 2);
+      5'd15:   return (product <<< 4) - product;
+      default: return product <<< 4;
+    endcase
+  endfunction
+
   // CONTROL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -252,7 +283,7 @@ module sd_est_post
       cordic_valid_r <= 1'b0;
       log_issue_r <= '0;
     end else begin
-      xp_valid_r <= {xp_valid_r[0], p_state_r == P_XPROD && p_count_r < xprod_issues};
+      xp_valid_r <= {xp_valid_r[1:0], p_state_r == P_XPROD && p_count_r < xprod_issues};
       blk_valid_r <= {blk_valid_r[0], p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS) && rot_phase_r != 2'd2};
       blk_slope_r <= {blk_slope_r[0], rot_phase_r == 2'd1};
       blk_pair_valid_r <= blk_valid_r[1] && blk_slope_r[1];
@@ -261,9 +292,8 @@ module sd_est_post
           (p_state_r == P_ROT && rot_count_r < 5'(ROT_STEPS) && rot_phase_r == 2'd0);
       log_issue_r <= p_state_r == P_LOG ? log_issue_r + 1'b1 : '0;
       case (p_state_r)
-        P_IDLE:  if (p_start) p_state_r <= P_SUM16;
-        P_SUM16: p_state_r <= P_XPROD;
-        P_XPROD: if (p_count_r == xprod_issues + 4'd1) p_state_r <= P_XNORM;
+        P_IDLE:  if (p_start) p_state_r <= P_XPROD;
+        P_XPROD: if (p_count_r == xprod_issues + 6'd2) p_state_r <= P_XNORM;
         P_XNORM: p_state_r <= P_XLOAD;
         P_XLOAD: p_state_r <= P_XWAIT;
         P_XWAIT: if (cordic_out_valid) p_state_r <= P_ROT;
@@ -401,9 +431,10 @@ module sd_est_post
       end
       P_XWAIT: begin
         if (cordic_out_valid) begin
-          omega_r <= cordic_out_angle;
-          omega_pi_r <= OMEGA_PI_W'((36'(cordic_out_angle) * 36'sd51472) >>> 14);
-          turns_r <= (ANGLE_W + 4)'(cordic_out_angle) *
+          // The cross products span 8 symbols, omega the 16 of a segment.
+          omega_r <= cordic_out_angle <<< 1;
+          omega_pi_r <= OMEGA_PI_W'((36'(cordic_out_angle) * 36'sd51472) >>> 13);
+          turns_r <= (ANGLE_W + 4)'(cordic_out_angle <<< 1) *
               (ANGLE_W + 4)'(signed'({1'b0, p_len_r[6:3]}) - 5'sd1);
         end
         t_re_r <= '0;
@@ -625,51 +656,46 @@ module sd_est_post
       rot_out_r <= rot_out_r + 1'b1;
     end
 
-    // 16-symbol sums from pairs of 8-symbol sums
-    if (p_state_r == P_SUM16) begin
-      for (int j = 0; j < SEGS; j++) begin
-        seg16_re_r[j] <= (ACC_W + 1)'(p_seg_re_r[2*j]) + (ACC_W + 1)'(p_seg_re_r[2*j+1]);
-        seg16_im_r[j] <= (ACC_W + 1)'(p_seg_im_r[2*j]) + (ACC_W + 1)'(p_seg_im_r[2*j+1]);
-      end
-      seg16_re_r[SEGS] <= '0;
-      seg16_im_r[SEGS] <= '0;
-    end
-
-    // SEGMENT CROSS PRODUCTS
-    // sum of S(j+1) conj(S(j)), one real product per clock on the shared
-    // multiplier. The sums shift down by one per pair, so only the two
-    // front registers feed the operand select.
+    // BLOCK CROSS PRODUCTS
+    // sum of w_j D(j+1) conj(D(j)), one real product per clock on the shared
+    // multiplier, with w_j = (j + 1) (N - 1 - j) for N blocks. With these
+    // weights the angle is close to the least-squares slope of the block
+    // phases, within 5 % of the bound in RMS, where cross products of
+    // 16-symbol sums lose up to 17 % at L = 32. The operands are selected
+    // from the block arrays, which hold still until the CORDIC returns.
     if (p_state_r == P_XPROD && p_count_r < xprod_issues) begin
       case (p_count_r[1:0])
         2'd0: begin
-          mul_a_r <= seg16_re_r[1];
-          mul_b_r <= seg16_re_r[0];
+          mul_a_r <= MUL_W'(p_seg_re_r[pair_index+1'b1]);
+          mul_b_r <= MUL_W'(p_seg_re_r[pair_index]);
         end
         2'd1: begin
-          mul_a_r <= seg16_im_r[1];
-          mul_b_r <= seg16_im_r[0];
+          mul_a_r <= MUL_W'(p_seg_im_r[pair_index+1'b1]);
+          mul_b_r <= MUL_W'(p_seg_im_r[pair_index]);
         end
         2'd2: begin
-          mul_a_r <= seg16_im_r[1];
-          mul_b_r <= seg16_re_r[0];
+          mul_a_r <= MUL_W'(p_seg_im_r[pair_index+1'b1]);
+          mul_b_r <= MUL_W'(p_seg_re_r[pair_index]);
         end
         default: begin
-          mul_a_r <= seg16_re_r[1];
-          mul_b_r <= seg16_im_r[0];
-          for (int j = 0; j < SEGS; j++) begin
-            seg16_re_r[j] <= seg16_re_r[j+1];
-            seg16_im_r[j] <= seg16_im_r[j+1];
-          end
+          mul_a_r <= MUL_W'(p_seg_re_r[pair_index+1'b1]);
+          mul_b_r <= MUL_W'(p_seg_im_r[pair_index]);
         end
       endcase
     end
     xp_part_r[0] <= p_count_r[1:0];
     xp_part_r[1] <= xp_part_r[0];
+    xp_part_r[2] <= xp_part_r[1];
+    xp_weight_r[0] <= pair_weight(p_len_r[6:3], p_count_r[4:2]);
+    xp_weight_r[1] <= xp_weight_r[0];
     if (xp_valid_r[1]) begin
-      case (xp_part_r[1])
-        2'd0, 2'd1: x_re_r <= x_re_r + WIDE_W'(mul_p_r);
-        2'd2: x_im_r <= x_im_r + WIDE_W'(mul_p_r);
-        default: x_im_r <= x_im_r - WIDE_W'(mul_p_r);
+      xp_weighted_r <= pair_weighted(WIDE_W'(mul_p_r), xp_weight_r[1]);
+    end
+    if (xp_valid_r[2]) begin
+      case (xp_part_r[2])
+        2'd0, 2'd1: x_re_r <= x_re_r + xp_weighted_r;
+        2'd2: x_im_r <= x_im_r + xp_weighted_r;
+        default: x_im_r <= x_im_r - xp_weighted_r;
       endcase
     end
 

@@ -557,7 +557,7 @@ module tb;
   // per group: sums of squared errors of sd_est, of the ML estimator and of the
   // block estimator in real arithmetic on the same samples, and of the bounds
   int bound_count[BOUND_CELLS];
-  real bound_sq[BOUND_CELLS][6];  // f sd_est, f ML, f blocks, centre phase sd_est, ML, blocks
+  real bound_sq[BOUND_CELLS][7];  // f sd_est, ML, blocks, centre sd_est, ML, blocks, f segments
   real bound_crb[BOUND_CELLS][2];  // frequency, centre phase
   real bound_diff_sq[BOUND_CELLS];  // sd_est less the block estimator, frequency
 
@@ -650,9 +650,11 @@ module tb;
     end
   endfunction
 
-  // sd_est's own estimator in real arithmetic: 16-symbol sums, their cross
-  // products, and the 8-symbol blocks turned to the UW centre
-  function automatic void block_estimate(real xr[], real xi[], output real f, output real centre);
+  // sd_est's own estimator in real arithmetic: weighted cross products of the
+  // 8-symbol blocks, or with segments set, cross products of 16-symbol sums,
+  // and the blocks turned to the UW centre
+  function automatic void block_estimate(real xr[], real xi[], bit segments, output real f,
+                                         output real centre);
     int n, nsub;
     real dr[], di[], pr, p_im, omega, tr, ti;
     n = xr.size();
@@ -669,16 +671,26 @@ module tb;
     end
     pr = 0.0;
     p_im = 0.0;
-    for (int j = 0; j + 1 < nsub / 2; j++) begin
-      real ar, ai, br, bi;
-      ar = dr[2*j+2] + dr[2*j+3];
-      ai = di[2*j+2] + di[2*j+3];
-      br = dr[2*j] + dr[2*j+1];
-      bi = di[2*j] + di[2*j+1];
-      pr += ar * br + ai * bi;
-      p_im += ai * br - ar * bi;
+    if (segments) begin
+      for (int j = 0; j + 1 < nsub / 2; j++) begin
+        real ar, ai, br, bi;
+        ar = dr[2*j+2] + dr[2*j+3];
+        ai = di[2*j+2] + di[2*j+3];
+        br = dr[2*j] + dr[2*j+1];
+        bi = di[2*j] + di[2*j+1];
+        pr += ar * br + ai * bi;
+        p_im += ai * br - ar * bi;
+      end
+      omega = $atan2(p_im, pr);
+    end else begin
+      for (int j = 0; j + 1 < nsub; j++) begin
+        real w;
+        w = real'((j + 1) * (nsub - 1 - j));
+        pr += w * (dr[j+1] * dr[j] + di[j+1] * di[j]);
+        p_im += w * (di[j+1] * dr[j] - dr[j+1] * di[j]);
+      end
+      omega = 2.0 * $atan2(p_im, pr);
     end
-    omega = $atan2(p_im, pr);
     f = omega / (2.0 * PI * 16.0);
     tr = 0.0;
     ti = 0.0;
@@ -692,14 +704,15 @@ module tb;
   endfunction
 
   function automatic void check_bound(burst_c b);
-    real xr[], xi[], snr, n, f_ml, c_ml, f_blk, c_blk, f_rtl, c_rtl, c_true;
+    real xr[], xi[], snr, n, f_ml, c_ml, f_blk, c_blk, f_seg, c_seg, f_rtl, c_rtl, c_true;
     int group;
     group = b.seq % BOUND_CELLS;
     snr = $pow(10.0, b.esn0_db / 10.0);
     n = real'(b.uw_len);
     uw_products(b, real'(hdr.timing) / 32768.0, xr, xi);
     ml_estimate(xr, xi, f_ml, c_ml);
-    block_estimate(xr, xi, f_blk, c_blk);
+    block_estimate(xr, xi, 1'b0, f_blk, c_blk);
+    block_estimate(xr, xi, 1'b1, f_seg, c_seg);
     f_rtl = real'(hdr.freq) / 65536.0;
     c_rtl = real'(hdr.phase) / 65536.0 + f_rtl * (n - 1.0) / 2.0;
     c_true = b.phase + b.freq * (n - 1.0) / 2.0;
@@ -710,6 +723,7 @@ module tb;
     bound_sq[group][3] += wrap_cycles(c_rtl - c_true) ** 2;
     bound_sq[group][4] += wrap_cycles(c_ml - c_true) ** 2;
     bound_sq[group][5] += wrap_cycles(c_blk - c_true) ** 2;
+    bound_sq[group][6] += (f_seg - b.freq) ** 2;
     bound_diff_sq[group] += (f_rtl - f_blk) ** 2;
     bound_crb[group][0] += 3.0 / (2.0 * PI * PI * n * (n * n - 1.0) * snr);
     bound_crb[group][1] += 1.0 / (2.0 * n * snr) / (4.0 * PI * PI);
@@ -726,15 +740,15 @@ module tb;
   // real arithmetic on the same samples.
   function automatic void report_bound();
     for (int group = 0; group < BOUND_CELLS; group++) begin
-      real cnt, crb_f, crb_c, rms[6], diff;
+      real cnt, crb_f, crb_c, rms[7], diff;
       cnt = real'(bound_count[group] > 0 ? bound_count[group] : 1);
       crb_f = $sqrt(bound_crb[group][0] / cnt);
       crb_c = $sqrt(bound_crb[group][1] / cnt);
-      for (int i = 0; i < 6; i++) rms[i] = $sqrt(bound_sq[group][i] / cnt);
+      for (int i = 0; i < 7; i++) rms[i] = $sqrt(bound_sq[group][i] / cnt);
       diff = $sqrt(bound_diff_sq[group] / cnt);
-      $display("BOUND UW %0d Es/N0 %.0f dB, %0d bursts: frequency RMS sd_est %.3e, ML %.3e, blocks %.3e, bound %.3e (sd_est %.2f times, ML %.2f, blocks %.2f); sd_est less blocks %.3e",
-               uw_len_of(group % 3), bound_esn0[group/3], bound_count[group], rms[0], rms[1], rms[2], crb_f,
-               rms[0] / crb_f, rms[1] / crb_f, rms[2] / crb_f, diff);
+      $display("BOUND UW %0d Es/N0 %.0f dB, %0d bursts: frequency RMS sd_est %.3e, ML %.3e, blocks %.3e, 16-symbol segments %.3e, bound %.3e (sd_est %.2f times, ML %.2f, blocks %.2f, segments %.2f); sd_est less blocks %.3e",
+               uw_len_of(group % 3), bound_esn0[group/3], bound_count[group], rms[0], rms[1], rms[2], rms[6],
+               crb_f, rms[0] / crb_f, rms[1] / crb_f, rms[2] / crb_f, rms[6] / crb_f, diff);
       $display("BOUND UW %0d Es/N0 %.0f dB: centre phase RMS sd_est %.2e, ML %.2e, blocks %.2e, bound %.2e cycles (sd_est %.2f times, ML %.2f, blocks %.2f)",
                uw_len_of(group % 3), bound_esn0[group/3], rms[3], rms[4], rms[5], crb_c, rms[3] / crb_c,
                rms[4] / crb_c, rms[5] / crb_c);
