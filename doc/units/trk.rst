@@ -138,5 +138,15 @@ QPSK bursts of the phase tests run at Es/N0 10 dB with kp = 5, ki = 10 and m = 3
    * - trk_mods, trk_interleave, trk_latency, trk_reset
      - 8PSK and pi/2-BPSK, eight interleaved carriers, minimum spacing equal to wide spacing bit for bit, reset with bursts in flight
 
+Pull-in
+-------
+
+At kp = 5 and ki = 10 the loop is of second order with poles at 0.984 exp(plus or minus j 0.027), so a starting error decays with a time constant of about 64 symbols and a damping of 0.5.
+A frequency error df of the header and the phase error it leaves at the first payload symbol are pulled in as the linear loop predicts.
+In carrier 13's seventh burst of top_reg_rules (8PSK, L = 32, Es/N0 18.6 dB) the header was off by df = 5.6e-4 cycles per symbol before sd_est moved to weighted block cross products and by 4.9e-4 after it.
+At payload symbol 23 the linear model leaves 4.4 and 4.0 degrees, and sd_trk left 4.2 and 3.8 degrees, the difference being noise.
+That symbol's noise alone puts it 19.1 degrees off, so its decision fails either way (README, Known issues).
+The tracker is started with the header's ``freq`` moved to the top of its 32-bit integrator and with ``phase_payload``, so no scaling error enters the pull-in.
+
 The peak error of 10.2 degrees at 10 dB exceeds the plus or minus 6 degrees of the phase budget in the architecture notes (Targets and how they are measured).
 It is loop jitter, not a slip, and a narrower loop lowers it at the cost of frequency pull-in.

@@ -76,11 +76,11 @@ The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation. In that run top_ber_d4 and top_detect_d4 (and top_carrier0) stopped at the run script's 1,200 s time-out on a machine loaded by layouts, with coverage on. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In that run top_ber_d4 and top_detect_d4 (and top_carrier0) stopped at the run script's 1,200 s time-out on a machine loaded by layouts, with coverage on. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
-| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.02e-3 | top_ber |
+| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.01e-3 | top_ber |
 | the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.28e-4 (122,880 bits) | top_ber_d2 |
 | the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits), previous revision | top_ber_d4 |
 | QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 7.56e-4, no slip in 10 bursts | top_gardner_level |
@@ -89,10 +89,11 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 | false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,070 | top_detect |
 | bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079, previous revision | top_detect_d4 |
 | bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
-| residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.65 to 2.97 | top_loop_trk_N |
+| residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.69 to 2.91 | top_loop_trk_N |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
 | the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 | top_loop_trk_N +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12 |
-| UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.37 degrees RMS | top_phase |
+| UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.12 degrees RMS | top_phase |
+| sd_est frequency error over the Cramer-Rao bound of L known symbols, UW 32 / 48 / 64, Es/N0 10 and 18 dB, 200 bursts each | reported | 1.00 / 0.99 / 1.07 at 10 dB, 1.02 / 1.02 / 1.05 at 18 dB (the periodogram maximum on the same samples 0.92 to 1.03) | est_freq_bound |
 | per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges | at most 35% | 26.2% | top_power |
 | the same with 64-symbol bursts only | reported | 42.0% | top_power |
 | detector word length: loss against 16-bit samples at 50% and 90% detection | at most 0.1 dB | 0.035 dB and 0.057 dB | det_curve |
@@ -100,7 +101,7 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 | channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | chan tests (check.py) |
 | matched filter and Farrow SQNR | at least 60 dB | 75.2 dB worst roll-off | mf_resp_r20/25/35 |
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
-| estimator time per detection, eight aligned carriers | at most 160 clocks | 125.9 clocks, worst of four groups | est_catchup |
+| estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,572 of 4,612), 98.6% branches (5,623 of 5,701) | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
@@ -118,12 +119,12 @@ Synthesis figures per unit, before and after the area and timing work, are in `d
 
 Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it.
 
-- top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB, against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam (payload symbol 3, a step of -0.006 symbol, seam item used). The model's matched filter puts that symbol 19.1 degrees off, and sd_trk 23.3 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 5.6e-4 cycles per symbol (sd_est's output is 28.1 degrees off).
+- top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
 - gate_top: the top-level test on netlists (`make gate-top`) passes with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune from their netlists (37 minutes and 4.1 GB to build). sd_chan, sd_mf, sd_det and sd_est have not been run from their netlists in it, because their 2.2 million cells (the lane units twice) would take several hours and about 13 GB to build here.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
-- The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 13.5 to 18.1 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.3% and 4.5% of symbols lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
-- The phase target is met with a small margin: 2.65 to 2.97 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
+- The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
+- The phase target is met with a small margin: 2.69 to 2.91 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold is met only after layout repair, and the repair is large: at clock tree synthesis sd_regs took 4,861 hold buffers, sd_map 4,876, sd_chan_lc4t2 4,188, sd_trk_lc2 7,039 and sd_tune 17,592 (8,484 endpoints), while sd_dma needed 365. The SDC applies its clock uncertainty of 0.3 ns to hold as well as setup, the flow adds a hold margin of 0.2 ns, and every unit input has a minimum delay of 0.5 ns against the propagated clock. Which of these the buffers are for has not been broken down, and a hold uncertainty that stands for the skew left after clock tree synthesis has not been reviewed.
 - Layout (`make pnr`): only sd_fe is laid out with every check met. On this revision sd_map and sd_regs (second runs) and sd_chan_lc4t2 passed clock tree synthesis and global routing with no overflow, and had not finished detailed routing when these notes were written (sd_map had 21,918 router violations after the first pass). sd_tune and sd_dma (second runs, whole) and sd_trk_lc2 passed clock tree synthesis and were stopped in global routing to give the machine to the smaller runs. sd_btp_lc2, sd_mf_lc2t3, sd_det_lc2_uw32 and sd_est_lc2uw4 have not been laid out. The smallest reduced forms of sd_mf (69,232 cells), sd_det (87,608), sd_trk (81,477) and sd_est (241,084, before its slope fit) stay above 40,000 cells, because their arithmetic serves one item per clock at any size and word widths are not reduced (doc/units/syn.rst).
