@@ -40,7 +40,7 @@ No copy sits in between, because post-processing copies the sums as soon as it i
      - 40 (L = 32) to 80 (L = 64)
    * - post-processing
      - frequency, phase, amplitude, noise with its slope fit, logarithms and scales, one step per clock with a shared 16-stage CORDIC, a shared 25 x 25 multiplier and a two-clock log2
-     - about 119 (L = 32) to 137 (L = 64)
+     - about 118 (L = 32) to 136 (L = 64)
 
 **Timing.**
 The parabola through the metrics one half symbol before, at and after the peak gives a vertex offset in half symbols, clamped to plus or minus one half.
