@@ -95,8 +95,50 @@ log2 uses a leading-one detector and a 64-entry table of log2(1 + (i + 0.5)/64),
 Both are accurate to 0.012 in log2, which is 0.034 dB of Es/N0.
 A noise estimate of zero or less counts as 1 LSB^2.
 
+**Post-processing steps.**
+``sd_est_post`` keeps what comes with a detection (slot, L, the UW energy sums, timing, start offset, u0, the last UW symbol), the operand registers of the shared CORDIC, the shared multiplier and the result register.
+The work itself is done by five step modules that run one after another:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - work
+     - shared units
+   * - ``sd_est_post_frequency``
+     - weighted cross products of neighbouring blocks, Omega and pi omega, the shift of the block sums to the CORDIC width
+     - multiplier, CORDIC
+   * - ``sd_est_post_rotation``
+     - block registers, rotation of D_j to the UW centre, centre phase and magnitude, derotated block energies, block loss and 1/g^2
+     - multiplier, CORDIC
+   * - ``sd_est_post_amplitude``
+     - amplitude and a^2, the two header phases, coherent and noise energy, b1 and b2
+     - multiplier
+   * - ``sd_est_post_noise``
+     - log2 of a^2, b1, b2, C and P, b1^2 / b2 taken from the noise, log2 of the noise
+     - none (own log2)
+   * - ``sd_est_post_scale``
+     - Es/N0, LLR scale and metric
+     - multiplier
+
+The steps hand over with a start and done pair:
+
+* ``i_start`` is a one-clock pulse and is accepted only while the step is idle.
+* ``o_done`` is high for one clock, in the last clock of the step, and is the start of the next step, so no clock is lost between steps and the schedule is that of one state machine.
+* The first step starts with ``o_start`` of ``sd_est_post``, and the done of the last one moves ``sd_est_post`` to the handover of the result.
+* A step holds its results in its own registers until it runs again for the next detection, after the later steps have read them.
+
+Two hand-overs go beyond the pair.
+The rotation takes its first angle from the CORDIC output in the clock of its start, which is the clock in which the frequency step takes Omega, so it doubles the angle of the block cross products there as the frequency step does.
+The block registers sit in the rotation module but take the UW stage's sums in any clock in which ``sd_est_post`` is idle, and the frequency step reads the block sums D_j from them.
+
 **Shared multiplier.**
-Products that are needed once per detection, or once per block pair, go through one signed 25 x 25 multiplier whose operands are registered, so each product is ready two clocks after its operands:
+Products that are needed once per detection, or once per block pair, go through one signed 25 x 25 multiplier (``sd_est_post_multiplier``) whose operands are registered, so each product is ready two clocks after its operands.
+It has one operand port with a valid for each step that uses it (frequency, rotation, amplitude and scale).
+Because the steps run one at a time, at most one port is valid, and the operand registers take that port's operands as an AND-OR of the ports and hold them otherwise.
+Every step reads the one product bus, and the Es/N0 of the header is the product that is left on it when the scale step ends.
+The operands are sign-extended by hand to the 50-bit product, because Verilator 5.052 at -O2 mis-evaluates signed multiplies that write a wider result.
+The products are:
 
 * the block cross products, one real product per clock,
 * omega^2, x^2 and their constant factors for the block loss and 1/g^2, during the block steps,
@@ -105,6 +147,9 @@ Products that are needed once per detection, or once per block pair, go through 
 
 The 16 derotation and squaring products of the blocks keep their own multipliers, because they run one per clock.
 With the slope fit and the shared multiplier, ``make synth-sd_est`` gives 280,461 cells and 15,756 flops, against 274,721 and 13,126 without the fit, and a worst setup slack of 2.68 ns at the slow corner before and after ``repair_design``.
+With post-processing split into its step modules, ``make synth-sd_est`` gives 258,751 cells and 15,836 flops and a worst setup slack of 3.21 ns (a port path into the UW stage), against 293,891 cells, 15,828 flops and 1.63 ns for the same flow and constraints on the revision just before the split.
+Post-processing without its CORDIC and log2 went from 101,379 to 65,632 cells, and the path from pi omega into the block cross products, its worst before the split, from 1.63 ns to 7.94 ns of slack.
+We have not traced which synthesis steps treat the single module differently.
 
 **Start offset.**
 The start offset is 2 (u0_peak - s0 - F - A) + peak phase, where u0_peak = peak - L + 1 is taken before the timing moves u0, so it is the half-symbol position of the detected peak.
@@ -141,6 +186,7 @@ Readout
 
 A finished estimate is handed over when its carrier has no burst in readout, 14 clocks have passed since the carrier's last symbol and the first payload symbol can be read.
 The handoff issues the first symbol itself, together with the header, so the readout keeps only a small context per carrier (next symbol, index, last index, ticket, mu, the previous symbol's two samples and a 4-bit spacing counter).
+The estimate carries the whole descriptor (``est_hdr_t``), and the header sent with the first symbol keeps only the fields that sd_trk, sd_map and sd_dma read (``burst_hdr_t``, ``design.rst``).
 A handoff that must wait holds the estimator's last stage, while the timing stage and the UW stage go on with later detections.
 
 In every clock the readout takes, in this order: the handoff, the UW read of the estimator or a ready carrier (alternating when both wait), chosen round robin from the carrier after the last one served.
@@ -215,7 +261,10 @@ Assertions
 * a first item only outside a burst of its carrier and every other item inside one,
 * the header is not replaced before its first symbol has left, and first items leave at least 11 clocks apart,
 * the seam of a later burst never replaces the seam of a burst still in readout,
-* ring writes of a carrier come in symbol order.
+* ring writes of a carrier come in symbol order,
+* the post-processing steps run one at a time and only while a detection is in post-processing, each starts only when idle, and at most one step drives the shared multiplier or the CORDIC in a clock,
+* CORDIC and log2 results arrive only in a step that waits for them, and cross products and block energies are summed before their step ends,
+* the block registers take no load during the rotation, and the copies of their step enable follow the rotation state.
 
 Verification
 ------------
@@ -270,6 +319,9 @@ For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimato
    * - est_reset
      - reset with a detection queued and five carriers in readout
      - no output from the second clock of reset, every burst after reset delivered
+   * - est_reset_seam
+     - 4 carriers (0 and 2 at 200 ksym/s, 1 and 3 at 3.2 Msym/s), reset once the seam of every carrier's ticket 0 has arrived and two of those bursts are in readout, then ticket 0 again on each carrier with its payload past the old seam, corrections of carriers 1 and 3 discarded after the reset
+     - every payload symbol read before the burst's own seam is interpolated, of them 3, 89, 2 and 139 (carriers 0 to 3) at or after the old seam
 
 The frequency of est_freq_bound is compared with the Cramer-Rao bound of a data-aided tone, var(f) = 3 / (2 pi^2 L (L^2 - 1) Es/N0), and with two estimators in real arithmetic on the same UW samples (the readout's cubic at the header's timing): the maximum of the periodogram of z conj(u), and the estimator of sd_est itself.
 The test fails if the RMS frequency or centre phase error of a group exceeds 1.3 times its bound, or if sd_est differs from its own estimator in real arithmetic by more than 0.1 of the bound in RMS.
@@ -352,9 +404,6 @@ The reduced layout run ``sd_est_lc2uw4`` sets 2 channels and 4 blocks.
    * - block sums D_j and E_j, moments M_j and ME_j
      - 8 of each, UW up to 64 symbols
      - 4 of each, UW up to 32 symbols
-   * - 16-symbol sums S_k
-     - 4
-     - 2
 
 The reduced form is built for layout only, and its UW table must hold 32-symbol UWs, because a longer UW has no block registers for its later symbols.
 Post-processing steps through the 4 blocks that it holds, three steps each.
@@ -365,3 +414,353 @@ Notes
 * The symbol just before the seam is interpolated, as the specification requires for symbols written before the seam. For tau >= 0 its last tap is the seam sample, which lies on the corrected grid, so that one symbol carries a small extra error.
 * The start offset follows the reading above. If the specification means u0 after the timing has moved it, the offset changes by one half symbol for peaks whose timing crosses to the next symbol.
 * The queue counts detections in work, so 8 is the limit of detections waiting and in work together.
+
+Accuracy at the top
+-------------------
+
+We measured the frequency and phase estimates through the whole chain, from the ADC input to the burst records, against the offsets that the model sent.
+Fifteen carriers at 3.2 and 2 Msym/s in turn (NCO 0, roll-off drawn per carrier) carry 96-symbol bursts with offsets within 1% of Rs, random phase and timing, apertures of 0 to 16 symbols and half of them back to back.
+The entries of each carrier take six kinds in turn (UW of 32, 48 or 64 symbols over all eight UW table entries, QPSK or 8PSK payload), so five superframes give 295 to 300 bursts of each kind at each Es/N0.
+The phase is compared after one constant per carrier, because the specification fixes no phase reference for the chain.
+The bounds are those of a data-aided estimate from L known symbols:
+
+* var(f) = 3 / (2 pi^2 L (L^2 - 1) Es/N0) in cycles per symbol squared,
+* var(phase at symbol n) = 1 / (2 L Es/N0) + (2 pi (n - (L - 1) / 2))^2 var(f) in rad^2.
+
+The record gives the phase at the first UW symbol (n = 0), and that is where the test applies its limit.
+The UW centre and the first payload symbol (n = L, the record's phase advanced by its frequency) are reported beside it.
+The specification sets no accuracy, so the tests use a limit of our own, set before the first run: the RMS error of every kind at most 2 x sqrt(CRB) for the frequency and for the phase at the first UW symbol.
+A kind with fewer than 200 bursts, a missed burst or a slip also fails the test.
+For reference the tests apply two estimators to the model's matched filter output at the true timing from the same ADC samples: the rule of sd_est (phase step between 16-symbol sums, L = 32 and 48 with one and two steps) and the maximum-likelihood frequency (peak of the UW periodogram).
+
+Frequency error in cycles per symbol (``make test-top_est_acc_10`` and ``make test-top_est_acc_18``), measured before sd_est moved from 16-symbol sums to weighted block cross products (Verification, est_freq_bound); the two tests have not been run since:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - UW
+     - payload
+     - bursts
+     - RMS
+     - bias
+     - sqrt(CRB)
+     - RMS / sqrt(CRB)
+     - sd_est rule, model
+     - ML, model
+   * - 10 dB
+     - 32
+     - QPSK
+     - 300
+     - 8.59e-4
+     - 1.6e-5
+     - 6.81e-4
+     - 1.26
+     - 1.23
+     - 1.03
+   * - 10 dB
+     - 48
+     - QPSK
+     - 300
+     - 4.06e-4
+     - -3.6e-5
+     - 3.71e-4
+     - 1.10
+     - 1.10
+     - 1.01
+   * - 10 dB
+     - 64
+     - QPSK
+     - 300
+     - 2.74e-4
+     - 3.8e-6
+     - 2.41e-4
+     - 1.14
+     - 1.13
+     - 1.00
+   * - 10 dB
+     - 32
+     - 8PSK
+     - 295
+     - 8.72e-4
+     - 2.1e-5
+     - 6.81e-4
+     - 1.28
+     - 1.25
+     - 1.03
+   * - 10 dB
+     - 48
+     - 8PSK
+     - 300
+     - 4.12e-4
+     - 9.1e-6
+     - 3.71e-4
+     - 1.11
+     - 1.08
+     - 1.04
+   * - 10 dB
+     - 64
+     - 8PSK
+     - 295
+     - 2.72e-4
+     - -1.8e-5
+     - 2.41e-4
+     - 1.13
+     - 1.12
+     - 1.04
+   * - 18 dB
+     - 32
+     - QPSK
+     - 300
+     - 3.63e-4
+     - 7.3e-6
+     - 2.71e-4
+     - 1.34
+     - 1.24
+     - 1.03
+   * - 18 dB
+     - 48
+     - QPSK
+     - 300
+     - 1.65e-4
+     - -1.8e-5
+     - 1.48e-4
+     - 1.12
+     - 1.10
+     - 1.01
+   * - 18 dB
+     - 64
+     - QPSK
+     - 300
+     - 1.11e-4
+     - 1.2e-6
+     - 9.59e-5
+     - 1.16
+     - 1.13
+     - 1.00
+   * - 18 dB
+     - 32
+     - 8PSK
+     - 295
+     - 3.70e-4
+     - 1.5e-5
+     - 2.71e-4
+     - 1.36
+     - 1.25
+     - 1.02
+   * - 18 dB
+     - 48
+     - 8PSK
+     - 300
+     - 1.71e-4
+     - 6.2e-6
+     - 1.48e-4
+     - 1.16
+     - 1.08
+     - 1.04
+   * - 18 dB
+     - 64
+     - 8PSK
+     - 295
+     - 1.09e-4
+     - -8.4e-6
+     - 9.59e-5
+     - 1.14
+     - 1.11
+     - 1.03
+
+The last two columns are RMS / sqrt(CRB) of the two reference estimators.
+The frequency error lies 1.10 to 1.36 times above the bound, and no mean exceeds 3.6e-5 cycles per symbol, which is within the spread of a mean over 300 bursts.
+Most of the excess is the rule itself.
+At high SNR the phase step between 16-symbol sums has 1.15, 1.06 and 1.09 times the bound's deviation for L = 32, 48 and 64, and on the model's matched filter it gives 1.08 to 1.25.
+The maximum-likelihood estimate on the same samples reaches 1.00 to 1.04.
+The chain adds 0 to 3% to the rule at 10 dB and 2 to 9% at 18 dB.
+
+At 18 dB the 32-symbol UW loses most against its rule (1.34 and 1.36 against 1.24 and 1.25), and the loss comes from one UW table entry.
+The frequency error of UW entry 0 (words 0x4fda2e47 and 0x8164e786, as the run script's seed draws them) grows with the offset: a least-squares slope of +0.0375 at 10 dB and +0.0362 at 18 dB (200 bursts each), so the estimate is 3.6% too large, which adds 2.1e-4 cycles per symbol RMS over offsets of plus or minus 1% of Rs.
+The sd_est rule on the model's matched filter gives +0.0025 and +0.0006 for the same bursts, and every other UW entry lies within plus or minus 0.0073 at the top.
+The cause lies in the chain and has not been found.
+
+Phase error in degrees, RMS with the mean in parentheses at the first UW symbol, the reference point of the record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - UW
+     - payload
+     - first UW symbol
+     - bound
+     - UW centre
+     - bound
+     - first payload symbol
+     - bound
+     - centre and frequency errors combined
+   * - 10 dB
+     - 32
+     - QPSK
+     - 5.44 (-0.26)
+     - 4.43
+     - 2.25
+     - 2.26
+     - 5.42
+     - 4.64
+     - 5.58
+   * - 10 dB
+     - 48
+     - QPSK
+     - 3.95 (0.42)
+     - 3.64
+     - 1.86
+     - 1.85
+     - 4.00
+     - 3.76
+     - 4.04
+   * - 10 dB
+     - 64
+     - QPSK
+     - 3.65 (0.00)
+     - 3.17
+     - 1.58
+     - 1.60
+     - 3.41
+     - 3.24
+     - 3.58
+   * - 10 dB
+     - 32
+     - 8PSK
+     - 5.37 (0.02)
+     - 4.43
+     - 2.42
+     - 2.26
+     - 5.78
+     - 4.64
+     - 5.72
+   * - 10 dB
+     - 48
+     - 8PSK
+     - 3.94 (-0.13)
+     - 3.64
+     - 1.95
+     - 1.85
+     - 4.19
+     - 3.76
+     - 4.13
+   * - 10 dB
+     - 64
+     - 8PSK
+     - 3.38 (0.12)
+     - 3.17
+     - 1.71
+     - 1.60
+     - 3.76
+     - 3.24
+     - 3.61
+   * - 18 dB
+     - 32
+     - QPSK
+     - 2.23 (-0.11)
+     - 1.76
+     - 0.91
+     - 0.90
+     - 2.33
+     - 1.85
+     - 2.34
+   * - 18 dB
+     - 48
+     - QPSK
+     - 1.60 (0.17)
+     - 1.45
+     - 0.77
+     - 0.74
+     - 1.65
+     - 1.50
+     - 1.65
+   * - 18 dB
+     - 64
+     - QPSK
+     - 1.50 (0.01)
+     - 1.26
+     - 0.67
+     - 0.64
+     - 1.37
+     - 1.29
+     - 1.46
+   * - 18 dB
+     - 32
+     - 8PSK
+     - 2.21 (-0.01)
+     - 1.76
+     - 0.99
+     - 0.90
+     - 2.48
+     - 1.85
+     - 2.41
+   * - 18 dB
+     - 48
+     - 8PSK
+     - 1.62 (-0.08)
+     - 1.45
+     - 0.81
+     - 0.74
+     - 1.74
+     - 1.50
+     - 1.71
+   * - 18 dB
+     - 64
+     - 8PSK
+     - 1.38 (0.07)
+     - 1.26
+     - 0.70
+     - 0.64
+     - 1.50
+     - 1.29
+     - 1.46
+
+The last column is sqrt(centre^2 + (180 (L + 1) f_rms)^2), the first payload symbol's error if the centre and frequency errors were independent.
+The phase at the UW centre lies within 0.99 to 1.10 of its bound, and the error at both ends of the UW is set by the frequency error, so it follows the frequency table.
+The error at the first payload symbol agrees with the centre and frequency errors combined to within 0.17 degrees, so sd_est's phase step from the centre to the payload adds nothing measurable.
+The means are those after the carrier constant, so only differences between kinds could show, and none exceeds 0.42 degrees.
+Every frequency and phase limit is met in both tests.
+
+``top_est_acc_10`` still fails, because 39 of its 1,790 bursts slip in sd_trk: 33 8PSK bursts with the 32-symbol UW and 3 with the 48-symbol UW, and 3 QPSK bursts with the 32-symbol UW.
+The three QPSK bursts had frequency errors of 3.4 to 4.3 bound deviations (2.3e-3 to 2.9e-3 cycles per symbol), which the rule gives on the model's samples as well (2.2e-3 to 2.8e-3), while the maximum-likelihood estimate was 1.4e-3 to 2.1e-3.
+``top_est_acc_18`` has no slip and passes.
+
+8PSK bit error rate against exact Gray 8PSK theory, with the plan of ``top_ber`` (2 Msym/s, 512-symbol payloads, UW 64, odd carriers measured beside even ones 10 dB up).
+The loss is the test's Es/N0 less the Es/N0 at which theory gives the measured rate, and the tests allow 0.5 dB, the margin of the QPSK target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (``make test-NAME``)
+     - Es/N0
+     - theory
+     - bits
+     - errors
+     - BER
+     - loss
+   * - ``top_ber_8psk_1e2``
+     - 12.06 dB
+     - 1.00e-2
+     - 75,264
+     - 960
+     - 1.28e-2
+     - 0.40 dB
+   * - ``top_ber_8psk_1e3``
+     - 14.78 dB
+     - 1.00e-3
+     - 150,528
+     - 192
+     - 1.28e-3
+     - 0.22 dB
+   * - ``top_ber`` (QPSK)
+     - 10.01 dB (Eb/N0 7 dB)
+     - 7.73e-4
+     - about 100,000
+     - not printed in its figure
+     - 1.02e-3
+     - 0.23 dB
+
+At 1e-3 the 8PSK loss equals the QPSK loss of ``top_ber`` within the spread of 192 errors (about 0.08 dB).
+At 1e-2 it is 0.40 dB, where the tracker's decisions are wrong on 4% of the symbols.

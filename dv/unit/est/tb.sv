@@ -61,6 +61,8 @@ module tb;
   real esn0_max;  // Es/N0 drawn per burst from esn0_db to esn0_max
   bit clamp_seam;  // seam item after a negative step clamped as by sd_mf, steps near -0.5
   bit bound_cells;  // UW length and Es/N0 of each burst from its ticket, six cells
+  bit seam_reset;  // reset after the first seams, first bursts after it with later payloads
+  real tau_min;  // smallest fractional timing magnitude, symbols
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -89,6 +91,12 @@ module tb;
   longint group_first_det[int];
   longint group_last_first[int];
   int behind_later_open;  // detections sent after a later opening of their carrier
+  bit restarted;  // traffic started again after a reset
+  longint last_seam_cycle;
+  bit stale_seam[LANE];  // even ticket with a seam sent before the reset
+  int stale_ticket[LANE];
+  int stale_sym[LANE];
+  int stale_reads[LANE];  // interpolated symbols at or after that seam, same ticket, after the reset
 
   stat_c st_timing, st_freq, st_phase, st_phase_pl, st_amp, st_snr, st_metric, st_llr;
 
@@ -152,6 +160,18 @@ module tb;
     end
     // timing within one input sample above -0.5, where the seam item can be clamped
     if (clamp_seam) b.tau = uniform_in(-0.47, -0.5 + 0.9 * input_spacing_of(c));
+    // First burst of a carrier: before the reset a 32-symbol UW at the nominal
+    // start with A = 0, after it a 64-symbol UW at the late edge of A = 16, so
+    // the payload read before the new seam lies past the seam sent before the reset.
+    if (seam_reset && index == 0) begin
+      b.uw_index = restarted ? 2 : 0;
+      b.aperture = restarted ? 16 : 0;
+      offset = b.aperture;
+    end
+    if (tau_min > 0.0) begin
+      b.tau = uniform_in(tau_min, 0.4);
+      if ($urandom & 1) b.tau = -b.tau;
+    end
     b.uw_len = uw_len_of(b.uw_index);
     b.length = b.uw_len + payload_min + int'($urandom % (payload_max - payload_min + 1));
     nominal = u0_min + b.aperture;
@@ -201,6 +221,10 @@ module tb;
     b.desc.cfg.sym_period = PERIOD_W'(period[c] << 16);
     b.desc.cfg.nco_freq = NCO_W'($urandom);
     b.desc.cfg.win_tan = WIN_TAN_W'($urandom);
+    // sd_trk settings follow the ticket, so the estimator stimulus keeps its draws
+    b.desc.cfg.car_kp_shift = 4'(b.seq);
+    b.desc.cfg.car_ki_shift = 4'(b.seq >> 2);
+    b.desc.cfg.win_track = 1'(b.seq >> 1);
     u0_min = b.u0 + b.length + (aligned ? 0 : guard_min + int'($urandom % (guard_max - guard_min + 1)));
     return b;
   endfunction
@@ -226,7 +250,8 @@ module tb;
       cars[c] = null;
       if (c >= carriers_used || (lane_base + c) == int'(UNUSED_CARRIER)) continue;
       cars[c] = new(c, alphas[aligned?0 : c%3]);
-      cars[c].discard_all = discard_all;
+      // after the reset odd carriers lose every correction, so no new seam comes
+      cars[c].discard_all = discard_all || (seam_reset && restarted && c % 2 == 1);
       if (clamp_seam) begin
         cars[c].clamp_seam = 1'b1;
         cars[c].input_spacing = input_spacing_of(c);
@@ -295,10 +320,12 @@ module tb;
       if (!cars[pick].next_mid) emit_hooks(pick, cars[pick].next_sym);
       cars[pick].next_item(it, n);
       if (it.seam) begin
+        last_seam_cycle = cycle;
         foreach (plan[pick][k]) begin
           if (plan[pick][k].seq == int'(it.ticket) && plan[pick][k].tcorr_seen) begin
             plan[pick][k].seam_seen = 1'b1;
             plan[pick][k].seam_sym  = n;
+            plan[pick][k].seam_cycle = cycle;
           end
         end
       end
@@ -764,7 +791,12 @@ module tb;
     int start_expected;
     b.hdr = hdr;
     b.header_seen = 1'b1;
-    if (hdr.desc != b.desc)
+    if (hdr.carrier != b.desc.carrier || hdr.desc.seq != b.desc.seq
+        || hdr.desc.modulation != b.desc.modulation || hdr.desc.length_m1 != b.desc.length_m1
+        || hdr.desc.uw_length != b.desc.uw_length || hdr.desc.llr6 != b.desc.cfg.llr6
+        || hdr.trk.car_kp_shift != b.desc.cfg.car_kp_shift
+        || hdr.trk.car_ki_shift != b.desc.cfg.car_ki_shift || hdr.trk.win_tan != b.desc.cfg.win_tan
+        || hdr.trk.win_track != b.desc.cfg.win_track)
       fail($sformatf("carrier %0d ticket %0d descriptor differs", b.carrier, b.seq));
     start_expected = 2 * (b.peak_sym - b.uw_len + 1 - b.open_sym - int'(FILL_SYMBOLS) - b.aperture) +
         int'(b.peak_mid);
@@ -957,6 +989,11 @@ module tb;
       want_im = expected_value(b, n, 1'b1, straight);
       if (straight) b.straight_count++;
       else b.interp_count++;
+      // read before the burst's own seam reached sd_est
+      if (restarted && !straight && stale_seam[c] && b.seq == stale_ticket[c] &&
+          $signed(SYM_W'(n - stale_sym[c])) >= 0 &&
+          (!b.seam_seen || cycle - READOUT_LATENCY <= b.seam_cycle))
+        stale_reads[c]++;
       // seam symbol against the sample at its corrected instant
       if (cars[c].clamp_seam && b.seam_seen && n == b.seam_sym && cars[c].ideal_re.exists(n)) begin
         real error;
@@ -1075,20 +1112,20 @@ module tb;
           cycle,
           dut.u_calc.u_post.p_entry.desc.carrier,
           dut.u_calc.u_post.p_pow_r,
-          dut.u_calc.u_post.amp_c_r,
-          dut.u_calc.u_post.noise_r,
-          dut.u_calc.u_post.p_seg_re_r[0],
-          dut.u_calc.u_post.p_seg_im_r[0],
-          dut.u_calc.u_post.p_seg_re_r[1],
-          dut.u_calc.u_post.p_seg_im_r[1],
-          dut.u_calc.u_post.p_seg_re_r[2],
-          dut.u_calc.u_post.p_seg_im_r[2],
-          dut.u_calc.u_post.p_seg_re_r[3],
-          dut.u_calc.u_post.p_seg_im_r[3],
-          dut.u_calc.u_post.omega_r,
-          dut.u_calc.u_post.mag_r,
-          dut.u_calc.u_post.seg_shift_r,
-          dut.u_calc.u_post.t_shift_r
+          dut.u_calc.u_post.u_amplitude.amp_c_r,
+          dut.u_calc.u_post.u_amplitude.noise_r,
+          dut.u_calc.u_post.block_seg_re[0],
+          dut.u_calc.u_post.block_seg_im[0],
+          dut.u_calc.u_post.block_seg_re[1],
+          dut.u_calc.u_post.block_seg_im[1],
+          dut.u_calc.u_post.block_seg_re[2],
+          dut.u_calc.u_post.block_seg_im[2],
+          dut.u_calc.u_post.block_seg_re[3],
+          dut.u_calc.u_post.block_seg_im[3],
+          dut.u_calc.u_post.u_frequency.omega_r,
+          dut.u_calc.u_post.u_rotation.mag_r,
+          dut.u_calc.u_post.u_frequency.seg_shift_r,
+          dut.u_calc.u_post.u_rotation.t_shift_r
       );
   end
 
@@ -1098,6 +1135,58 @@ module tb;
       drive();
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // RESET IN MID-TRAFFIC
+  // ---------------------------------------------------------------------------
+  task automatic reset_and_restart();
+    in_reset = 1'b1;
+    reset_edges = 0;
+    rst_n = 1'b0;
+    repeat (20) @(negedge clk);
+    // the lane restarts its symbol numbers and tickets with the reset
+    planned_bursts  = 0;
+    finished_bursts = 0;
+    restarted = 1'b1;
+    for (int c = 0; c < LANE; c++) seq_next[c] = 0;
+    start_traffic();
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+  endtask
+
+  function automatic bit first_seams_in();
+    bit reading;
+    reading = 1'b0;
+    if (cycle < last_seam_cycle + 4) return 1'b0;
+    for (int c = 0; c < LANE; c++) begin
+      if (cars[c] == null) continue;
+      if (!plan[c][0].seam_seen) return 1'b0;
+      if (plan[c][0].header_seen && !plan[c][0].finished) reading = 1'b1;
+    end
+    return reading;
+  endfunction
+
+  // latest seam of an even ticket per carrier, which the reset must forget
+  function automatic void note_stale_seams();
+    string line;
+    line = "";
+    for (int c = 0; c < LANE; c++) begin
+      stale_seam[c] = 1'b0;
+      stale_reads[c] = 0;
+      if (cars[c] == null) continue;
+      foreach (plan[c][k]) begin
+        if (plan[c][k].seam_seen && plan[c][k].seq % 2 == 0 &&
+            (!stale_seam[c] || plan[c][k].seq > stale_ticket[c])) begin
+          stale_seam[c] = 1'b1;
+          stale_ticket[c] = plan[c][k].seq;
+          stale_sym[c] = plan[c][k].seam_sym;
+        end
+      end
+      line = {line, $sformatf(" c%0d ticket %0d seam %0d", c, stale_ticket[c], stale_sym[c])};
+      if (plan[c][0].header_seen && !plan[c][0].finished) line = {line, " (in readout)"};
+    end
+    $display("RESET @%0d after the seams of%s", cycle, line);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // TEST FLOW
@@ -1134,6 +1223,10 @@ module tb;
     esn0_max = 0.0;
     clamp_seam = 1'b0;
     bound_cells = 1'b0;
+    seam_reset = 1'b0;
+    tau_min = 0.0;
+    restarted = 1'b0;
+    last_seam_cycle = 0;
     watchdog_cycles = 3_000_000;
     reset_at = -1;
     for (int c = 0; c < LANE; c++) begin
@@ -1249,6 +1342,18 @@ module tb;
         reset_at = 9000;
         esn0_db = 20.0;
       end
+      // Reset while first bursts are read out after their seams, tickets reused
+      // after it. At 200 ksym/s the seam follows the correction by up to one
+      // symbol, so the first payload symbols of carriers 0 and 2 are read before it.
+      "reset_seam": begin
+        seam_reset = 1'b1;
+        carriers_used = 4;
+        bursts_per_carrier = 2;
+        tau_min = 0.15;
+        esn0_db = 20.0;
+        period[0] = 320;
+        period[2] = 320;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1302,18 +1407,14 @@ module tb;
             cycle, dut.u_calc.o_queued, dut.u_readout.busy_r, finished_bursts);
         if (dut.u_calc.o_queued == 0 || dut.u_readout.busy_r == '0)
           fail("reset did not hit the estimator and the readout in mid-traffic");
-        in_reset = 1'b1;
-        reset_edges = 0;
-        rst_n = 1'b0;
-        repeat (20) @(negedge clk);
-        // the lane restarts its symbol numbers with the reset
-        planned_bursts  = 0;
-        finished_bursts = 0;
-        for (int c = 0; c < LANE; c++) seq_next[c] = 0;
-        start_traffic();
-        rst_n = 1'b1;
-        in_reset = 1'b0;
+        reset_and_restart();
         reset_at = -1;
+      end
+      // reset once every first burst has its seam and one of them is still read out
+      if (seam_reset && !restarted && first_seams_in()) begin
+        @(negedge clk);
+        note_stale_seams();
+        reset_and_restart();
       end
     end
     repeat (400) @(posedge clk);
@@ -1414,6 +1515,16 @@ module tb;
         if (bias > 0.5 || bias < -0.5) fail("Es/N0 biased against the reference estimate");
       end
       "freq_bound": report_bound();
+      "reset_seam": begin
+        if (!restarted) fail("no reset after the first seams");
+        for (int c = 0; c < LANE; c++) begin
+          if (cars[c] == null) continue;
+          $display("RESET_SEAM carrier %0d: ticket %0d seam %0d before the reset, %0d symbols at or after it interpolated in the ticket's next burst before its own seam",
+                   c, stale_ticket[c], stale_sym[c], stale_reads[c]);
+          if (!stale_seam[c] || stale_reads[c] == 0)
+            fail($sformatf("carrier %0d read no symbol past a seam from before the reset", c));
+        end
+      end
       "opening": begin
         $display("OPENING detections sent after a later opening of their carrier: %0d",
                  behind_later_open);
