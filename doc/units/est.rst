@@ -371,6 +371,8 @@ In both versions sd_est matches its own estimator in real arithmetic to 4.5e-6 c
 Cross products of 16-symbol sums weigh the phase of every segment equally, and for L = 32 they use two segments only.
 Weighting the products of neighbouring 8-symbol blocks by (j + 1) (nsub - 1 - j) makes the angle close to the least-squares slope of the block phases.
 This takes 8 (L = 32) to 16 (L = 64) more products on the shared multiplier and one shift-and-add stage of 54 bits, and the operands are now selected from the block arrays, so the 16-symbol sum registers are gone.
+Synthesized as one module before the split into step modules (``make synth-sd_est_post``), post-processing went from 117,463 to 121,252 cells (1.409 to 1.464 mm2) and from 5,676 to 5,546 flops, with a worst setup slack of 2.20 ns before and 2.50 ns after at the slow corner.
+The weighting takes one case of shifted sums, which synthesis builds as several 54-bit adders, and one adder behind two shift multiplexers would be smaller. The split modules have not been synthesized with the change.
 At Es/N0 2 dB the weighted blocks are 10 % worse than the 16-symbol sums for L = 48 and 64 in the NumPy Monte Carlo (1.17 and 1.25 times the bound against 1.10 and 1.14), which no target measures.
 
 The amplitude carries the cubic interpolator's loss, up to 3 % near tau = plus or minus 0.25.
