@@ -1,4 +1,4 @@
-// Frequency of the UW from the cross products of its 16-symbol sums.
+// Frequency of the UW from the weighted cross products of its 8-symbol blocks.
 module sd_est_post_frequency
   import sd_est_pkg::*;
   import sd_est_post_pkg::*;
@@ -26,11 +26,10 @@ module sd_est_post_frequency
 );
 
   localparam int unsigned SUBS = EST_SUBS;
-  localparam int unsigned SEGS = SUBS / 2;  // 16-symbol sums
+  localparam int unsigned BLOCK_IDX_W = $clog2(SUBS);
 
   typedef enum logic [2:0] {
     P_IDLE,
-    P_SUM16,
     P_XPROD,
     P_XNORM,
     P_XLOAD,
@@ -38,20 +37,52 @@ module sd_est_post_frequency
   } p_state_e;
 
   p_state_e p_state_r;
-  logic [3:0] p_count_r;
-  logic [3:0] xprod_issues;  // four products per segment pair
-  logic signed [ACC_W:0] seg16_re_r[SEGS + 1];
-  logic signed [ACC_W:0] seg16_im_r[SEGS + 1];
-  logic [1:0] xp_part_r[2];  // rr, ii, ir or ri
-  logic [1:0] xp_valid_r;
+  logic [5:0] p_count_r;
+  logic [5:0] xprod_issues;  // four products per block pair
+  logic [BLOCK_IDX_W-1:0] pair_index;  // D_j and D_j+1 at the multiplier
+  logic [1:0] xp_part_r[3];  // rr, ii, ir or ri
+  logic [4:0] xp_weight_r[2];
+  wide_t xp_weighted_r;
+  logic [2:0] xp_valid_r;
   wide_t x_re_r, x_im_r;
   logic [5:0] shift_r;
   logic [5:0] seg_shift_r;
   angle_t omega_r;
   omega_pi_t omega_pi_r;
 
-  // L / 16 - 1 segment pairs, and 64 wraps to 3 in the two bits
-  assign xprod_issues = {i_len[5:4] - 2'd1, 2'b00};
+  // four products for each of the L / 8 - 1 block pairs
+  assign xprod_issues = i_len[6:1] - 6'd4;
+  assign pair_index = p_count_r[BLOCK_IDX_W+1:2];
+
+  // Weight (j + 1) (N - 1 - j) of pair j of N = L / 8 blocks
+  function automatic logic [4:0] pair_weight(input logic [3:0] blocks, input logic [2:0] pair);
+    case ({blocks, pair})
+      {4'd4, 3'd1}: return 5'd4;
+      {4'd4, 3'd0}, {4'd4, 3'd2}: return 5'd3;
+      {4'd6, 3'd0}, {4'd6, 3'd4}: return 5'd5;
+      {4'd6, 3'd1}, {4'd6, 3'd3}: return 5'd8;
+      {4'd6, 3'd2}: return 5'd9;
+      {4'd8, 3'd0}, {4'd8, 3'd6}: return 5'd7;
+      {4'd8, 3'd1}, {4'd8, 3'd5}: return 5'd12;
+      {4'd8, 3'd2}, {4'd8, 3'd4}: return 5'd15;
+      default: return 5'd16;
+    endcase
+  endfunction
+
+  // w p, each weight a sum or difference of two powers of two
+  function automatic wide_t pair_weighted(input wide_t product, input logic [4:0] weight);
+    case (weight)
+      5'd3:    return (product <<< 1) + product;
+      5'd4:    return product <<< 2;
+      5'd5:    return (product <<< 2) + product;
+      5'd7:    return (product <<< 3) - product;
+      5'd8:    return product <<< 3;
+      5'd9:    return (product <<< 3) + product;
+      5'd12:   return (product <<< 3) + (product <<< 2);
+      5'd15:   return (product <<< 4) - product;
+      default: return product <<< 4;
+    endcase
+  endfunction
 
   // CONTROL
   always_ff @(posedge i_clk) begin
@@ -59,11 +90,10 @@ module sd_est_post_frequency
       p_state_r  <= P_IDLE;
       xp_valid_r <= '0;
     end else begin
-      xp_valid_r <= {xp_valid_r[0], o_mul_valid};
+      xp_valid_r <= {xp_valid_r[1:0], o_mul_valid};
       case (p_state_r)
-        P_IDLE:  if (i_start) p_state_r <= P_SUM16;
-        P_SUM16: p_state_r <= P_XPROD;
-        P_XPROD: if (p_count_r == xprod_issues + 4'd1) p_state_r <= P_XNORM;
+        P_IDLE:  if (i_start) p_state_r <= P_XPROD;
+        P_XPROD: if (p_count_r == xprod_issues + 6'd2) p_state_r <= P_XNORM;
         P_XNORM: p_state_r <= P_XLOAD;
         P_XLOAD: p_state_r <= P_XWAIT;
         P_XWAIT: if (i_cordic_valid) p_state_r <= P_IDLE;
@@ -75,29 +105,32 @@ module sd_est_post_frequency
   assign o_busy = p_state_r != P_IDLE;
   assign o_done = p_state_r == P_XWAIT && i_cordic_valid;
 
-  // SEGMENT CROSS PRODUCTS
-  // sum of S(j+1) conj(S(j)), one real product per clock on the shared
-  // multiplier. The sums shift down by one per pair, so only the two
-  // front registers feed the operand select.
+  // BLOCK CROSS PRODUCTS
+  // sum of w_j D(j+1) conj(D(j)), one real product per clock on the shared
+  // multiplier, with w_j = (j + 1) (N - 1 - j) for N blocks. With these
+  // weights the angle is close to the least-squares slope of the block
+  // phases, within 5 % of the bound in RMS, where cross products of
+  // 16-symbol sums lose up to 17 % at L = 32. The operands are selected
+  // from the block arrays, which hold still until the CORDIC returns.
   assign o_mul_valid = p_state_r == P_XPROD && p_count_r < xprod_issues;
 
   always_comb begin
     case (p_count_r[1:0])
       2'd0: begin
-        o_mul_a = seg16_re_r[1];
-        o_mul_b = seg16_re_r[0];
+        o_mul_a = operand_t'(i_seg_re[pair_index+1'b1]);
+        o_mul_b = operand_t'(i_seg_re[pair_index]);
       end
       2'd1: begin
-        o_mul_a = seg16_im_r[1];
-        o_mul_b = seg16_im_r[0];
+        o_mul_a = operand_t'(i_seg_im[pair_index+1'b1]);
+        o_mul_b = operand_t'(i_seg_im[pair_index]);
       end
       2'd2: begin
-        o_mul_a = seg16_im_r[1];
-        o_mul_b = seg16_re_r[0];
+        o_mul_a = operand_t'(i_seg_im[pair_index+1'b1]);
+        o_mul_b = operand_t'(i_seg_re[pair_index]);
       end
       default: begin
-        o_mul_a = seg16_re_r[1];
-        o_mul_b = seg16_im_r[0];
+        o_mul_a = operand_t'(i_seg_re[pair_index+1'b1]);
+        o_mul_b = operand_t'(i_seg_im[pair_index]);
       end
     endcase
   end
@@ -112,29 +145,19 @@ module sd_est_post_frequency
       p_count_r <= p_count_r + 1'b1;
     end
 
-    // 16-symbol sums from pairs of 8-symbol sums
-    if (p_state_r == P_SUM16) begin
-      for (int j = 0; j < SEGS; j++) begin
-        seg16_re_r[j] <= (ACC_W + 1)'(i_seg_re[2*j]) + (ACC_W + 1)'(i_seg_re[2*j+1]);
-        seg16_im_r[j] <= (ACC_W + 1)'(i_seg_im[2*j]) + (ACC_W + 1)'(i_seg_im[2*j+1]);
-      end
-      seg16_re_r[SEGS] <= '0;
-      seg16_im_r[SEGS] <= '0;
-    end
-    if (o_mul_valid && p_count_r[1:0] == 2'd3) begin
-      for (int j = 0; j < SEGS; j++) begin
-        seg16_re_r[j] <= seg16_re_r[j+1];
-        seg16_im_r[j] <= seg16_im_r[j+1];
-      end
-    end
-
     xp_part_r[0] <= p_count_r[1:0];
     xp_part_r[1] <= xp_part_r[0];
+    xp_part_r[2] <= xp_part_r[1];
+    xp_weight_r[0] <= pair_weight(i_len[6:3], p_count_r[4:2]);
+    xp_weight_r[1] <= xp_weight_r[0];
     if (xp_valid_r[1]) begin
-      case (xp_part_r[1])
-        2'd0, 2'd1: x_re_r <= x_re_r + WIDE_W'(i_product);
-        2'd2: x_im_r <= x_im_r + WIDE_W'(i_product);
-        default: x_im_r <= x_im_r - WIDE_W'(i_product);
+      xp_weighted_r <= pair_weighted(wide_t'(i_product), xp_weight_r[1]);
+    end
+    if (xp_valid_r[2]) begin
+      case (xp_part_r[2])
+        2'd0, 2'd1: x_re_r <= x_re_r + xp_weighted_r;
+        2'd2: x_im_r <= x_im_r + xp_weighted_r;
+        default: x_im_r <= x_im_r - xp_weighted_r;
       endcase
     end
   end
@@ -151,9 +174,10 @@ module sd_est_post_frequency
       end
       seg_shift_r <= msb_of(seg_bits) > 6'd15 ? msb_of(seg_bits) - 6'd15 : 6'd0;
     end
+    // The cross products span 8 symbols, omega the 16 of a segment.
     if (o_done) begin
-      omega_r <= i_cordic_angle;
-      omega_pi_r <= OMEGA_PI_W'((36'(i_cordic_angle) * 36'sd51472) >>> 14);
+      omega_r <= i_cordic_angle <<< 1;
+      omega_pi_r <= OMEGA_PI_W'((36'(i_cordic_angle) * 36'sd51472) >>> 13);
     end
   end
 
@@ -170,7 +194,7 @@ module sd_est_post_frequency
   assign o_seg_shift = seg_shift_r;
 
   logic unused_len;
-  assign unused_len = ^{i_len[6], i_len[3:0]};
+  assign unused_len = i_len[0];
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -194,10 +194,10 @@ module sd_est_post_rotation
   // -omega / 2 per block, so no index mux sits before the CORDIC or a
   // multiply. Each block takes three steps (D_j, E_j, then a free
   // slot in which the squarer takes D'_j + E'_j). The frequency step ends
-  // with Omega on the CORDIC output, which gives the first angle.
+  // with Omega / 2 on the CORDIC output, which gives the first angle.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      turns_r <= (ANGLE_W + 4)'(i_cordic_angle) *
+      turns_r <= ((ANGLE_W + 4)'(i_cordic_angle) <<< 1) *
           (ANGLE_W + 4)'(signed'({1'b0, i_len[6:3]}) - 5'sd1);
       rot_count_r <= '0;
       rot_phase_r <= '0;
