@@ -60,6 +60,9 @@ module tb;
   real freq_min;  // smallest frequency offset magnitude, cycles per symbol
   real esn0_max;  // Es/N0 drawn per burst from esn0_db to esn0_max
   bit clamp_seam;  // seam item after a negative step clamped as by sd_mf, steps near -0.5
+  bit bound_cells;  // UW length and Es/N0 of each burst from its ticket, six cells
+  bit seam_reset;  // reset after the first seams, first bursts after it with later payloads
+  real tau_min;  // smallest fractional timing magnitude, symbols
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -88,6 +91,12 @@ module tb;
   longint group_first_det[int];
   longint group_last_first[int];
   int behind_later_open;  // detections sent after a later opening of their carrier
+  bit restarted;  // traffic started again after a reset
+  longint last_seam_cycle;
+  bit stale_seam[LANE];  // even ticket with a seam sent before the reset
+  int stale_ticket[LANE];
+  int stale_sym[LANE];
+  int stale_reads[LANE];  // interpolated symbols at or after that seam, same ticket, after the reset
 
   stat_c st_timing, st_freq, st_phase, st_phase_pl, st_amp, st_snr, st_metric, st_llr;
 
@@ -143,8 +152,26 @@ module tb;
       offset = int'($urandom % (2 * b.aperture + 1)) - b.aperture;
       b.tau = uniform_in(-0.4, 0.4);
     end
+    // group = ticket mod 6: UW 32, 48, 64 at Es/N0 10 dB, then the same at 18 dB
+    if (bound_cells) begin
+      int group;
+      group = b.seq % BOUND_CELLS;
+      b.uw_index = group % 3 + 3 * int'($urandom % (group % 3 == 2 ? 2 : 3));
+    end
     // timing within one input sample above -0.5, where the seam item can be clamped
     if (clamp_seam) b.tau = uniform_in(-0.47, -0.5 + 0.9 * input_spacing_of(c));
+    // First burst of a carrier: before the reset a 32-symbol UW at the nominal
+    // start with A = 0, after it a 64-symbol UW at the late edge of A = 16, so
+    // the payload read before the new seam lies past the seam sent before the reset.
+    if (seam_reset && index == 0) begin
+      b.uw_index = restarted ? 2 : 0;
+      b.aperture = restarted ? 16 : 0;
+      offset = b.aperture;
+    end
+    if (tau_min > 0.0) begin
+      b.tau = uniform_in(tau_min, 0.4);
+      if ($urandom & 1) b.tau = -b.tau;
+    end
     b.uw_len = uw_len_of(b.uw_index);
     b.length = b.uw_len + payload_min + int'($urandom % (payload_max - payload_min + 1));
     nominal = u0_min + b.aperture;
@@ -159,6 +186,7 @@ module tb;
     b.phase = uniform();
     b.amp = uniform_in(1500.0, 6000.0);
     b.esn0_db = esn0_max > esn0_db ? uniform_in(esn0_db, esn0_max) : esn0_db;
+    if (bound_cells) b.esn0_db = bound_esn0[(b.seq%BOUND_CELLS)/3];
     b.n0 = b.amp * b.amp / $pow(10.0, b.esn0_db / 10.0);
     b.rolloff = cars[c].alpha > 0.3 ? ROLLOFF_35 : (cars[c].alpha > 0.22 ? ROLLOFF_25 : ROLLOFF_20);
     b.alpha = cars[c].alpha;
@@ -193,6 +221,10 @@ module tb;
     b.desc.cfg.sym_period = PERIOD_W'(period[c] << 16);
     b.desc.cfg.nco_freq = NCO_W'($urandom);
     b.desc.cfg.win_tan = WIN_TAN_W'($urandom);
+    // sd_trk settings follow the ticket, so the estimator stimulus keeps its draws
+    b.desc.cfg.car_kp_shift = 4'(b.seq);
+    b.desc.cfg.car_ki_shift = 4'(b.seq >> 2);
+    b.desc.cfg.win_track = 1'(b.seq >> 1);
     u0_min = b.u0 + b.length + (aligned ? 0 : guard_min + int'($urandom % (guard_max - guard_min + 1)));
     return b;
   endfunction
@@ -218,7 +250,8 @@ module tb;
       cars[c] = null;
       if (c >= carriers_used || (lane_base + c) == int'(UNUSED_CARRIER)) continue;
       cars[c] = new(c, alphas[aligned?0 : c%3]);
-      cars[c].discard_all = discard_all;
+      // after the reset odd carriers lose every correction, so no new seam comes
+      cars[c].discard_all = discard_all || (seam_reset && restarted && c % 2 == 1);
       if (clamp_seam) begin
         cars[c].clamp_seam = 1'b1;
         cars[c].input_spacing = input_spacing_of(c);
@@ -287,10 +320,12 @@ module tb;
       if (!cars[pick].next_mid) emit_hooks(pick, cars[pick].next_sym);
       cars[pick].next_item(it, n);
       if (it.seam) begin
+        last_seam_cycle = cycle;
         foreach (plan[pick][k]) begin
           if (plan[pick][k].seq == int'(it.ticket) && plan[pick][k].tcorr_seen) begin
             plan[pick][k].seam_seen = 1'b1;
             plan[pick][k].seam_sym  = n;
+            plan[pick][k].seam_cycle = cycle;
           end
         end
       end
@@ -474,7 +509,8 @@ module tb;
 
     // timing-loop stand-in
     last_sent = cars[c].next_mid ? cars[c].next_sym : cars[c].next_sym - 1;
-    if (cars[c].discard_all || last_sent > b.u0 + b.length - 1) begin
+    // applied at the next on-time item, so only if that symbol lies in the payload
+    if (cars[c].discard_all || last_sent + 1 > b.u0 + b.length - 1) begin
       b.discarded = 1'b1;
     end else begin
       cars[c].correction_pending = 1'b1;
@@ -540,12 +576,227 @@ module tb;
                      b.seq, reported, b.esn0_db, floor));
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // FREQUENCY AND PHASE AGAINST THE BOUND
+  // ---------------------------------------------------------------------------
+  localparam int BOUND_CELLS = 6;
+  real bound_esn0[2] = '{10.0, 18.0};
+  // per group: sums of squared errors of sd_est, of the ML estimator and of the
+  // block estimator in real arithmetic on the same samples, and of the bounds
+  int bound_count[BOUND_CELLS];
+  real bound_sq[BOUND_CELLS][7];  // f sd_est, ML, blocks, centre sd_est, ML, blocks, f segments
+  real bound_crb[BOUND_CELLS][2];  // frequency, centre phase
+  real bound_diff_sq[BOUND_CELLS];  // sd_est less the block estimator, frequency
+
+  // UW products z conj(u) on the readout's cubic at timing tau
+  function automatic void uw_products(burst_c b, real tau, ref real xr[], ref real xi[]);
+    carrier_c car;
+    car = cars[b.carrier];
+    xr = new[b.uw_len];
+    xi = new[b.uw_len];
+    for (int k = 0; k < b.uw_len; k++) begin
+      int m;
+      real zr, zi, mu;
+      m = b.u0 + k;
+      if (tau < 0) begin
+        mu = 1.0 + 2.0 * tau;
+        zr = cubic(car.on_re[m-1], car.mid_re[m-1], car.on_re[m], car.mid_re[m], mu);
+        zi = cubic(car.on_im[m-1], car.mid_im[m-1], car.on_im[m], car.mid_im[m], mu);
+      end else begin
+        mu = 2.0 * tau;
+        zr = cubic(car.mid_re[m-1], car.on_re[m], car.mid_re[m], car.on_re[m+1], mu);
+        zi = cubic(car.mid_im[m-1], car.on_im[m], car.mid_im[m], car.on_im[m+1], mu);
+      end
+      xr[k] = zr * b.re[k] + zi * b.im[k];
+      xi[k] = zi * b.re[k] - zr * b.im[k];
+    end
+  endfunction
+
+  // Maximum of abs(sum x_k exp(-j 2 pi f k)) by a grid of 1/(8L) and Newton
+  // steps on the periodogram, and the phase of the sum at the UW centre
+  function automatic void ml_estimate(real xr[], real xi[], output real f, output real centre);
+    int n;
+    real best, c;
+    n = xr.size();
+    c = real'(n - 1) / 2.0;
+    best = -1.0;
+    f = 0.0;
+    for (int g = -int'(0.03 * 8 * n); g <= int'(0.03 * 8 * n); g++) begin
+      real fg, ar, ai;
+      fg = real'(g) / real'(8 * n);
+      ar = 0.0;
+      ai = 0.0;
+      for (int k = 0; k < n; k++) begin
+        real w;
+        w = -2.0 * PI * fg * (real'(k) - c);
+        ar += xr[k] * $cos(w) - xi[k] * $sin(w);
+        ai += xr[k] * $sin(w) + xi[k] * $cos(w);
+      end
+      if (ar * ar + ai * ai > best) begin
+        best = ar * ar + ai * ai;
+        f = fg;
+      end
+    end
+    for (int iter = 0; iter < 8; iter++) begin
+      real ar, ai, br, bi, dr, di, grad, curv;
+      ar = 0.0;
+      ai = 0.0;
+      br = 0.0;
+      bi = 0.0;
+      dr = 0.0;
+      di = 0.0;
+      for (int k = 0; k < n; k++) begin
+        real w, t, er, ei;
+        t = real'(k) - c;
+        w = -2.0 * PI * f * t;
+        er = xr[k] * $cos(w) - xi[k] * $sin(w);
+        ei = xr[k] * $sin(w) + xi[k] * $cos(w);
+        ar += er;
+        ai += ei;
+        // first and second derivatives in f: factors -j 2 pi t and -(2 pi t)^2
+        br += 2.0 * PI * t * ei;
+        bi -= 2.0 * PI * t * er;
+        dr -= (2.0 * PI * t) ** 2 * er;
+        di -= (2.0 * PI * t) ** 2 * ei;
+      end
+      grad = 2.0 * (br * ar + bi * ai);
+      curv = 2.0 * (dr * ar + di * ai) + 2.0 * (br * br + bi * bi);
+      if (curv < 0.0) f -= grad / curv;
+    end
+    begin
+      real ar, ai;
+      ar = 0.0;
+      ai = 0.0;
+      for (int k = 0; k < n; k++) begin
+        real w;
+        w = -2.0 * PI * f * (real'(k) - c);
+        ar += xr[k] * $cos(w) - xi[k] * $sin(w);
+        ai += xr[k] * $sin(w) + xi[k] * $cos(w);
+      end
+      centre = $atan2(ai, ar) / (2.0 * PI);
+    end
+  endfunction
+
+  // sd_est's own estimator in real arithmetic: weighted cross products of the
+  // 8-symbol blocks, or with segments set, cross products of 16-symbol sums,
+  // and the blocks turned to the UW centre
+  function automatic void block_estimate(real xr[], real xi[], bit segments, output real f,
+                                         output real centre);
+    int n, nsub;
+    real dr[], di[], pr, p_im, omega, tr, ti;
+    n = xr.size();
+    nsub = n / 8;
+    dr = new[nsub];
+    di = new[nsub];
+    for (int j = 0; j < nsub; j++) begin
+      dr[j] = 0.0;
+      di[j] = 0.0;
+      for (int k = 8 * j; k < 8 * j + 8; k++) begin
+        dr[j] += xr[k];
+        di[j] += xi[k];
+      end
+    end
+    pr = 0.0;
+    p_im = 0.0;
+    if (segments) begin
+      for (int j = 0; j + 1 < nsub / 2; j++) begin
+        real ar, ai, br, bi;
+        ar = dr[2*j+2] + dr[2*j+3];
+        ai = di[2*j+2] + di[2*j+3];
+        br = dr[2*j] + dr[2*j+1];
+        bi = di[2*j] + di[2*j+1];
+        pr += ar * br + ai * bi;
+        p_im += ai * br - ar * bi;
+      end
+      omega = $atan2(p_im, pr);
+    end else begin
+      for (int j = 0; j + 1 < nsub; j++) begin
+        real w;
+        w = real'((j + 1) * (nsub - 1 - j));
+        pr += w * (dr[j+1] * dr[j] + di[j+1] * di[j]);
+        p_im += w * (di[j+1] * dr[j] - dr[j+1] * di[j]);
+      end
+      omega = 2.0 * $atan2(p_im, pr);
+    end
+    f = omega / (2.0 * PI * 16.0);
+    tr = 0.0;
+    ti = 0.0;
+    for (int j = 0; j < nsub; j++) begin
+      real w;
+      w = omega * real'(nsub - 1 - 2 * j) / 4.0;
+      tr += dr[j] * $cos(w) - di[j] * $sin(w);
+      ti += dr[j] * $sin(w) + di[j] * $cos(w);
+    end
+    centre = $atan2(ti, tr) / (2.0 * PI);
+  endfunction
+
+  function automatic void check_bound(burst_c b);
+    real xr[], xi[], snr, n, f_ml, c_ml, f_blk, c_blk, f_seg, c_seg, f_rtl, c_rtl, c_true;
+    int group;
+    group = b.seq % BOUND_CELLS;
+    snr = $pow(10.0, b.esn0_db / 10.0);
+    n = real'(b.uw_len);
+    uw_products(b, real'(hdr.timing) / 32768.0, xr, xi);
+    ml_estimate(xr, xi, f_ml, c_ml);
+    block_estimate(xr, xi, 1'b0, f_blk, c_blk);
+    block_estimate(xr, xi, 1'b1, f_seg, c_seg);
+    f_rtl = real'(hdr.freq) / 65536.0;
+    c_rtl = real'(hdr.phase) / 65536.0 + f_rtl * (n - 1.0) / 2.0;
+    c_true = b.phase + b.freq * (n - 1.0) / 2.0;
+    bound_count[group]++;
+    bound_sq[group][0] += (f_rtl - b.freq) ** 2;
+    bound_sq[group][1] += (f_ml - b.freq) ** 2;
+    bound_sq[group][2] += (f_blk - b.freq) ** 2;
+    bound_sq[group][3] += wrap_cycles(c_rtl - c_true) ** 2;
+    bound_sq[group][4] += wrap_cycles(c_ml - c_true) ** 2;
+    bound_sq[group][5] += wrap_cycles(c_blk - c_true) ** 2;
+    bound_sq[group][6] += (f_seg - b.freq) ** 2;
+    bound_diff_sq[group] += (f_rtl - f_blk) ** 2;
+    bound_crb[group][0] += 3.0 / (2.0 * PI * PI * n * (n * n - 1.0) * snr);
+    bound_crb[group][1] += 1.0 / (2.0 * n * snr) / (4.0 * PI * PI);
+    if (trace)
+      $display("TRACE bound c=%0d ticket=%0d L=%0d %.1f dB f err sd_est %.6f ML %.6f blocks %.6f centre err %.5f %.5f %.5f",
+               b.carrier, b.seq, b.uw_len, b.esn0_db, f_rtl - b.freq, f_ml - b.freq, f_blk - b.freq,
+               wrap_cycles(c_rtl - c_true), wrap_cycles(c_ml - c_true), wrap_cycles(c_blk - c_true));
+  endfunction
+
+  // Limits set from the estimator's own loss against the bound (1.08 to 1.17
+  // times in RMS for 16-symbol cross products, NumPy Monte Carlo), before the
+  // design was measured: RMS frequency and centre phase errors at most 1.3
+  // times the bound, and sd_est within 0.1 of the bound of its own algorithm in
+  // real arithmetic on the same samples.
+  function automatic void report_bound();
+    for (int group = 0; group < BOUND_CELLS; group++) begin
+      real cnt, crb_f, crb_c, rms[7], diff;
+      cnt = real'(bound_count[group] > 0 ? bound_count[group] : 1);
+      crb_f = $sqrt(bound_crb[group][0] / cnt);
+      crb_c = $sqrt(bound_crb[group][1] / cnt);
+      for (int i = 0; i < 7; i++) rms[i] = $sqrt(bound_sq[group][i] / cnt);
+      diff = $sqrt(bound_diff_sq[group] / cnt);
+      $display("BOUND UW %0d Es/N0 %.0f dB, %0d bursts: frequency RMS sd_est %.3e, ML %.3e, blocks %.3e, 16-symbol segments %.3e, bound %.3e (sd_est %.2f times, ML %.2f, blocks %.2f, segments %.2f); sd_est less blocks %.3e",
+               uw_len_of(group % 3), bound_esn0[group/3], bound_count[group], rms[0], rms[1], rms[2], rms[6],
+               crb_f, rms[0] / crb_f, rms[1] / crb_f, rms[2] / crb_f, rms[6] / crb_f, diff);
+      $display("BOUND UW %0d Es/N0 %.0f dB: centre phase RMS sd_est %.2e, ML %.2e, blocks %.2e, bound %.2e cycles (sd_est %.2f times, ML %.2f, blocks %.2f)",
+               uw_len_of(group % 3), bound_esn0[group/3], rms[3], rms[4], rms[5], crb_c, rms[3] / crb_c,
+               rms[4] / crb_c, rms[5] / crb_c);
+      if (bound_count[group] < 40) fail($sformatf("group %0d has %0d bursts", group, bound_count[group]));
+      if (rms[0] > 1.3 * crb_f) fail($sformatf("frequency RMS %.2f times the bound", rms[0] / crb_f));
+      if (rms[3] > 1.3 * crb_c) fail($sformatf("centre phase RMS %.2f times the bound", rms[3] / crb_c));
+      if (diff > 0.1 * crb_f) fail($sformatf("frequency %.2f of the bound off the real-valued estimator", diff / crb_f));
+    end
+  endfunction
+
   function automatic void check_header(burst_c b);
     real value, metric_truth, llr_truth, llr_value, snr, n, var_omega, var_center;
     int start_expected;
     b.hdr = hdr;
     b.header_seen = 1'b1;
-    if (hdr.desc != b.desc)
+    if (hdr.carrier != b.desc.carrier || hdr.desc.seq != b.desc.seq
+        || hdr.desc.modulation != b.desc.modulation || hdr.desc.length_m1 != b.desc.length_m1
+        || hdr.desc.uw_length != b.desc.uw_length || hdr.desc.llr6 != b.desc.cfg.llr6
+        || hdr.trk.car_kp_shift != b.desc.cfg.car_kp_shift
+        || hdr.trk.car_ki_shift != b.desc.cfg.car_ki_shift || hdr.trk.win_tan != b.desc.cfg.win_tan
+        || hdr.trk.win_track != b.desc.cfg.win_track)
       fail($sformatf("carrier %0d ticket %0d descriptor differs", b.carrier, b.seq));
     start_expected = 2 * (b.peak_sym - b.uw_len + 1 - b.open_sym - int'(FILL_SYMBOLS) - b.aperture) +
         int'(b.peak_mid);
@@ -579,6 +830,7 @@ module tb;
     st_amp.add_theory(real'(hdr.amplitude) / b.amp - 1.0, var_center);
     st_snr.add_theory(real'(hdr.snr_db) / 256.0 - b.esn0_db, ideal_rms(b.uw_len, 1'b0) ** 2);
     if (test_name == "high_snr") check_high_snr(b);
+    if (bound_cells) check_bound(b);
     if (trace)
       $display("TRACE ref snr %.2f at the estimated timing %.2f", reference_snr(b, b.tau),
                reference_snr(b, real'(hdr.timing) / 32768.0));
@@ -737,6 +989,11 @@ module tb;
       want_im = expected_value(b, n, 1'b1, straight);
       if (straight) b.straight_count++;
       else b.interp_count++;
+      // read before the burst's own seam reached sd_est
+      if (restarted && !straight && stale_seam[c] && b.seq == stale_ticket[c] &&
+          $signed(SYM_W'(n - stale_sym[c])) >= 0 &&
+          (!b.seam_seen || cycle - READOUT_LATENCY <= b.seam_cycle))
+        stale_reads[c]++;
       // seam symbol against the sample at its corrected instant
       if (cars[c].clamp_seam && b.seam_seen && n == b.seam_sym && cars[c].ideal_re.exists(n)) begin
         real error;
@@ -855,20 +1112,20 @@ module tb;
           cycle,
           dut.u_calc.u_post.p_entry.desc.carrier,
           dut.u_calc.u_post.p_pow_r,
-          dut.u_calc.u_post.amp_c_r,
-          dut.u_calc.u_post.noise_r,
-          dut.u_calc.u_post.p_seg_re_r[0],
-          dut.u_calc.u_post.p_seg_im_r[0],
-          dut.u_calc.u_post.p_seg_re_r[1],
-          dut.u_calc.u_post.p_seg_im_r[1],
-          dut.u_calc.u_post.p_seg_re_r[2],
-          dut.u_calc.u_post.p_seg_im_r[2],
-          dut.u_calc.u_post.p_seg_re_r[3],
-          dut.u_calc.u_post.p_seg_im_r[3],
-          dut.u_calc.u_post.omega_r,
-          dut.u_calc.u_post.mag_r,
-          dut.u_calc.u_post.seg_shift_r,
-          dut.u_calc.u_post.t_shift_r
+          dut.u_calc.u_post.u_amplitude.amp_c_r,
+          dut.u_calc.u_post.u_amplitude.noise_r,
+          dut.u_calc.u_post.block_seg_re[0],
+          dut.u_calc.u_post.block_seg_im[0],
+          dut.u_calc.u_post.block_seg_re[1],
+          dut.u_calc.u_post.block_seg_im[1],
+          dut.u_calc.u_post.block_seg_re[2],
+          dut.u_calc.u_post.block_seg_im[2],
+          dut.u_calc.u_post.block_seg_re[3],
+          dut.u_calc.u_post.block_seg_im[3],
+          dut.u_calc.u_post.u_frequency.omega_r,
+          dut.u_calc.u_post.u_rotation.mag_r,
+          dut.u_calc.u_post.u_frequency.seg_shift_r,
+          dut.u_calc.u_post.u_rotation.t_shift_r
       );
   end
 
@@ -878,6 +1135,58 @@ module tb;
       drive();
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // RESET IN MID-TRAFFIC
+  // ---------------------------------------------------------------------------
+  task automatic reset_and_restart();
+    in_reset = 1'b1;
+    reset_edges = 0;
+    rst_n = 1'b0;
+    repeat (20) @(negedge clk);
+    // the lane restarts its symbol numbers and tickets with the reset
+    planned_bursts  = 0;
+    finished_bursts = 0;
+    restarted = 1'b1;
+    for (int c = 0; c < LANE; c++) seq_next[c] = 0;
+    start_traffic();
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+  endtask
+
+  function automatic bit first_seams_in();
+    bit reading;
+    reading = 1'b0;
+    if (cycle < last_seam_cycle + 4) return 1'b0;
+    for (int c = 0; c < LANE; c++) begin
+      if (cars[c] == null) continue;
+      if (!plan[c][0].seam_seen) return 1'b0;
+      if (plan[c][0].header_seen && !plan[c][0].finished) reading = 1'b1;
+    end
+    return reading;
+  endfunction
+
+  // latest seam of an even ticket per carrier, which the reset must forget
+  function automatic void note_stale_seams();
+    string line;
+    line = "";
+    for (int c = 0; c < LANE; c++) begin
+      stale_seam[c] = 1'b0;
+      stale_reads[c] = 0;
+      if (cars[c] == null) continue;
+      foreach (plan[c][k]) begin
+        if (plan[c][k].seam_seen && plan[c][k].seq % 2 == 0 &&
+            (!stale_seam[c] || plan[c][k].seq > stale_ticket[c])) begin
+          stale_seam[c] = 1'b1;
+          stale_ticket[c] = plan[c][k].seq;
+          stale_sym[c] = plan[c][k].seam_sym;
+        end
+      end
+      line = {line, $sformatf(" c%0d ticket %0d seam %0d", c, stale_ticket[c], stale_sym[c])};
+      if (plan[c][0].header_seen && !plan[c][0].finished) line = {line, " (in readout)"};
+    end
+    $display("RESET @%0d after the seams of%s", cycle, line);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // TEST FLOW
@@ -913,6 +1222,11 @@ module tb;
     freq_min = 0.0;
     esn0_max = 0.0;
     clamp_seam = 1'b0;
+    bound_cells = 1'b0;
+    seam_reset = 1'b0;
+    tau_min = 0.0;
+    restarted = 1'b0;
+    last_seam_cycle = 0;
     watchdog_cycles = 3_000_000;
     reset_at = -1;
     for (int c = 0; c < LANE; c++) begin
@@ -1014,10 +1328,31 @@ module tb;
         payload_max = 64;
         guard_min = 8;
       end
+      // frequency and phase against the bound, UW 32, 48 and 64 at 10 and 18 dB
+      "freq_bound": begin
+        bound_cells = 1'b1;
+        guard_min = 8;
+        bursts_per_carrier = 150;
+        payload_min = 32;
+        payload_max = 64;
+        watchdog_cycles = 6_000_000;
+      end
       "reset": begin
         bursts_per_carrier = 6;
         reset_at = 9000;
         esn0_db = 20.0;
+      end
+      // Reset while first bursts are read out after their seams, tickets reused
+      // after it. At 200 ksym/s the seam follows the correction by up to one
+      // symbol, so the first payload symbols of carriers 0 and 2 are read before it.
+      "reset_seam": begin
+        seam_reset = 1'b1;
+        carriers_used = 4;
+        bursts_per_carrier = 2;
+        tau_min = 0.15;
+        esn0_db = 20.0;
+        period[0] = 320;
+        period[2] = 320;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -1072,18 +1407,14 @@ module tb;
             cycle, dut.u_calc.o_queued, dut.u_readout.busy_r, finished_bursts);
         if (dut.u_calc.o_queued == 0 || dut.u_readout.busy_r == '0)
           fail("reset did not hit the estimator and the readout in mid-traffic");
-        in_reset = 1'b1;
-        reset_edges = 0;
-        rst_n = 1'b0;
-        repeat (20) @(negedge clk);
-        // the lane restarts its symbol numbers with the reset
-        planned_bursts  = 0;
-        finished_bursts = 0;
-        for (int c = 0; c < LANE; c++) seq_next[c] = 0;
-        start_traffic();
-        rst_n = 1'b1;
-        in_reset = 1'b0;
+        reset_and_restart();
         reset_at = -1;
+      end
+      // reset once every first burst has its seam and one of them is still read out
+      if (seam_reset && !restarted && first_seams_in()) begin
+        @(negedge clk);
+        note_stale_seams();
+        reset_and_restart();
       end
     end
     repeat (400) @(posedge clk);
@@ -1182,6 +1513,17 @@ module tb;
                  high_snr_checked, bias, high_snr_lowest);
         if (high_snr_checked != planned_bursts) fail("not every burst gave a checked header");
         if (bias > 0.5 || bias < -0.5) fail("Es/N0 biased against the reference estimate");
+      end
+      "freq_bound": report_bound();
+      "reset_seam": begin
+        if (!restarted) fail("no reset after the first seams");
+        for (int c = 0; c < LANE; c++) begin
+          if (cars[c] == null) continue;
+          $display("RESET_SEAM carrier %0d: ticket %0d seam %0d before the reset, %0d symbols at or after it interpolated in the ticket's next burst before its own seam",
+                   c, stale_ticket[c], stale_sym[c], stale_reads[c]);
+          if (!stale_seam[c] || stale_reads[c] == 0)
+            fail($sformatf("carrier %0d read no symbol past a seam from before the reset", c));
+        end
       end
       "opening": begin
         $display("OPENING detections sent after a later opening of their carrier: %0d",

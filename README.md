@@ -61,26 +61,26 @@ make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outsid
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab formal coverage mutants test`.
 
-`make pnr` lays out each run of `PNR_UNITS` on its own. sd_fe, sd_regs, sd_map, sd_tune and sd_dma are laid out whole, and sd_trk, sd_btp, sd_chan, sd_mf, sd_det and sd_est in reduced forms (`syn/reduced.txt`): size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage.
-`doc/units/syn.rst` gives the size of each run and says which runs did not finish on this machine.
+`make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. The glue of sd_bdm is a run of its own.
+`doc/units/syn.rst` gives the table of runs with their sizes and results.
 
 ## Release status
 
 This revision is not release 1.0.
 Every feature of the requirements is built and reached from the ports, every target of the results table is met, and doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
-The layout is not complete: only sd_fe has finished `make pnr`, the runs of sd_map, sd_regs and sd_chan had not finished detailed routing when these notes were written, and four reduced runs have not been started.
+The layout is not complete: the runs of `syn/runs.txt` had not finished `make pnr` when these notes were written.
 Every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`), and the top-level test on netlists passes with seven of the eleven units from their netlists, not the whole chip.
 top_reg_rules still has one wrong 8PSK bit at Es/N0 18.6 dB.
 The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation. In that run top_ber_d4 and top_detect_d4 (and top_carrier0) stopped at the run script's 1,200 s time-out on a machine loaded by layouts, with coverage on. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In that run top_ber_d4 and top_detect_d4 (and top_carrier0) stopped at the run script's 1,200 s time-out on a machine loaded by layouts, with coverage on. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
-| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.02e-3 | top_ber |
+| uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.01e-3 | top_ber |
 | the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.28e-4 (122,880 bits) | top_ber_d2 |
 | the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits), previous revision | top_ber_d4 |
 | QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 7.56e-4, no slip in 10 bursts | top_gardner_level |
@@ -89,10 +89,15 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 | false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,070 | top_detect |
 | bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079, previous revision | top_detect_d4 |
 | bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
-| residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.65 to 2.97 | top_loop_trk_N |
+| residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.69 to 2.91 | top_loop_trk_N |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
 | the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 | top_loop_trk_N +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12 |
-| UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.37 degrees RMS | top_phase |
+| UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.12 degrees RMS | top_phase |
+| sd_est frequency error over the Cramer-Rao bound of L known symbols, UW 32 / 48 / 64, Es/N0 10 and 18 dB, 200 bursts each | reported | 1.00 / 0.99 / 1.07 at 10 dB, 1.02 / 1.02 / 1.05 at 18 dB (the periodogram maximum on the same samples 0.92 to 1.03) | est_freq_bound |
+| sd_est frequency error over sqrt(CRB) of L known symbols, UW 32 / 48 / 64, QPSK and 8PSK, Es/N0 10 dB, about 300 bursts each | reported, limit 2 x sqrt(CRB) | 1.26 / 1.10 / 1.14 (QPSK), 1.28 / 1.11 / 1.13 (8PSK); sd_est's rule on the model's matched filter 1.08 to 1.25, maximum likelihood 1.00 to 1.04, before the weighted block cross products | top_est_acc_10 |
+| the same at Es/N0 18 dB | reported, limit 2 x sqrt(CRB) | 1.34 / 1.12 / 1.16 (QPSK), 1.36 / 1.16 / 1.14 (8PSK); UW entry 0 estimates 3.6% too high, before the weighted block cross products | top_est_acc_18 |
+| sd_est phase error at the first UW symbol over the bound (which includes the frequency term), 10 and 18 dB | reported, limit 2 x sqrt(CRB) | 1.07 to 1.27 (5.44 degrees RMS at most at 10 dB, 2.23 at 18 dB); at the UW centre 0.99 to 1.10, before the weighted block cross products | top_est_acc_10, top_est_acc_18 |
+| uncoded 8PSK BER at Es/N0 12.06 dB and 14.78 dB (exact Gray theory 1.00e-2 and 1.00e-3), plan of top_ber | reported, loss at most 0.5 dB | 1.28e-2 (960 errors, loss 0.40 dB), 1.28e-3 (192 errors, loss 0.22 dB); QPSK loss of top_ber 0.23 dB | top_ber_8psk_1e2, top_ber_8psk_1e3 |
 | per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges | at most 35% | 26.2% | top_power |
 | the same with 64-symbol bursts only | reported | 42.0% | top_power |
 | detector word length: loss against 16-bit samples at 50% and 90% detection | at most 0.1 dB | 0.035 dB and 0.057 dB | det_curve |
@@ -100,17 +105,17 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 | channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | chan tests (check.py) |
 | matched filter and Farrow SQNR | at least 60 dB | 75.2 dB worst roll-off | mf_resp_r20/25/35 |
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
-| estimator time per detection, eight aligned carriers | at most 160 clocks | 125.9 clocks, worst of four groups | est_catchup |
+| estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,572 of 4,612), 98.6% branches (5,623 of 5,701) | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.626 ns worst unit (sd_est), 1.626 ns whole design | make synth |
-| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M35) | make mutants |
+| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived (M35 killed by est_reset_seam in a run of its row alone, the other rows from the previous full run) | make mutants |
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
 That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
 Mutants M22 and M23 are proved equivalent by `make formal-equiv-M22` and `make formal-equiv-M23`.
-The record sequencing protocol passes its two Murphi models (`make model`), although seq_pipe needs longer than the script's 300 s on a loaded machine (known issues).
+The record sequencing protocol passes its two Murphi models and a run of seq_pipe with a third record ring slot (`make model`, 154 s on two cores of the loaded build machine, each model within the script's 300 s).
 
 Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.83 million cells and 38.3 mm2 with 61 SRAM macros (4.8 mm2), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane.
 
@@ -118,24 +123,24 @@ Synthesis figures per unit, before and after the area and timing work, are in `d
 
 Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it.
 
-- top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB, against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam (payload symbol 3, a step of -0.006 symbol, seam item used). The model's matched filter puts that symbol 19.1 degrees off, and sd_trk 23.3 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 5.6e-4 cycles per symbol (sd_est's output is 28.1 degrees off).
+- top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
+- top_est_acc_10: 39 of 1,790 bursts at Es/N0 10 dB slip in sd_trk (33 8PSK bursts with the 32-symbol UW, 3 with the 48-symbol UW, and 3 QPSK bursts with the 32-symbol UW whose frequency estimates were 3.4 to 4.3 bound deviations off). Every accuracy limit of the test is met. These figures are from before sd_est moved to weighted block cross products, and the two tests have not been run since.
+- The frequency estimate of UW table entry 0 (32 symbols, words 0x4fda2e47 and 0x8164e786 as drawn for the run script's seed) is 3.6% too high at both 10 and 18 dB (slope of the error on the offset, 200 bursts each in top_est_acc_10 and top_est_acc_18), which adds 2.1e-4 cycles per symbol RMS at offsets up to 1% of Rs. sd_est's rule applied to the model's matched filter output of the same bursts shows no such slope (0.0025 and 0.0006), nor do the other seven entries at the top (within 0.0073). The cause has not been found. Both tests still meet their limit of 2 x sqrt(CRB) (doc/units/est.rst, Accuracy at the top). These figures are from before sd_est moved to weighted block cross products, and the two tests have not been run since.
 - gate_top: the top-level test on netlists (`make gate-top`) passes with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune from their netlists (37 minutes and 4.1 GB to build). sd_chan, sd_mf, sd_det and sd_est have not been run from their netlists in it, because their 2.2 million cells (the lane units twice) would take several hours and about 13 GB to build here.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
-- The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 13.5 to 18.1 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.3% and 4.5% of symbols lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
-- The phase target is met with a small margin: 2.65 to 2.97 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
+- The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
+- The phase target is met with a small margin: 2.69 to 2.91 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold is met only after layout repair, and the repair is large: at clock tree synthesis sd_regs took 4,861 hold buffers, sd_map 4,876, sd_chan_lc4t2 4,188, sd_trk_lc2 7,039 and sd_tune 17,592 (8,484 endpoints), while sd_dma needed 365. The SDC applies its clock uncertainty of 0.3 ns to hold as well as setup, the flow adds a hold margin of 0.2 ns, and every unit input has a minimum delay of 0.5 ns against the propagated clock. Which of these the buffers are for has not been broken down, and a hold uncertainty that stands for the skew left after clock tree synthesis has not been reviewed.
-- Layout (`make pnr`): only sd_fe is laid out with every check met. On this revision sd_map and sd_regs (second runs) and sd_chan_lc4t2 passed clock tree synthesis and global routing with no overflow, and had not finished detailed routing when these notes were written (sd_map had 21,918 router violations after the first pass). sd_tune and sd_dma (second runs, whole) and sd_trk_lc2 passed clock tree synthesis and were stopped in global routing to give the machine to the smaller runs. sd_btp_lc2, sd_mf_lc2t3, sd_det_lc2_uw32 and sd_est_lc2uw4 have not been laid out. The smallest reduced forms of sd_mf (69,232 cells), sd_det (87,608), sd_trk (81,477) and sd_est (241,084, before its slope fit) stay above 40,000 cells, because their arithmetic serves one item per clock at any size and word widths are not reduced (doc/units/syn.rst).
+- Layout (`make pnr`): no run of `syn/runs.txt` had finished `make pnr` when this list was written. Of the earlier runs, made with whole units and reduced forms of up to 88,000 cells and the SDC before the virtual clock, only sd_fe finished with every check met, and the hold repair at clock tree synthesis took 9 % to 31 % of the cells of sd_regs, sd_map, sd_chan_lc4t2, sd_trk_lc2 and sd_tune (doc/units/syn.rst), above the 5 % that `make pnr` now accepts.
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
 - sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
-- Mutant M35 (a seam valid flag of sd_est set at reset) survives and is waived as a test gap, not an equivalence (dv/mutants_waived.list).
 - The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. No top-level test measures the rates of the 32- and 48-symbol UWs.
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
-- `make model` gives each Murphi model 300 s, which seq_pipe exceeds on a loaded machine (980 s when run alone, no error in 720,384 states).
-- Verilator 5.052 at -O2 was seen to mis-evaluate signed multiplies that write a wider result. The RTL sign-extends multiplier operands by hand, except the shared 25 x 25 multiplier of sd_est_post, whose estimates the est tests check.
+- Verilator 5.052 orders `$urandom` draws into a packed struct by the struct's layout, so changing a type that a bench draws into moves that bench's stimulus for a given seed. The sd_trk and sd_dma benches draw their headers into sd_est's own header layout (`est_hdr_t`) for this reason.
 - After a negative timing step the seam symbol is interpolated across the step from mid(n - 1), mid(n), on(n + 1) and mid(n + 1) with fixed least-squares weights. At 2.5 samples per symbol with 0.5 + tau near 0.4 symbol its design error is 4 to 7% RMS of the amplitude and its noise gain 2.3 (doc/units/est.rst, est_seam_step).
-- The reduced layout forms of syn/reduced.txt are linted and elaborated with their defines but not simulated. The whole chip does not elaborate below four channels per lane, because sd_chan takes its FFT size from the lane size. In the reduced forms of sd_btp a register-window write for a carrier without a slot lands on the slot with the same lane and low bits.
+- The reduced layout forms of syn/runs.txt are linted and elaborated with their defines but not simulated. The whole chip does not elaborate below four channels per lane, because sd_chan takes its FFT size from the lane size. In the reduced forms of sd_btp a register-window write for a carrier without a slot lands on the slot with the same lane and low bits.
