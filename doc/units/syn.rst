@@ -558,8 +558,9 @@ A pin fed by a constant is now driven by an ``assign``, and the runs above are w
 The earlier pass with ``sd_fe``, ``sd_regs`` and ``sd_map`` alone predates it.
 
 The large units were then run one build at a time, with the C++ split and compiled file by file with three jobs, each beside the RTL of every other unit.
-Their netlists are those of ``make synth-<unit>`` on this revision.
+Their netlists are those of ``make synth-<unit>`` on this revision, from sources that the later narrowing of the burst header did not touch.
 Cells are counted in the buffered netlist that the run reads.
+The machine was shared with three layout runs and other builds (load average 17 to 33 on 8 cores), which accounts for most of the spread in build time.
 
 .. list-table:: Top-level test on netlists, split C++ with three compile jobs (``make gate-top GATE_UNITS=<unit>``, ``top_smoke``)
    :header-rows: 1
@@ -585,8 +586,25 @@ Cells are counted in the buffered netlist that the run reads.
      - 1,537 s, 0.51 GB, 1.20 GB
      - 460 s, 23 MB
      - pass
+   * - C
+     - sd_det (both lanes)
+     - 362,686
+     - 438 s, 3.03 GB
+     - 890 s, 0.50 GB, 1.23 GB
+     - 124 s, 20 MB
+     - pass
 
 Each run wrote and checked 100 records (100 detected, none missed or dropped, no bit error in 31,756), with no error from the environment, the scoreboard or the bus checkers.
+
+Between them, the runs have taken every unit but ``sd_est`` from its netlist at least once, and the lane units in both lanes.
+The other seven units ran together in the earlier builds, on the netlists of the full ``make synth``, before the burst header was narrowed in ``sd_trk``, ``sd_map`` and ``sd_dma``, and were not run again.
+``sd_est`` has not yet run from its netlist in this test.
+
+The whole chip has not been built in Verilator here.
+Verilator compiles one copy of each module, so the chip comes to about 1.76 million cells: the buffered netlists of runs A to C, the 293,732 cells of ``sd_est`` before its post-processing was split (The whole design) and the other units of the table in Timing closure, with both ``sd_tune`` lanes and one copy of each other lane unit.
+Runs A to C took 5.6 to 9.0 KB of Verilation memory and 3.7 to 7.7 ms of build per cell, the RTL of the rest of the design included.
+By that measure we estimate 10 to 16 GB and 2 to 4 hours with three compile jobs for the whole chip.
+The C++ compile stays near 1.2 GB in all, because each file is compiled on its own, so the peak is Verilator's own.
 
 RAM macros
 ----------
