@@ -519,6 +519,7 @@ The times were taken on a machine shared with layout runs and other simulations.
 
 Cells are counted before buffering (``make synth``); the netlists run here are the buffered ones.
 The netlists of ``sd_chan``, ``sd_mf``, ``sd_det``, ``sd_est`` and ``sd_btp`` synthesized again at the end of this revision (The whole design, below) pass the same check (compiled in 28 to 35 s with at most 2.96 GB, run in 12 to 43 s).
+So does the netlist of ``sd_est`` with its post-processing split into steps and the block cross products weighted (260,734 cells buffered, the netlist of run D below), compiled in 35 s with 2.24 GB and run in 27 s with 0.80 GB.
 The inlined form (``GATE_INLINE=1``) passed the same check on the previous revision's netlists and was not run again.
 Earlier, the one finding of this check was ``o_wlast`` of ``sd_dma``, which stays unknown after reset while ``o_wvalid`` is low.
 AXI allows that, so the check treats ``o_wlast`` as write payload.
@@ -559,6 +560,7 @@ The earlier pass with ``sd_fe``, ``sd_regs`` and ``sd_map`` alone predates it.
 
 The large units were then run one build at a time, with the C++ split and compiled file by file with three jobs, each beside the RTL of every other unit.
 Their netlists are those of ``make synth-<unit>`` on this revision, from sources that the later narrowing of the burst header did not touch.
+Run D is on the sources after ``sd_est_post`` was split into its steps and the block cross products were weighted, with the rest of the design in RTL of the same revision.
 Cells are counted in the buffered netlist that the run reads.
 The machine was shared with three layout runs and other builds (load average 17 to 33 on 8 cores), which accounts for most of the spread in build time.
 
@@ -593,17 +595,23 @@ The machine was shared with three layout runs and other builds (load average 17 
      - 890 s, 0.50 GB, 1.23 GB
      - 124 s, 20 MB
      - pass
+   * - D
+     - sd_est (both lanes)
+     - 260,734
+     - 299 s, 2.75 GB
+     - 593 s, 0.51 GB, 1.14 GB
+     - 110 s, 23 MB
+     - pass
 
 Each run wrote and checked 100 records (100 detected, none missed or dropped, no bit error in 31,756), with no error from the environment, the scoreboard or the bus checkers.
 
-Between them, the runs have taken every unit but ``sd_est`` from its netlist at least once, and the lane units in both lanes.
+Between them, the runs have taken every unit from its netlist at least once, and the lane units in both lanes.
 The other seven units ran together in the earlier builds, on the netlists of the full ``make synth``, before the burst header was narrowed in ``sd_trk``, ``sd_map`` and ``sd_dma``, and were not run again.
-``sd_est`` has not yet run from its netlist in this test.
 
 The whole chip has not been built in Verilator here.
-Verilator compiles one copy of each module, so the chip comes to about 1.76 million cells: the buffered netlists of runs A to C, the 293,732 cells of ``sd_est`` before its post-processing was split (The whole design) and the other units of the table in Timing closure, with both ``sd_tune`` lanes and one copy of each other lane unit.
-Runs A to C took 5.6 to 9.0 KB of Verilation memory and 3.7 to 7.7 ms of build per cell, the RTL of the rest of the design included.
-By that measure we estimate 10 to 16 GB and 2 to 4 hours with three compile jobs for the whole chip.
+Verilator compiles one copy of each module, so the chip comes to about 1.73 million cells: the buffered netlists of runs A to D and the other units of the table in Timing closure, with both ``sd_tune`` lanes and one copy of each other lane unit.
+Runs A to D took 5.6 to 10.5 KB of Verilation memory and 3.4 to 7.7 ms of build per cell, the RTL of the rest of the design included.
+By that measure we estimate 10 to 18 GB and 1.5 to 4 hours with three compile jobs for the whole chip.
 The C++ compile stays near 1.2 GB in all, because each file is compiled on its own, so the peak is Verilator's own.
 
 RAM macros

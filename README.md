@@ -70,7 +70,7 @@ This revision is not release 1.0.
 Every feature of the requirements is built and reached from the ports, every target of the results table is met, and doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
 The layout is not complete: the runs of `syn/runs.txt` had not finished `make pnr` when these notes were written.
-Every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`), and the top-level test on netlists passes with every unit but sd_est from its netlist, over several runs rather than on the whole chip.
+Every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`), and the top-level test on netlists passes with every unit from its netlist, over several runs rather than on the whole chip.
 top_reg_rules still has one wrong 8PSK bit at Es/N0 18.6 dB.
 The known issues below list everything that is open.
 
@@ -126,7 +126,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
 - top_est_acc_10: 39 of 1,790 bursts at Es/N0 10 dB slip in sd_trk (33 8PSK bursts with the 32-symbol UW, 3 with the 48-symbol UW, and 3 QPSK bursts with the 32-symbol UW whose frequency estimates were 3.4 to 4.3 bound deviations off). Every accuracy limit of the test is met. These figures are from before sd_est moved to weighted block cross products, and the two tests have not been run since.
 - The frequency estimate of UW table entry 0 (32 symbols, words 0x4fda2e47 and 0x8164e786 as drawn for the run script's seed) is 3.6% too high at both 10 and 18 dB (slope of the error on the offset, 200 bursts each in top_est_acc_10 and top_est_acc_18), which adds 2.1e-4 cycles per symbol RMS at offsets up to 1% of Rs. sd_est's rule applied to the model's matched filter output of the same bursts shows no such slope (0.0025 and 0.0006), nor do the other seven entries at the top (within 0.0073). The cause has not been found. Both tests still meet their limit of 2 x sqrt(CRB) (doc/units/est.rst, Accuracy at the top). These figures are from before sd_est moved to weighted block cross products, and the two tests have not been run since.
-- gate_top: the whole chip's netlist has not been built in Verilator here, so the top-level test on netlists (`make gate-top`, top_smoke) has run in parts, each with the rest of the design in RTL. It passes with sd_chan (run A), sd_mf in both lanes (run B) and sd_det in both lanes (run C), each built alone on this revision's netlists, and with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune together in an earlier build, whose netlists predate the narrower burst header of sd_trk, sd_map and sd_dma. sd_est has not run from its netlist. Runs A to C took 22 to 38 minutes and 1.6 to 3.0 GB each to build. By estimate, from the 1.76 million cells that Verilator would compile for the chip (one copy of each lane unit but both sd_tune lanes) times the 5.6 to 9.0 KB and 3.7 to 7.7 ms per cell of runs A to C, the whole chip would take 10 to 16 GB and 2 to 4 hours to build here (doc/units/syn.rst, Gate-level checks).
+- gate_top: the whole chip's netlist has not been built in Verilator here, so the top-level test on netlists (`make gate-top`, top_smoke) has run in parts, each with the rest of the design in RTL. It passes with sd_chan (run A), sd_mf in both lanes (run B), sd_det in both lanes (run C) and sd_est in both lanes (run D, after its post-processing was split), each built alone on this revision's netlists, and with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune together in an earlier build, whose netlists predate the narrower burst header of sd_trk, sd_map and sd_dma. Runs A to D took 15 to 38 minutes and 1.6 to 3.0 GB each to build. By estimate, from the 1.73 million cells that Verilator would compile for the chip (one copy of each lane unit but both sd_tune lanes) times the 5.6 to 10.5 KB and 3.4 to 7.7 ms per cell of runs A to D, the whole chip would take 10 to 18 GB and 1.5 to 4 hours to build here (doc/units/syn.rst, Gate-level checks).
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
