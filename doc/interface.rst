@@ -337,6 +337,12 @@ The carrier's occupied band, Rs (1 + roll-off) wide around its offset, must lie 
 After reset every settings word of both banks reads 0 until it is written, and words 6 and 7 always read 0.
 Zero is no working value of SYM_PERIOD, SYM_INC or GAINS (every loop gain 2^0), so software writes all six words of every carrier that it enables.
 
+We recommend the GAINS word 0x0000A5D4 for every carrier.
+It sets TIM_KP 4 and TIM_KI 13 (timing-loop gains 2^-4 and 2^-13) and CAR_KP 5 and CAR_KI 10 (carrier-loop gains 2^-5 and 2^-10), the gains of the reference model.
+With them the residual phase target is met in top_loop_trk_N and the BER target is met without a slip in top_loop_gardner_N (``make test``).
+At these gains top_reg_rules still has one wrong 8PSK bit at Es/N0 18.6 dB, which the README lists as a known issue.
+``sw/sd_bdm_regs.h`` defines the word as SD_CFG_GAINS_RECOMMENDED.
+
 Shadow plan bank and segment table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -138,6 +138,9 @@
 #define SD_CFG_GAINS_CAR_KP_MASK  0x00000F00u
 #define SD_CFG_GAINS_CAR_KI_SHIFT 12u
 #define SD_CFG_GAINS_CAR_KI_MASK  0x0000F000u
+/* timing 2^-4 and 2^-13, carrier 2^-5 and 2^-10: 0x0000A5D4 */
+#define SD_CFG_GAINS_RECOMMENDED  ((4u << SD_CFG_GAINS_TIM_KP_SHIFT) | (13u << SD_CFG_GAINS_TIM_KI_SHIFT) | \
+                                   (5u << SD_CFG_GAINS_CAR_KP_SHIFT) | (10u << SD_CFG_GAINS_CAR_KI_SHIFT))
 #define SD_CFG_WIN_TAN(c)         (SD_CFG(c) + 0x14u)   /* unsigned 2.14 */
 #define SD_CFG_WIN_TAN_MASK       0x0000FFFFu
 
