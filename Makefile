@@ -24,17 +24,26 @@ elab:
 	@# read_slang ties an undriven net to x, which opt leaves as a module-level connection
 	@! grep -nE "^  connect \\\\[^ ]+ .*'[01]*x" $(BUILD)/elab/sd_bdm.il || { echo 'elab: undriven net'; exit 1; }
 
+# COVERAGE=1 runs the tests with coverage on, in $(BUILD)/cov. CI runs each
+# test once that way, and make coverage then reports on that run's data,
+# running the tests itself only when a file of rtl or dv is newer.
+COV_BUILD := $(BUILD)/cov
+TEST_SOURCES := $(shell find rtl dv -type f -not -path '*/__pycache__/*')
+
 test:
-	bash dv/bin/run_tests $(BUILD) dv/tests.d $(JOBS)
+	$(if $(COVERAGE),SD_COVERAGE=1) bash dv/bin/run_tests $(if $(COVERAGE),$(COV_BUILD),$(BUILD)) dv/tests.d $(JOBS)
 
 test-%:
 	bash dv/bin/run_tests $(BUILD) dv/tests.d 1 $*
 
-coverage:
-	SD_COVERAGE=1 bash dv/bin/run_tests $(BUILD)/cov dv/tests.d $(JOBS) || true
-	verilator_coverage --write-info $(BUILD)/cov/merged.info $$(find $(BUILD)/cov/out -name coverage.dat)
+$(COV_BUILD)/results.txt: $(TEST_SOURCES) dv/bin/run_tests
+	-SD_COVERAGE=1 bash dv/bin/run_tests $(COV_BUILD) dv/tests.d $(JOBS)
+
+coverage: $(COV_BUILD)/results.txt
+	@test -f $< || { echo 'coverage: the test run did not finish'; exit 1; }
+	verilator_coverage --write-info $(COV_BUILD)/merged.info $$(find $(COV_BUILD)/out -name coverage.dat)
 	@# a shortfall listed in dv/known_failing.list is reported but does not fail the target
-	python3 scripts/coverage_report.py $(BUILD)/cov/merged.info dv/coverage_exclusions.list || grep -q '^coverage ' dv/known_failing.list
+	python3 scripts/coverage_report.py $(COV_BUILD)/merged.info dv/coverage_exclusions.list || grep -q '^coverage ' dv/known_failing.list
 
 formal: formal-btp formal-dma formal-equiv
 
