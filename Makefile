@@ -8,8 +8,9 @@ JOBS ?= $(shell nproc)
 
 LINT_WAIVERS := dv/lint_waivers.vlt
 
-.PHONY: all lint elab test test-% coverage model formal formal-btp formal-btp-frame formal-btp-timer formal-btp-adv \
-  formal-btp-switch formal-dma formal-equiv mutants clean
+.PHONY: all lint elab test test-% coverage model formal formal-btp formal-btp-frame formal-btp-frame-sim \
+  formal-btp-frame-prove formal-btp-timer formal-btp-adv formal-btp-switch formal-dma formal-dma-sim formal-dma-prove \
+  formal-equiv mutants clean
 
 all: lint elab test
 
@@ -66,11 +67,17 @@ SEQ_FILES = rtl/pkg/sd_pkg.sv rtl/dma/sd_dma_pkg.sv rtl/common/sd_ram_tp.sv rtl/
 
 formal-btp: formal-btp-frame formal-btp-timer formal-btp-adv formal-btp-switch
 
-formal-btp-frame:
+# The simulation and the proof of a harness are independent runs
+formal-btp-frame: formal-btp-frame-sim formal-btp-frame-prove
+
+formal-btp-frame-sim:
 	mkdir -p $(BUILD)/formal
 	$(FORMAL_SIM) --top-module btp_frame_sim -Mdir $(BUILD)/formal/btp_frame_sim -o Vsim $(BTP_FRAME_FILES) \
 	  > $(BUILD)/formal/btp_frame_sim.log 2>&1
 	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/btp_frame_sim/Vsim +seed=$$seed || exit 1; done
+
+formal-btp-frame-prove:
+	mkdir -p $(BUILD)/formal
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_frame btp_frame.sby prove
 
 # The three tasks of the ticket bank proof are independent runs
@@ -86,11 +93,16 @@ formal-btp-switch:
 	mkdir -p $(BUILD)/formal
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch btp_switch.sby bmc
 
-formal-dma:
+formal-dma: formal-dma-sim formal-dma-prove
+
+formal-dma-sim:
 	mkdir -p $(BUILD)/formal
 	$(FORMAL_SIM) --top-module seq_sim -Mdir $(BUILD)/formal/seq_sim -o Vsim $(SEQ_FILES) \
 	  > $(BUILD)/formal/seq_sim.log 2>&1
 	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/seq_sim/Vsim +seed=$$seed || exit 1; done
+
+formal-dma-prove:
+	mkdir -p $(BUILD)/formal
 	cd formal/dma && sby -f -d $(abspath $(BUILD))/formal/dma_seq seq.sby
 
 # Equivalence proofs of surviving mutants, one folder each under formal/equiv,
@@ -99,11 +111,21 @@ EQUIV_IDS = $(patsubst formal-equiv-%,%,$(filter formal-equiv-%,$(shell awk '{pr
 
 formal-equiv: $(addprefix formal-equiv-,$(EQUIV_IDS))
 
-formal-equiv-%:
-	bash formal/equiv/run $* $(BUILD)/formal/equiv
+# A proof that passed stands until a file of rtl, the mutant table or the
+# proof's folder changes, so make mutants reuses the proofs of make formal.
+.SECONDEXPANSION:
+.PRECIOUS: $(BUILD)/formal/equiv/%.proved
+formal-equiv-%: $(BUILD)/formal/equiv/%.proved
+	@echo "equiv: $* proved equivalent ($<)"
 
+$(BUILD)/formal/equiv/%.proved: $$(shell find rtl formal/equiv/$$* -type f) dv/mutants.tsv formal/equiv/run
+	rm -f $@
+	bash formal/equiv/run $* $(BUILD)/formal/equiv
+	touch $@
+
+# Each mutant runs its tests on two job slots
 mutants:
-	bash scripts/run_mutants $(BUILD)/mutants
+	bash scripts/run_mutants $(BUILD)/mutants $(shell echo $$(( ($(JOBS) + 1) / 2 ))) $(BUILD)
 
 model:
 	bash model/run_models $(BUILD)/model
