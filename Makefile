@@ -37,7 +37,7 @@ test:
 test-%:
 	bash dv/bin/run_tests $(BUILD) dv/tests.d 1 $*
 
-$(COV_BUILD)/results.txt: $(TEST_SOURCES) dv/bin/run_tests
+$(COV_BUILD)/results.txt: $(TEST_SOURCES)
 	-SD_COVERAGE=1 bash dv/bin/run_tests $(COV_BUILD) dv/tests.d $(JOBS)
 
 coverage: $(COV_BUILD)/results.txt
