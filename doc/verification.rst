@@ -1198,7 +1198,9 @@ Every proof below is unbounded, except the ticket-bank check itself, which ``mak
 
 Run times are the wall-clock times that SymbiYosys reports for each task (for the mutants, of the whole make target), from one run of ``make formal-btp``, ``make formal-dma``, ``make formal-equiv-M22`` and ``make formal-equiv-M23`` on the shared build machine, while synthesis and layout jobs held its load average near 30 on 8 cores.
 In that run ``make formal-btp`` took 502 s and ``make formal-dma`` 89 s, each with its Verilator runs, one target after the other.
-``make -j2 formal``, as CI runs it, took 600 s under the same load, with every proof passing.
+CI runs ``make -j$(nproc) formal``, in which the Verilator runs and the proof of each harness are separate targets, so on eight cores the stage lasts about as long as its longest target, the task ``bmc``.
+Run one at a time under a load average near 30 on 8 cores, the nine targets took 907 s together and the task ``bmc`` (``make formal-btp-switch``) 496 s of them, with every proof passing (``make -j2 formal`` had taken 600 s under a similar load).
+A proof of a mutant's equivalence is kept until a file of ``rtl``, ``dv/mutants.tsv`` or the proof's folder changes, so ``make mutants`` reuses the proofs of ``make formal``.
 
 The sizes keep the structure of the design.
 Two carriers are the fewest at which the sequencer's round robin, two queues, the prefetch engine's pick and the due selection meet, and a short lead lets decisions, starts, strobes, requests and window writes fall into the same clock in every order that the full lead allows.
