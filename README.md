@@ -47,8 +47,9 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 
 make lint      # Verilator -Wall and slang on the shipped design
 make elab      # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test      # every unit and top-level test on fixed seeds, from random initial state
+make test COVERAGE=1  # the same with coverage on, in build/cov, as CI runs it
 make formal    # SymbiYosys: plan switch and record ordering, equivalence of mutants M22 and M23
-make coverage  # line and branch coverage of the RTL over every test
+make coverage  # line and branch coverage of the RTL over every test, from the last make test COVERAGE=1 if no file of rtl or dv is newer
 make mutants   # the deliberate test bugs of dv/mutants.tsv, each on a copy
 make model     # Murphi models of the record sequencing (outside CI)
 make synth     # unit-by-unit synthesis, buffered timing, the joined chip timed as a whole (outside CI)
@@ -59,7 +60,10 @@ make gate-chip # the whole chip's netlist from X in Icarus (outside CI)
 make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outside CI)
 ```
 
-CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab formal coverage mutants test`.
+CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage` and `make mutants`, so every test runs once.
+`make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
+A full `.ci/run` has not been timed on this revision. On the shared 8-core machine at a load average of 20 to 35 (layout runs and other jobs), `make test COVERAGE=1 JOBS=3` under nice built the testbenches in 22 minutes (the top-level one alone had taken 10 minutes) and had run 143 of the 182 tests in the next 100 minutes, with 4,832 s of CPU time, when these notes were written.
+Its longest test, top_detect_d4, took 1,155 s of CPU time, so on an idle 8-core machine the test stage lasts at least that plus the build of the top-level testbench.
 
 `make pnr` lays out each run of `PNR_UNITS` on its own. sd_fe, sd_regs, sd_map, sd_tune and sd_dma are laid out whole, and sd_trk, sd_btp, sd_chan, sd_mf, sd_det and sd_est in reduced forms (`syn/reduced.txt`): size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage.
 `doc/units/syn.rst` gives the size of each run and says which runs did not finish on this machine.
@@ -76,18 +80,18 @@ The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation. In that run top_ber_d4 and top_detect_d4 (and top_carrier0) stopped at the run script's 1,200 s time-out on a machine loaded by layouts, with coverage on. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation. In that run top_ber_d4 and top_detect_d4 (and top_carrier0) stopped at the run script's former 1,200 s time-out on a machine loaded by layouts, with coverage on, and their rows come from a later `make test COVERAGE=1` run of the same RTL. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
 | uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.02e-3 | top_ber |
 | the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.28e-4 (122,880 bits) | top_ber_d2 |
-| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits), previous revision | top_ber_d4 |
+| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits) | top_ber_d4 |
 | QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 7.56e-4, no slip in 10 bursts | top_gardner_level |
 | the same on four more seeds at the model's timing gains 4 and 13 | 1.40e-3, no slip | 9.55e-4 to 1.09e-3, no slip | top_loop_gardner_N |
 | bursts detected at Es/N0 2 dB, 64-symbol UW, 3.2 and 1.6 Msym/s | at least 99% | 100% (1,584 of 1,584) | top_detect |
 | false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,070 | top_detect |
-| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079, previous revision | top_detect_d4 |
+| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079 | top_detect_d4 |
 | bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
 | residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.65 to 2.97 | top_loop_trk_N |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
