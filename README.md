@@ -62,7 +62,7 @@ make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outsid
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage` and `make mutants`, so every test runs once.
 `make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
-A full `.ci/run` has not been timed on this revision. On the shared 8-core machine at a load average of 20 to 35 (layout runs and other jobs), `make test COVERAGE=1 JOBS=3` under nice built the testbenches in 22 minutes (the top-level one alone had taken 10 minutes) and had run 143 of the 182 tests in the next 100 minutes, with 4,832 s of CPU time, when these notes were written.
+A full `.ci/run` has not been timed on this revision. On the shared 8-core machine at a load average of 18 to 35 (layout runs and other jobs), `make test COVERAGE=1 JOBS=3` under nice took 132 minutes, 25 of them to build the testbenches (the top-level one had been built before, in 10 minutes), and its 182 tests used 5,787 s of CPU time.
 Its longest test, top_detect_d4, took 1,155 s of CPU time, so on an idle 8-core machine the test stage lasts at least that plus the build of the top-level testbench.
 
 `make pnr` lays out each run of `PNR_UNITS` on its own. sd_fe, sd_regs, sd_map, sd_tune and sd_dma are laid out whole, and sd_trk, sd_btp, sd_chan, sd_mf, sd_det and sd_est in reduced forms (`syn/reduced.txt`): size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage.
@@ -106,7 +106,7 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 125.9 clocks, worst of four groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
-| RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,572 of 4,612), 98.6% branches (5,623 of 5,701) | make coverage |
+| RTL line and branch coverage over every test | at least 90% | 99.2% lines (4,573 of 4,612), 98.7% branches (5,625 of 5,701) | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.626 ns worst unit (sd_est), 1.626 ns whole design | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 27 killed, 2 proved equivalent (M22, M23), 1 waived (M35) | make mutants |
