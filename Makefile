@@ -8,8 +8,9 @@ JOBS ?= $(shell nproc)
 
 LINT_WAIVERS := dv/lint_waivers.vlt
 
-.PHONY: all lint elab test test-% coverage model formal formal-btp formal-btp-frame formal-btp-timer formal-btp-adv \
-  formal-btp-switch formal-dma formal-equiv mutants clean
+.PHONY: all lint elab test test-% coverage model formal formal-btp formal-btp-frame formal-btp-frame-sim \
+  formal-btp-frame-prove formal-btp-timer formal-btp-adv formal-btp-switch formal-dma formal-dma-sim formal-dma-prove \
+  formal-equiv mutants clean
 
 all: lint elab test
 
@@ -24,17 +25,26 @@ elab:
 	@# read_slang ties an undriven net to x, which opt leaves as a module-level connection
 	@! grep -nE "^  connect \\\\[^ ]+ .*'[01]*x" $(BUILD)/elab/sd_bdm.il || { echo 'elab: undriven net'; exit 1; }
 
+# COVERAGE=1 runs the tests with coverage on, in $(BUILD)/cov. CI runs each
+# test once that way, and make coverage then reports on that run's data,
+# running the tests itself only when a file of rtl or dv is newer.
+COV_BUILD := $(BUILD)/cov
+TEST_SOURCES := $(shell find rtl dv -type f -not -path '*/__pycache__/*')
+
 test:
-	bash dv/bin/run_tests $(BUILD) dv/tests.d $(JOBS)
+	$(if $(COVERAGE),SD_COVERAGE=1) bash dv/bin/run_tests $(if $(COVERAGE),$(COV_BUILD),$(BUILD)) dv/tests.d $(JOBS)
 
 test-%:
 	bash dv/bin/run_tests $(BUILD) dv/tests.d 1 $*
 
-coverage:
-	SD_COVERAGE=1 bash dv/bin/run_tests $(BUILD)/cov dv/tests.d $(JOBS) || true
-	verilator_coverage --write-info $(BUILD)/cov/merged.info $$(find $(BUILD)/cov/out -name coverage.dat)
+$(COV_BUILD)/results.txt: $(TEST_SOURCES)
+	-SD_COVERAGE=1 bash dv/bin/run_tests $(COV_BUILD) dv/tests.d $(JOBS)
+
+coverage: $(COV_BUILD)/results.txt
+	@test -f $< || { echo 'coverage: the test run did not finish'; exit 1; }
+	verilator_coverage --write-info $(COV_BUILD)/merged.info $$(find $(COV_BUILD)/out -name coverage.dat)
 	@# a shortfall listed in dv/known_failing.list is reported but does not fail the target
-	python3 scripts/coverage_report.py $(BUILD)/cov/merged.info dv/coverage_exclusions.list || grep -q '^coverage ' dv/known_failing.list
+	python3 scripts/coverage_report.py $(COV_BUILD)/merged.info dv/coverage_exclusions.list || grep -q '^coverage ' dv/known_failing.list
 
 formal: formal-btp formal-dma formal-equiv
 
@@ -57,11 +67,17 @@ SEQ_FILES = rtl/pkg/sd_pkg.sv rtl/dma/sd_dma_pkg.sv rtl/common/sd_ram_tp.sv rtl/
 
 formal-btp: formal-btp-frame formal-btp-timer formal-btp-adv formal-btp-switch
 
-formal-btp-frame:
+# The simulation and the proof of a harness are independent runs
+formal-btp-frame: formal-btp-frame-sim formal-btp-frame-prove
+
+formal-btp-frame-sim:
 	mkdir -p $(BUILD)/formal
 	$(FORMAL_SIM) --top-module btp_frame_sim -Mdir $(BUILD)/formal/btp_frame_sim -o Vsim $(BTP_FRAME_FILES) \
 	  > $(BUILD)/formal/btp_frame_sim.log 2>&1
 	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/btp_frame_sim/Vsim +seed=$$seed || exit 1; done
+
+formal-btp-frame-prove:
+	mkdir -p $(BUILD)/formal
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_frame btp_frame.sby prove
 
 # The three tasks of the ticket bank proof are independent runs
@@ -77,11 +93,16 @@ formal-btp-switch:
 	mkdir -p $(BUILD)/formal
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_switch btp_switch.sby bmc
 
-formal-dma:
+formal-dma: formal-dma-sim formal-dma-prove
+
+formal-dma-sim:
 	mkdir -p $(BUILD)/formal
 	$(FORMAL_SIM) --top-module seq_sim -Mdir $(BUILD)/formal/seq_sim -o Vsim $(SEQ_FILES) \
 	  > $(BUILD)/formal/seq_sim.log 2>&1
 	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/seq_sim/Vsim +seed=$$seed || exit 1; done
+
+formal-dma-prove:
+	mkdir -p $(BUILD)/formal
 	cd formal/dma && sby -f -d $(abspath $(BUILD))/formal/dma_seq seq.sby
 
 # Equivalence proofs of surviving mutants, one folder each under formal/equiv,
@@ -90,11 +111,21 @@ EQUIV_IDS = $(patsubst formal-equiv-%,%,$(filter formal-equiv-%,$(shell awk '{pr
 
 formal-equiv: $(addprefix formal-equiv-,$(EQUIV_IDS))
 
-formal-equiv-%:
-	bash formal/equiv/run $* $(BUILD)/formal/equiv
+# A proof that passed stands until a file of rtl, the mutant table or the
+# proof's folder changes, so make mutants reuses the proofs of make formal.
+.SECONDEXPANSION:
+.PRECIOUS: $(BUILD)/formal/equiv/%.proved
+formal-equiv-%: $(BUILD)/formal/equiv/%.proved
+	@echo "equiv: $* proved equivalent ($<)"
 
+$(BUILD)/formal/equiv/%.proved: $$(shell find rtl formal/equiv/$$* -type f) dv/mutants.tsv formal/equiv/run
+	rm -f $@
+	bash formal/equiv/run $* $(BUILD)/formal/equiv
+	touch $@
+
+# Each mutant runs its tests on two job slots
 mutants:
-	bash scripts/run_mutants $(BUILD)/mutants
+	bash scripts/run_mutants $(BUILD)/mutants $(shell echo $$(( ($(JOBS) + 1) / 2 ))) $(BUILD)
 
 model:
 	bash model/run_models $(BUILD)/model

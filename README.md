@@ -47,8 +47,9 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 
 make lint      # Verilator -Wall and slang on the shipped design
 make elab      # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test      # every unit and top-level test on fixed seeds, from random initial state
+make test COVERAGE=1  # the same with coverage on, in build/cov, as CI runs it
 make formal    # SymbiYosys: plan switch and record ordering, equivalence of mutants M22 and M23
-make coverage  # line and branch coverage of the RTL over every test
+make coverage  # line and branch coverage of the RTL over every test, from the last make test COVERAGE=1 if no file of rtl or dv is newer
 make mutants   # the deliberate test bugs of dv/mutants.tsv, each on a copy
 make model     # Murphi models of the record sequencing (outside CI)
 make synth     # unit-by-unit synthesis, buffered timing, the joined chip timed as a whole (outside CI)
@@ -59,7 +60,10 @@ make gate-chip # the whole chip's netlist from X in Icarus (outside CI)
 make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outside CI)
 ```
 
-CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab formal coverage mutants test`.
+CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage` and `make mutants`, so every test runs once.
+`make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
+A full `.ci/run` has not been timed on this revision. On the shared 8-core machine at a load average of 18 to 35 (layout runs and other jobs), `make test COVERAGE=1 JOBS=3` under nice took 132 minutes, 25 of them to build the testbenches (the top-level one had been built before, in 10 minutes), and its 182 tests used 5,787 s of CPU time.
+Its longest test, top_detect_d4, took 1,155 s of CPU time, so on an idle 8-core machine the test stage lasts at least that plus the build of the top-level testbench.
 
 `make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. The glue of sd_bdm is a run of its own.
 `doc/units/syn.rst` gives the table of runs with their sizes and results.
@@ -76,18 +80,18 @@ The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds), from the `make coverage` run of this revision's RTL. Rows marked "previous revision" come from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In that run top_ber_d4 and top_detect_d4 (and top_carrier0) stopped at the run script's 1,200 s time-out on a machine loaded by layouts, with coverage on. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
 | uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.01e-3 | top_ber |
 | the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.28e-4 (122,880 bits) | top_ber_d2 |
-| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits), previous revision | top_ber_d4 |
+| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits) | top_ber_d4 |
 | QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 7.56e-4, no slip in 10 bursts | top_gardner_level |
 | the same on four more seeds at the model's timing gains 4 and 13 | 1.40e-3, no slip | 9.55e-4 to 1.09e-3, no slip | top_loop_gardner_N |
 | bursts detected at Es/N0 2 dB, 64-symbol UW, 3.2 and 1.6 Msym/s | at least 99% | 100% (1,584 of 1,584) | top_detect |
 | false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,070 | top_detect |
-| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079, previous revision | top_detect_d4 |
+| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079 | top_detect_d4 |
 | bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
 | residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.69 to 2.91 | top_loop_trk_N |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
@@ -107,7 +111,7 @@ Figures from the tests' own logs (fixed seeds), from the `make coverage` run of 
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
-| RTL line and branch coverage over every test | at least 90% | 99.1% lines (4,572 of 4,612), 98.6% branches (5,623 of 5,701) | make coverage |
+| RTL line and branch coverage over every test | at least 90% | 99.2% lines (4,573 of 4,612), 98.7% branches (5,625 of 5,701) | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.626 ns worst unit (sd_est), 1.626 ns whole design | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived (M35 killed by est_reset_seam in a run of its row alone, the other rows from the previous full run) | make mutants |
