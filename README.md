@@ -136,7 +136,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
 - The phase target is met with a small margin: 2.69 to 2.91 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
-- Hold is met only after layout repair, and the repair is large: at clock tree synthesis sd_regs took 4,861 hold buffers, sd_map 4,876, sd_chan_lc4t2 4,188, sd_trk_lc2 7,039 and sd_tune 17,592 (8,484 endpoints), while sd_dma needed 365. The SDC applies its clock uncertainty of 0.3 ns to hold as well as setup, the flow adds a hold margin of 0.2 ns, and every unit input has a minimum delay of 0.5 ns against the propagated clock. Which of these the buffers are for has not been broken down, and a hold uncertainty that stands for the skew left after clock tree synthesis has not been reviewed.
+- Hold repair stays above 5 % of the cells under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). At clock tree synthesis sd_fe took 839 hold buffers (8 % of 10,080 cells), sd_map 3,132 (14 %) and sd_regs 5,666 (36 %), so `syn/pnr_check.py` fails all three. Before repair no register-to-register or input-to-register path has negative hold slack at either corner. Every negative endpoint is an output port at the fast corner, captured against the late latency of the slow corner (sd_regs 2,515 of its outputs), and the rest have positive slack below the 0.2 ns margin (doc/units/syn.rst, Hold endpoints before repair). Neither is a short path that the RTL or the floorplan can lengthen, so the runs are reported as they are and the constraints are left as decided.
 - Layout (`make pnr`): no run of `syn/runs.txt` had finished `make pnr` when this list was written. Of the earlier runs, made with whole units and reduced forms of up to 88,000 cells and the SDC before the virtual clock, only sd_fe finished with every check met, and the hold repair at clock tree synthesis took 9 % to 31 % of the cells of sd_regs, sd_map, sd_chan_lc4t2, sd_trk_lc2 and sd_tune (doc/units/syn.rst), above the 5 % that `make pnr` now accepts.
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
