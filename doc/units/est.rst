@@ -766,3 +766,42 @@ The loss is the test's Es/N0 less the Es/N0 at which theory gives the measured r
 
 At 1e-3 the 8PSK loss equals the QPSK loss of ``top_ber`` within the spread of 192 errors (about 0.08 dB).
 At 1e-2 it is 0.40 dB, where the tracker's decisions are wrong on 4% of the symbols.
+
+After the weighted block cross products
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We ran both tests again on the RTL with the weighted cross products of 8-symbol blocks (``make test-top_est_acc_10`` and ``make test-top_est_acc_18``, same seed and plan).
+The figures above are kept as the record of the 16-symbol rule.
+
+.. list-table:: RMS / sqrt(CRB), frequency and phase at the first UW symbol, with the weighted block cross products
+   :header-rows: 1
+
+   * - Es/N0
+     - payload
+     - frequency, UW 32 / 48 / 64
+     - phase, UW 32 / 48 / 64
+     - slips, UW 32 / 48 / 64
+   * - 10 dB
+     - QPSK
+     - 1.10 / 1.05 / 1.03
+     - 1.12 / 1.03 / 1.06
+     - 0 / 0 / 0
+   * - 10 dB
+     - 8PSK
+     - 1.12 / 1.10 / 1.10
+     - 1.11 / 1.07 / 1.05
+     - 27 / 1 / 0
+   * - 18 dB
+     - QPSK
+     - 1.10 / 1.04 / 1.03
+     - 1.11 / 1.03 / 1.06
+     - 0 / 0 / 0
+   * - 18 dB
+     - 8PSK
+     - 1.14 / 1.12 / 1.07
+     - 1.11 / 1.10 / 1.03
+     - 0 / 0 / 0
+
+The slope of the frequency error on the offset of UW entry 0 falls from 0.0375 and 0.0362 to 0.0045 and 0.0095 at 10 and 18 dB, within the spread of the other seven entries (-0.0051 to 0.0069), so the excess of that entry came from the 16-symbol rule and not from the chain.
+top_est_acc_18 passes.
+top_est_acc_10 still fails on the slips of 8PSK bursts with the 32- and 48-symbol UW, and no QPSK burst slips.

@@ -98,9 +98,9 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 | top_loop_trk_N +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12 |
 | UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.12 degrees RMS | top_phase |
 | sd_est frequency error over the Cramer-Rao bound of L known symbols, UW 32 / 48 / 64, Es/N0 10 and 18 dB, 200 bursts each | reported | 1.00 / 0.99 / 1.07 at 10 dB, 1.02 / 1.02 / 1.05 at 18 dB (the periodogram maximum on the same samples 0.92 to 1.03) | est_freq_bound |
-| sd_est frequency error over sqrt(CRB) of L known symbols, UW 32 / 48 / 64, QPSK and 8PSK, Es/N0 10 dB, about 300 bursts each | reported, limit 2 x sqrt(CRB) | 1.26 / 1.10 / 1.14 (QPSK), 1.28 / 1.11 / 1.13 (8PSK); sd_est's rule on the model's matched filter 1.08 to 1.25, maximum likelihood 1.00 to 1.04, before the weighted block cross products | top_est_acc_10 |
-| the same at Es/N0 18 dB | reported, limit 2 x sqrt(CRB) | 1.34 / 1.12 / 1.16 (QPSK), 1.36 / 1.16 / 1.14 (8PSK); UW entry 0 estimates 3.6% too high, before the weighted block cross products | top_est_acc_18 |
-| sd_est phase error at the first UW symbol over the bound (which includes the frequency term), 10 and 18 dB | reported, limit 2 x sqrt(CRB) | 1.07 to 1.27 (5.44 degrees RMS at most at 10 dB, 2.23 at 18 dB); at the UW centre 0.99 to 1.10, before the weighted block cross products | top_est_acc_10, top_est_acc_18 |
+| sd_est frequency error over sqrt(CRB) of L known symbols, UW 32 / 48 / 64, QPSK and 8PSK, Es/N0 10 dB, about 300 bursts each | reported, limit 2 x sqrt(CRB) | 1.10 / 1.05 / 1.03 (QPSK), 1.12 / 1.10 / 1.10 (8PSK) | top_est_acc_10 |
+| the same at Es/N0 18 dB | reported, limit 2 x sqrt(CRB) | 1.10 / 1.04 / 1.03 (QPSK), 1.14 / 1.12 / 1.07 (8PSK) | top_est_acc_18 |
+| sd_est phase error at the first UW symbol over the bound (which includes the frequency term), 10 and 18 dB | reported, limit 2 x sqrt(CRB) | 1.03 to 1.12 (4.95 degrees RMS at most at 10 dB) | top_est_acc_10, top_est_acc_18 |
 | uncoded 8PSK BER at Es/N0 12.06 dB and 14.78 dB (exact Gray theory 1.00e-2 and 1.00e-3), plan of top_ber | reported, loss at most 0.5 dB | 1.28e-2 (960 errors, loss 0.40 dB), 1.28e-3 (192 errors, loss 0.22 dB); QPSK loss of top_ber 0.23 dB | top_ber_8psk_1e2, top_ber_8psk_1e3 |
 | per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges | at most 35% | 26.2% | top_power |
 | the same with 64-symbol bursts only | reported | 42.0% | top_power |
@@ -128,8 +128,7 @@ Synthesis figures per unit, before and after the area and timing work, are in `d
 Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it.
 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
-- top_est_acc_10: 39 of 1,790 bursts at Es/N0 10 dB slip in sd_trk (33 8PSK bursts with the 32-symbol UW, 3 with the 48-symbol UW, and 3 QPSK bursts with the 32-symbol UW whose frequency estimates were 3.4 to 4.3 bound deviations off). Every accuracy limit of the test is met. These figures are from before sd_est moved to weighted block cross products, and the two tests have not been run since.
-- The frequency estimate of UW table entry 0 (32 symbols, words 0x4fda2e47 and 0x8164e786 as drawn for the run script's seed) is 3.6% too high at both 10 and 18 dB (slope of the error on the offset, 200 bursts each in top_est_acc_10 and top_est_acc_18), which adds 2.1e-4 cycles per symbol RMS at offsets up to 1% of Rs. sd_est's rule applied to the model's matched filter output of the same bursts shows no such slope (0.0025 and 0.0006), nor do the other seven entries at the top (within 0.0073). The cause has not been found. Both tests still meet their limit of 2 x sqrt(CRB) (doc/units/est.rst, Accuracy at the top). These figures are from before sd_est moved to weighted block cross products, and the two tests have not been run since.
+- top_est_acc_10: 28 of 1,790 bursts at Es/N0 10 dB slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW). The cause has not been traced beyond the spread of the estimates at that SNR. No QPSK burst slips (three did before the weighted block cross products). Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
 - gate_top: the top-level test on netlists (`make gate-top`) passes with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune from their netlists (37 minutes and 4.1 GB to build). sd_chan, sd_mf, sd_det and sd_est have not been run from their netlists in it, because their 2.2 million cells (the lane units twice) would take several hours and about 13 GB to build here.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
