@@ -802,6 +802,6 @@ The figures above are kept as the record of the 16-symbol rule.
      - 1.11 / 1.10 / 1.03
      - 0 / 0 / 0
 
-The slope of the frequency error on the offset of UW entry 0 falls from 0.0375 and 0.0362 to 0.0045 and 0.0095 at 10 and 18 dB, within the spread of the other seven entries (-0.0051 to 0.0069), so the excess of that entry came from the 16-symbol rule and not from the chain.
+The slope of the frequency error on the offset of UW entry 0 falls from 0.0375 and 0.0362 to 0.0045 and 0.0095 at 10 and 18 dB, against -0.0051 to 0.0069 and -0.0036 to 0.0043 for the other seven entries, so most of the excess of that entry came from the 16-symbol rule.
 top_est_acc_18 passes.
 top_est_acc_10 still fails on the slips of 8PSK bursts with the 32- and 48-symbol UW, and no QPSK burst slips.
