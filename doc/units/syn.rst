@@ -165,32 +165,32 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_fe``
      - none
      - 10,080
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 845 (8.4 %)
+     - 11,040 of 11,040
+     - 0
+     - 5.459 / 0.376
+     - 9.749 / 0.010
+     - 2.3 h
    * - ``sd_regs``
      - ``sd_regs``
      - none
      - 15,657
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 5,666 at clock tree synthesis
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - over 2.5 h, in detailed routing
    * - ``sd_map``
      - ``sd_map``
      - none
      - 23,007
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 3,132 at clock tree synthesis (RTL before the header was cut)
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - over 2.5 h, in detailed routing
    * - ``sd_chan_lc4t2``
      - ``sd_chan``
      - ``SD_LANE_CHANNELS=4``, ``SD_CHAN_BRANCH_TAPS=2``
@@ -381,6 +381,10 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - not run
      - not run
      - not run
+
+``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner, but ``syn/pnr_check.py`` fails it on its 845 hold buffers, 8.4 % of its cells (Hold endpoints before repair).
+``sd_regs`` and ``sd_map`` were started at the beginning of this revision on the new SDC and were in detailed routing when these notes were written, and the other runs have not been started.
+The wall time of ``sd_fe`` includes its flow synthesis and was spent on a machine loaded to an average of 20 to 30 by the other runs and by simulation.
 
 The cells of ``sd_fe`` and ``sd_regs`` are those of ``make synth`` in this revision, and those of ``sd_map`` of ``make synth-sd_map`` after the header was cut (Results below).
 Every other run was synthesized with ``make synth-<run>`` in this revision, one at a time on a machine shared with layout and simulation jobs.
