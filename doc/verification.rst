@@ -434,6 +434,10 @@ Three tests of sd_est are listed here instead.
      - four carriers with back-to-back 64-symbol bursts, each with a 32-symbol UW at the late edge of A = 16 and detected 40 to 130 symbols late (30 more per carrier), so that detections arrive after a later opening of their carrier. At least one such detection is required, and every payload symbol is checked as in the other tests
    * - ``est_high_snr``
      - one carrier, 64 bursts with 32-symbol UWs at Es/N0 drawn from 25 to 28 dB and frequency offsets of 0.9 to 1 % of the symbol rate. Each reported Es/N0 must lie within 3 dB of the ideal data-aided estimator on the same UW (interpolated at the true timing, derotated with the true frequency and phase) and, for bursts sent above 25 dB, above 25 dB less 1.5 dB and five standard deviations of the estimate (4.343 / sqrt(L) dB each), with the mean difference within 0.5 dB. With the slope fit of the noise estimate the mean difference is +0.19 dB and every burst lies within -0.64 to +1.54 dB
+   * - ``est_freq_bound``
+     - 200 bursts for each UW length (32, 48, 64) at Es/N0 10 and 18 dB. The RMS frequency error must be at most 1.3 times the Cramer-Rao bound of L known symbols and within 0.1 of the bound of the same estimator in real arithmetic on the same interpolated samples, and the centre phase is reported against its bound beside a maximum-likelihood estimate
+   * - ``est_reset_seam``
+     - four carriers reset once each carrier's first seam has reached sd_est, then ticket 0 again with a 64-symbol UW at the late edge of A = 16, with corrections discarded on two carriers and late seams on the other two. Every carrier must read an interpolated payload symbol at or after its old seam before its own seam arrives, and every payload symbol is checked against the model
 
 Model self-test
 ^^^^^^^^^^^^^^^
