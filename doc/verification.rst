@@ -434,6 +434,10 @@ Three tests of sd_est are listed here instead.
      - four carriers with back-to-back 64-symbol bursts, each with a 32-symbol UW at the late edge of A = 16 and detected 40 to 130 symbols late (30 more per carrier), so that detections arrive after a later opening of their carrier. At least one such detection is required, and every payload symbol is checked as in the other tests
    * - ``est_high_snr``
      - one carrier, 64 bursts with 32-symbol UWs at Es/N0 drawn from 25 to 28 dB and frequency offsets of 0.9 to 1 % of the symbol rate. Each reported Es/N0 must lie within 3 dB of the ideal data-aided estimator on the same UW (interpolated at the true timing, derotated with the true frequency and phase) and, for bursts sent above 25 dB, above 25 dB less 1.5 dB and five standard deviations of the estimate (4.343 / sqrt(L) dB each), with the mean difference within 0.5 dB. With the slope fit of the noise estimate the mean difference is +0.19 dB and every burst lies within -0.64 to +1.54 dB
+   * - ``est_freq_bound``
+     - 200 bursts for each UW length (32, 48, 64) at Es/N0 10 and 18 dB. The RMS frequency error must be at most 1.3 times the Cramer-Rao bound of L known symbols and within 0.1 of the bound of the same estimator in real arithmetic on the same interpolated samples, and the centre phase is reported against its bound beside a maximum-likelihood estimate
+   * - ``est_reset_seam``
+     - four carriers reset once each carrier's first seam has reached sd_est, then ticket 0 again with a 64-symbol UW at the late edge of A = 16, with corrections discarded on two carriers and late seams on the other two. Every carrier must read an interpolated payload symbol at or after its old seam before its own seam arrives, and every payload symbol is checked against the model
 
 Model self-test
 ^^^^^^^^^^^^^^^
@@ -1207,7 +1211,9 @@ Every proof below is unbounded, except the ticket-bank check itself, which ``mak
 
 Run times are the wall-clock times that SymbiYosys reports for each task (for the mutants, of the whole make target), from one run of ``make formal-btp``, ``make formal-dma``, ``make formal-equiv-M22`` and ``make formal-equiv-M23`` on the shared build machine, while synthesis and layout jobs held its load average near 30 on 8 cores.
 In that run ``make formal-btp`` took 502 s and ``make formal-dma`` 89 s, each with its Verilator runs, one target after the other.
-``make -j2 formal``, as CI runs it, took 600 s under the same load, with every proof passing.
+CI runs ``make -j$(nproc) formal``, in which the Verilator runs and the proof of each harness are separate targets, so on eight cores the stage lasts about as long as its longest target, the task ``bmc``.
+Run one at a time under a load average near 30 on 8 cores, the nine targets took 907 s together and the task ``bmc`` (``make formal-btp-switch``) 496 s of them, with every proof passing (``make -j2 formal`` had taken 600 s under a similar load).
+A proof of a mutant's equivalence is kept until a file of ``rtl``, ``dv/mutants.tsv`` or the proof's folder changes, so ``make mutants`` reuses the proofs of ``make formal``.
 
 The sizes keep the structure of the design.
 Two carriers are the fewest at which the sequencer's round robin, two queues, the prefetch engine's pick and the due selection meet, and a short lead lets decisions, starts, strobes, requests and window writes fall into the same clock in every order that the full lead allows.
