@@ -129,7 +129,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
 - top_est_acc_10: 28 of 1,790 bursts at Es/N0 10 dB slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW). The cause has not been traced beyond the spread of the estimates at that SNR. No QPSK burst slips (three did before the weighted block cross products). Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
-- gate_top: the whole chip's netlist has not been built in Verilator here, so the top-level test on netlists (`make gate-top`, top_smoke) has run in parts, each with the rest of the design in RTL. It passes with sd_chan (run A), sd_mf in both lanes (run B), sd_det in both lanes (run C) and sd_est in both lanes (run D, after its post-processing was split), each built alone on this revision's netlists, and with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune together in an earlier build, whose netlists predate the narrower burst header of sd_trk, sd_map and sd_dma. Runs A to D took 15 to 38 minutes and 1.6 to 3.0 GB each to build. By estimate, from the 1.73 million cells that Verilator would compile for the chip (one copy of each lane unit but both sd_tune lanes) times the 5.6 to 10.5 KB and 3.4 to 7.7 ms per cell of runs A to D, the whole chip would take 10 to 18 GB and 1.5 to 4 hours to build here (doc/units/syn.rst, Gate-level checks).
+- gate_top: the whole chip's netlist has not been built in Verilator here, so the top-level test on netlists (`make gate-top`, top_smoke) has run in parts, each with the rest of the design in RTL. It passes with sd_chan (run A), sd_mf in both lanes (run B), sd_det in both lanes (run C) and sd_est in both lanes (run D, after its post-processing was split), each built alone on this revision's netlists, and with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune together in an earlier build, whose netlists predate the narrower burst header of sd_trk, sd_map and sd_dma. Runs A to D took 15 to 38 minutes and 1.6 to 3.0 GB each to build. By estimate, from the 1.73 million cells that Verilator would compile for the chip (one copy of each lane unit but both sd_tune lanes) times the 5.6 to 10.5 KB and 3.4 to 7.7 ms per cell of runs A to D, the whole chip would take 10 to 18 GB and 1.5 to 4 hours to build here (doc/units/syn.rst, Gate-level checks). top_smoke carries QPSK bursts only, so pi/2-BPSK and 8PSK have not been run on netlists.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
