@@ -767,6 +767,8 @@ The loss is the test's Es/N0 less the Es/N0 at which theory gives the measured r
 At 1e-3 the 8PSK loss equals the QPSK loss of ``top_ber`` within the spread of 192 errors (about 0.08 dB).
 At 1e-2 it is 0.40 dB, where the tracker's decisions are wrong on 4% of the symbols.
 
+With the weighted block cross products the same tests give 971 errors (1.29e-2, loss 0.42 dB) and 197 errors (1.31e-3, loss 0.25 dB), within the spread of the error counts of the figures above (``make test COVERAGE=1`` of this revision).
+
 After the weighted block cross products
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

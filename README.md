@@ -101,7 +101,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | sd_est frequency error over sqrt(CRB) of L known symbols, UW 32 / 48 / 64, QPSK and 8PSK, Es/N0 10 dB, about 300 bursts each | reported, limit 2 x sqrt(CRB) | 1.10 / 1.05 / 1.03 (QPSK), 1.12 / 1.10 / 1.10 (8PSK) | top_est_acc_10 |
 | the same at Es/N0 18 dB | reported, limit 2 x sqrt(CRB) | 1.10 / 1.04 / 1.03 (QPSK), 1.14 / 1.12 / 1.07 (8PSK) | top_est_acc_18 |
 | sd_est phase error at the first UW symbol over the bound (which includes the frequency term), 10 and 18 dB | reported, limit 2 x sqrt(CRB) | 1.03 to 1.12 (4.95 degrees RMS at most at 10 dB) | top_est_acc_10, top_est_acc_18 |
-| uncoded 8PSK BER at Es/N0 12.06 dB and 14.78 dB (exact Gray theory 1.00e-2 and 1.00e-3), plan of top_ber | reported, loss at most 0.5 dB | 1.28e-2 (960 errors, loss 0.40 dB), 1.28e-3 (192 errors, loss 0.22 dB); QPSK loss of top_ber 0.23 dB | top_ber_8psk_1e2, top_ber_8psk_1e3 |
+| uncoded 8PSK BER at Es/N0 12.06 dB and 14.78 dB (exact Gray theory 1.00e-2 and 1.00e-3), plan of top_ber | reported, loss at most 0.5 dB | 1.29e-2 (971 errors, loss 0.42 dB), 1.31e-3 (197 errors, loss 0.25 dB); QPSK loss of top_ber 0.23 dB | top_ber_8psk_1e2, top_ber_8psk_1e3 |
 | per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges | at most 35% | 26.2% | top_power |
 | the same with 64-symbol bursts only | reported | 42.0% | top_power |
 | detector word length: loss against 16-bit samples at 50% and 90% detection | at most 0.1 dB | 0.035 dB and 0.057 dB | det_curve |
