@@ -62,7 +62,7 @@ make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outsid
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage` and `make mutants`, so every test runs once.
 `make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
-On the same machine at a load average of about 17 to 22 (two layout runs, one gate-level build and simulations alongside), the test stage of `.ci/run` (`make test COVERAGE=1` at 8 jobs, 201 tests) took 55 minutes from the start of its bench builds, with top_detect_d4 alone taking 2,232 s, and lint, elaboration and formal took 10 minutes before it. A full `.ci/run` on an idle machine has not been timed. On the shared 8-core machine at a load average of 18 to 35 (layout runs and other jobs), `make test COVERAGE=1 JOBS=3` under nice took 132 minutes, 25 of them to build the testbenches (the top-level one had been built before, in 10 minutes), and its 182 tests used 5,787 s of CPU time.
+On the same machine at a load average of about 17 to 22 (two layout runs, one gate-level build and simulations alongside), the test stage of `.ci/run` (`make test COVERAGE=1` at 8 jobs, 201 tests) took 55 minutes from the start of its bench builds, with top_detect_d4 alone taking 2,232 s, and lint, elaboration and formal took 10 minutes before it. The whole `.ci/run` on a clean clone with an empty HOME took 79 minutes (4,737 s) under that load and passed. It has not been timed on an idle machine. On the shared 8-core machine at a load average of 18 to 35 (layout runs and other jobs), `make test COVERAGE=1 JOBS=3` under nice took 132 minutes, 25 of them to build the testbenches (the top-level one had been built before, in 10 minutes), and its 182 tests used 5,787 s of CPU time.
 Its longest test, top_detect_d4, took 1,155 s of CPU time, so on an idle 8-core machine the test stage lasts at least that plus the build of the top-level testbench.
 
 `make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. The glue of sd_bdm is a run of its own.
@@ -114,7 +114,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | RTL line and branch coverage over every test | at least 90% | 98.7% lines (4,636 of 4,697), 98.3% branches (5,717 of 5,814) | make coverage |
 | layout of sd_fe at 64 MHz: nets routed, router DRC, worst setup and hold slack at slow / fast | all routed, none, no negative slack | all 11,569 routed, 0, setup 5.953 / 10.192 ns, hold 0.556 / 0.037 ns | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.626 ns worst unit (sd_est), 1.626 ns whole design | make synth |
-| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived (M35 killed by est_reset_seam in a run of its row alone, the other rows from the previous full run) | make mutants |
+| mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
 
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
 That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
