@@ -119,10 +119,24 @@ Verification
 ------------
 
 The testbench (``dv/unit/trk``) drives bursts through a real-valued model of the loop above and compares the derotation of every symbol with the model.
-It also compares every window decision at S11 with the model, except those within 0.5 degrees of the window edge.
-Near the edge the design's 10-bit table phases of theta and delta (0.35 degrees together) can decide either way.
+The derotation of a symbol whose input lies above a quarter of the amplitude must be within 0.55 degrees of the model's, which is the bound of the design's rounding below with a small margin.
+
+* The table phase is theta rounded to 10 bits, up to 0.176 degrees off.
+  The loop takes that error into theta through its phase error, and for the linear loop the worst sign pattern over its impulse response gives 1 + 1.72 = 2.72 times 0.176, or 0.478 degrees, at kp = 5 and ki = 10 (2.44 times at kp = 4, ki = 9 and 2.28 times at kp = 3, ki = 8).
+* The table values are rounded to 16 bits, which turns (cos, sin) by at most 0.0012 degrees, or 0.004 degrees after the loop.
+* The output is rounded to whole LSBs, 0.020 degrees at a quarter of the amplitude of 8000.
+* The loop's own 18-bit symbol changes the phase error by at most 0.005 degrees, 0.009 degrees after the loop.
+* The gain is 0.14 % low at an amplitude of 8000, which moved theta by at most 0.018 degrees in a linear model of the loop with the noise, starting errors and gains of the tests (200 bursts for each pair of gains).
+
+The sum is 0.53 degrees, and the 32-bit phase accumulator adds nothing of that order.
+The largest difference in the listed tests is 0.197 to 0.299 degrees (trk_walk), and each test prints its own.
+
+It also compares every window decision at S11 with the model, except those within 0.5 degrees of the window edge, where the design's rounded phases can decide either way.
 Where such a decision differs from the model's, the model runs the rest of the burst again from that symbol with the design's decision, so the later symbols of the burst are still held to the model.
 Without this, one such decision in fixed mode leaves delta apart by 2^-kp e for the rest of the burst, and the derotation was seen to drift up to 3.2 degrees from the model on seeds 1 to 16 (2.4 degrees in tracking mode).
+The 0.5-degree band is narrower than the worst case.
+By the same sum over the impulse response, the rounding of theta and delta moves w by up to 0.48 degrees in tracking mode and 0.59 degrees in fixed mode at kp = 5 and ki = 10, so a correct design can decide against the model 0.5 to 0.6 degrees from the edge and fail the test.
+None did in the runs below.
 It sends first items at least 3 clocks apart, as sd_est does, and any other item of any carrier in any clock.
 In the window test outliers are placed against the model's own reference, 1.5 to 2.5 degrees outside or 1.5 degrees inside the edge.
 An outlier is also kept 1.5 degrees inside the decision region of its point, and where that clamp would bring it within 1.5 degrees of the window edge it is moved to 1.5 degrees inside the edge.
@@ -147,8 +161,8 @@ QPSK bursts of the phase tests run at Es/N0 10 dB with kp = 5, ki = 10 and m = 3
    * - trk_phase_track_s9, trk_phase_fixed_s3, _s6, trk_window_s2 to _s6, trk_mods_s3
      - the same tests on seeds (``+seed=N``) that failed before the model followed the design's decisions near the edge
 
-Outside the list, all eight tests also pass on seeds 1 to 16, and trk_window and trk_phase_fixed on seeds 17 to 28 (``+seed=N``).
-In those runs the derotation stays within 0.35 degrees of the model, and 3 to 15 of the 63 to 94 decisions near the edge in each phase test differ from the model's, in either direction.
+Outside the list, all eight tests also pass on seeds 1 to 28 (``+seed=N``) at the 0.55-degree limit.
+In those runs the derotation stays within 0.349 degrees of the model (trk_walk, 0.261 degrees at most in the other tests), and 1 to 16 of the 59 to 102 decisions near the edge in each phase test differ from the model's, in either direction.
 
 Pull-in
 -------

@@ -8,6 +8,8 @@ module tb;
   localparam int unsigned LOOP_SPACING = 14;
   localparam int unsigned FIRST_GAP = 3;  // clocks between first items, as sd_est keeps them
   localparam real AMBIGUOUS_DEG = 0.5;
+  // 10-bit table phase rounding as the loop carries it (0.48 deg), other rounding 0.05 deg
+  localparam real MODEL_TOL_DEG = 0.55;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -70,7 +72,6 @@ module tb;
   int min_gap = LOOP_SPACING;
   int max_gap = LOOP_SPACING + 6;
   int send_percent = 60;
-  real model_tol_deg = 1.0;
   bit keep_outputs = 0;
   int kept_re[$];
   int kept_im[$];
@@ -222,7 +223,7 @@ module tb;
           (2.0 * PI);
       diff = wrap_cycles(rotation - b.m_rotation[i]) * 360.0;
       if ((diff < 0 ? -diff : diff) > max_model_deg) max_model_deg = (diff < 0 ? -diff : diff);
-      if ((diff < 0 ? -diff : diff) > model_tol_deg) begin
+      if ((diff < 0 ? -diff : diff) > MODEL_TOL_DEG) begin
         fail($sformatf("carrier %0d item %0d derotation %f deg from the model", b.carrier, i, diff
              ));
       end
@@ -336,7 +337,6 @@ module tb;
 
   // QPSK at 10 dB with estimate errors of a 64-symbol UW: residual phase error
   task automatic scenario_phase(bit track);
-    model_tol_deg = 2.0;
     for (int n = 0; n < 32; n++) begin
       trk_burst b;
       b = new_burst(base_carrier + (n % 8), MOD_QPSK, 512);
@@ -352,7 +352,6 @@ module tb;
   task automatic scenario_window();
     mod_t mods[3] = '{MOD_QPSK, MOD_8PSK, MOD_BPSK};
     int   tans[3] = '{4390, 3000, 30000};  // 15, 10.4 and 61 degrees
-    model_tol_deg = 0.6;
     for (int n = 0; n < 12; n++) begin
       trk_burst b;
       real m_deg;
@@ -382,7 +381,6 @@ module tb;
   task automatic scenario_walk();
     trk_burst slow[2];
     trk_burst jump[2];
-    model_tol_deg = 1.0;
     for (int mode = 0; mode < 2; mode++) begin
       // slow walk: 60 degrees over the burst, quadratic in time
       slow[mode] = new_burst(base_carrier + mode, MOD_QPSK, 600);
@@ -435,7 +433,6 @@ module tb;
 
   // 8PSK and pi/2-BPSK bursts
   task automatic scenario_mods();
-    model_tol_deg = 2.0;
     for (int n = 0; n < 16; n++) begin
       trk_burst b;
       b = new_burst(base_carrier + (n % 8), (n % 2) ? MOD_8PSK : MOD_BPSK, 300);
@@ -457,7 +454,6 @@ module tb;
     trk_burst b;
     int first_re[$];
     int first_im[$];
-    model_tol_deg = 2.0;
     b = new_burst(base_carrier + 3, MOD_QPSK, 400);
     b.esn0_db = 12.0;
     b.phase_error = 0.01;
@@ -485,7 +481,6 @@ module tb;
   // All eight carriers, random modulations, tight interleaving
   task automatic scenario_interleave();
     mod_t mods[3] = '{MOD_BPSK, MOD_QPSK, MOD_8PSK};
-    model_tol_deg = 2.0;
     send_percent  = 100;
     for (int n = 0; n < 40; n++) begin
       trk_burst b;
@@ -505,7 +500,6 @@ module tb;
 
   // Reset with bursts in flight, then new bursts from the first clock after it
   task automatic scenario_reset();
-    model_tol_deg = 2.0;
     send_percent  = 100;
     for (int round = 0; round < 3; round++) begin
       for (int n = 0; n < 8; n++) begin
@@ -532,7 +526,8 @@ module tb;
     $display(
         "checked %0d symbols, %0d window decisions (%0d near the edge, %0d of them against the model's), %0d accepted, %0d rejected",
         checked, accept_checked, accept_ambiguous, accept_branched, accepts, rejects);
-    $display("largest derotation difference from the model %0.3f deg", max_model_deg);
+    $display("largest derotation difference from the model %0.3f deg, limit %0.2f deg", max_model_deg,
+             MODEL_TOL_DEG);
     if (residual_count != 0) begin
       $display(
           "residual phase error %0.3f deg RMS, peak %0.2f deg, peak after symbol %0d %0.2f deg, over %0d symbols",
