@@ -17,7 +17,7 @@ const
   SEQM: 4;              -- sequence numbers modulo SEQM
   PEND: 3;              -- tickets of all carriers without a record issued
   RSIZE: 2;             -- record ring slots
-  OUTS: 2;              -- record writes outstanding
+  OUTS: 2;              -- AXI write limit, reached from 3 ring slots
   ALLOCM: 4;            -- allocation ends modulo ALLOCM
   STALL: true;          -- no select while a record is in the table read or buffer
 
@@ -339,3 +339,6 @@ invariant "free slots are exactly those outside the queue"
   forall c: car_t do forall i: slot_t do
     (slot[c][i].st = S_FREE) = ((i + QD - head[c] % QD) % QD >= qn[c])
   endforall endforall;
+
+invariant "record writes outstanding within the usable ring slots"
+  outs <= RSIZE - 1;

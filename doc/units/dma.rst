@@ -117,10 +117,10 @@ An outcome that finds its slot not open, a ticket out of sequence, an opened tic
      - counterexample: an opened ticket joins a drop run
    * - seq_pipe
      - 2 carriers, queue depth 2, sequence modulo 4, 3 tickets in flight, ring of 2 slots, allocation ends modulo 4, values relative (below)
-     - no error, 11,256 states, 10 s
+     - no error, at most 1 write outstanding, 11,256 states, 10 s
    * - seq_pipe_ring3
      - same, ring of 3 slots
-     - no error, 29,104 states, 32 s
+     - no error, 2 writes outstanding reached, 29,104 states, 32 s
 
 Times are rumur's own, from one ``make model`` run held to two cores of the shared build machine at a load average near 27 (154 s for the whole target with compilation).
 
@@ -128,12 +128,16 @@ Times are rumur's own, from one ``make model`` run held to two cores of the shar
 At the end of every clock each carrier's allocation ends are moved so that its last RING_NEXT is 0, its sequence numbers by a multiple of the queue depth so that its head lies below the depth, and the ring pointers so that the software read pointer is 0.
 Every check compares values of one kind and one carrier, and no slot index or ring distance changes, so the shift leaves out no behaviour.
 With absolute values the same model reached 720,384 states, exactly 64 times as many, and took 849 s on two cores under the same load, past the 300 s that ``make model`` gives a model.
-A ring of 2 slots holds one record at a time, so ``seq_pipe`` alone never has two record writes in flight (a run with the invariant ``outs <= 1`` added passed at 2 slots and failed at 3).
-``seq_pipe_ring3`` gives the ring a third slot, with which two writes are outstanding at once.
+A ring of 2 slots holds one record at a time, so ``seq_pipe`` has at most one record write outstanding, although its AXI limit ``OUTS`` is 2.
+Its invariant ``outs <= RSIZE - 1`` checks this.
+``seq_pipe_ring3`` gives the ring a third slot, and the cover property ``outs = 2`` that ``make model`` adds to it shows two writes outstanding at once (hit 1,472 times).
+rumur reports a cover that is never hit as an error.
+In ``seq_msgs`` the ring of 2 slots also holds one record, so its two writes outstanding are an LLR write and a record.
+A run of ``seq_msgs`` with the invariant that no two record writes are outstanding passed (1,621,224 states), and one with ``outs <= 1`` failed on an LLR write followed by a record.
 
 The first counterexample is the case of the design review's finding R3, and the second shows why busy must come from the registers of the ticket's own clock.
 Both are directed tests (dma_sticky_run, and the back-to-back tickets of dma_sticky_run and dma_ring_next).
-The models leave out more than three tickets in flight, record rings above two slots (three in ``seq_pipe_ring3``), more than two writes outstanding, more than one LLR write per burst in ``seq_msgs`` and the data path.
+The models leave out more than three tickets in flight, record rings above two slots (three in ``seq_pipe_ring3``), more than two writes outstanding, two record writes outstanding outside ``seq_pipe_ring3``, more than one LLR write per burst in ``seq_msgs`` and the data path.
 A ``seq_pipe`` run without the select stall found no hazard at a 3-slot ring, because RING_NEXT is read and written in the same stage. We kept the stall, so the record buffer has a single entry.
 
 Verification
