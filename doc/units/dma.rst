@@ -108,7 +108,7 @@ An outcome that finds its slot not open, a ticket out of sequence, an opened tic
      - result
    * - seq_msgs
      - 2 carriers, queue depth 2, sequence modulo 4, 3 tickets in flight, ring of 2 slots, 2 writes outstanding
-     - no error, 1,621,224 states, 69 s
+     - no error, 1,621,224 states, 60 s
    * - seq_msgs, run not sticky
      - same
      - counterexample: ticket queued behind a pending run, its outcome is not expected
@@ -117,12 +117,13 @@ An outcome that finds its slot not open, a ticket out of sequence, an opened tic
      - counterexample: an opened ticket joins a drop run
    * - seq_pipe
      - 2 carriers, queue depth 2, sequence modulo 4, 3 tickets in flight, ring of 2 slots, allocation ends modulo 4, values relative (below)
-     - no error, at most 1 write outstanding, 11,256 states, 10 s
+     - no error, at most 1 write outstanding, 11,256 states, 6 s
    * - seq_pipe_ring3
      - same, ring of 3 slots
-     - no error, 2 writes outstanding reached, 29,104 states, 32 s
+     - no error, 2 writes outstanding reached, 29,104 states, 20 s
 
-Times are rumur's own, from one ``make model`` run held to two cores of the shared build machine at a load average near 27 (154 s for the whole target with compilation).
+Times are rumur's own, from one ``make model`` run on the shared build machine at a load average near 22 (116 s for the whole target with compilation).
+``make model`` gives each verifier 2 threads, and ``RUMUR_THREADS`` sets another count (0 takes every core).
 
 ``seq_pipe`` stores sequence numbers, allocation ends and record ring pointers relative to each other.
 At the end of every clock each carrier's allocation ends are moved so that its last RING_NEXT is 0, its sequence numbers by a multiple of the queue depth so that its head lies below the depth, and the ring pointers so that the software read pointer is 0.

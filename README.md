@@ -119,7 +119,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 `make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
 That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
 Mutants M22 and M23 are proved equivalent by `make formal-equiv-M22` and `make formal-equiv-M23`.
-The record sequencing protocol passes its two Murphi models and a run of seq_pipe with a third record ring slot (`make model`, 154 s on two cores of the loaded build machine, each model within the script's 300 s).
+The record sequencing protocol passes its two Murphi models and a run of seq_pipe with a third record ring slot (`make model`, 116 s with rumur at the script's default of two threads on the loaded build machine, each model within the script's 300 s).
 
 Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.83 million cells and 38.3 mm2 with 61 SRAM macros (4.8 mm2), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane.
 
