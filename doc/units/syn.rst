@@ -77,6 +77,7 @@ It also counts the cells, the area, the routed nets and the signal nets that hav
 ``syn/pnr_check.py`` reads these figures for every run, with the hold buffers that the repair logs of clock tree synthesis and global routing report (``Inserted N hold buffers``), the cells of the run's own flow synthesis, the router's log and its DRC report, and the wall time of the flow.
 It fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, a slack is negative at either corner, the final SDC carries no latency of ``vclk``, or the hold buffers exceed 5 % of the run's cells.
 A run over that share is fixed in the RTL or the floorplan, not accepted.
+It writes the rows of the table of runs to ``build/pnr/syn_runs_table.rst``.
 
 The latency of ``vclk`` is the insertion delay of the ``sd_fe`` tree after clock tree synthesis with placement parasitics (``report_clock_latency`` on the flow's ``4_1_cts.odb``): 0.624 to 0.670 ns at the slow corner and 0.338 to 0.388 ns at the fast corner.
 The early latency is the smallest over both corners and the late one the largest, so a hold check at the fast corner captures an output against 0.670 ns while the unit's own flops launch at about 0.34 ns.
@@ -112,8 +113,46 @@ To see what the hold buffers are for, we ran clock tree synthesis again on the p
 
 No register-to-register or input-to-register path has negative hold slack at either corner.
 Every negative endpoint is an output port at the fast corner, whose capture is timed with the late latency of the slow corner, and the remaining endpoints have positive slack below the 0.2 ns margin.
-The share of hold buffers in these three runs (8 %, 14 % and 36 % of their cells) therefore follows from the constraints and the margin, not from short paths in the RTL.
-It writes the rows of the table below to ``build/pnr/syn_runs_table.rst``.
+
+Nearly all of those register pins are self loops: 2,570 of 2,574 in ``sd_regs``, 1,898 of 2,018 in ``sd_map`` and 488 of 523 in ``sd_fe`` have their own flop as startpoint.
+SG13G2 has no flop with an enable, so Yosys builds a flop that holds its value as a plain flop with a mux from its own output.
+At the fast corner that loop (clock to Q, ``a21oi``, ``nor2``) takes about 0.18 ns, which leaves about 0.10 ns of hold slack after the 0.1 ns uncertainty, and the repair buffers every such flop up to the 0.2 ns margin.
+The hold buffers therefore come from two causes: the output ports under the latency of ``vclk``, and the enable flops under the margin.
+
+Clock gating removes the second cause, because a gated flop has no feedback mux.
+We tried it outside ``make``, with the ``clockgate`` pass of Yosys placing ``sg13g2_lgcp_1`` gates on groups of at least four flops just before the flops are mapped (enable flops with a synchronous reset get the enable "enable or reset"), and ran the flow up to clock tree synthesis on the three units.
+The netlists passed ``make gate-reset`` and ``make gate-top`` (``smoke``) with all three units from their gated netlists.
+
+.. list-table:: Trial with clock gating, flow up to clock tree synthesis
+   :header-rows: 1
+
+   * - run
+     - cells, without / with gates
+     - hold buffers with gates
+     - self loops below 0.2 ns, with gates
+     - clock insertion delay with gates (ns), fast minimum / slow maximum
+   * - ``sd_fe``
+     - 10,080 / 8,562
+     - 677 (7.9 %)
+     - 74
+     - 0.434 / 1.080
+   * - ``sd_regs``
+     - 15,657 / 10,197
+     - 4,805 (47 %)
+     - 1,367
+     - 0.570 / 1.577
+   * - ``sd_map``
+     - 23,007 / 20,910
+     - 1,361 (6.5 %)
+     - 1
+     - 0.549 / 1.399
+
+The gates take 11 to 35 % of the cells away, and nearly every self loop with them.
+The 1,367 loops left in ``sd_regs`` are mostly the LLR ring settings and ``rec_base_r``, whose byte lanes are written as ``(q & ~mask) | (data & mask)``, a form in which Yosys sees no enable.
+Every run still stays above 5 %, because the deeper tree (a balanced tree to the gates, the gate, a tree below it) raised the insertion delay at the slow corner by 0.33 to 0.57 ns and the skew to up to 0.52 ns.
+Direct register-to-register paths under different gates then fall below the margin, and the latency of ``vclk``, measured on the ungated ``sd_fe`` tree, no longer matches the tree.
+Measured again on the gated tree, its late latency would be 1.080 ns against a fast tree starting at 0.434 ns, which adds about 0.4 ns to the hold requirement of every output port.
+The flow of this revision therefore has no clock gating, and the runs table gives the ungated figures.
 
 Runs
 ^^^^
