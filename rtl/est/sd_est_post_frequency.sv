@@ -69,21 +69,6 @@ module sd_est_post_frequency
     endcase
   endfunction
 
-  // w p, each weight a sum or difference of two powers of two
-  function automatic wide_t pair_weighted(input wide_t product, input logic [4:0] weight);
-    case (weight)
-      5'd3:    return (product <<< 1) + product;
-      5'd4:    return product <<< 2;
-      5'd5:    return (product <<< 2) + product;
-      5'd7:    return (product <<< 3) - product;
-      5'd8:    return product <<< 3;
-      5'd9:    return (product <<< 3) + product;
-      5'd12:   return (product <<< 3) + (product <<< 2);
-      5'd15:   return (product <<< 4) - product;
-      default: return product <<< 4;
-    endcase
-  endfunction
-
   // CONTROL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -135,6 +120,94 @@ module sd_est_post_frequency
     endcase
   end
 
+  // weighted product
+  // Each weight is 2^a plus 0, 1 or 4, or 2^a less 1, so one adder behind
+  // two shift multiplexers forms w p.
+  typedef enum logic [1:0] {
+    MINOR_NONE,
+    MINOR_ONE,
+    MINOR_FOUR
+  } minor_e;
+
+  logic [1:0] major_shift;  // 2^(major_shift + 1)
+  minor_e minor_select;
+  logic minor_subtract;
+  wide_t product_wide;
+  wide_t major_term;
+  wide_t minor_term;
+  wide_t weighted;
+
+  always_comb begin
+    minor_subtract = 1'b0;
+    case (xp_weight_r[1])
+      5'd3: begin
+        major_shift  = 2'd0;
+        minor_select = MINOR_ONE;
+      end
+      5'd4: begin
+        major_shift  = 2'd1;
+        minor_select = MINOR_NONE;
+      end
+      5'd5: begin
+        major_shift  = 2'd1;
+        minor_select = MINOR_ONE;
+      end
+      5'd7: begin
+        major_shift = 2'd2;
+        minor_select = MINOR_ONE;
+        minor_subtract = 1'b1;
+      end
+      5'd8: begin
+        major_shift  = 2'd2;
+        minor_select = MINOR_NONE;
+      end
+      5'd9: begin
+        major_shift  = 2'd2;
+        minor_select = MINOR_ONE;
+      end
+      5'd12: begin
+        major_shift  = 2'd2;
+        minor_select = MINOR_FOUR;
+      end
+      5'd15: begin
+        major_shift = 2'd3;
+        minor_select = MINOR_ONE;
+        minor_subtract = 1'b1;
+      end
+      default: begin
+        major_shift  = 2'd3;
+        minor_select = MINOR_NONE;
+      end
+    endcase
+  end
+
+  assign product_wide = wide_t'(i_product);
+
+  always_comb begin
+    case (major_shift)
+      2'd0: major_term = product_wide <<< 1;
+      2'd1: major_term = product_wide <<< 2;
+      2'd2: major_term = product_wide <<< 3;
+      default: major_term = product_wide <<< 4;
+    endcase
+    case (minor_select)
+      MINOR_ONE: minor_term = product_wide;
+      MINOR_FOUR: minor_term = product_wide <<< 2;
+      default: minor_term = '0;
+    endcase
+  end
+
+  assign weighted = major_term + (minor_term ^ {WIDE_W{minor_subtract}}) + WIDE_W'(minor_subtract);
+
+  // cross product sums, one adder for both
+  logic  x_subtract;
+  wide_t x_held;
+  wide_t x_sum;
+
+  assign x_subtract = xp_part_r[2] == 2'd3;
+  assign x_held = xp_part_r[2][1] ? x_im_r : x_re_r;
+  assign x_sum = x_held + (xp_weighted_r ^ {WIDE_W{x_subtract}}) + WIDE_W'(x_subtract);
+
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       p_count_r <= '0;
@@ -151,14 +224,14 @@ module sd_est_post_frequency
     xp_weight_r[0] <= pair_weight(i_len[6:3], p_count_r[4:2]);
     xp_weight_r[1] <= xp_weight_r[0];
     if (xp_valid_r[1]) begin
-      xp_weighted_r <= pair_weighted(wide_t'(i_product), xp_weight_r[1]);
+      xp_weighted_r <= weighted;
     end
     if (xp_valid_r[2]) begin
-      case (xp_part_r[2])
-        2'd0, 2'd1: x_re_r <= x_re_r + xp_weighted_r;
-        2'd2: x_im_r <= x_im_r + xp_weighted_r;
-        default: x_im_r <= x_im_r - xp_weighted_r;
-      endcase
+      if (xp_part_r[2][1]) begin
+        x_im_r <= x_sum;
+      end else begin
+        x_re_r <= x_sum;
+      end
     end
   end
 
