@@ -236,16 +236,21 @@ module sd_est_post_frequency
   end
 
   // ANGLE
+  // The negation of a block sum is taken at the width of the sum, where
+  // -(-2^23) reads correctly as unsigned.
+  function automatic logic [ACC_W-1:0] block_magnitude(input acc_t value);
+    return value < 0 ? ACC_W'(-value) : ACC_W'(value);
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (p_state_r == P_XNORM) begin
-      logic [WIDE_W-1:0] seg_bits;
+      logic [ACC_W-1:0] seg_bits;
       shift_r <= msb_of(magnitude_bits(x_re_r) | magnitude_bits(x_im_r));
       seg_bits = '0;
       for (int j = 0; j < SUBS; j++) begin
-        seg_bits = seg_bits | magnitude_bits(WIDE_W'(i_seg_re[j])) |
-            magnitude_bits(WIDE_W'(i_seg_im[j]));
+        seg_bits = seg_bits | block_magnitude(i_seg_re[j]) | block_magnitude(i_seg_im[j]);
       end
-      seg_shift_r <= msb_of(seg_bits) > 6'd15 ? msb_of(seg_bits) - 6'd15 : 6'd0;
+      seg_shift_r <= msb_of(WIDE_W'(seg_bits)) > 6'd15 ? msb_of(WIDE_W'(seg_bits)) - 6'd15 : 6'd0;
     end
     // The cross products span 8 symbols, omega the 16 of a segment.
     if (o_done) begin
