@@ -52,7 +52,8 @@ The correction (ticket, step tau, payload end u0 + length - 1) leaves as soon as
 
 **Frequency and phase.**
 With D_j the sums over blocks of 8 UW symbols and nsub = L / 8, the weighted cross products of neighbouring blocks give Omega = 2 arg(sum of w_j D_j+1 conj D_j), the phase advance over 16 symbols.
-The weights w_j = (j + 1) (nsub - 1 - j) are 3 4 3, 5 8 9 8 5 and 7 12 15 16 15 12 7, each a sum or difference of two powers of two, applied to the product in a stage of its own.
+The weights w_j = (j + 1) (nsub - 1 - j) are 3 4 3, 5 8 9 8 5 and 7 12 15 16 15 12 7.
+Each is 2^a plus 0, 1 or 4, or 2^a less 1, so one adder behind two shift multiplexers applies it to the product in a stage of its own, and one more adder adds the result to the real or the imaginary sum.
 With them the angle is close to the least-squares slope of the block phases.
 The frequency is Omega / 16 cycles per symbol and is unambiguous for plus or minus 1/32 cycles per symbol, three times the required 1%.
 The cross products take four real products per block pair on the shared multiplier (below), so L = 32 needs 12 of them and L = 64 needs 28.
@@ -372,7 +373,14 @@ Cross products of 16-symbol sums weigh the phase of every segment equally, and f
 Weighting the products of neighbouring 8-symbol blocks by (j + 1) (nsub - 1 - j) makes the angle close to the least-squares slope of the block phases.
 This takes 8 (L = 32) to 16 (L = 64) more products on the shared multiplier and one shift-and-add stage of 54 bits, and the operands are now selected from the block arrays, so the 16-symbol sum registers are gone.
 Synthesized as one module before the split into step modules (``make synth-sd_est_post``), post-processing went from 117,463 to 121,252 cells (1.409 to 1.464 mm2) and from 5,676 to 5,546 flops, with a worst setup slack of 2.20 ns before and 2.50 ns after at the slow corner.
-The weighting takes one case of shifted sums, which synthesis builds as several 54-bit adders, and one adder behind two shift multiplexers would be smaller. The split modules have not been synthesized with the change.
+The weighting was first written as one case of shifted sums, which synthesis built as six 54-bit adders beside three for the two sums.
+It now takes the one adder behind two shift multiplexers described above, the two sums share one adder, and the magnitudes of the block sums that set the CORDIC shift are negated at their own 24 bits instead of 54.
+Results and clocks are unchanged.
+Run with ``+trace``, every est test prints the same header for every burst in the same clock before and after, est_catchup still gives 133.3 clocks per detection, and a Yosys equivalence check (``equiv_make``, ``equiv_simple``, ``equiv_induct``) of the step against its previous RTL proves every register and output equal for 4 and 8 blocks.
+In ``make synth-sd_est_post_lc2uw4_rest`` the frequency step went from 9,106 to 5,853 cells (101,930 to 72,683 um2) with the same 247 flops, and its worst setup slack at the slow corner from 6.68 ns to 8.65 ns.
+Its worst path before the change, from the block sums into the CORDIC shift, was also the worst of the run.
+The run as a whole went from 42,481 to 38,697 cells with 3,156 flops, and its worst slack from 6.68 to 6.73 ns (a port path into the amplitude step).
+Between the two runs the CORDIC, amplitude and scale modules, whose RTL did not change, moved by -891, +275 and +85 cells, so differences of that size between runs do not come from the RTL.
 At Es/N0 2 dB the weighted blocks are 10 % worse than the 16-symbol sums for L = 48 and 64 in the NumPy Monte Carlo (1.17 and 1.25 times the bound against 1.10 and 1.14), which no target measures.
 
 The amplitude carries the cubic interpolator's loss, up to 3 % near tau = plus or minus 0.25.
