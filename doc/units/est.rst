@@ -150,7 +150,17 @@ The 16 derotation and squaring products of the blocks keep their own multipliers
 With the slope fit and the shared multiplier, ``make synth-sd_est`` gives 280,461 cells and 15,756 flops, against 274,721 and 13,126 without the fit, and a worst setup slack of 2.68 ns at the slow corner before and after ``repair_design``.
 With post-processing split into its step modules, ``make synth-sd_est`` gives 258,751 cells and 15,836 flops and a worst setup slack of 3.21 ns (a port path into the UW stage), against 293,891 cells, 15,828 flops and 1.63 ns for the same flow and constraints on the revision just before the split.
 Post-processing without its CORDIC and log2 went from 101,379 to 65,632 cells, and the path from pi omega into the block cross products, its worst before the split, from 1.63 ns to 7.94 ns of slack.
-We have not traced which synthesis steps treat the single module differently.
+The RTL does not explain the drop.
+Read by Yosys up to its coarse cells (steps flattened, after ``wreduce``, ``alumacc`` and ``share``), both revisions have the same seven multipliers: the shared signed 25 x 25, two 24 x 21 for the block derotation, two 25 x 25 squarers, pi omega by its constant and the 18 x 5 of the first rotation angle.
+Both have 179 adders, seven of them 54 bits wide, and 6,683 and 6,659 flop bits including the register arrays.
+The single module already had one shared multiplier, so the split shared nothing new.
+We synthesized both revisions at 2 channels and 4 blocks (``sd_est_post`` with ``SD_LANE_CHANNELS=2`` and ``SD_EST_UW_BLOCKS=4``, in the flow of ``make synth-<run>`` with a reduced-run entry added for it) and sorted the cells by type.
+The single module gives 106,691 cells and the step modules 74,251, with 4,742 and 4,751 flops and a worst setup slack of 2.07 and 6.68 ns.
+Of the difference, 35,885 cells are buffers (50,370 against 14,485), and the other cells grow by 3,445 with the split.
+The buffers are inserted by ABC, and in the single module 15,322 of them sit between a gate and its only load, against one in the step modules.
+Every data output of the step modules is read by a later step or by the result register (the busy outputs only by assertions), and the only undriven-wire warning in both synthesis logs is for the log2 table function inside ``sd_est_log2``, whose RTL the split did not change.
+So nothing was optimized away, and the cells saved are ABC's buffers in the single module.
+Why ABC buffers the single module so heavily has not been traced.
 
 **Start offset.**
 The start offset is 2 (u0_peak - s0 - F - A) + peak phase, where u0_peak = peak - L + 1 is taken before the timing moves u0, so it is the half-symbol position of the detected peak.
