@@ -383,7 +383,7 @@ Cross products of 16-symbol sums weigh the phase of every segment equally, and f
 Weighting the products of neighbouring 8-symbol blocks by (j + 1) (nsub - 1 - j) makes the angle close to the least-squares slope of the block phases.
 This takes 8 (L = 32) to 16 (L = 64) more products on the shared multiplier and one shift-and-add stage of 54 bits, and the operands are now selected from the block arrays, so the 16-symbol sum registers are gone.
 Synthesized as one module before the split into step modules (``make synth-sd_est_post``), post-processing went from 117,463 to 121,252 cells (1.409 to 1.464 mm2) and from 5,676 to 5,546 flops, with a worst setup slack of 2.20 ns before and 2.50 ns after at the slow corner.
-The weighting was first written as one case of shifted sums, which synthesis built as six 54-bit adders beside three for the two sums.
+The weighting was first written as one case of shifted sums, which Yosys built as six adders of 52 to 54 bits beside three 54-bit ones for the two sums.
 It now takes the one adder behind two shift multiplexers described above, the two sums share one adder, and the magnitudes of the block sums that set the CORDIC shift are negated at their own 24 bits instead of 54.
 Results and clocks are unchanged.
 Run with ``+trace``, every est test prints the same header for every burst in the same clock before and after, est_catchup still gives 133.3 clocks per detection, and a Yosys equivalence check (``equiv_make``, ``equiv_simple``, ``equiv_induct``) of the step against its previous RTL proves every register and output equal for 4 and 8 blocks.
