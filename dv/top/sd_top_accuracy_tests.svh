@@ -19,6 +19,17 @@
   localparam real ACC_LIMIT = 2.0;  // RMS error over the bound's deviation
   localparam int ACC_TURN_RUN = 8;  // payload symbols turned alike for a slip
 
+  // Slip trace of +tap, per burst kind
+  typedef struct {
+    int  traced;
+    int  model;  // loop model from the header
+    int  both;  // the model and sd_trk
+    int  ml;  // loop model from the maximum-likelihood estimate
+    int  truth;  // loop model from the true phase and frequency
+    real apart;  // degrees between the model and sd_trk before a crossing
+    real follow[2];  // the same with sd_trk's decisions, fixed and tracking mode
+  } acc_tally_t;
+
   static function int acc_kind(int uw_len, int modulation);
     return ((modulation == 2) ? 3 : 0) + ((uw_len == 32) ? 0 : (uw_len == 48) ? 1 : 2);
   endfunction
@@ -37,9 +48,6 @@
     int steps = (b.entry.modulation == 0) ? 2 : (b.entry.modulation == 1) ? 4 : 8;
     int ns = b.payload_symbols();
     int turns[];
-    int run = 0;
-    int best = 0;
-    int alike = 0;
     first = 0;
     share = 0.0;
     if (r.llr.size() != b.llr_count()) return 0;
@@ -58,6 +66,18 @@
       turns[s] = erased ? -1 : (int'($floor($atan2(di * b.sym_re[n] - dr * b.sym_im[n],
                                                    dr * b.sym_re[n] + di * b.sym_im[n]) /
                                             TWO_PI * steps + 0.5)) + steps) % steps;
+    end
+    return longest_turn(turns, first, share);
+  endfunction
+
+  // Longest run of equal nonzero turns (-1 for an erased decision)
+  static function int longest_turn(int turns[], output int first, output real share);
+    int run = 0;
+    int best = 0;
+    int alike = 0;
+    first = 0;
+    share = 0.0;
+    foreach (turns[s]) begin
       if (turns[s] <= 0) run = 0;
       else if (s > 0 && turns[s] == turns[s-1]) run++;
       else run = 1;
@@ -67,8 +87,8 @@
       end
     end
     if (best == 0) return 0;
-    for (int s = first; s < ns; s++) alike += (turns[s] == turns[first]);
-    share = real'(alike) / (ns - first);
+    for (int s = first; s < turns.size(); s++) alike += (turns[s] == turns[first]);
+    share = real'(alike) / (turns.size() - first);
     return best;
   endfunction
 
@@ -165,6 +185,156 @@
     return ar * ar + ai * ai;
   endfunction
 
+  // Carrier loop of the tracker notes in real arithmetic on the payload that
+  // sd_est handed to sd_trk, started from a phase (cycles at the first payload
+  // symbol) and frequency of choice. It gives the loop's phase error against
+  // the sent carrier (truth, cycles at the first payload symbol, in sd_est's
+  // output frame) and the decisions turned against the sent symbols. With
+  // follow set it takes sd_trk's decisions instead of its own.
+  function bit acc_loop(tap_burst t, tx_burst b, real truth, real theta0, real nu0, bit follow,
+                        output real error_deg[], output int turns[]);
+    int  l = b.uw_len;
+    int  ns = b.payload_symbols();
+    int  steps = (b.entry.modulation == 1) ? 4 : 8;
+    real base = (b.entry.modulation == 1) ? 0.125 : 0.0;
+    real tan_m = real'(b.cfg.win_tan);
+    real gain_p = 2.0 ** (-b.cfg.car_kp);
+    real gain_i = 2.0 ** (-b.cfg.car_ki);
+    real amp = (t.amplitude > 0) ? real'(t.amplitude) : 1.0;
+    real theta = theta0;
+    real nu = nu0;
+    real offset = 0.0;
+    error_deg = new[ns];
+    turns = new[ns];
+    if (b.entry.modulation == 2 && tan_m > 6786.0) tan_m = 6786.0;
+    if (b.entry.modulation == 1 && tan_m > 16383.0) tan_m = 16383.0;
+    tan_m = tan_m / 16384.0;
+    for (int s = 0; s < ns; s++) begin
+      int  n = l + s;
+      real zr;
+      real zi;
+      real a;
+      real dr;
+      real di;
+      real vr;
+      real vi;
+      real wr;
+      real wi;
+      real e;
+      if (!t.est_re.exists(n) || !t.trk_re.exists(n)) return 1'b0;
+      error_deg[s] = 360.0 * wrap_half(theta - truth - b.phase_at(real'(n)) + b.phase_at(real'(l)));
+      zr = t.est_re[n] * $cos(TWO_PI * theta) + t.est_im[n] * $sin(TWO_PI * theta);
+      zi = t.est_im[n] * $cos(TWO_PI * theta) - t.est_re[n] * $sin(TWO_PI * theta);
+      if (follow) a = $atan2(t.trk_im[n], t.trk_re[n]) / TWO_PI;
+      else a = $atan2(zi, zr) / TWO_PI;
+      a = base + $floor((a - base) * steps + 0.5) / steps;
+      dr = $cos(TWO_PI * a);
+      di = $sin(TWO_PI * a);
+      turns[s] = (int'($floor($atan2(di * b.sym_re[n] - dr * b.sym_im[n],
+                                     dr * b.sym_re[n] + di * b.sym_im[n]) / TWO_PI * steps + 0.5)) +
+                  steps) % steps;
+      vr = zr * dr + zi * di;
+      vi = zi * dr - zr * di;
+      e = vi / (TWO_PI * amp);
+      wr = vr * $cos(TWO_PI * offset) - vi * $sin(TWO_PI * offset);
+      wi = vr * $sin(TWO_PI * offset) + vi * $cos(TWO_PI * offset);
+      if (fabs(wi) <= tan_m * wr) begin
+        nu += gain_i * e;
+        theta += nu + gain_p * e;
+        offset = b.cfg.win_track ? 0.0 : offset + gain_p * e;
+      end else theta += nu;
+    end
+    return 1'b1;
+  endfunction
+
+  // First payload symbol at which a phase error passes half the symmetry
+  // angle, -1 if none does
+  static function int acc_crossing(real error_deg[], real half_deg);
+    foreach (error_deg[s]) if (fabs(error_deg[s]) > half_deg) return s;
+    return -1;
+  endfunction
+
+  // Slip trace of one burst: sd_est's header, the maximum-likelihood estimate
+  // and the truth at the first payload symbol, sd_trk's phase error (its
+  // derotation, from sd_est's output and its own), and the loop model run on
+  // the same sd_est output from the header, from the maximum-likelihood
+  // estimate and from the truth
+  function void acc_trace(rec_item r, tx_burst b, int kind, real constant, int turned,
+                          int turn_first, real f_ml, real ml_centre, inout acc_tally_t tally);
+    int  l = b.uw_len;
+    int  ns = b.payload_symbols();
+    real half = (b.entry.modulation == 1) ? 45.0 : 22.5;
+    real truth = constant + b.phase_at(real'(l));
+    real theta_ml = constant + ml_centre + f_ml * (l - (l - 1) / 2.0);
+    real tracked[];
+    real loop_hdr[];
+    real loop_ml[];
+    real loop_true[];
+    real loop_follow[];
+    int  turns_hdr[];
+    int  turns_follow[];
+    int  turns_ml[];
+    int  turns_true[];
+    int  run_hdr;
+    int  run_ml;
+    int  run_true;
+    int  first_hdr;
+    int  first_ml;
+    int  first_true;
+    int  cross_tracked;
+    int  cross_hdr;
+    int  upto;
+    real share;
+    real apart = 0.0;
+    real follow_apart = 0.0;
+    string mode = "fixed";
+    tap_burst t;
+    if (!lane_tap::has(r.carrier, r.seq)) return;
+    t = lane_tap::get(r.carrier, r.seq);
+    if (!t.have_hdr) return;
+    tracked = new[ns];
+    for (int s = 0; s < ns; s++) begin
+      int n = l + s;
+      if (!t.est_re.exists(n) || !t.trk_re.exists(n)) return;
+      tracked[s] = 360.0 * wrap_half($atan2(t.est_im[n] * t.trk_re[n] - t.est_re[n] * t.trk_im[n],
+                                           t.est_re[n] * t.trk_re[n] + t.est_im[n] * t.trk_im[n]) /
+                                    TWO_PI - truth - b.phase_at(real'(n)) + b.phase_at(real'(l)));
+    end
+    if (!acc_loop(t, b, truth, t.phase_payload, t.freq, 1'b0, loop_hdr, turns_hdr)) return;
+    void'(acc_loop(t, b, truth, t.phase_payload, t.freq, 1'b1, loop_follow, turns_follow));
+    void'(acc_loop(t, b, truth, theta_ml, f_ml, 1'b0, loop_ml, turns_ml));
+    void'(acc_loop(t, b, truth, truth, b.f_off, 1'b0, loop_true, turns_true));
+    run_hdr  = longest_turn(turns_hdr, first_hdr, share);
+    run_ml   = longest_turn(turns_ml, first_ml, share);
+    run_true = longest_turn(turns_true, first_true, share);
+    cross_tracked = acc_crossing(tracked, half);
+    cross_hdr = acc_crossing(loop_hdr, half);
+    upto = ns;
+    if (cross_tracked >= 0 && cross_tracked < upto) upto = cross_tracked;
+    if (cross_hdr >= 0 && cross_hdr < upto) upto = cross_hdr;
+    for (int s = 0; s < upto; s++)
+      if (fabs(360.0 * wrap_half((tracked[s] - loop_hdr[s]) / 360.0)) > apart)
+        apart = fabs(360.0 * wrap_half((tracked[s] - loop_hdr[s]) / 360.0));
+    foreach (loop_follow[s])
+      if (fabs(360.0 * wrap_half((tracked[s] - loop_follow[s]) / 360.0)) > follow_apart)
+        follow_apart = fabs(360.0 * wrap_half((tracked[s] - loop_follow[s]) / 360.0));
+    if (apart > tally.apart) tally.apart = apart;
+    if (follow_apart > tally.follow[b.cfg.win_track]) tally.follow[b.cfg.win_track] = follow_apart;
+    if (b.cfg.win_track) mode = "tracking";
+    tally.traced++;
+    tally.model += (run_hdr >= ACC_TURN_RUN);
+    tally.both += (run_hdr >= ACC_TURN_RUN && turned >= ACC_TURN_RUN);
+    tally.ml += (run_ml >= ACC_TURN_RUN);
+    tally.truth += (run_true >= ACC_TURN_RUN);
+    $display(
+        "TRACE carrier %0d seq %0d %s %s: at the first payload symbol the header is %.2f degrees and %.3e cycles/symbol off, the maximum-likelihood estimate %.2f and %.3e; sd_trk crosses %.1f degrees at payload symbol %0d and ends %.1f off, run of %0d turned from %0d; loop model from the header crosses at %0d, ends %.1f off, run %0d from %0d, %.2f degrees from sd_trk before that and %.2f at most when it takes sd_trk's decisions; from the maximum-likelihood estimate ends %.1f off, run %0d from %0d; from the truth ends %.1f off, run %0d from %0d",
+        r.carrier, r.seq, acc_kind_name(kind), mode,
+        360.0 * wrap_half(t.phase_payload - truth), t.freq - b.f_off,
+        360.0 * wrap_half(theta_ml - truth), f_ml - b.f_off, half, cross_tracked, tracked[ns-1],
+        turned, turn_first, cross_hdr, loop_hdr[ns-1], run_hdr, first_hdr, apart, follow_apart,
+        loop_ml[ns-1], run_ml, first_ml, loop_true[ns-1], run_true, first_true);
+  endfunction
+
   task automatic est_accuracy();
     plan_knobs k = all_carriers();
     rec_item r[$];
@@ -198,6 +368,8 @@
     real uw_err[8];
     real uw_off_err[8];
     string p0_worst_at[ACC_KINDS];
+    bit tap = $test$plusargs("tap");
+    acc_tally_t tally[ACC_KINDS];
     void'($value$plusargs("esn0_db=%f", esn0_db));
     es = undb(esn0_db);
     k.periods = '{20.0, 32.0};
@@ -217,6 +389,10 @@
     env.mem.b_stall = 10;
     env.reset(8, 1'b1);
     env.sig.keep = 1'b1;
+    if (tap) begin
+      lane_tap::clear();
+      lane_tap::enabled = 1'b1;
+    end
     begin
       plan_gen g = new(k, env.sf_len);
       plan_bank b = g.make(env.uw);
@@ -309,6 +485,9 @@
             "burst %s %s: sent %.5f, frequency error %.3e (%.1f bound deviations, the sd_est rule on the model's matched filter %.3e, maximum likelihood %.3e), phase error %.1f at the first UW symbol, %.1f at the centre, %.1f at the first payload symbol, %0d bit errors in the second half of %0d bits, %0d symbols turned alike",
             at, acc_kind_name(kind), t[i].f_off, fe, fe / sd_f, f_step - t[i].f_off,
             f_ml - t[i].f_off, e0, ec, ep, late_errors, nbits - nbits / 2, turned);
+      if (tap)
+        acc_trace(r[i], t[i], kind, constant[r[i].carrier], turned, turn_first, f_ml, ml_centre,
+                  tally[kind]);
       if (turned >= ACC_TURN_RUN) begin
         slips[kind]++;
         env.error($sformatf(
@@ -317,6 +496,14 @@
                   env.sb.neighbours(t[i])));
       end
     end
+
+    if (tap)
+      for (int kind = 0; kind < ACC_KINDS; kind++)
+        $display(
+            "TRACE %s: %0d bursts traced; sd_trk slips %0d; the loop model on the same sd_est output slips %0d from the header (%0d of them with sd_trk), %0d from the maximum-likelihood estimate and %0d from the true phase and frequency; the model's phase is at most %.2f degrees from sd_trk's before either crosses half the symmetry angle, and %.2f (fixed mode) and %.2f (tracking mode) at any symbol when it takes sd_trk's decisions",
+            acc_kind_name(kind), tally[kind].traced, slips[kind], tally[kind].model,
+            tally[kind].both, tally[kind].ml, tally[kind].truth, tally[kind].apart,
+            tally[kind].follow[0], tally[kind].follow[1]);
 
     // FREQUENCY ERROR SLOPE PER UW
     for (int u = 0; u < 8; u++) begin
