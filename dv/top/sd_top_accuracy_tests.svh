@@ -254,6 +254,13 @@
     return -1;
   endfunction
 
+  // Degrees from a symbol to the nearest QPSK or 8PSK decision boundary
+  static function real acc_boundary_margin(int modulation, real re, real im);
+    real step = (modulation == 1) ? 90.0 : 45.0;
+    real angle = $atan2(im, re) * 180.0 / PI - ((modulation == 1) ? 45.0 : 0.0);
+    return step / 2.0 - fabs(angle - step * $floor(angle / step + 0.5));
+  endfunction
+
   // Slip trace of one burst: sd_est's header, the maximum-likelihood estimate
   // and the truth at the first payload symbol, sd_trk's phase error (its
   // derotation, from sd_est's output and its own), and the loop model run on
@@ -287,6 +294,9 @@
     real share;
     real apart = 0.0;
     real follow_apart = 0.0;
+    int  gap = -1;  // first symbol with the model 0.5 degrees from sd_trk
+    int  closest = -1;  // sd_trk's output nearest a decision boundary before the gap
+    real margin = 0.0;
     string mode = "fixed";
     tap_burst t;
     if (!lane_tap::has(r.carrier, r.seq)) return;
@@ -318,6 +328,15 @@
     foreach (loop_follow[s])
       if (fabs(360.0 * wrap_half((tracked[s] - loop_follow[s]) / 360.0)) > follow_apart)
         follow_apart = fabs(360.0 * wrap_half((tracked[s] - loop_follow[s]) / 360.0));
+    foreach (loop_follow[s])
+      if (gap < 0 && fabs(360.0 * wrap_half((tracked[s] - loop_follow[s]) / 360.0)) > 0.5) gap = s;
+    for (int s = (gap > 30) ? gap - 30 : 0; s <= gap; s++) begin
+      real to_edge = acc_boundary_margin(b.entry.modulation, t.trk_re[l+s], t.trk_im[l+s]);
+      if (closest < 0 || to_edge < margin) begin
+        closest = s;
+        margin = to_edge;
+      end
+    end
     if (apart > tally.apart) tally.apart = apart;
     if (follow_apart > tally.follow[b.cfg.win_track]) tally.follow[b.cfg.win_track] = follow_apart;
     if (b.cfg.win_track) mode = "tracking";
@@ -327,12 +346,12 @@
     tally.ml += (run_ml >= ACC_TURN_RUN);
     tally.truth += (run_true >= ACC_TURN_RUN);
     $display(
-        "TRACE carrier %0d seq %0d %s %s: at the first payload symbol the header is %.2f degrees and %.3e cycles/symbol off, the maximum-likelihood estimate %.2f and %.3e; sd_trk crosses %.1f degrees at payload symbol %0d and ends %.1f off, run of %0d turned from %0d; loop model from the header crosses at %0d, ends %.1f off, run %0d from %0d, %.2f degrees from sd_trk before that and %.2f at most when it takes sd_trk's decisions; from the maximum-likelihood estimate ends %.1f off, run %0d from %0d; from the truth ends %.1f off, run %0d from %0d",
+        "TRACE carrier %0d seq %0d %s %s: at the first payload symbol the header is %.2f degrees and %.3e cycles/symbol off, the maximum-likelihood estimate %.2f and %.3e; sd_trk crosses %.1f degrees at payload symbol %0d and ends %.1f off, run of %0d turned from %0d; loop model from the header crosses at %0d, ends %.1f off, run %0d from %0d, %.2f degrees from sd_trk before that and %.2f at most when it takes sd_trk's decisions (first 0.5 degrees at %0d, after sd_trk's output at %0d, %.2f degrees from a decision boundary); from the maximum-likelihood estimate ends %.1f off, run %0d from %0d; from the truth ends %.1f off, run %0d from %0d",
         r.carrier, r.seq, acc_kind_name(kind), mode,
         360.0 * wrap_half(t.phase_payload - truth), t.freq - b.f_off,
         360.0 * wrap_half(theta_ml - truth), f_ml - b.f_off, half, cross_tracked, tracked[ns-1],
         turned, turn_first, cross_hdr, loop_hdr[ns-1], run_hdr, first_hdr, apart, follow_apart,
-        loop_ml[ns-1], run_ml, first_ml, loop_true[ns-1], run_true, first_true);
+        gap, closest, margin, loop_ml[ns-1], run_ml, first_ml, loop_true[ns-1], run_true, first_true);
   endfunction
 
   task automatic est_accuracy();
