@@ -806,4 +806,6 @@ The figures above are kept as the record of the 16-symbol rule.
 
 The slope of the frequency error on the offset of UW entry 0 falls from 0.0375 and 0.0362 to 0.0045 and 0.0095 at 10 and 18 dB, against -0.0051 to 0.0069 and -0.0036 to 0.0043 for the other seven entries, so most of the excess of that entry came from the 16-symbol rule.
 top_est_acc_18 passes.
-top_est_acc_10 still fails on the slips of 8PSK bursts with the 32- and 48-symbol UW, and no QPSK burst slips.
+top_est_acc_10 still fails on the slips of 8PSK bursts with the 32- and 48-symbol UW (27 and 1).
+They are pull-in failures of sd_trk after the largest frequency errors of the estimate (1.5 to 3.5 bound deviations), at the rate that the carrier loop has with these estimates at 10 dB (sd_trk notes, Slips after a short UW).
+The test's own check finds no QPSK slip, but the scoreboard counts one QPSK burst, whose frequency error was 3.3 bound deviations, as a slip.

@@ -162,3 +162,61 @@ The tracker is started with the header's ``freq`` moved to the top of its 32-bit
 
 The peak error of 10.2 degrees at 10 dB exceeds the plus or minus 6 degrees of the phase budget in the architecture notes (Targets and how they are measured).
 It is loop jitter, not a slip, and a narrower loop lowers it at the cost of frequency pull-in.
+
+Slips after a short UW
+----------------------
+
+``top_est_acc_10`` sends 96-symbol bursts at Es/N0 10 dB with kp = 5 and ki = 10, and sd_trk slips by one 8PSK step (some by a second before the burst ends) on 27 of its 295 8PSK bursts with the 32-symbol UW and on 1 of the 300 with the 48-symbol UW.
+We traced every burst of that test with ``+tap``, running the testbench that ``make test-top_est_acc_10`` builds with that target's plusargs and ``+tap`` added (``build/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=est_acc +esn0_db=10 +tap``, from a folder of its own).
+The trace runs the loop above in real arithmetic on the payload that sd_est handed to sd_trk, from the header, from the maximum-likelihood estimate on the model's matched filter and from the true phase and frequency, and prints one ``TRACE`` line per burst and one per burst kind.
+
+The slips are pull-in failures after the largest errors of the UW estimate:
+
+* The 27 bursts had header frequency errors of 1.0e-3 to 2.4e-3 cycles per symbol (1.5 to 3.5 bound deviations, 1.67e-3 RMS against 6.0e-4 for the other bursts of the kind) and phase errors at the first payload symbol of 3.0 to 17.5 degrees (11.1 degrees RMS against 4.1), of the same sign as the frequency error.
+* None of the 244 bursts with a frequency error below 1.0e-3 slipped, against 14 of 36 from 1.0e-3 to 1.5e-3, 8 of 10 up to 2.0e-3 and all 5 above.
+* The phase error passes 22.5 degrees at payload symbols 6 to 52 (median 24), inside the first time constant of the loop, while the frequency integrator is still catching up.
+* Started from the same header on the same samples, the loop model slips on 28 bursts, 27 of them those of sd_trk, and it passes 22.5 degrees within one symbol of sd_trk. On the 28th, sd_trk passes 22.5 degrees as well, but its longest turned run is 5 symbols. With the 48-symbol UW the model and sd_trk each slip once, on different bursts whose longest turned runs lie near the limit of 8 symbols (6 to 10).
+* Started from the maximum-likelihood estimate, the model slips on 20 of the 295 bursts. Started from the true phase and frequency, it slips on none of the 1,790 bursts, so no slip is driven by the payload's noise alone.
+
+Before either crosses 22.5 degrees, the model's phase is within 0.3 degrees of sd_trk's on the median burst, the resolution of the 10-bit table phase.
+On a few bursts per kind the two move up to 6.9 degrees apart, because a decision or window test near its edge goes the other way and the loop then follows a different path.
+Taking sd_trk's decisions instead of its own, the model stays within 2.9 degrees of sd_trk at every symbol of every burst.
+Where it still moves more than 1 degree away (47 of the 1,790 bursts), the 14 8PSK bursts in tracking mode, whose window never rejects, each have an sd_trk output within 0.26 degrees of a decision boundary one or two symbols before.
+In the other 33 the window test can differ as well, because the model derotates by its own phase, and we did not locate the symbol that starts each of them.
+
+``scripts/trk_slip_mc.py`` gives the rate that the algorithm should have.
+It draws the UW estimate by sd_est's rule in AWGN at known timing and runs the loop over the payload, half the bursts in each window mode.
+
+.. list-table:: Slips per burst of 96 symbols at Es/N0 10 dB (``python3 scripts/trk_slip_mc.py``, 20,000 bursts per row)
+   :header-rows: 1
+
+   * - UW
+     - 8PSK
+     - QPSK
+     - 8PSK from the true phase and frequency
+   * - 32
+     - 6.3 %
+     - 0.02 %
+     - 0
+   * - 48
+     - 0.14 %
+     - 0
+     - 0
+   * - 64
+     - 0
+     - 0
+     - 0
+
+The test's 27 of 295 (9.2 %) lie 1.9 standard deviations above 6.3 %.
+The chain's estimate is somewhat worse than the simulated rule (5.1 against 4.8 degrees RMS at the first payload symbol, 1.12 against 1.05 times the frequency bound), and the rate rises steeply as the SNR falls (7.8 % at 9.6 dB with ``--esn0-db 9.6``).
+Started instead from the header errors that sd_est gave in the test (``python3 scripts/trk_slip_mc.py --trace LOG`` on the log of the ``+tap`` run, 1,000 payloads per header), the loop is expected to slip on 25.3 (standard deviation 2.7) of the 295 bursts with the 32-symbol UW and on 0.8 (0.8) of the 300 with the 48-symbol UW, against the 27 and 1 seen.
+
+The slips are therefore a property of the loop and of a 32-symbol UW estimate at this SNR, and not a fault of sd_trk.
+The requirements give their figures at Es/N0 10 dB for QPSK and set no operating point for 8PSK, whose uncoded symbol error rate at 10 dB is about 9 %.
+The scoreboard's own slip check applies to 8PSK only from about 14.1 dB, where the bit error rate 2 dB lower is below 1 %.
+A longer UW lowers the rate (0.14 % with 48 symbols in the simulation), and so would a wider loop at the start of the payload, which sd_trk does not have.
+
+The test's one QPSK failure has the same cause.
+Carrier 12's burst 78 (UW 32, fixed window) had a header frequency error of 2.27e-3 cycles per symbol (3.3 bound deviations), and sd_trk ends it 43.6 degrees off with 10 of the 32 payload symbols from symbol 30 wrong, which the scoreboard counts as a slip.
+Its longest turned run is 4 symbols, so the test's own check does not count it.
+The loop model from the same header ends 43.6 degrees off as well, and from the true phase and frequency 2.6 degrees off.
