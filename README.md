@@ -125,7 +125,7 @@ Synthesis figures per unit, before and after the area and timing work, are in `d
 
 ## Known issues
 
-Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it.
+Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it, as long as they run to their own verdict. A listed test that does not build, runs past the time-out or stops without a verdict fails `make test`.
 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
 - top_est_acc_10: 28 of 1,790 bursts at Es/N0 10 dB slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW). The cause has not been traced beyond the spread of the estimates at that SNR. No QPSK burst slips (three did before the weighted block cross products). Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
