@@ -131,12 +131,10 @@ The derotation of a symbol whose input lies above a quarter of the amplitude mus
 The sum is 0.53 degrees, and the 32-bit phase accumulator adds nothing of that order.
 The largest difference in the listed tests is 0.197 to 0.299 degrees (trk_walk), and each test prints its own.
 
-It also compares every window decision at S11 with the model, except those within 0.5 degrees of the window edge, where the design's rounded phases can decide either way.
+It also compares every window decision at S11 with the model, except those within 0.6 degrees of the window edge, where the design's rounded phases can decide either way.
 Where such a decision differs from the model's, the model runs the rest of the burst again from that symbol with the design's decision, so the later symbols of the burst are still held to the model.
 Without this, one such decision in fixed mode leaves delta apart by 2^-kp e for the rest of the burst, and the derotation was seen to drift up to 3.2 degrees from the model on seeds 1 to 16 (2.4 degrees in tracking mode).
-The 0.5-degree band is narrower than the worst case.
-By the same sum over the impulse response, the rounding of theta and delta moves w by up to 0.48 degrees in tracking mode and 0.59 degrees in fixed mode at kp = 5 and ki = 10, so a correct design can decide against the model 0.5 to 0.6 degrees from the edge and fail the test.
-None did in the runs below.
+The band covers the worst case: by the same sum over the impulse response, the rounding of theta and delta moves w by up to 0.48 degrees in tracking mode and 0.59 degrees in fixed mode at kp = 5 and ki = 10.
 It sends first items at least 3 clocks apart, as sd_est does, and any other item of any carrier in any clock.
 In the window test outliers are placed against the model's own reference, 1.5 to 2.5 degrees outside or 1.5 degrees inside the edge.
 An outlier is also kept 1.5 degrees inside the decision region of its point, and where that clamp would bring it within 1.5 degrees of the window edge it is moved to 1.5 degrees inside the edge.

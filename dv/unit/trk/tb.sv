@@ -7,7 +7,8 @@ module tb;
   localparam int unsigned OUT_LATENCY = 5;
   localparam int unsigned LOOP_SPACING = 14;
   localparam int unsigned FIRST_GAP = 3;  // clocks between first items, as sd_est keeps them
-  localparam real AMBIGUOUS_DEG = 0.5;
+  // rounding of theta and delta as the loop carries it moves w by up to 0.59 deg
+  localparam real AMBIGUOUS_DEG = 0.6;
   // 10-bit table phase rounding as the loop carries it (0.48 deg), other rounding 0.05 deg
   localparam real MODEL_TOL_DEG = 0.55;
 

@@ -132,7 +132,6 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - gate_top: the whole chip's netlist has not been built in Verilator here, so the top-level test on netlists (`make gate-top`, top_smoke) has run in parts, each with the rest of the design in RTL. It passes with sd_chan (run A), sd_mf in both lanes (run B), sd_det in both lanes (run C) and sd_est in both lanes (run D, after its post-processing was split), each built alone on this revision's netlists, and with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune together in an earlier build, whose netlists predate the narrower burst header of sd_trk, sd_map and sd_dma. Runs A to D took 15 to 38 minutes and 1.6 to 3.0 GB each to build. By estimate, from the 1.73 million cells that Verilator would compile for the chip (one copy of each lane unit but both sd_tune lanes) times the 5.6 to 10.5 KB and 3.4 to 7.7 ms per cell of runs A to D, the whole chip would take 10 to 18 GB and 1.5 to 4 hours to build here (doc/units/syn.rst, Gate-level checks). top_smoke carries QPSK bursts only, so pi/2-BPSK and 8PSK have not been run on netlists.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
-- The sd_trk unit testbench holds every window decision more than 0.5 degrees from the edge to the model, while the rounding of the tracker's table phases, as its loop carries it, can move the window vector by up to 0.48 degrees in tracking mode and 0.59 degrees in fixed mode. A correct design can therefore fail a trk test on a decision 0.5 to 0.6 degrees from the edge. None did on seeds 1 to 28 of the eight tests (doc/units/trk.rst).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
 - The phase target is met with a small margin: 2.69 to 2.91 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
