@@ -455,11 +455,18 @@ class lane_tests extends top_tests;
     if (measured > bound) env.error($sformatf("BER %.3e above %.3e", measured, bound));
   endtask
 
-  // Detection target as top_detect measures it, at 0.2 Msym/s (d = 4)
-  task automatic detect_rate(real period, int n_frames);
+  // Detection target as top_detect measures it, at 0.2 Msym/s (d = 4). The
+  // plan and the bursts of all n_frames superframes are drawn as one run
+  // would draw them, and only superframe `frame` is simulated, moved to
+  // superframe 0. Each part applies the rate limits to its own bursts, and the
+  // noise-only apertures are counted over all superframes.
+  task automatic detect_rate(real period, int n_frames, int frame);
     plan_knobs k = all_carriers();
     real pd;
-    string tag = $sformatf("d%0d", decim_of_period(int'(period * 65536.0)));
+    int n = (frames > 0) ? frames : n_frames;
+    int noise_all = 0;
+    int noise_kept = -1;
+    string tag = $sformatf("d%0d_%0d", decim_of_period(int'(period * 65536.0)), frame + 1);
     k.periods = '{period};
     k.rolloff = 0;
     k.uw_len_code = 2;
@@ -481,9 +488,21 @@ class lane_tests extends top_tests;
     begin
       plan_gen g = new(k, env.sf_len);
       plan_bank b = g.make(env.uw);
-      int n = (frames > 0) ? frames : n_frames;
       program_lane();
       env.start_plan(b, n);
+      for (int f = 0; f < n; f++) begin
+        int tickets;
+        int present;
+        int noise;
+        int unsigned hash;
+        frame_digest(f, tickets, present, noise, hash);
+        $display("superframe %0d of %0d: %0d tickets, %0d with signal, %0d without, draws %08x", f,
+                 n, tickets, present, noise, hash);
+        noise_all += noise;
+        if (f == frame) noise_kept = noise;
+      end
+      if (frame >= n) env.error($sformatf("superframe %0d not among the %0d drawn", frame, n));
+      keep_frame(frame);
       // Signal or noise decides the outcome statistically here
       for (int c = 0; c < 16; c++) begin
         foreach (env.pred.expected[c][i]) begin
@@ -491,9 +510,9 @@ class lane_tests extends top_tests;
             env.pred.expected[c][i].allowed = OK_DETECTED | OK_MISSED;
         end
       end
-      $display("plan: %0d entries, %0d tickets over %0d superframes", b.entries.size(),
-               env.pred.total_expected(), n);
-      env.stop_at_frame(n);
+      $display("plan: %0d entries, %0d tickets in superframe %0d of %0d", b.entries.size(),
+               env.pred.total_expected(), frame, n);
+      env.stop_at_frame(1);
       env.wait_idle();
       env.sb.final_check(1'b1);
     end
@@ -505,13 +524,101 @@ class lane_tests extends top_tests;
     env.figure($sformatf("top_detect_%s_false", tag),
                env.sb.n_false * 2000.0 / ((env.sb.n_noise > 0) ? env.sb.n_noise : 1),
                "<=2_per_2000");
-    env.figure($sformatf("top_detect_%s_noise_apertures", tag), env.sb.n_noise, ">=2000");
+    env.figure($sformatf("top_detect_%s_noise_apertures", tag), env.sb.n_noise, "-");
+    env.figure($sformatf("top_detect_%s_noise_apertures_all", tag), noise_all, ">=2000");
     if (pd < 0.99) env.error($sformatf("detection probability %.4f", pd));
     if (env.sb.n_false * 2000.0 > 2.0 * env.sb.n_noise)
       env.error($sformatf("%0d false detections in %0d apertures", env.sb.n_false, env.sb.n_noise));
-    if (env.sb.n_noise < 2000)
-      env.error($sformatf("only %0d noise-only apertures, 2,000 needed", env.sb.n_noise));
+    if (env.sb.n_noise != noise_kept)
+      env.error($sformatf("%0d noise-only apertures recorded, %0d sent", env.sb.n_noise,
+                          noise_kept));
+    if (noise_all < 2000)
+      env.error($sformatf("only %0d noise-only apertures in %0d superframes, 2,000 needed",
+                          noise_all, n));
   endtask
+
+  // Tickets of one scheduled superframe and a hash of their draws, so that
+  // the parts of a split run can be seen to share them
+  function void frame_digest(int frame, output int tickets, output int present, output int noise,
+                             output int unsigned hash);
+    tickets = 0;
+    present = 0;
+    noise = 0;
+    hash = 32'h811c_9dc5;
+    for (int c = 0; c < 16; c++) begin
+      foreach (env.pred.expected[c][i]) begin
+        exp_record r = env.pred.expected[c][i];
+        tx_burst b = r.burst;
+        bit [63:0] words[5];
+        if (r.superframe != frame) continue;
+        tickets++;
+        if (b == null) continue;
+        if (b.present) present++;
+        else noise++;
+        words = '{64'(b.present), $realtobits(b.delta + b.tau), $realtobits(b.f_off),
+                  $realtobits(b.phase0), $realtobits(b.esn0_db)};
+        foreach (words[w]) hash = (hash ^ words[w][31:0] ^ words[w][63:32]) * 32'h0100_0193;
+        foreach (b.bits[j]) hash = (hash ^ 32'(b.bits[j])) * 32'h0100_0193;
+      end
+    end
+  endfunction
+
+  // Predictor and signal cut down to one scheduled superframe, moved to
+  // superframe 0 with its draws unchanged. The carrier phase is advanced by
+  // the shift, so the ADC sees the same signal as in superframe `frame` of the
+  // whole run. Only the first opening of each carrier differs, cold here
+  // where the last burst of the superframe before left the lane warm.
+  function void keep_frame(int frame);
+    longint shift = longint'(frame) * env.sf_len;
+    real dt = real'(shift);
+    sf_span first = env.pred.frames[0];
+    int turned_cold = 0;
+    env.sig.clear();
+    for (int c = 0; c < 16; c++) begin
+      exp_record kept[$];
+      tx_burst kept_bursts[$];
+      real need = -1.0e30;
+      foreach (env.pred.expected[c][i]) begin
+        exp_record r = env.pred.expected[c][i];
+        tx_burst b = r.burst;
+        if (r.superframe != frame) continue;
+        if (b == null) env.error({"a ticket without an opening cannot be moved: ", r.describe()});
+        r.seq = kept.size();
+        r.superframe = 0;
+        r.t_open -= dt;
+        if (b != null) begin
+          b.seq = r.seq;
+          b.superframe = 0;
+          b.t_sf -= dt;
+          b.t_s -= dt;
+          b.t_open -= dt;
+          b.t_end -= dt;
+          b.need_end -= dt;
+          b.t0 -= dt;
+          b.t_first -= dt;
+          b.t_last -= dt;
+          b.phase0 = frac(b.phase0 + frac(b.fc_norm * dt));
+          if (!b.cold && b.t_open >= need + LANE_DRAIN) turned_cold++;
+          b.cold = b.t_open >= need + LANE_DRAIN;
+          if (b.need_end > need) need = b.need_end;
+          if (b.present && b.t_first <= real'(env.top.now))
+            env.error($sformatf("carrier %0d seq %0d starts before the cut, at %.0f", c, r.seq,
+                                b.t_first));
+          if (b.present) env.sig.add(b);
+        end
+        kept.push_back(r);
+        kept_bursts.push_back(b);
+      end
+      env.pred.expected[c] = kept;
+      env.pred.bursts[c] = kept_bursts;
+      env.pred.next_seq[c] = kept.size();
+    end
+    $display("superframe %0d moved to superframe 0, %0d openings cold here and warm in one run",
+             frame, turned_cold);
+    env.pred.frames = '{first};
+    env.pred.scheduled = 1;
+    env.frames_planned = 1;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // DIAGNOSIS AT THE UNIT BOUNDARIES
@@ -716,7 +823,9 @@ class lane_tests extends top_tests;
       "seam_8psk": seam();
       "ber_d2": ber_rate(80.0, 262144, 3);
       "ber_d4": ber_rate(320.0, 524288, 5);
-      "detect_d4": detect_rate(320.0, 3);
+      "detect_d4_1": detect_rate(320.0, 3, 0);
+      "detect_d4_2": detect_rate(320.0, 3, 1);
+      "detect_d4_3": detect_rate(320.0, 3, 2);
       default: super.run();
     endcase
     if ($test$plusargs("tap")) diagnose_errors();
