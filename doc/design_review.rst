@@ -55,7 +55,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - One threshold per carrier cannot serve UWs with two and four segments.
      - medium
      - Each UW table entry carries its own threshold.
-     - det_edges and det_random check every outcome against the model with a threshold per UW entry. det_pd_uw48, det_fa_uw48, det_pd_uw32 and det_fa_uw32 measure detections at Es/N0 2 dB and false detections in 2,000 noise-only apertures of the 48- and 32-symbol UW at the model's thresholds (1051 and 2056), unit level only. det_pd, det_fa, det_curve, top_detect and top_detect_d4 measure the 64-symbol UW, and no top-level run measures the shorter UWs' rates
+     - det_edges and det_random check every outcome against the model with a threshold per UW entry. det_pd_uw48, det_fa_uw48, det_pd_uw32 and det_fa_uw32 measure detections at Es/N0 2 dB and false detections in 2,000 noise-only apertures of the 48- and 32-symbol UW at the model's thresholds (1051 and 2056), unit level only. det_pd, det_fa, det_curve, top_detect and top_detect_d4_1 to top_detect_d4_3 measure the 64-symbol UW, and no top-level run measures the shorter UWs' rates
    * - R9
      - Recursive state never initialized, so a run from unknown state stays unknown.
      - medium

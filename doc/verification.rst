@@ -335,7 +335,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_trk_phase``
      - target, below
      - none
-   * - ``top_ber_d2``, ``top_ber_d4``, ``top_detect_d4``
+   * - ``top_ber_d2``, ``top_ber_d4``, ``top_detect_d4_1`` to ``top_detect_d4_3``
      - targets at the lower rates, below
      - R7, R8
    * - ``top_loop_trk_2`` to ``top_loop_trk_9`` (seeds 2, 3, 5, 6, 8 and 9)
@@ -514,9 +514,9 @@ The measured column gives the figure of the last run of the named make target on
      - see the test list. 80,640 measured bits, every burst checked for slips
      - 7.56e-4, 0 slips in 10 bursts, at the model's gains (8.19e-4 at the previous gains)
    * - detection at d = 4
-     - ``top_detect_d4_pd_esn0_2db`` and ``top_detect_d4_false``, ``make test-top_detect_d4``
-     - as ``top_detect`` at 0.2 Msym/s on all carriers, 70% of the apertures without signal, three superframes of 2,097,152 clocks. ``top_detect_d4_bursts`` and ``top_detect_d4_noise_apertures`` give the counts, and fewer than 2,000 noise-only apertures fail. This is the longest test (about 400 s of one core), because 2,000 noise-only apertures at this rate take 6 M clocks
-     - 1.000 (981 of 981), 0 false in 2,079
+     - ``top_detect_d4_N_pd_esn0_2db`` and ``top_detect_d4_N_false``, ``make test-top_detect_d4_N`` for N = 1, 2, 3
+     - as ``top_detect`` at 0.2 Msym/s on all carriers, 70% of the apertures without signal, three superframes of 2,097,152 clocks, one per test (below). ``top_detect_d4_N_bursts`` and ``top_detect_d4_N_noise_apertures`` give the counts of the part, and ``top_detect_d4_N_noise_apertures_all`` those of the three superframes, where fewer than 2,000 fail
+     - 1.000 (327 of 327) and 0 false in 693 in each part, so 981 of 981 and 0 in 2,079 over the three
    * - active bit on at most 35% of cycles at a 25% plan load
      - ``top_power_active_max``, ``make test-top_power``
      - seven carriers at 3.2 Msym/s with lengths drawn from 64 to 4,096 (one burst of each end included) and apertures from 0 to 16 (both ends included), each loading exactly 25% of one superframe of 524,288 clocks. The active cycles of that superframe's bursts, counted until the last active bit falls after the stop, over the superframe's length. Eight carriers at 2 Msym/s with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, reported without a target
@@ -526,6 +526,23 @@ The LLRs of a QPSK burst at 10 dB sit at or near saturation in both widths, so t
 ``top_phase`` therefore measures the estimator, which sets the tracker's starting point, and not the tracker's loop jitter.
 The power plan puts the full-range carriers at the highest rate, where the fill time, the window and the pipeline cost the most cycles per symbol.
 Its 64-symbol carriers run at 2 Msym/s, because two adjacent carriers at 3.2 Msym/s cannot keep the 0.3 MHz gap.
+
+The detection run at d = 4 needs three superframes (6.3 M clocks) to reach 2,000 noise-only apertures, and as a single test it set the length of the CI test stage.
+It is therefore split into ``top_detect_d4_1``, ``top_detect_d4_2`` and ``top_detect_d4_3``, which together run the cases of the single run:
+
+* Every part draws the plan and the bursts of all three superframes as the single run did, from the same simulator seed, and then simulates only superframe N - 1, moved to superframe 0.
+  Each part prints the ticket count and a hash of the draws of every superframe, and the three logs must agree on them (they did in the runs of this revision).
+* The carrier phase of every moved burst is advanced by the shift, so the ADC carries the same signal as in the single run.
+  The noise and the AXI stalls follow each part's own run, so parts 2 and 3 see new draws of the same distributions.
+* The first opening of each carrier in parts 2 and 3 is cold, where in the single run it followed the last burst of the superframe before too closely to count as cold (15 per part, 30 of 3,060 tickets, printed by each part).
+* Each superframe holds 1,020 tickets, 327 bursts and 693 noise-only apertures, so the parts hold the 981 bursts and 2,079 noise-only apertures of the single run.
+* A part simulates 33 to 34 ms, a third of the single run's 99 ms, and took 274 to 281 s of CPU time without coverage (``make test-top_detect_d4_N``, one at a time on the shared machine).
+
+Each part applies the detection and false-detection limits to its own bursts, which is at least as strict as the limits over the whole set, because three passing parts imply a passing whole.
+A part may miss 3 of its 327 bursts, which gives the 9 of 981 that the whole set allows.
+A part allows no false detection in its 693 apertures, where the whole set allowed 2 in 2,079.
+At the rate of about 0.25 false detections per 2,000 apertures that the model's threshold gives, a part fails this limit with a probability of about 8% on a new noise draw, so the split adds false failures that the single run would not have had.
+The count of at least 2,000 noise-only apertures is judged over the three superframes, and each part checks that its own records hold the apertures of its superframe.
 
 Loop gains
 ----------
@@ -704,7 +721,7 @@ The corner cases of the requirements require theirs:
 Cover-point audit
 -----------------
 
-We ran every top-level test except the target runs (``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_detect``, ``top_detect_d4``, ``top_phase``, ``top_trk_phase``, ``top_gardner_level``) on the default plusargs and seed through ``dv/bin/run_tests``, and read the ``COVER`` lines.
+We ran every top-level test except the target runs (``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_detect``, ``top_detect_d4_1`` to ``top_detect_d4_3``, ``top_phase``, ``top_trk_phase``, ``top_gardner_level``) on the default plusargs and seed through ``dv/bin/run_tests``, and read the ``COVER`` lines.
 Most counts were taken on revisions from before the last merges of this branch (``top_late_corr`` and ``top_est_overflow`` on a later one than the rest), and ``top_reg_rules``, ``top_apb_access`` and ``top_ring_race`` were run on this revision, which has the register rules of Run, superframes and plan switch.
 The table gives the tests that require each point and the counts they reached.
 Points that other tests reach by chance are only counted, as they are not required there.
@@ -1132,7 +1149,7 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - ``top_ber_8psk_1e2``, ``top_ber_8psk_1e3``
      - FIGURE of the loss against exact Gray 8PSK theory, at most 0.5 dB
    * - detection target
-     - ``top_detect``, ``top_detect_d4``
+     - ``top_detect``, ``top_detect_d4_1`` to ``top_detect_d4_3``
      - FIGURE, at least 2,000 noise-only apertures
    * - phase target
      - ``top_trk_phase``, ``top_loop_trk_N``
@@ -1150,7 +1167,7 @@ Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default p
   ``top_llr_scale`` gave slopes of 1.103 and 1.054 (4-bit, pi/2-BPSK and QPSK) and 0.946 and 1.016 (6-bit).
   After the seam interpolation of sd_est, ``top_fe``, ``top_window``, ``top_llr_scale`` and ``top_aperture_out`` passed again with the same figures, except the pi/2-BPSK slopes (1.101 and 0.945).
 * The top-level tests that the design review names, on the revision before the size defines of sd_chan, sd_mf and sd_est were merged (they leave the default sizes unchanged): ``top_smoke``, ``top_reset_access``, ``top_b2b``, ``top_early_open``, ``top_ext_strobe``, ``top_drop_run``, ``top_reset``, ``top_quiesce``, ``top_walk``, ``top_late_corr``, ``top_plan_switch``, ``top_switch_mid``, ``top_axi_drop``, ``top_axi_stall_all``, ``top_rates``, ``top_edge``, ``top_ber``, ``top_power``, ``top_ber_d2``, ``top_gardner_level``, ``top_detect`` and ``top_ber_d4`` passed, with the figures of the Targets table.
-  ``top_detect_d4`` was stopped by the 1,200 s time-out of ``dv/bin/run_tests`` on the loaded machine and gave no result.
+  ``top_detect_d4``, the d = 4 detection run before its split into three parts, was stopped by the 1,200 s time-out of ``dv/bin/run_tests`` on the loaded machine and gave no result.
   ``top_opening`` and ``top_seam_8psk`` failed as listed in the known issues of that revision. Neither was run again after the seam interpolation of sd_est.
 * Not run for this table: the other top-level tests and every unit test.
 
