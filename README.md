@@ -63,7 +63,8 @@ make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outsid
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage` and `make mutants`, so every test runs once.
 `make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
 On the same machine at a load average of about 17 to 22 (two layout runs, one gate-level build and simulations alongside), the test stage of `.ci/run` (`make test COVERAGE=1` at 8 jobs, 201 tests) took 55 minutes from the start of its bench builds, with top_detect_d4 alone taking 2,232 s, and lint, elaboration and formal took 10 minutes before it. The whole `.ci/run` on a clean clone with an empty HOME took 79 minutes (4,737 s) under that load and passed. It has not been timed on an idle machine. On the shared 8-core machine at a load average of 18 to 35 (layout runs and other jobs), `make test COVERAGE=1 JOBS=3` under nice took 132 minutes, 25 of them to build the testbenches (the top-level one had been built before, in 10 minutes), and its 182 tests used 5,787 s of CPU time.
-Its longest test, top_detect_d4, took 1,155 s of CPU time, so on an idle 8-core machine the test stage lasts at least that plus the build of the top-level testbench.
+In the 201-test run the tests used 6,365 s of CPU time, and the single d = 4 detection run (top_detect_d4) 1,138 s of it, so on an idle 8-core machine the test stage lasted at least that plus the build of the top-level testbench.
+That run is now split into top_detect_d4_1 to top_detect_d4_3 of one superframe each. top_detect_d4_1 took 387 s of CPU time with coverage (`SD_COVERAGE=1 bash dv/bin/run_tests build/cov dv/tests.d 1 top_detect_d4_1`), and the three took 274 to 281 s each without coverage (`make test-top_detect_d4_N`). With three parts at about 387 s the tests add up to about 6,390 s, so the longest test is top_ber_d4 (517 s) and the bound becomes that CPU time shared over 8 cores, about 800 s plus the build. At the load of the CI run above, with each part at a third of 2,232 s, the same estimate gives about 2,090 s (the summed test times over 8 jobs) against 2,232 s before. Neither figure comes from a whole CI run after the split.
 
 `make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. The glue of sd_bdm is a run of its own.
 `doc/units/syn.rst` gives the table of runs with their sizes and results.
@@ -91,7 +92,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | the same on four more seeds at the model's timing gains 4 and 13 | 1.40e-3, no slip | 9.55e-4 to 1.09e-3, no slip | top_loop_gardner_N |
 | bursts detected at Es/N0 2 dB, 64-symbol UW, 3.2 and 1.6 Msym/s | at least 99% | 100% (1,584 of 1,584) | top_detect |
 | false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,070 | top_detect |
-| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079 | top_detect_d4 |
+| bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079, over the three parts on this revision | top_detect_d4_1 to top_detect_d4_3 |
 | bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
 | residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.69 to 2.91 | top_loop_trk_N |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
@@ -143,6 +144,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
 - The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. No top-level test measures the rates of the 32- and 48-symbol UWs.
+- The d = 4 detection target is judged in three parts of one superframe (top_detect_d4_1 to top_detect_d4_3), and each part allows no false detection in its 693 noise-only apertures, where the whole set of 2,079 allows 2. At the model's expected 0.25 false detections per 2,000 apertures a part fails with a probability of about 8% on a new noise draw, although the whole set would pass. The first opening of each carrier in parts 2 and 3 is cold, where the single run opened it warm.
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
 - Verilator 5.052 orders `$urandom` draws into a packed struct by the struct's layout, so changing a type that a bench draws into moves that bench's stimulus for a given seed. The sd_trk and sd_dma benches draw their headers into sd_est's own header layout (`est_hdr_t`) for this reason.
 - After a negative timing step the seam symbol is interpolated across the step from mid(n - 1), mid(n), on(n + 1) and mid(n + 1) with fixed least-squares weights. At 2.5 samples per symbol with 0.5 + tau near 0.4 symbol its design error is 4 to 7% RMS of the amplitude and its noise gain 2.3 (doc/units/est.rst, est_seam_step).
