@@ -779,6 +779,7 @@ class feature_tests extends lane_tests;
   `include "sd_top_window_tests.svh"
   `include "sd_top_llr_tests.svh"
   `include "sd_top_accuracy_tests.svh"
+  `include "sd_top_plan_tests.svh"
 
   virtual task automatic run();
     require_plan_covers(name);
@@ -806,6 +807,7 @@ class feature_tests extends lane_tests;
       "llr_scale": llr_scale_test();
       "est_acc": est_accuracy();
       "ber_8psk": ber_8psk();
+      "plan_full": full_bank();
       "b2b": begin
         require('{"detected_back_to_back"});
         super.run();
