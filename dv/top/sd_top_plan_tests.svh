@@ -206,3 +206,76 @@
     env.apb.rd(REG_CNT_PLAN_ERROR, v);
     if (v != 0) env.error($sformatf("CNT_PLAN_ERROR %0d with every entry valid", v));
   endtask
+
+  // ---------------------------------------------------------------------------
+  // FATES AT A FULL TICKET QUEUE
+  // ---------------------------------------------------------------------------
+  // A 1,000-symbol burst holds its carrier's queue while three entries that
+  // overlap it are dropped for a plan conflict behind it, so the queue of
+  // four is full. The next ticket meets the full queue and starts a drop
+  // run: an entry that would open (carrier 3), one that breaks the payload
+  // rule (carrier 12) and one with a plan conflict (carrier 6), whose next
+  // entry joins the run. An entry long after the long burst's end is
+  // detected again.
+  task automatic queue_fate();
+    plan_bank b = new();
+    int carriers[3] = '{3, 12, 6};
+    int offset[3] = '{0, 0, 700};  // symbols
+    plan_entry in_run[$];
+    int first;
+    env.mem.aw_stall = 10;
+    env.mem.w_stall = 10;
+    env.mem.b_stall = 10;
+    require('{"status_2_reason_1", "status_2_reason_3", "drop_run_record"});
+    env.reset(8, 1'b1);
+    foreach (carriers[i]) begin
+      int c = carriers[i];
+      int o = offset[i];
+      plan_entry e;
+      b.cfg[c].enable = 1'b1;
+      b.cfg[c].set_period(20.0);
+      b.cfg[c].rolloff = 0;
+      b.cfg[c].set_nco_hz(0.0);
+      b.add(mk(c, o + 100, 1000, 1, 0, 0));
+      for (int k = 1; k <= 3; k++) b.add(mk(c, o + 100 + 100 * k, 128, 1, 0, 0));
+      case (c)
+        3: e = mk(c, 1100, 128, 1, 0, 16);  // opens 36 symbols before the long burst ends
+        12: e = mk(c, 1100, 64, 1, 2, 0);  // no payload behind a 64-symbol UW
+        default: e = mk(c, o + 500, 128, 1, 0, 0);
+      endcase
+      e.no_signal = 1'b1;
+      b.add(e);
+      in_run.push_back(e);
+      if (c == 6) begin
+        e = mk(c, o + 600, 128, 1, 0, 0);
+        e.no_signal = 1'b1;
+        b.add(e);
+        in_run.push_back(e);
+      end
+      b.add(mk(c, o + 2200, 128, 1, 0, 4));
+    end
+    b.build();
+    first = env.mon.items.size();
+    env.program_common();
+    env.start_plan(b, 1);
+
+    // The queue is surely full, because the long burst is still on air
+    for (int c = 0; c < 16; c++) begin
+      foreach (env.pred.expected[c][i]) begin
+        exp_record r = env.pred.expected[c][i];
+        foreach (in_run[j])
+        if (in_run[j].carrier == c && r.entry == in_run[j].index) begin
+          r.allowed = OK_QUEUE_FULL;
+          r.note = "drop run";
+        end
+        $display("  %s", r.describe());
+      end
+    end
+    env.stop_at_frame(1);
+    finish_run();
+    for (int i = first; i < env.mon.items.size(); i++) begin
+      rec_item r = env.mon.items[i];
+      if (r.status == 2 && r.reason == 3 && r.id_valid)
+        env.error($sformatf("%s: drop-run record with ID_VALID set", r.describe()));
+    end
+  endtask
