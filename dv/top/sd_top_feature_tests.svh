@@ -808,6 +808,7 @@ class feature_tests extends lane_tests;
       "est_acc": est_accuracy();
       "ber_8psk": ber_8psk();
       "plan_full": full_bank();
+      "uw_reserved": uw_reserved();
       "queue_fate": queue_fate();
       "b2b": begin
         require('{"detected_back_to_back"});

@@ -208,6 +208,152 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // RESERVED UW LENGTH
+  // ---------------------------------------------------------------------------
+  // Clear RUN after the last opening of superframe n - 1 and ahead of the
+  // bank decision of superframe n, so no entry of superframe n is fetched
+  task automatic stop_before_decision(int n);
+    longint t_clear;
+    longint t_done;
+    t_clear = env.pred.quiet_instant(real'(env.t_sf(n - 1) + env.sf_len / 2 + 8192), 256.0);
+    env.wait_time(t_clear - 4);
+    env.set_run(1'b0, t_done);
+    if (t_done > env.t_sf(n) - BANK_LEAD - 256)
+      env.error($sformatf("RUN cleared at %0d, after the decision of superframe %0d", t_done, n));
+  endtask
+
+  // Records of the epoch from item first never name a reserved entry
+  function void no_ticket_for(int first, int bank_id, int entries[$]);
+    for (int i = first; i < env.mon.items.size(); i++) begin
+      rec_item r = env.mon.items[i];
+      if (!r.id_valid || r.bank != bank_id) continue;
+      foreach (entries[j])
+      if (r.entry == entries[j])
+        env.error($sformatf("%s for an entry with a reserved UW length", r.describe()));
+    end
+  endfunction
+
+  task automatic check_plan_errors(int expected, bit irq_expected);
+    int unsigned v;
+    env.apb.rd(REG_CNT_PLAN_ERROR, v);
+    $display("plan errors: %0d counted, %0d expected", v, expected);
+    if (v != expected) env.error($sformatf("CNT_PLAN_ERROR %0d, expected %0d", v, expected));
+    env.apb.rd(REG_IRQ_STATUS, v);
+    if (v[IRQ_PLAN_ERROR] != irq_expected)
+      env.error($sformatf("IRQ_STATUS.PLAN_ERROR %0d, expected %0d", v[IRQ_PLAN_ERROR], irq_expected));
+  endtask
+
+  // UW entry 7 programmed with LENGTH 3. Its entries are plan errors without
+  // a ticket, including one that would break the payload rule, and the valid
+  // entries among them open as if they were absent. A second run with the
+  // entry rewritten to 48 symbols gives the same entries their tickets.
+  task automatic uw_reserved();
+    plan_knobs k = new();
+    plan_gen g;
+    plan_bank b;
+    int reserved = 7;
+    int hand[2] = '{3, 11};
+    real hand_period[2] = '{20.0, 32.0};
+    int reserved_entries[$];
+    int first;
+    int errors_before;
+    int bank_id;
+    int d;
+    int m;
+    int x;
+    int unsigned w[5];
+    k.carriers = '{0, 1, 5, 6, 7, 9, 13, 14, 15};
+    k.periods = '{20.0, 32.0, 64.0};
+    k.len_min = 96;
+    k.len_max = 256;
+    k.max_bursts = 5;
+    k.b2b_percent = 30;
+    k.payload_rule_percent = 10;
+    k.conflict_percent = 10;
+    env.sf_len = 65536;
+    env.mem.aw_stall = 20;
+    env.mem.w_stall = 20;
+    env.mem.b_stall = 20;
+    require('{"status_0_reason_0", "status_2_reason_1", "uw_reserved_plan_error",
+              "uw_reserved_rewritten"});
+    env.uw[reserved].len_code = 3;
+    env.reset(8, 1'b1);
+
+    // Drawn entries open in the first 40,960 clocks, so every opening comes
+    // before the bank decision of the next superframe
+    g = new(k, 40960);
+    b = g.make(env.uw);
+    foreach (hand[i]) begin
+      carrier_setting s = b.cfg[hand[i]];
+      s.enable = 1'b1;
+      s.set_period(hand_period[i]);
+      s.rolloff = 0;
+      s.set_nco_hz(0.0);
+    end
+    // Spaced so that no carrier has more than three tickets without a
+    // record in either run (see top_queue_fate)
+    b.add(mk(3, 100, 128, 1, 0, 4));
+    b.add(mk(3, 600, 200, 1, reserved, 8));
+    b.add(mk(3, 640, 128, 2, 2, 4));  // inside the reserved entry's span
+    b.add(mk(3, 1100, 64, 1, reserved, 0));  // too short a payload at 48 or 64 symbols
+    b.add(mk(3, 1500, 200, 0, reserved, 16));
+    b.add(mk(3, 1520, 96, 1, 3, 2));
+    b.add(mk(3, 1900, 100, 1, reserved, 4));  // last of the segment
+    b.add(mk(11, 100, 160, 1, reserved, 8));  // first of the segment
+    b.add(mk(11, 130, 128, 1, 1, 8));
+    b.add(mk(11, 500, 96, 2, 6, 0));
+    b.build();
+    foreach (b.entries[i]) if (b.entries[i].uw == reserved) reserved_entries.push_back(i);
+    $display("plan: %0d entries, %0d of them with UW entry %0d", b.entries.size(),
+             reserved_entries.size(), reserved);
+
+    // FIRST RUN, UW ENTRY 7 RESERVED
+    env.program_common();
+    env.uw[reserved].words(w);
+    $display("UW entry %0d word 4: 0x%08x (LENGTH %0d)", reserved, w[4], w[4] & 3);
+    env.start_plan(b, 2);
+    bank_id = env.shadow_bank ^ 1;
+    $display("first run: %0d tickets expected, %0d plan errors", env.pred.total_expected(),
+             env.pred.plan_errors);
+    if (env.pred.plan_errors != 2 * reserved_entries.size())
+      env.error($sformatf("model counts %0d plan errors for %0d reserved entries in two superframes",
+                          env.pred.plan_errors, reserved_entries.size()));
+    stop_before_decision(2);
+    env.wait_idle();
+    env.sb.final_check(1'b1);
+    no_ticket_for(0, bank_id, reserved_entries);
+    check_plan_errors(env.pred.plan_errors, 1'b1);
+    if (env.pred.plan_errors > 0) env.sb.hit("uw_reserved_plan_error");
+    env.record_counts(0, d, m, x);
+    env.check_counters(d, m, x);
+
+    // SECOND RUN, UW ENTRY 7 AT 48 SYMBOLS
+    env.uw[reserved].len_code = 1;
+    env.uw[reserved].threshold = default_threshold(48);
+    env.uw[reserved].words(w);
+    env.apb.wr(REG_UW + 32 * reserved + 16, w[4]);
+    for (int a = REG_CNT_DETECTED; a <= REG_CNT_BUS_ERROR; a += 4) env.apb.wr(a, 0);
+    env.apb.wr(REG_IRQ_STATUS, 32'h3ff);
+    first = env.mon.items.size();
+    errors_before = env.pred.plan_errors;
+    env.start_plan(b, 2);
+    bank_id = env.shadow_bank ^ 1;
+    $display("second run: %0d tickets expected in all, %0d plan errors", env.pred.total_expected(),
+             env.pred.plan_errors - errors_before);
+    stop_before_decision(2);
+    env.wait_idle();
+    env.sb.final_check(1'b1);
+    check_plan_errors(env.pred.plan_errors - errors_before, 1'b0);
+    for (int i = first; i < env.mon.items.size(); i++) begin
+      rec_item r = env.mon.items[i];
+      if (r.id_valid && r.bank == bank_id)
+        foreach (reserved_entries[j]) if (r.entry == reserved_entries[j]) env.sb.hit("uw_reserved_rewritten");
+    end
+    env.record_counts(first, d, m, x);
+    env.check_counters(d, m, x);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // FATES AT A FULL TICKET QUEUE
   // ---------------------------------------------------------------------------
   // A 1,000-symbol burst holds its carrier's queue while three entries that
