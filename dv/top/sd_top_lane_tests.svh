@@ -513,6 +513,109 @@ class lane_tests extends top_tests;
       env.error($sformatf("only %0d noise-only apertures, 2,000 needed", env.sb.n_noise));
   endtask
 
+  // Detection rate of the 48 or 32-symbol UW at Es/N0 2 dB, on the plan of
+  // top_detect with the shortest bursts of that UW. The requirements give a
+  // rate for the 64-symbol UW only, so the records are checked and the rate
+  // is reported with its 95% Wilson interval, without a limit.
+  task automatic detect_short_uw(int len_code);
+    plan_knobs k = all_carriers();
+    int uw_len = uw_length_of(len_code);
+    int n_frames = (frames > 0) ? frames : 4;
+    int on_peak = 0;
+    int sent_kind[4];
+    int detected_kind[4];
+    int n;
+    real pd;
+    real z = 1.96;
+    real centre;
+    real half;
+    rec_item r[$];
+    tx_burst t[$];
+    k.periods = '{20.0, 32.0};
+    k.alternate = 1'b1;
+    k.rolloff = 0;
+    k.uw_len_code = len_code;
+    k.len_min = uw_len + PAYLOAD_MIN;
+    k.len_max = uw_len + PAYLOAD_MIN;
+    k.max_bursts = 60;
+    k.b2b_percent = 100;
+    k.load = 0.95;
+    k.ap_min = 16;
+    k.ap_max = 16;
+    k.no_signal_percent = 30;
+    env.sf_len = 65536;
+    env.bk.esn0_db = 2.0;
+    env.bk.gain_step_db = 0.0;
+    env.bk.strong_mask = 0;
+    env.sb.strict_bits = 1'b0;
+    env.sb.check_est = 1'b0;
+    env.reset(8, 1'b1);
+    epoch_first = env.mon.items.size();
+    begin
+      plan_gen g = new(k, env.sf_len);
+      plan_bank b = g.make(env.uw);
+      program_lane();
+      env.start_plan(b, n_frames);
+      // Signal or noise decides the outcome statistically here
+      for (int c = 0; c < 16; c++) begin
+        foreach (env.pred.expected[c][i]) begin
+          if (env.pred.expected[c][i].allowed == OK_DETECTED || env.pred.expected[c][i].allowed == OK_MISSED)
+            env.pred.expected[c][i].allowed = OK_DETECTED | OK_MISSED;
+        end
+      end
+      $display("plan: %0d entries, %0d tickets over %0d superframes, UW %0d, T %0d", b.entries.size(),
+               env.pred.total_expected(), n_frames, uw_len, default_threshold(uw_len));
+      env.stop_at_frame(n_frames);
+      env.wait_idle();
+      env.sb.final_check(1'b1);
+    end
+
+    // UW start of each detection against the sent one, within the bound of
+    // the scoreboard's start offset check
+    detected(epoch_first, r, t);
+    foreach (r[i]) begin
+      real d_grid = $floor(r[i].start_offset / 2.0 - r[i].timing + 0.5) + r[i].timing;
+      real bound = (t[i].cold ? env.sb.grid_tol(t[i]) : 1.0) + env.sb.timing_tol(t[i]);
+      if (fabs(d_grid - (t[i].delta + t[i].tau)) <= bound) on_peak++;
+    end
+
+    // Sent bursts by opening and by position in the aperture
+    for (int c = 0; c < 16; c++) begin
+      foreach (env.pred.expected[c][i]) begin
+        exp_record x = env.pred.expected[c][i];
+        int kind;
+        bit hit = 1'b0;
+        if (x.burst == null || !x.burst.present || i >= env.sb.pos[c]) continue;
+        kind = (x.burst.cold ? 0 : 2) + (fabs(x.burst.delta + x.burst.tau) > 12.0 ? 1 : 0);
+        for (int j = epoch_first; j < env.mon.items.size(); j++)
+        if (env.mon.items[j].carrier == c && env.mon.items[j].seq == x.seq)
+          hit = env.mon.items[j].status == 0;
+        sent_kind[kind]++;
+        if (hit) detected_kind[kind]++;
+      end
+    end
+    for (int kind = 0; kind < 4; kind++) begin
+      string opening = (kind < 2) ? "cold" : "possibly warm";
+      string place = kind[0] ? "beyond 12 symbols from S" : "within 12 symbols of S";
+      $display("%s opening, UW start %s: detected %0d of %0d", opening, place, detected_kind[kind],
+               sent_kind[kind]);
+    end
+    if (env.sb.n_present == 0) env.error("no burst sent");
+    n = (env.sb.n_present > 0) ? env.sb.n_present : 1;
+    pd = real'(env.sb.n_detected_present) / n;
+    centre = (pd + z * z / (2.0 * n)) / (1.0 + z * z / n);
+    half = z * $sqrt(pd * (1.0 - pd) / n + z * z / (4.0 * n * n)) / (1.0 + z * z / n);
+    $display("UW %0d: detected %0d of %0d bursts (%0d with the UW start within the start offset bound), 95%% interval %.4f to %.4f; %0d false detections in %0d noise-only apertures",
+             uw_len, env.sb.n_detected_present, env.sb.n_present, on_peak, centre - half,
+             centre + half, env.sb.n_false, env.sb.n_noise);
+    env.figure($sformatf("top_detect_uw%0d_pd_esn0_2db", uw_len), pd, "-");
+    env.figure($sformatf("top_detect_uw%0d_pd_low", uw_len), centre - half, "-");
+    env.figure($sformatf("top_detect_uw%0d_pd_high", uw_len), centre + half, "-");
+    env.figure($sformatf("top_detect_uw%0d_bursts", uw_len), env.sb.n_present, "-");
+    env.figure($sformatf("top_detect_uw%0d_false", uw_len), env.sb.n_false, "-");
+    env.figure($sformatf("top_detect_uw%0d_noise_apertures", uw_len), env.sb.n_noise, "-");
+  endtask
+
   // ---------------------------------------------------------------------------
   // DIAGNOSIS AT THE UNIT BOUNDARIES
   // ---------------------------------------------------------------------------
@@ -717,6 +820,8 @@ class lane_tests extends top_tests;
       "ber_d2": ber_rate(80.0, 262144, 3);
       "ber_d4": ber_rate(320.0, 524288, 5);
       "detect_d4": detect_rate(320.0, 3);
+      "detect_uw32": detect_short_uw(0);
+      "detect_uw48": detect_short_uw(1);
       default: super.run();
     endcase
     if ($test$plusargs("tap")) diagnose_errors();
