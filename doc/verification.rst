@@ -79,8 +79,7 @@ For noise alone C/(2P) is Gamma(n)/n over n segments, and we program T = 2x / L 
 This gives one false pass in about 5.6e5 noise positions.
 An aperture of 16 symbols has 70 positions, so 2,000 noise-only apertures expect about 0.25 false detections, well inside the limit of 2.
 The expected count must sit that far below the limit, because a run of 2,000 apertures would otherwise fail a correct block by chance.
-No top-level run measures the rates of the 48- and 32-symbol UW.
-The unit tests ``det_pd_uw48``, ``det_fa_uw48``, ``det_pd_uw32`` and ``det_fa_uw32`` measure them at these thresholds (Results of ``units/det.rst``).
+The unit tests ``det_pd_uw48``, ``det_fa_uw48``, ``det_pd_uw32`` and ``det_fa_uw32`` measure the rates of the 48- and 32-symbol UW at these thresholds (Results of ``units/det.rst``), and ``top_detect_uw48`` and ``top_detect_uw32`` measure their detection at the top (Detection of the shorter UWs, below).
 
 Programming follows ``interface.rst``: CTRL cleared, SF_LEN, the UW table, the record ring (64 records), one LLR ring per carrier (32 KB unless the test says otherwise), IRQ_ENABLE, the counters cleared, then all 16 carrier settings, all 16 segment words and the entries of the shadow bank, PLAN_SWITCH and RUN.
 FE_CTRL is left at its reset value.
@@ -115,6 +114,8 @@ The predictor walks the superframes that a test runs and every entry of the bank
 Superframes can be added while a test runs (``top_plan_switch`` adds those of the new bank once the switch is requested), and each carrier's history carries over.
 An entry is a plan error and gets no ticket when its UW start lies at or past the next superframe start, its modulation or UW length is reserved, its aperture exceeds 16, or its carrier differs from its segment's.
 A disabled carrier gets no tickets.
+The model does not follow a carrier's ticket queue, so it never predicts queue full by itself.
+``top_drop_run``, ``top_ring_race`` and ``top_queue_fate`` allow or require it where their plans fill a queue, and in every other test a queue-full record fails the outcome check.
 Every other entry whose aperture opens while RUN is set takes the carrier's next sequence number, and its allowed outcome is:
 
 .. list-table::
@@ -365,6 +366,18 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_ber_8psk_1e2``, ``top_ber_8psk_1e3``
      - the plan of ``top_ber`` with 8PSK payloads at Es/N0 12.06 and 14.78 dB, where exact Gray 8PSK theory gives 1.00e-2 and 1.00e-3. The loss is the test's Es/N0 less the Es/N0 at which the theory gives the measured rate, and it must stay within 0.5 dB, the margin of the QPSK target, as the requirements set none for 8PSK. At least 100 and 50 bit errors, no slip (as above)
      - R7
+   * - ``top_plan_full``
+     - both plan banks filled to their 1,024 entries. 15 carriers at 3.2 Msym/s (even) and 2 Msym/s (odd), superframes of 131,072 clocks, 64-symbol bursts with the 32-symbol UW (the shortest legal length), every modulation, apertures 0 to 16, about half of them back to back, 5% without signal, Es/N0 24 dB. Each carrier's share of the 1,024 entries follows the bursts it can hold. The first bank is written and read back (2,048 plan words and 16 segment words) before RUN and runs superframe 0. The second, with new entries and the same settings, is written and read back during superframe 0, ahead of the decision of superframe 1, and takes over there. Every record and LLR sign, STATUS.BANK and SF_COUNT, CNT_PLAN_ERROR 0, and from the records of each superframe exactly one ticket for each of the 1,024 entries of its bank. The log counts the entries programmed and the tickets seen
+     - none
+   * - ``top_uw_reserved``
+     - UW entry 7 written with LENGTH 3 (reserved). Nine carriers run a drawn plan that takes UW entries at random, and carriers 3 and 11 hold hand-placed entries with UW 7: the first and the last of a segment, one whose payload is too short at any UW length, and valid entries that start inside their spans. Two superframes of 65,536 clocks with every opening in the first 40,960 clocks, RUN cleared before the bank decision of the third. Every record checked, no record for an entry with UW 7, CNT_PLAN_ERROR equal to twice the UW 7 entries and PLAN_ERROR set. Then UW 7 is rewritten to 48 symbols while RUN is clear, and the same plan runs again without a reset: those entries take tickets (detected, plan conflict or payload rule), CNT_PLAN_ERROR stays 0 and PLAN_ERROR clear. The hand-placed entries keep at most three tickets of a carrier without a record, because the model does not follow the queue
+     - none
+   * - ``top_queue_fate``
+     - carriers 3, 6 and 12 at 3.2 Msym/s, each with a 1,000-symbol burst and three entries that overlap it, so the three plan-conflict tickets wait behind the burst and the queue of four is full while it is on air. The next ticket meets the full queue: an entry that would open (carrier 3), one that breaks the payload rule (carrier 12), and one with a plan conflict followed by another (carrier 6). Each must end in a drop-run record (dropped, queue full, ID_VALID 0), and an entry 1,100 symbols after the long burst is detected. Fails on this revision (below)
+     - none
+   * - ``top_detect_uw32``, ``top_detect_uw48``
+     - the plan of ``top_detect`` with the 32- or 48-symbol UW and the shortest bursts (64 or 80 symbols) back to back at A = 16, 30% of the apertures without signal, four superframes of 65,536 clocks. Records checked as in ``top_detect``, and the detection rate reported with its 95% interval, by opening and by the UW's place in the aperture, without a limit (Detection of the shorter UWs, below)
+     - none
 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
 It only observes unit ports, and every expected value still comes from the model.
@@ -414,6 +427,47 @@ Going past the rate limit does not change this, because SYM_INC is below one hal
 The feed after a detection is sized from SYM_PERIOD (20 clocks), so with symbols every 30 clocks it ends after about two thirds of the payload and the burst stays in readout until the carrier's next opening feeds it again.
 The carrier's next burst then waits for its handoff and holds the lane's estimator, and the bursts detected behind it are overrun.
 On this revision it gives three ring-overflow drops (the waiting burst of carrier 3 and the held bursts of carriers 6 and 7), while the held bursts of carriers 1 and 5 are still delivered and checked.
+
+Detection of the shorter UWs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The requirements set a detection rate for the 64-symbol UW only, so ``top_detect_uw32`` and ``top_detect_uw48`` report the rate and set no limit.
+The interval is the 95% Wilson score interval of the count.
+A detection counts when its record says detected, and every detected burst also placed its UW start within the bound of the start offset check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - UW, T
+     - make target
+     - top level
+     - unit (``units/det.rst``)
+   * - 32, 2056
+     - ``make test-top_detect_uw32``
+     - 1,544 of 1,672 (0.923, 0.910 to 0.935), 0 false detections in 720 noise-only apertures
+     - 953 of 1,000 (0.938 to 0.964), ``det_pd_uw32``
+   * - 48, 1051
+     - ``make test-top_detect_uw48``
+     - 1,315 of 1,316 (0.9992, 0.996 to 1.000), 0 false detections in 604 noise-only apertures
+     - 1,000 of 1,000 (0.996 to 1.000), ``det_pd_uw48``
+
+The 48-symbol UW agrees with the unit.
+The 32-symbol UW detects about 3 points fewer bursts at the top than in the unit, and the two intervals do not overlap.
+Every opening of the top-level plan but 8 is possibly warm, and the rate hardly depends on the UW's place in the aperture (725 of 795 within 12 symbols of S, 812 of 869 beyond).
+The unit bench sets Es/N0 at the detector's input, while the top-level bench sets it at the ADC with every carrier loaded, so the gap includes any loss of the channelizer, the tuner and the matched filter.
+By the threshold figures of ``units/det.rst`` (about 1.6 points per 0.1 dB) it amounts to about 0.2 dB.
+We have not traced it further.
+
+Plan conflicts at a full queue
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A ticket that meets a full queue starts a drop run, whatever fate sd_btp gave it, and every later ticket of the carrier joins the run while it is pending (``design.rst``, Bursts, tickets and records).
+``top_queue_fate`` builds that case on three carriers.
+On this revision the concurrent assertion ``a_run_takes_drops`` of sd_dma_seq fails at the ticket of carrier 12 (payload rule), and with the assertion made non-fatal (``+verilator+error+limit+100``) again at both tickets of carrier 6 (plan conflict).
+The entry of carrier 3, which sd_btp drops for queue full itself, passes the assertion.
+With the assertion non-fatal every record of the test is the one expected, the three runs included (dropped, queue full, ID_VALID 0).
+The ports therefore follow the specification, and the fault lies between the fate that sd_btp gives such a ticket and what the sequencer's assertion demands of it, which we know only by its name and the clocks where it fails.
+The case was first met in the second run of an earlier ``top_uw_reserved``, whose carrier 3 held a 400-symbol burst with two plan conflicts and an open burst behind it when a further conflict opened.
 
 Unit tests
 ^^^^^^^^^^
@@ -1009,8 +1063,8 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - ``top_detect``, every test
      - scoreboard: outcome, start offset within its bound, metric at least T L / 2; detection and false-detection counts
    * - UW lengths 32, 48, 64
-     - ``top_rates``
-     - scoreboard, ``detected_uw_32``, ``48`` and ``64`` required. Detection rates of the 32 and 48-symbol UW are measured in the unit only
+     - ``top_rates``, ``top_detect_uw32``, ``top_detect_uw48``
+     - scoreboard, ``detected_uw_32``, ``48`` and ``64`` required. Detection rates of the 32 and 48-symbol UW at Es/N0 2 dB (FIGURE, no limit)
    * - detector armed only in the aperture
      - ``top_aperture_out``, ``top_detect``
      - UWs sent 4 symbols before S - A or after S + A must end missed (scoreboard outcome); false detections in noise-only apertures
@@ -1042,8 +1096,8 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - ``top_power``, ``top_gardner_level``, ``top_opening``
      - scoreboard; ``top_power`` holds one burst of each end
    * - plan of two banks, segment table, entry fields
-     - every test, ``top_apb_access``
-     - scoreboard identity (superframe, entry, bank); entries 0, 1, 511, 512 and 1,023 written and read back. No run uses all 1,024 entries
+     - every test, ``top_apb_access``, ``top_plan_full``
+     - scoreboard identity (superframe, entry, bank); entries 0, 1, 511, 512 and 1,023 written and read back with strobes; both banks filled to 1,024 entries, read back and run, one ticket per entry and superframe
    * - aperture edge
      - ``top_edge``
      - scoreboard, ``detected_aperture_edge`` required
@@ -1063,8 +1117,8 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - ``top_ext_strobe``, ``top_reg_rules``
      - SF_COUNT and STATUS per superframe, CNT_PLAN_ERROR exact, scoreboard
    * - drop runs, queue full
-     - ``top_drop_run``
-     - drop-run records field by field, sticky run checked from the records
+     - ``top_drop_run``, ``top_queue_fate``
+     - drop-run records field by field, sticky run checked from the records; a full queue met by an entry that would open, a plan conflict and a payload-rule drop
    * - record ring, LLR rings, RING_NEXT
      - ``top_ring_race``, ``top_axi_drop``, every test
      - record monitor and scoreboard (offsets, RING_NEXT, ring full), port rules on slots and free space
@@ -1093,14 +1147,14 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - every test, ``top_plan_switch``, ``top_ext_strobe``, ``top_late_corr``, ``top_axi_drop``, ``top_apb``
      - CNT_DETECTED, CNT_MISSED and CNT_DROPPED against the records of every test, the others exact where named, clearing by any write. Saturation at 2^32 - 1 is checked in the unit only
    * - UW table, carrier settings, segment and plan windows
-     - every test, ``top_apb``, ``top_apb_access``
-     - scoreboard, strobes and partial writes, refused writes while a switch is pending, reserved UW words. WIN_TAN other than 30 degrees only in ``top_window``
+     - every test, ``top_apb``, ``top_apb_access``, ``top_uw_reserved``
+     - scoreboard, strobes and partial writes, refused writes while a switch is pending, reserved UW words, a reserved UW length (``top_uw_reserved``). WIN_TAN other than 30 degrees only in ``top_window``
    * - interrupts REC_WRITTEN, DETECTED, MISSED, DROPPED
      - every test
      - set after the run, o_irq high, cleared by W1C
    * - interrupts REC_RING_FULL, PLAN_SWITCHED, PLAN_ERROR, LATE_CORRECTION, BUS_ERROR
-     - ``top_ring_race``, ``top_plan_switch``, ``top_reg_rules``, ``top_late_corr``, ``top_axi_drop``
-     - set by their events; LATE_CORRECTION drives o_irq alone
+     - ``top_ring_race``, ``top_plan_switch``, ``top_reg_rules``, ``top_late_corr``, ``top_axi_drop``, ``top_uw_reserved``
+     - set by their events, PLAN_ERROR clear in a run without plan errors; LATE_CORRECTION drives o_irq alone
    * - interrupt POWER_READY, IRQ_ENABLE masking
      - ``top_fe``, ``top_reg_rules``
      - POWER_READY set exactly after window ends, o_irq follows its enable alone
@@ -1152,6 +1206,7 @@ Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default p
 * The top-level tests that the design review names, on the revision before the size defines of sd_chan, sd_mf and sd_est were merged (they leave the default sizes unchanged): ``top_smoke``, ``top_reset_access``, ``top_b2b``, ``top_early_open``, ``top_ext_strobe``, ``top_drop_run``, ``top_reset``, ``top_quiesce``, ``top_walk``, ``top_late_corr``, ``top_plan_switch``, ``top_switch_mid``, ``top_axi_drop``, ``top_axi_stall_all``, ``top_rates``, ``top_edge``, ``top_ber``, ``top_power``, ``top_ber_d2``, ``top_gardner_level``, ``top_detect`` and ``top_ber_d4`` passed, with the figures of the Targets table.
   ``top_detect_d4`` was stopped by the 1,200 s time-out of ``dv/bin/run_tests`` on the loaded machine and gave no result.
   ``top_opening`` and ``top_seam_8psk`` failed as listed in the known issues of that revision. Neither was run again after the seam interpolation of sd_est.
+* ``top_plan_full`` (97 s), ``top_uw_reserved`` (65 s), ``top_detect_uw32`` (75 s) and ``top_detect_uw48`` (55 s) passed on this revision with ``make test-<name>``, two at a time, and ``top_queue_fate`` failed after 8 s as described above (Plan conflicts at a full queue).
 * Not run for this table: the other top-level tests and every unit test.
 
 The first version of ``top_aperture_out`` also sent 8PSK, and with the earlier seam rule of sd_est one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), as in ``top_seam_8psk`` then. For a while the test sent QPSK only. With the seam interpolation of sd_est it sends every modulation again and passes: 33 UWs outside the window (12 early, 21 late), all missed, 37 bursts detected inside with no bit error in 9,884, and 365 CARRIER_ACTIVE reads, 294 of them with a carrier active.
@@ -1162,10 +1217,7 @@ Not covered at the top level
 * Ring overflow in sd_est is reached only past the SYM_INC consistency rule (``top_est_overflow``), because no plan within the limits overruns the ring (late corrections and ring overflow, above).
 * The record sequencer's rule that busy covers every ticket accepted before the current clock (the second counterexample of ``make model``) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: a walk that a window of 0 must leave in place (``top_window``), and no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
-* Reserved UW lengths as plan errors are modelled but not programmed, because the UW table is shared by every test.
 * TIME_HI above 0 and its latch, and counter saturation at 2^32 - 1, are checked in the sd_regs unit test only, because no top-level run lasts 2^32 clocks.
-* The detection rates of the 32 and 48-symbol UW are measured in the sd_det unit test only (``det_pd_uw32``, ``det_pd_uw48``).
-* No top-level run fills a plan bank with 1,024 entries. The entries at the ends of the bank are written and read back.
 
 Formal
 ------
