@@ -370,7 +370,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - both plan banks filled to their 1,024 entries. 15 carriers at 3.2 Msym/s (even) and 2 Msym/s (odd), superframes of 131,072 clocks, 64-symbol bursts with the 32-symbol UW (the shortest legal length), every modulation, apertures 0 to 16, about half of them back to back, 5% without signal, Es/N0 24 dB. Each carrier's share of the 1,024 entries follows the bursts it can hold. The first bank is written and read back (2,048 plan words and 16 segment words) before RUN and runs superframe 0. The second, with new entries and the same settings, is written and read back during superframe 0, ahead of the decision of superframe 1, and takes over there. Every record and LLR sign, STATUS.BANK and SF_COUNT, CNT_PLAN_ERROR 0, and from the records of each superframe exactly one ticket for each of the 1,024 entries of its bank. The log counts the entries programmed and the tickets seen
      - none
    * - ``top_uw_reserved``
-     - UW entry 7 written with LENGTH 3 (reserved). Nine carriers run a drawn plan that takes UW entries at random, and carriers 3 and 11 hold hand-placed entries with UW 7: the first and the last of a segment, one whose payload is too short at any UW length, and valid entries that start inside their spans. Two superframes of 65,536 clocks with every opening in the first 40,960 clocks, RUN cleared before the bank decision of the third. Every record checked, no record for an entry with UW 7, CNT_PLAN_ERROR equal to twice the UW 7 entries and PLAN_ERROR set. Then UW 7 is rewritten to 48 symbols while RUN is clear, and the same plan runs again without a reset: those entries take tickets (detected, plan conflict or payload rule), CNT_PLAN_ERROR stays 0 and PLAN_ERROR clear. The hand-placed entries keep at most three tickets of a carrier without a record, because the model does not follow the queue
+     - UW entry 7 written with LENGTH 3 (reserved). Nine carriers run a drawn plan that takes UW entries at random, and carriers 3 and 11 hold hand-placed entries with UW 7: the first and the last of a segment, one whose payload would be too short behind a 48 or 64-symbol UW, and valid entries that start inside their spans. Two superframes of 65,536 clocks with every opening in the first 40,960 clocks, RUN cleared before the bank decision of the third. Every record checked, no record for an entry with UW 7, CNT_PLAN_ERROR equal to twice the UW 7 entries and PLAN_ERROR set. Then UW 7 is rewritten to 48 symbols while RUN is clear, and the same plan runs again without a reset: those entries take tickets (detected, plan conflict or payload rule), CNT_PLAN_ERROR stays 0 and PLAN_ERROR clear. The hand-placed entries keep at most three tickets of a carrier without a record, because the model does not follow the queue
      - none
    * - ``top_queue_fate``
      - carriers 3, 6 and 12 at 3.2 Msym/s, each with a 1,000-symbol burst and three entries that overlap it, so the three plan-conflict tickets wait behind the burst and the queue of four is full while it is on air. The next ticket meets the full queue: an entry that would open (carrier 3), one that breaks the payload rule (carrier 12), and one with a plan conflict followed by another (carrier 6). Each must end in a drop-run record (dropped, queue full, ID_VALID 0), and an entry 1,100 symbols after the long burst is detected. Fails on this revision (below)
@@ -453,9 +453,9 @@ A detection counts when its record says detected, and every detected burst also 
 
 The 48-symbol UW agrees with the unit.
 The 32-symbol UW detects about 3 points fewer bursts at the top than in the unit, and the two intervals do not overlap.
-Every opening of the top-level plan but 8 is possibly warm, and the rate hardly depends on the UW's place in the aperture (725 of 795 within 12 symbols of S, 812 of 869 beyond).
+Only 8 of the openings are surely cold, and the rate hardly depends on the UW's place in the aperture (725 of 795 within 12 symbols of S, 812 of 869 beyond).
 The unit bench sets Es/N0 at the detector's input, while the top-level bench sets it at the ADC with every carrier loaded, so the gap includes any loss of the channelizer, the tuner and the matched filter.
-By the threshold figures of ``units/det.rst`` (about 1.6 points per 0.1 dB) it amounts to about 0.2 dB.
+By the threshold figures of ``units/det.rst`` (about 1.6 points per 0.1 dB) the gap corresponds to about 0.2 dB.
 We have not traced it further.
 
 Plan conflicts at a full queue
