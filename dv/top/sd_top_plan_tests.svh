@@ -1,0 +1,427 @@
+  // ---------------------------------------------------------------------------
+  // FULL PLAN BANKS
+  // ---------------------------------------------------------------------------
+  // Shortest legal bursts (64 symbols, 32-symbol UW) on one carrier, spread
+  // over the superframe with random gaps and about half of them back to back.
+  // The last one ends two symbols before the superframe does.
+  function void short_bursts(plan_bank b, int c, int count);
+    real p = b.cfg[c].period();
+    int sf_sym = int'($floor(real'(env.sf_len) / p));
+    int first = FILL_SYMBOLS + 16 + int'($ceil(real'(OPEN_QUIET) / p)) + 1;
+    int idle = sf_sym - 2 - first - count * 64;
+    int uw32[$];
+    real weight[$];
+    real weight_sum = 0.0;
+    int cursor = first;
+    foreach (env.uw[u]) if (env.uw[u].len_code == 0) uw32.push_back(u);
+    if (idle < 0) $fatal(1, "carrier %0d cannot hold %0d bursts of 64 symbols", c, count);
+    for (int i = 0; i < count; i++) begin
+      weight.push_back((i > 0 && $urandom_range(1, 0)) ? 0.0 : urand());
+      weight_sum += weight[i];
+    end
+    for (int i = 0; i < count; i++) begin
+      plan_entry e = mk(c, 0, 64, irange(0, 2), uw32[irange(0, uw32.size() - 1)], irange(0, 16));
+      e.start = cursor + int'($floor(idle * weight[i] / weight_sum));
+      e.no_signal = irange(0, 99) < 5;
+      cursor = e.start + e.length;
+      b.add(e);
+    end
+  endfunction
+
+  // Bursts a carrier can hold in one superframe at 64 symbols each
+  function int short_capacity(plan_bank b, int c);
+    real p = b.cfg[c].period();
+    int sf_sym = int'($floor(real'(env.sf_len) / p));
+    int first = FILL_SYMBOLS + 16 + int'($ceil(real'(OPEN_QUIET) / p)) + 1;
+    return (sf_sym - 2 - first) / 64;
+  endfunction
+
+  // Exactly PLAN_DEPTH entries over the enabled carriers, each carrier's
+  // share following its capacity with a random spread
+  function void fill_bank(plan_bank b, int carriers[$]);
+    real weight[16];
+    real weight_sum = 0.0;
+    int count[16];
+    int total = 0;
+    foreach (carriers[i]) begin
+      int c = carriers[i];
+      weight[c] = short_capacity(b, c) * urange(0.9, 1.0);
+      weight_sum += weight[c];
+    end
+    foreach (carriers[i]) begin
+      int c = carriers[i];
+      count[c] = int'($floor(PLAN_DEPTH * weight[c] / weight_sum));
+      total += count[c];
+    end
+    while (total < PLAN_DEPTH) begin
+      int c = carriers[irange(0, carriers.size() - 1)];
+      if (count[c] < short_capacity(b, c)) begin
+        count[c]++;
+        total++;
+      end
+    end
+    foreach (carriers[i]) short_bursts(b, carriers[i], count[carriers[i]]);
+    b.build();
+  endfunction
+
+  // Every plan word and segment word of the shadow bank against the bank
+  task automatic read_back_bank(plan_bank b, string what);
+    int unsigned v;
+    int words = 0;
+    int wrong = 0;
+    foreach (b.entries[i]) begin
+      bit [63:0] e = b.entries[i].word();
+      for (int half = 0; half < 2; half++) begin
+        env.apb.rd(REG_PLAN + 8 * i + 4 * half, v);
+        words++;
+        if (v != (half ? e[63:32] : e[31:0])) begin
+          wrong++;
+          if (wrong <= 8)
+            env.error($sformatf(
+                      "%s: plan word %0d of entry %0d reads 0x%08x, written 0x%08x",
+                      what,
+                      half,
+                      i,
+                      v,
+                      half ? e[63:32] : e[31:0]
+                      ));
+        end
+      end
+    end
+    for (int c = 0; c < 16; c++) begin
+      env.apb.rd(REG_SEGMENT + 4 * c, v);
+      words++;
+      if (v != b.segment_word(c)) begin
+        wrong++;
+        env.error($sformatf(
+                  "%s: segment word of carrier %0d reads 0x%08x, written 0x%08x",
+                  what,
+                  c,
+                  v,
+                  b.segment_word(c)
+                  ));
+      end
+    end
+    $display("%s: %0d entries programmed, %0d plan and segment words read back, %0d wrong", what,
+             b.entries.size(), words, wrong);
+  endtask
+
+  // Tickets of one superframe, from the records: each entry of its bank
+  // exactly once
+  function void count_tickets(int n, int bank_entries);
+    int seen[int];
+    int bank_id = env.pred.frames[n].bank_id;
+    int tickets = 0;
+    int repeated = 0;
+    int foreign = 0;
+    foreach (env.mon.items[i]) begin
+      rec_item r = env.mon.items[i];
+      if (!r.id_valid || r.superframe != n) continue;
+      tickets++;
+      if (r.bank != bank_id) foreign++;
+      if (seen.exists(r.entry)) repeated++;
+      else seen[r.entry] = 1;
+    end
+    $display("superframe %0d (bank %0d): %0d tickets seen, %0d entries of %0d, %0d repeated, %0d of another bank",
+             n, bank_id, tickets, seen.num(), bank_entries, repeated, foreign);
+    if (tickets != bank_entries || seen.num() != bank_entries || repeated != 0 || foreign != 0)
+      env.error($sformatf(
+                "superframe %0d: %0d tickets over %0d distinct entries, %0d entries planned",
+                n,
+                tickets,
+                seen.num(),
+                bank_entries
+                ));
+  endfunction
+
+  // Both banks filled to PLAN_DEPTH entries. The first runs superframe 0, the
+  // second is written and read back while it runs and takes over at
+  // superframe 1.
+  task automatic full_bank();
+    plan_knobs k = all_carriers();
+    plan_gen g;
+    plan_bank bank[2];
+    int unsigned v;
+    int old_bank;
+    k.periods = '{20.0, 32.0};
+    k.alternate = 1'b1;
+    k.rolloff = 0;
+    env.sf_len = 131072;
+    env.bk.esn0_db = 24.0;
+    env.mem.aw_stall = 10;
+    env.mem.w_stall = 10;
+    env.mem.b_stall = 10;
+    require('{"detected_back_to_back", "detected_uw_32", "detected_after_plan_switch",
+              "detected_aperture_0", "detected_aperture_16", "status_1_reason_0"});
+    env.reset(8, 1'b1);
+    g = new(k, env.sf_len);
+    foreach (bank[i]) bank[i] = new();
+    g.settings(bank[0]);
+    foreach (k.carriers[i]) bank[1].cfg[k.carriers[i]] = bank[0].cfg[k.carriers[i]].copy();
+    foreach (bank[i]) begin
+      fill_bank(bank[i], k.carriers);
+      if (bank[i].entries.size() != PLAN_DEPTH)
+        env.error($sformatf("bank %0d of the plan holds %0d entries", i, bank[i].entries.size()));
+    end
+
+    // FIRST BANK, WRITTEN AND READ BACK BEFORE RUN
+    env.program_common();
+    env.write_bank(bank[0]);
+    read_back_bank(bank[0], "first bank");
+    run_written_plan(bank[0], 1);
+    old_bank = env.shadow_bank ^ 1;
+    $display("superframe 0: %0d tickets expected", env.pred.total_expected());
+
+    // SECOND BANK, WRITTEN DURING SUPERFRAME 0
+    env.wait_time(env.t_sf(0) + 2048);
+    env.write_bank(bank[1]);
+    read_back_bank(bank[1], "second bank");
+    $display("second bank written and read back at %0d, %0d clocks before the decision of superframe 1",
+             env.top.now, env.t_sf(1) - BANK_LEAD - env.top.now);
+    if (env.top.now > env.t_sf(1) - BANK_LEAD - 1024)
+      env.error($sformatf("second bank written only at %0d, after the decision of superframe 1",
+                          env.top.now));
+    env.request_switch();
+    env.apb.rd(REG_STATUS, v);
+    if (!v[2] || v[1] != old_bank)
+      env.error($sformatf("STATUS 0x%0x after the request, expected SWITCH_PENDING and bank %0d", v,
+                          old_bank));
+    env.pred.add_frame(1, real'(env.t_sf(1)), env.sf_len, bank[1], env.shadow_bank);
+    env.frames_planned = 2;
+    env.pred.schedule();
+    env.shadow_bank ^= 1;
+    $display("superframes 0 and 1: %0d tickets expected", env.pred.total_expected());
+    env.wait_time(env.t_sf(1) + 64);
+    env.apb.rd(REG_STATUS, v);
+    if (v[2] || v[1] != (old_bank ^ 1))
+      env.error($sformatf("STATUS 0x%0x in superframe 1, expected bank %0d", v, old_bank ^ 1));
+    env.apb.rd(REG_SF_COUNT, v);
+    if (v != 1) env.error($sformatf("SF_COUNT %0d in superframe 1", v));
+    env.stop_at_frame(2);
+    finish_run();
+
+    // TICKETS PER SUPERFRAME
+    count_tickets(0, bank[0].entries.size());
+    count_tickets(1, bank[1].entries.size());
+    env.apb.rd(REG_CNT_PLAN_ERROR, v);
+    if (v != 0) env.error($sformatf("CNT_PLAN_ERROR %0d with every entry valid", v));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RESERVED UW LENGTH
+  // ---------------------------------------------------------------------------
+  // Clear RUN after the last opening of superframe n - 1 and ahead of the
+  // bank decision of superframe n, so no entry of superframe n is fetched
+  task automatic stop_before_decision(int n);
+    longint t_clear;
+    longint t_done;
+    t_clear = env.pred.quiet_instant(real'(env.t_sf(n - 1) + env.sf_len / 2 + 8192), 256.0);
+    env.wait_time(t_clear - 4);
+    env.set_run(1'b0, t_done);
+    if (t_done > env.t_sf(n) - BANK_LEAD - 256)
+      env.error($sformatf("RUN cleared at %0d, after the decision of superframe %0d", t_done, n));
+  endtask
+
+  // Records of the epoch from item first never name a reserved entry
+  function void no_ticket_for(int first, int bank_id, int entries[$]);
+    for (int i = first; i < env.mon.items.size(); i++) begin
+      rec_item r = env.mon.items[i];
+      if (!r.id_valid || r.bank != bank_id) continue;
+      foreach (entries[j])
+      if (r.entry == entries[j])
+        env.error($sformatf("%s for an entry with a reserved UW length", r.describe()));
+    end
+  endfunction
+
+  task automatic check_plan_errors(int expected, bit irq_expected);
+    int unsigned v;
+    env.apb.rd(REG_CNT_PLAN_ERROR, v);
+    $display("plan errors: %0d counted, %0d expected", v, expected);
+    if (v != expected) env.error($sformatf("CNT_PLAN_ERROR %0d, expected %0d", v, expected));
+    env.apb.rd(REG_IRQ_STATUS, v);
+    if (v[IRQ_PLAN_ERROR] != irq_expected)
+      env.error($sformatf("IRQ_STATUS.PLAN_ERROR %0d, expected %0d", v[IRQ_PLAN_ERROR], irq_expected));
+  endtask
+
+  // UW entry 7 programmed with LENGTH 3. Its entries are plan errors without
+  // a ticket, including one that would break the payload rule, and the valid
+  // entries among them open as if they were absent. A second run with the
+  // entry rewritten to 48 symbols gives the same entries their tickets.
+  task automatic uw_reserved();
+    plan_knobs k = new();
+    plan_gen g;
+    plan_bank b;
+    int reserved = 7;
+    int hand[2] = '{3, 11};
+    real hand_period[2] = '{20.0, 32.0};
+    int reserved_entries[$];
+    int first;
+    int errors_before;
+    int bank_id;
+    int d;
+    int m;
+    int x;
+    int unsigned w[5];
+    k.carriers = '{0, 1, 5, 6, 7, 9, 13, 14, 15};
+    k.periods = '{20.0, 32.0, 64.0};
+    k.len_min = 96;
+    k.len_max = 256;
+    k.max_bursts = 5;
+    k.b2b_percent = 30;
+    k.payload_rule_percent = 10;
+    k.conflict_percent = 10;
+    env.sf_len = 65536;
+    env.mem.aw_stall = 20;
+    env.mem.w_stall = 20;
+    env.mem.b_stall = 20;
+    require('{"status_0_reason_0", "status_2_reason_1", "uw_reserved_plan_error",
+              "uw_reserved_rewritten"});
+    env.uw[reserved].len_code = 3;
+    env.reset(8, 1'b1);
+
+    // Drawn entries open in the first 40,960 clocks, so every opening comes
+    // before the bank decision of the next superframe
+    g = new(k, 40960);
+    b = g.make(env.uw);
+    foreach (hand[i]) begin
+      carrier_setting s = b.cfg[hand[i]];
+      s.enable = 1'b1;
+      s.set_period(hand_period[i]);
+      s.rolloff = 0;
+      s.set_nco_hz(0.0);
+    end
+    // Spaced so that no carrier has more than three tickets without a
+    // record in either run (see top_queue_fate)
+    b.add(mk(3, 100, 128, 1, 0, 4));
+    b.add(mk(3, 600, 200, 1, reserved, 8));
+    b.add(mk(3, 640, 128, 2, 2, 4));  // inside the reserved entry's span
+    b.add(mk(3, 1100, 64, 1, reserved, 0));  // too short a payload at 48 or 64 symbols
+    b.add(mk(3, 1500, 200, 0, reserved, 16));
+    b.add(mk(3, 1520, 96, 1, 3, 2));
+    b.add(mk(3, 1900, 100, 1, reserved, 4));  // last of the segment
+    b.add(mk(11, 100, 160, 1, reserved, 8));  // first of the segment
+    b.add(mk(11, 130, 128, 1, 1, 8));
+    b.add(mk(11, 500, 96, 2, 6, 0));
+    b.build();
+    foreach (b.entries[i]) if (b.entries[i].uw == reserved) reserved_entries.push_back(i);
+    $display("plan: %0d entries, %0d of them with UW entry %0d", b.entries.size(),
+             reserved_entries.size(), reserved);
+
+    // FIRST RUN, UW ENTRY 7 RESERVED
+    env.program_common();
+    env.uw[reserved].words(w);
+    $display("UW entry %0d word 4: 0x%08x (LENGTH %0d)", reserved, w[4], w[4] & 3);
+    env.start_plan(b, 2);
+    bank_id = env.shadow_bank ^ 1;
+    $display("first run: %0d tickets expected, %0d plan errors", env.pred.total_expected(),
+             env.pred.plan_errors);
+    if (env.pred.plan_errors != 2 * reserved_entries.size())
+      env.error($sformatf("model counts %0d plan errors for %0d reserved entries in two superframes",
+                          env.pred.plan_errors, reserved_entries.size()));
+    stop_before_decision(2);
+    env.wait_idle();
+    env.sb.final_check(1'b1);
+    no_ticket_for(0, bank_id, reserved_entries);
+    check_plan_errors(env.pred.plan_errors, 1'b1);
+    if (env.pred.plan_errors > 0) env.sb.hit("uw_reserved_plan_error");
+    env.record_counts(0, d, m, x);
+    env.check_counters(d, m, x);
+
+    // SECOND RUN, UW ENTRY 7 AT 48 SYMBOLS
+    env.uw[reserved].len_code = 1;
+    env.uw[reserved].threshold = default_threshold(48);
+    env.uw[reserved].words(w);
+    env.apb.wr(REG_UW + 32 * reserved + 16, w[4]);
+    for (int a = REG_CNT_DETECTED; a <= REG_CNT_BUS_ERROR; a += 4) env.apb.wr(a, 0);
+    env.apb.wr(REG_IRQ_STATUS, 32'h3ff);
+    first = env.mon.items.size();
+    errors_before = env.pred.plan_errors;
+    env.start_plan(b, 2);
+    bank_id = env.shadow_bank ^ 1;
+    $display("second run: %0d tickets expected in all, %0d plan errors", env.pred.total_expected(),
+             env.pred.plan_errors - errors_before);
+    stop_before_decision(2);
+    env.wait_idle();
+    env.sb.final_check(1'b1);
+    check_plan_errors(env.pred.plan_errors - errors_before, 1'b0);
+    for (int i = first; i < env.mon.items.size(); i++) begin
+      rec_item r = env.mon.items[i];
+      if (r.id_valid && r.bank == bank_id)
+        foreach (reserved_entries[j]) if (r.entry == reserved_entries[j]) env.sb.hit("uw_reserved_rewritten");
+    end
+    env.record_counts(first, d, m, x);
+    env.check_counters(d, m, x);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // FATES AT A FULL TICKET QUEUE
+  // ---------------------------------------------------------------------------
+  // A 1,000-symbol burst holds its carrier's queue while three entries that
+  // overlap it are dropped for a plan conflict behind it, so the queue of
+  // four is full. The next ticket meets the full queue and starts a drop
+  // run: an entry that would open (carrier 3), one that breaks the payload
+  // rule (carrier 12) and one with a plan conflict (carrier 6), whose next
+  // entry joins the run. An entry long after the long burst's end is
+  // detected again.
+  task automatic queue_fate();
+    plan_bank b = new();
+    int carriers[3] = '{3, 12, 6};
+    int offset[3] = '{0, 0, 700};  // symbols
+    plan_entry in_run[$];
+    int first;
+    env.mem.aw_stall = 10;
+    env.mem.w_stall = 10;
+    env.mem.b_stall = 10;
+    require('{"status_2_reason_1", "status_2_reason_3", "drop_run_record"});
+    env.reset(8, 1'b1);
+    foreach (carriers[i]) begin
+      int c = carriers[i];
+      int o = offset[i];
+      plan_entry e;
+      b.cfg[c].enable = 1'b1;
+      b.cfg[c].set_period(20.0);
+      b.cfg[c].rolloff = 0;
+      b.cfg[c].set_nco_hz(0.0);
+      b.add(mk(c, o + 100, 1000, 1, 0, 0));
+      for (int k = 1; k <= 3; k++) b.add(mk(c, o + 100 + 100 * k, 128, 1, 0, 0));
+      case (c)
+        3: e = mk(c, 1100, 128, 1, 0, 16);  // opens 36 symbols before the long burst ends
+        12: e = mk(c, 1100, 64, 1, 2, 0);  // no payload behind a 64-symbol UW
+        default: e = mk(c, o + 500, 128, 1, 0, 0);
+      endcase
+      e.no_signal = 1'b1;
+      b.add(e);
+      in_run.push_back(e);
+      if (c == 6) begin
+        e = mk(c, o + 600, 128, 1, 0, 0);
+        e.no_signal = 1'b1;
+        b.add(e);
+        in_run.push_back(e);
+      end
+      b.add(mk(c, o + 2200, 128, 1, 0, 4));
+    end
+    b.build();
+    first = env.mon.items.size();
+    env.program_common();
+    env.start_plan(b, 1);
+
+    // The queue is surely full, because the long burst is still on air
+    for (int c = 0; c < 16; c++) begin
+      foreach (env.pred.expected[c][i]) begin
+        exp_record r = env.pred.expected[c][i];
+        foreach (in_run[j])
+        if (in_run[j].carrier == c && r.entry == in_run[j].index) begin
+          r.allowed = OK_QUEUE_FULL;
+          r.note = "drop run";
+        end
+        $display("  %s", r.describe());
+      end
+    end
+    env.stop_at_frame(1);
+    finish_run();
+    for (int i = first; i < env.mon.items.size(); i++) begin
+      rec_item r = env.mon.items[i];
+      if (r.status == 2 && r.reason == 3 && r.id_valid)
+        env.error($sformatf("%s: drop-run record with ID_VALID set", r.describe()));
+    end
+  endtask
