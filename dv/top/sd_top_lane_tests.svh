@@ -928,7 +928,6 @@ class lane_tests extends top_tests;
       "detect_d4_1": detect_rate(320.0, 3, 0);
       "detect_d4_2": detect_rate(320.0, 3, 1);
       "detect_d4_3": detect_rate(320.0, 3, 2);
-      "detect_d4": detect_rate(320.0, 3);
       "detect_uw32": detect_short_uw(0);
       "detect_uw48": detect_short_uw(1);
       default: super.run();
