@@ -994,7 +994,7 @@ Before these changes the joined chip was 2,795,278 cells, 192,222 flops and 37.2
 ``make synth`` was run again on the RTL after ``sd_est_post`` was split into its step modules and the burst header was cut (``JOBS = 3``, 90 min on the shared machine, 6.1 GB at most, before the two-adder weighting of the frequency step).
 ``sd_est`` is 260,317 cells and 15,705 flops with a worst setup slack of 3.232 ns, and the worst unit is now ``sd_det`` at 2.098 ns.
 The joined chip is 2,758,614 cells, 195,034 flops and 37.5 mm2 of standard cells with 61 macros (4.8 mm2), with a worst setup slack of 3.028 ns in ``sd_trk`` over 198,211 endpoints, none failing.
-The joined chip's worst path is slower than ``sd_det``'s own worst path, which starts at an input port with a quarter of the period outside the unit.
+The joined chip has more slack than ``sd_det`` alone, because the worst path of ``sd_det`` starts at an input port, which the unit's run times with a quarter of the period outside the unit.
 
 An earlier single flow run of the whole ``sd_bdm`` (``ABC_AREA = 1``) was stopped after 2 h 15 min before ABC, and the unit-by-unit run of the previous revision did not reach the join.
 
