@@ -845,6 +845,7 @@ package sd_model_pkg;
     real periods[$];  // allowed symbol periods in clocks, empty for 20..320
     int rolloff = -1;  // -1 for random
     int modulation = -1;
+    bit modulation_turns = 1'b0;  // 0, 1 and 2 in turn on each carrier, from c mod 3
     int uw_len_code = -1;
     int len_min = 64;
     int len_max = 256;
@@ -1004,7 +1005,8 @@ package sd_model_pkg;
         end
         e.carrier = c;
         e.uw = uwi;
-        e.modulation = (k.modulation >= 0) ? k.modulation : irange(0, 2);
+        if (k.modulation_turns) e.modulation = (c + n) % 3;
+        else e.modulation = (k.modulation >= 0) ? k.modulation : irange(0, 2);
         e.aperture = irange(k.ap_min, k.ap_max);
         e.length = pick_len(uw_table[uwi].length());
         if (n > 0 && irange(0, 99) < k.payload_rule_percent && !prev_conflict)

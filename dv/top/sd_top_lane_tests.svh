@@ -703,6 +703,64 @@ class lane_tests extends top_tests;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // EVERY MODULATION IN BOTH LANES
+  // ---------------------------------------------------------------------------
+  // Two carriers per lane at 3.2 Msym/s, one with 6-bit and one with 4-bit
+  // LLRs, each sending one burst of every modulation in a single superframe
+  // of the shortest length. The test is kept short because it is also the
+  // top-level test of the whole chip's netlist.
+  task automatic gate_mix();
+    plan_knobs k = carriers('{2, 5, 10, 13});
+    plan_gen g;
+    plan_bank b;
+    rec_item r[$];
+    tx_burst t[$];
+    int carried[2][3][2];  // bursts per lane, modulation and LLR6
+    string mods[3] = '{"pi/2-BPSK", "QPSK", "8PSK"};
+    k.periods = '{20.0};
+    k.modulation_turns = 1'b1;
+    k.uw_len_code = 2;
+    k.len_min = 128;
+    k.len_max = 128;
+    k.max_bursts = 3;
+    k.b2b_percent = 50;
+    k.load = 0.9;
+    env.sf_len = 16384;
+    env.bk.gain_step_db = 0.0;
+    env.bk.strong_mask = 0;
+    env.mem.aw_stall = 10;
+    env.mem.w_stall = 10;
+    env.mem.b_stall = 10;
+    env.reset(8, 1'b1);
+    g = new(k, env.sf_len);
+    b = g.make(env.uw);
+    foreach (k.carriers[i]) b.cfg[k.carriers[i]].llr6 = (i % 2 == 0);
+    bank_run(b, (frames > 0) ? frames : 1);
+    if (env.mem.outstanding != 0)
+      env.error($sformatf("%0d AXI writes outstanding at the end", env.mem.outstanding));
+    if (env.top.carrier_active !== '0) env.error("active bits high at the end");
+
+    // Modulations carried per lane
+    detected(epoch_first, r, t);
+    foreach (r[i]) carried[r[i].carrier/8][t[i].entry.modulation][t[i].cfg.llr6]++;
+    for (int lane = 0; lane < 2; lane++) begin
+      int width[2];
+      width = '{0, 0};
+      for (int m = 0; m < 3; m++) begin
+        $display("lane %0d, %s: %0d with 4-bit and %0d with 6-bit LLRs", lane, mods[m],
+                 carried[lane][m][0], carried[lane][m][1]);
+        if (carried[lane][m][0] + carried[lane][m][1] == 0)
+          env.error($sformatf("lane %0d carried no %s burst", lane, mods[m]));
+        width[0] += carried[lane][m][0];
+        width[1] += carried[lane][m][1];
+      end
+      for (int w = 0; w < 2; w++)
+        if (width[w] == 0)
+          env.error($sformatf("lane %0d carried no burst with %0d-bit LLRs", lane, w ? 6 : 4));
+    end
+  endtask
+
   virtual task automatic run();
     if ($test$plusargs("tap")) begin
       lane_tap::enabled = 1'b1;
@@ -714,6 +772,7 @@ class lane_tests extends top_tests;
       "gardner_level": gardner_level();
       "trk_phase": trk_phase();
       "seam_8psk": seam();
+      "gate_mix": gate_mix();
       "ber_d2": ber_rate(80.0, 262144, 3);
       "ber_d4": ber_rate(320.0, 524288, 5);
       "detect_d4": detect_rate(320.0, 3);
