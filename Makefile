@@ -207,10 +207,11 @@ pnr: synth-tools
 # listed units taken from their synthesized netlists and the rest from RTL.
 # gate-chip runs the reset check on the whole netlist with the cell models
 # inlined as primitives, because Icarus needs about 10 KB per cell instance.
+# gate-chip-top runs the top-level test on the whole netlist in Verilator.
 GATE_BUILD ?= $(BUILD)/gate
 GATE_X_UNITS ?= $(SYNTH_UNITS) sd_tune_lane1
 GATE_UNITS ?= $(SYNTH_UNITS)
-GATE_TEST ?= smoke
+GATE_TEST ?= gate_mix
 GATE_JOBS ?= 3
 GATE_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_SRAM_MODELS = $(foreach m,$(SYNTH_MACROS),$(SYNTH_SRAM)/verilog/$(m).v) \
@@ -222,7 +223,7 @@ GATE_MODELS = $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_S
 GATE_NETLISTS = $(foreach u,$(GATE_UNITS) $(if $(filter sd_tune,$(GATE_UNITS)),sd_tune_lane1),\
   $(u)=$(SYNTH_BUILD)/units/$(u)/buffered.v)
 
-.PHONY: gate-tools gate-reset gate-top gate-chip gate-ram
+.PHONY: gate-tools gate-reset gate-top gate-chip gate-chip-top gate-ram
 
 gate-tools: synth-tools
 	@for tool in iverilog vvp verilator; do command -v $$tool > /dev/null || { echo "$$tool not found"; exit 1; }; done
@@ -272,6 +273,12 @@ gate-chip: gate-tools
 	/usr/bin/time -f "%e s, %M KB" -o $(GATE_BUILD)/chip/reset.time nice vvp -n $(GATE_BUILD)/chip/reset.vvp \
 	  > $(GATE_BUILD)/chip/reset.log 2>&1; grep -q '^TEST PASSED' $(GATE_BUILD)/chip/reset.log \
 	  || { echo "gate-chip: reset from X failed, see $(GATE_BUILD)/chip/reset.log"; exit 1; }
+
+# One top-level test with sd_bdm from the whole netlist and no RTL but the packages
+gate-chip-top: gate-tools
+	@test -f $(WHOLE)/sd_bdm.v || { echo "gate-chip-top: no whole netlist, run make synth first"; exit 1; }
+	GATE_JOBS=$(GATE_JOBS) nice bash dv/gate/run_top.sh $(GATE_BUILD)/chip_top $(GATE_TEST) $(GATE_CELLS)/sg13g2_stdcell.v \
+	  $(GATE_SRAM_MODELS) sd_bdm=$(WHOLE)/sd_bdm.v
 
 # RAM wrappers mapped onto the PDK's functional macro models against the flop model
 gate-ram:

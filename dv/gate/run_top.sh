@@ -6,6 +6,12 @@
 # and sd_tune_lane1=LANE1.v. The other lane units have no lane parameter,
 # so one netlist serves both lanes.
 #
+# sd_bdm=CHIP.v takes the whole chip from the netlist of syn/stitch.py and
+# no unit netlist beside it. Only the packages of the RTL are kept, and the
+# lane tap of the testbench is left out, because the netlist has no sd_lane
+# to bind it into. GATE_DRY_RUN=1 writes and prints the file list and stops
+# before the cells are inlined.
+#
 # Each netlist has its cells replaced by their primitives, with the flops
 # written as always blocks (inline_cells.py --two-state). Verilator needs
 # about 9 KB per cell instance of a cell library, and it cannot run the
@@ -32,9 +38,18 @@ for pair in "$@"; do
   test -f "${netlist[$unit]}" || { echo "run_top.sh: ${netlist[$unit]} missing"; exit 1; }
 done
 names="${!netlist[*]}"
+chip=0
+if [ -n "${netlist[sd_bdm]:-}" ]; then
+  [ ${#netlist[@]} = 1 ] || {
+    echo "run_top.sh: sd_bdm takes the whole chip, with no unit netlist beside it"
+    exit 1
+  }
+  chip=1
+fi
+dry=${GATE_DRY_RUN:-0}
 mkdir -p "$build/netlists"
 for unit in "${!netlist[@]}"; do
-  python3 dv/gate/inline_cells.py --two-state "$cells" "${netlist[$unit]}" "$build/netlists/$unit.v" >/dev/null
+  [ "$dry" = 1 ] || python3 dv/gate/inline_cells.py --two-state "$cells" "${netlist[$unit]}" "$build/netlists/$unit.v" >/dev/null
   netlist[$unit]=$build/netlists/$unit.v
 done
 files=$build/files.f
@@ -42,6 +57,9 @@ files=$build/files.f
 for file in $(syn/flist.sh rtl/sd_bdm.f); do
   dir=$(basename "$(dirname "$file")")
   keep=1
+  if [ $chip = 1 ] && [[ $file != *_pkg.sv ]]; then
+    keep=0
+  fi
   for unit in "${!netlist[@]}"; do
     if [ "$dir" = "${unit#sd_}" ] && [[ $file != *_pkg.sv ]]; then
       keep=0
@@ -54,7 +72,7 @@ if [ -n "${netlist[sd_tune]:-}" ] || [ -n "${netlist[sd_tune_lane1]:-}" ]; then
     echo "run_top.sh: sd_tune needs the netlists of both lanes"
     exit 1
   }
-  python3 dv/gate/tune_lanes.py "${netlist[sd_tune]}" "${netlist[sd_tune_lane1]}" "$build/sd_tune_lanes.v"
+  [ "$dry" = 1 ] || python3 dv/gate/tune_lanes.py "${netlist[sd_tune]}" "${netlist[sd_tune_lane1]}" "$build/sd_tune_lanes.v"
   unset 'netlist[sd_tune]' 'netlist[sd_tune_lane1]'
   echo "$build/sd_tune_lanes.v" >>"$files"
 fi
@@ -62,7 +80,15 @@ for unit in "${!netlist[@]}"; do
   echo "${netlist[$unit]}" >>"$files"
 done
 printf '%s\n' "${models[@]}" >>"$files"
-grep -v '^-f rtl/sd_bdm.f' dv/top/files.f >>"$files"
+if [ $chip = 1 ]; then
+  grep -v -e '^-f rtl/sd_bdm.f' -e '^dv/top/sd_top_lane_tap.sv' dv/top/files.f >>"$files"
+else
+  grep -v '^-f rtl/sd_bdm.f' dv/top/files.f >>"$files"
+fi
+if [ "$dry" = 1 ]; then
+  cat "$files"
+  exit 0
+fi
 
 # Wall time and peak memory of each step go to *.time. /usr/bin/time gives
 # the largest single process, and the sampler adds up the step's whole
