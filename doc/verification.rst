@@ -329,6 +329,9 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_seam_8psk``
      - the bit error of ``top_plan_switch`` carrier 15 seq 4 reduced: carriers 4 and 15 at 1 Msym/s, 8PSK at Es/N0 20 dB, UW 32, A = 10, cold openings, true starts -0.42 symbol off the opening grid, so that every correction is a negative step of about 0.45 symbol. Strict bit count, and every burst with an error is printed symbol by symbol at the unit boundaries (sd_mf items around the seam, sd_est and sd_trk outputs, sd_map LLRs) against the model's matched filter
      - R6
+   * - ``top_gate_mix``
+     - carriers 2 and 5 (lane 0) and 10 and 13 (lane 1) at 3.2 Msym/s, 6-bit LLRs on carriers 2 and 10 and 4-bit LLRs on 5 and 13, three 128-symbol bursts per carrier with the 64-symbol UW that take pi/2-BPSK, QPSK and 8PSK in turn (plan knob ``modulation_turns``), Es/N0 20 dB without gain steps, 10% stalls on AW, W and B, one superframe of 16,384 clocks (the shortest SF_LEN). Every record and LLR sign, counters and interrupts, STATUS.IDLE with no write outstanding and every active bit low at the end. The bursts are counted per lane, modulation and LLR width, and the test fails if a lane carries no burst of a modulation or of an LLR width. It ends after 0.54 ms of simulated time (about 35,000 clocks), against 2 ms for ``top_smoke``, and it is the default test of the gate-level runs
+     - none
    * - ``top_gardner_level``
      - carrier 5 at 3.2 Msym/s, ten 4,096-symbol QPSK bursts at levels of -10, -5, 0, 5 and 10 dB around nominal with the noise scaled alike (Es/N0 10.01 dB), the symbol clock 100 ppm off the plan's period (sign alternating), random fractional timing and frequency offset. BER against the target and no slip on any burst
      - R7

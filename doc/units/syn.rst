@@ -398,7 +398,7 @@ Gate-level checks
 -----------------
 
 ``make gate`` runs after ``make synth`` and outside CI, in two parts, ``gate-reset`` and ``gate-top``.
-``make gate-chip`` runs the reset check on the whole chip.
+``make gate-chip`` runs the reset check on the whole chip, and ``make gate-chip-top`` the top-level test.
 
 Reset from X
 ^^^^^^^^^^^^
@@ -416,7 +416,9 @@ The check fails if a control output is unknown at the end of reset or on any clo
 Top-level test on netlists
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``gate-top`` runs one top-level test (``GATE_TEST``, ``smoke`` by default) in Verilator with the units in ``GATE_UNITS`` taken from their buffered netlists and the rest from RTL (``dv/gate/run_top.sh``).
+``gate-top`` runs one top-level test (``GATE_TEST``) in Verilator with the units in ``GATE_UNITS`` taken from their buffered netlists and the rest from RTL (``dv/gate/run_top.sh``).
+The default is ``gate_mix`` (``top_gate_mix``), which carries pi/2-BPSK, QPSK and 8PSK bursts with 4-bit and 6-bit LLRs through both lanes in about 35,000 clocks, a quarter of the clocks of ``top_smoke``.
+``GATE_TEST=smoke`` runs ``top_smoke``, the QPSK-only test of the earlier runs below.
 ``sd_bdm`` and ``sd_lane`` stay RTL, so the lane tap of the testbench still sees the unit boundaries.
 ``sd_tune`` takes the netlists of both lanes, and a small wrapper picks one by ``LANE``.
 
@@ -438,6 +440,13 @@ Whole chip
 
 ``gate-chip`` runs the reset check on the whole-chip netlist of ``syn/stitch.py`` (``dv/gate/tb_reset.sv``), with the same stimulus at the ports of ``sd_bdm`` and two APB reads after reset.
 It checks ``o_prdata``, ``o_pready``, ``o_pslverr``, ``o_awvalid``, ``o_wvalid``, ``o_bready``, ``o_irq`` and ``o_carrier_active`` on every clock, and the AXI payloads while their valid is high.
+
+``gate-chip-top`` runs the top-level test of ``gate-top`` (``GATE_TEST``) on the same whole-chip netlist, read from ``$(WHOLE)/sd_bdm.v`` (``run_top.sh`` with ``sd_bdm=`` and no unit netlist).
+No RTL is compiled but the packages, which the testbench imports.
+The cells are inlined with ``--two-state`` as for ``gate-top``, and the SRAM macros are the PDK's functional models.
+The lane tap is left out of the testbench, because the netlist has no ``sd_lane`` to bind it into, so the tests that read the tap cannot run on the chip netlist.
+``GATE_DRY_RUN=1`` writes and prints the file list and stops before the cells are inlined.
+To run it on the netlist of another synthesis run, ``SYNTH_BUILD`` names that run's folder (``make gate-chip-top SYNTH_BUILD=<folder>``).
 
 Icarus's compiler needs 8 to 10 KB per cell instance with the PDK's cell models (2.3 GB for the 294,000 cells of ``sd_chan``), so the chip of about 2.8 million cells would need some 25 GB.
 ``dv/gate/inline_cells.py`` (without ``--two-state``) writes each cell instance as the primitives and UDPs of its PDK model, in place, and drops the buffers that drive only standard cells.
