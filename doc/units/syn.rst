@@ -620,8 +620,17 @@ Each run wrote and checked 100 records (100 detected, none missed or dropped, no
 
 Between them, the runs have taken every unit from its netlist at least once, and the lane units in both lanes.
 The other seven units ran together in the earlier builds, on the netlists of the full ``make synth``, before the burst header was narrowed in ``sd_trk``, ``sd_map`` and ``sd_dma``, and were not run again.
+Runs A to D carried QPSK only.
 
-The whole chip has not been built in Verilator here.
+Run E is the build of run A with ``gate_mix`` (``make gate-top GATE_UNITS=sd_chan GATE_JOBS=2``, the same ``sd_chan`` netlist of 292,720 cells, the rest of the design in RTL of this revision).
+Verilation took 175 s and 1.65 GB, and the C++ compile with two jobs 795 s (0.51 GB in the largest process, 0.98 GB in all).
+``gate_mix`` passed in 12.6 s with 16 MB: 12 records, 12 detected with no bit error in 1,536, and every modulation with both LLR widths in both lanes.
+``top_smoke`` passed on the same build in 42 s.
+``gate_mix`` has not been run with any other unit netlist.
+
+The whole chip has not been built in Verilator here, and ``gate-chip-top`` has not been run on a netlist, because no whole-chip netlist of this revision was at hand.
+Its file list was checked with ``GATE_DRY_RUN=1``: the fourteen packages of the RTL and no other RTL file, the inlined netlist, the SRAM models and the testbench without the lane tap.
+The Verilator front end has not been run on it.
 Verilator compiles one copy of each module, so the chip comes to about 1.73 million cells: the buffered netlists of runs A to D and the other units of the table in Timing closure, with both ``sd_tune`` lanes and one copy of each other lane unit.
 Runs A to D took 5.6 to 10.5 KB of Verilation memory and 3.4 to 7.7 ms of build per cell, the RTL of the rest of the design included.
 By that measure we estimate 10 to 18 GB and 1.5 to 4 hours with three compile jobs for the whole chip.
