@@ -628,12 +628,15 @@ Verilation took 175 s and 1.65 GB, and the C++ compile with two jobs 795 s (0.51
 ``top_smoke`` passed on the same build in 42 s.
 ``gate_mix`` has not been run with any other unit netlist.
 
-The whole chip has not been built in Verilator here, and ``gate-chip-top`` has not been run on a netlist, because no whole-chip netlist of this revision was at hand.
-Its file list was checked with ``GATE_DRY_RUN=1``: the fourteen packages of the RTL and no other RTL file, the inlined netlist, the SRAM models and the testbench without the lane tap.
-The Verilator front end has not been run on it.
+The whole chip has not been built in Verilator here, and ``gate-chip-top`` has not run a test.
+On the whole-chip netlist of ``make synth`` on this revision, its file list was checked with ``make gate-chip-top GATE_DRY_RUN=1``: the fourteen packages of the RTL and no other RTL file, the inlined netlist, the SRAM models and the testbench without the lane tap.
+``inline_cells.py --two-state`` inlined 1,033,209 cells and dropped 696,230 buffers in 88 s with 0.80 GB.
+Verilator's front end alone (``verilator --lint-only`` with the options of ``run_top.sh`` on that file list) elaborated the testbench around the netlist without an error in 1,448 s with a peak of 13.9 GB.
+It gave the same two kinds of warning as the ``gate-top`` builds (``TIMESCALEMOD`` and ``SIDEEFFECT``).
+The full build was not started, because the front end alone took 13.9 GB of the machine's 24 GB beside two layout runs.
 Verilator compiles one copy of each module, so the chip comes to about 1.73 million cells: the buffered netlists of runs A to D and the other units of the table in Timing closure, with both ``sd_tune`` lanes and one copy of each other lane unit.
 Runs A to D took 5.6 to 10.5 KB of Verilation memory and 3.4 to 7.7 ms of build per cell, the RTL of the rest of the design included.
-By that measure we estimate 10 to 18 GB and 1.5 to 4 hours with three compile jobs for the whole chip.
+By that measure we estimate 10 to 18 GB and 1.5 to 4 hours with three compile jobs for the whole chip, and the 13.9 GB of the front end alone puts the build at the upper end of that range or above it.
 The C++ compile stays near 1.2 GB in all, because each file is compiled on its own, so the peak is Verilator's own.
 
 RAM macros
