@@ -437,7 +437,7 @@ Gate-level checks
 -----------------
 
 ``make gate`` runs after ``make synth`` and outside CI, in two parts, ``gate-reset`` and ``gate-top``.
-``make gate-chip`` runs the reset check on the whole chip.
+``make gate-chip`` runs the reset check on the whole chip, and ``make gate-chip-top`` the top-level test.
 
 Reset from X
 ^^^^^^^^^^^^
@@ -455,7 +455,9 @@ The check fails if a control output is unknown at the end of reset or on any clo
 Top-level test on netlists
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``gate-top`` runs one top-level test (``GATE_TEST``, ``smoke`` by default) in Verilator with the units in ``GATE_UNITS`` taken from their buffered netlists and the rest from RTL (``dv/gate/run_top.sh``).
+``gate-top`` runs one top-level test (``GATE_TEST``) in Verilator with the units in ``GATE_UNITS`` taken from their buffered netlists and the rest from RTL (``dv/gate/run_top.sh``).
+The default is ``gate_mix`` (``top_gate_mix``), which carries pi/2-BPSK, QPSK and 8PSK bursts with 4-bit and 6-bit LLRs through both lanes in about 35,000 clocks, a quarter of the clocks of ``top_smoke``.
+``GATE_TEST=smoke`` runs ``top_smoke``, the QPSK-only test of the earlier runs below.
 ``sd_bdm`` and ``sd_lane`` stay RTL, so the lane tap of the testbench still sees the unit boundaries.
 ``sd_tune`` takes the netlists of both lanes, and a small wrapper picks one by ``LANE``.
 
@@ -477,6 +479,13 @@ Whole chip
 
 ``gate-chip`` runs the reset check on the whole-chip netlist of ``syn/stitch.py`` (``dv/gate/tb_reset.sv``), with the same stimulus at the ports of ``sd_bdm`` and two APB reads after reset.
 It checks ``o_prdata``, ``o_pready``, ``o_pslverr``, ``o_awvalid``, ``o_wvalid``, ``o_bready``, ``o_irq`` and ``o_carrier_active`` on every clock, and the AXI payloads while their valid is high.
+
+``gate-chip-top`` runs the top-level test of ``gate-top`` (``GATE_TEST``) on the same whole-chip netlist, read from ``$(WHOLE)/sd_bdm.v`` (``run_top.sh`` with ``sd_bdm=`` and no unit netlist).
+No RTL is compiled but the packages, which the testbench imports.
+The cells are inlined with ``--two-state`` as for ``gate-top``, and the SRAM macros are the PDK's functional models.
+The lane tap is left out of the testbench, because the netlist has no ``sd_lane`` to bind it into, so the tests that read the tap cannot run on the chip netlist.
+``GATE_DRY_RUN=1`` writes and prints the file list and stops before the cells are inlined.
+To run it on the netlist of another synthesis run, ``SYNTH_BUILD`` names that run's folder (``make gate-chip-top SYNTH_BUILD=<folder>``).
 
 Icarus's compiler needs 8 to 10 KB per cell instance with the PDK's cell models (2.3 GB for the 294,000 cells of ``sd_chan``), so the chip of about 2.8 million cells would need some 25 GB.
 ``dv/gate/inline_cells.py`` (without ``--two-state``) writes each cell instance as the primitives and UDPs of its PDK model, in place, and drops the buffers that drive only standard cells.
@@ -650,11 +659,23 @@ Each run wrote and checked 100 records (100 detected, none missed or dropped, no
 
 Between them, the runs have taken every unit from its netlist at least once, and the lane units in both lanes.
 The other seven units ran together in the earlier builds, on the netlists of the full ``make synth``, before the burst header was narrowed in ``sd_trk``, ``sd_map`` and ``sd_dma``, and were not run again.
+Runs A to D carried QPSK only.
 
-The whole chip has not been built in Verilator here.
+Run E is the build of run A with ``gate_mix`` (``make gate-top GATE_UNITS=sd_chan GATE_JOBS=2``, the same ``sd_chan`` netlist of 292,720 cells, the rest of the design in RTL of this revision).
+Verilation took 175 s and 1.65 GB, and the C++ compile with two jobs 795 s (0.51 GB in the largest process, 0.98 GB in all).
+``gate_mix`` passed in 12.6 s with 16 MB: 12 records, 12 detected with no bit error in 1,536, and every modulation with both LLR widths in both lanes.
+``top_smoke`` passed on the same build in 42 s.
+``gate_mix`` has not been run with any other unit netlist.
+
+The whole chip has not been built in Verilator here, and ``gate-chip-top`` has not run a test.
+On the whole-chip netlist of ``make synth`` on this revision, its file list was checked with ``make gate-chip-top GATE_DRY_RUN=1``: the fourteen packages of the RTL and no other RTL file, the inlined netlist, the SRAM models and the testbench without the lane tap.
+``inline_cells.py --two-state`` inlined 1,033,209 cells and dropped 696,230 buffers in 88 s with 0.80 GB.
+Verilator's front end alone (``verilator --lint-only`` with the options of ``run_top.sh`` on that file list) elaborated the testbench around the netlist without an error in 1,448 s with a peak of 13.9 GB.
+It gave the same two kinds of warning as the ``gate-top`` builds (``TIMESCALEMOD`` and ``SIDEEFFECT``).
+The full build was not started, because the front end alone took 13.9 GB of the machine's 24 GB beside two layout runs.
 Verilator compiles one copy of each module, so the chip comes to about 1.73 million cells: the buffered netlists of runs A to D and the other units of the table in Timing closure, with both ``sd_tune`` lanes and one copy of each other lane unit.
 Runs A to D took 5.6 to 10.5 KB of Verilation memory and 3.4 to 7.7 ms of build per cell, the RTL of the rest of the design included.
-By that measure we estimate 10 to 18 GB and 1.5 to 4 hours with three compile jobs for the whole chip.
+By that measure we estimate 10 to 18 GB and 1.5 to 4 hours with three compile jobs for the whole chip, and the 13.9 GB of the front end alone puts the build at the upper end of that range or above it.
 The C++ compile stays near 1.2 GB in all, because each file is compiled on its own, so the peak is Verilator's own.
 
 RAM macros
