@@ -187,11 +187,12 @@ Bursts, tickets and records
 * **Sequencer.**
   The record sequencer in sd_dma keeps a ticket queue of depth 4 per carrier and writes each carrier's records strictly in sequence order, taking carriers round robin.
   When a ticket arrives and the carrier's queue is full, the ticket starts a drop run (first sequence number and count).
-  While the run is pending every later ticket of the carrier joins it, even if the queue has room again, and sd_btp drops these entries with reason queue full.
+  While the run is pending every later ticket of the carrier joins it, even if the queue has room again.
   The run's records follow the queue's in order.
-  A drop run keeps no plan identity, so its records carry superframe, entry and bank as invalid (``id_valid`` = 0).
   The sequencer reports a carrier busy while its queue is full or a run is pending.
   The busy bit depends on the sequencer's registers only, so it covers every ticket accepted before the current clock.
+  sd_btp drops every ticket of a busy carrier with the first reason that applies (plan conflict, payload rule, queue full), and the ticket joins the run whatever its reason.
+  A drop run keeps no plan identity and no reason, so its records carry reason queue full and superframe, entry and bank as invalid (``id_valid`` = 0).
 * **Ring position.**
   Every record carries the LLR ring offset that follows the last allocation made for its own or an earlier burst of the carrier (``ring_next``).
   Software copies it to the LLR read pointer once it has consumed the record, so space allocated to a dropped burst is freed too.
