@@ -171,7 +171,7 @@ A record whose write gets an error response cannot be read back, but the model s
    * - dma_reset
      - reset in mid-traffic with the memory reset, ticket in the first clock after
    * - dma_sticky_run
-     - the R3 sequence across a plan switch
+     - the R3 sequence across a plan switch, with the run's first and last tickets dropped for a plan reason
    * - dma_ring_next
      - records of one carrier back to back with and without allocation
 

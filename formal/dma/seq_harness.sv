@@ -64,8 +64,8 @@ module seq_harness
     ticket.carrier = carrier_t'(i_ticket_carrier);
     ticket.seq = next_ticket[i_ticket_carrier];
     ticket.dropped = busy[i_ticket_carrier] || i_ticket_other_drop;
-    ticket.reason = busy[i_ticket_carrier] ? REASON_QUEUE_FULL
-        : i_ticket_other_drop ? REASON_PLAN_CONFLICT : REASON_NONE;
+    ticket.reason = i_ticket_other_drop ? REASON_PLAN_CONFLICT
+        : busy[i_ticket_carrier] ? REASON_QUEUE_FULL : REASON_NONE;
     miss = '0;
     miss[0].valid = miss_ok;
     miss[0].carrier = carrier_t'(i_miss_carrier);

@@ -386,6 +386,9 @@ module sd_dma_seq
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // tickets arrive in sequence order, and a full queue or a run only takes drops
+  // A busy carrier's ticket can carry any reason of issue, because sd_btp ranks
+  // plan conflict and payload rule ahead of queue full. Its run record still
+  // says queue full.
   a_ticket_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ticket.valid |-> i_ticket.seq == head_r[CAR_W'(i_ticket.carrier)]
@@ -393,7 +396,8 @@ module sd_dma_seq
   a_run_takes_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_ticket.valid && o_busy[CAR_W'(i_ticket.carrier)])
-      |-> (i_ticket.dropped && i_ticket.reason == REASON_QUEUE_FULL));
+      |-> (i_ticket.dropped && i_ticket.reason inside {REASON_PLAN_CONFLICT, REASON_PAYLOAD_RULE,
+      REASON_QUEUE_FULL}));
   a_run_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ticket.valid |-> run_r[CAR_W'(i_ticket.carrier)] != '1);

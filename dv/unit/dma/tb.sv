@@ -259,8 +259,8 @@ module tb;
     bit opened;
     reason_t why;
     opened = !seq_busy[c] && !other_drop;
-    why = seq_busy[c] ? REASON_QUEUE_FULL :
-        other_drop ? reason_t'($urandom_range(1, 2)) : REASON_NONE;
+    why = other_drop ? reason_t'($urandom_range(1, 2)) :
+        seq_busy[c] ? REASON_QUEUE_FULL : REASON_NONE;
     job = new_job(c, opened, why);
     if (seq_busy[c]) begin
       job.fate = FATE_RUN;
@@ -455,7 +455,8 @@ module tb;
   // DIRECTED CASES FROM THE MODEL CHECKS
   // ---------------------------------------------------------------------------
   // Sticky run: queue 10..13 full, 14 joins a run, record 10 leaves, then 15
-  // and 16 must join the run behind 14 (review finding R3).
+  // and 16 must join the run behind 14 (review finding R3). 14 and 16 come
+  // dropped for a plan reason, which their run records replace by queue full.
   task automatic run_r3();
     int c;
     c = 5;
@@ -479,7 +480,7 @@ module tb;
     ticket = '0;
     if (!seq_busy[c]) model.fail("busy not set by a full queue");
     // 14 joins a run, the plan switches
-    issue_ticket(c, 0, 0);
+    issue_ticket(c, 1, 0);
     @(negedge clk);
     ticket = '0;
     plan_bank = !plan_bank;
@@ -493,7 +494,7 @@ module tb;
     if (!seq_busy[c]) model.fail("run not sticky: busy low while the run is pending");
     issue_ticket(c, 0, 0);
     @(negedge clk);
-    issue_ticket(c, 0, 0);
+    issue_ticket(c, 1, 0);
     @(negedge clk);
     ticket = '0;
     hold_outcome = 0;
