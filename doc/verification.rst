@@ -373,7 +373,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - UW entry 7 written with LENGTH 3 (reserved). Nine carriers run a drawn plan that takes UW entries at random, and carriers 3 and 11 hold hand-placed entries with UW 7: the first and the last of a segment, one whose payload would be too short behind a 48 or 64-symbol UW, and valid entries that start inside their spans. Two superframes of 65,536 clocks with every opening in the first 40,960 clocks, RUN cleared before the bank decision of the third. Every record checked, no record for an entry with UW 7, CNT_PLAN_ERROR equal to twice the UW 7 entries and PLAN_ERROR set. Then UW 7 is rewritten to 48 symbols while RUN is clear, and the same plan runs again without a reset: those entries take tickets (detected, plan conflict or payload rule), CNT_PLAN_ERROR stays 0 and PLAN_ERROR clear. The hand-placed entries keep at most three tickets of a carrier without a record, because the model does not follow the queue
      - none
    * - ``top_queue_fate``
-     - carriers 3, 6 and 12 at 3.2 Msym/s, each with a 1,000-symbol burst and three entries that overlap it, so the three plan-conflict tickets wait behind the burst and the queue of four is full while it is on air. The next ticket meets the full queue: an entry that would open (carrier 3), one that breaks the payload rule (carrier 12), and one with a plan conflict followed by another (carrier 6). Each must end in a drop-run record (dropped, queue full, ID_VALID 0), and an entry 1,100 symbols after the long burst is detected. Fails on this revision (below)
+     - carriers 3, 6 and 12 at 3.2 Msym/s, each with a 1,000-symbol burst and three entries that overlap it, so the three plan-conflict tickets wait behind the burst and the queue of four is full while it is on air. The next ticket meets the full queue: an entry that would open (carrier 3), one that breaks the payload rule (carrier 12), and one with a plan conflict followed by another (carrier 6). Each must end in a drop-run record (dropped, queue full, ID_VALID 0), and an entry 1,100 symbols after the long burst is detected (below)
      - none
    * - ``top_detect_uw32``, ``top_detect_uw48``
      - the plan of ``top_detect`` with the 32- or 48-symbol UW and the shortest bursts (64 or 80 symbols) back to back at A = 16, 30% of the apertures without signal, four superframes of 65,536 clocks. Records checked as in ``top_detect``, and the detection rate reported with its 95% interval, by opening and by the UW's place in the aperture, without a limit (Detection of the shorter UWs, below)
@@ -462,11 +462,12 @@ Plan conflicts at a full queue
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A ticket that meets a full queue starts a drop run, whatever fate sd_btp gave it, and every later ticket of the carrier joins the run while it is pending (``design.rst``, Bursts, tickets and records).
+sd_btp ranks plan conflict and payload rule ahead of queue full, so such a ticket can arrive with any of the three reasons, and its run record says queue full because the run keeps no reason.
 ``top_queue_fate`` builds that case on three carriers.
-On this revision the concurrent assertion ``a_run_takes_drops`` of sd_dma_seq fails at the ticket of carrier 12 (payload rule), and with the assertion made non-fatal (``+verilator+error+limit+100``) again at both tickets of carrier 6 (plan conflict).
-The entry of carrier 3, which sd_btp drops for queue full itself, passes the assertion.
-With the assertion non-fatal every record of the test is the one expected, the three runs included (dropped, queue full, ID_VALID 0).
-The ports therefore follow the specification, and the fault lies between the fate that sd_btp gives such a ticket and what the sequencer's assertion demands of it, which we know only by its name and the clocks where it fails.
+At the full queue, carrier 3 has an entry that would open, carrier 12 one that breaks the payload rule, and carrier 6 two plan conflicts.
+Every record is the one expected, the three runs included (dropped, queue full, ID_VALID 0).
+The concurrent assertion ``a_run_takes_drops`` of sd_dma_seq requires a dropped ticket with one of the three reasons of issue at a busy carrier, and it holds at all four tickets.
+The unit test ``dma_sticky_run`` sends two plan-reason drops to a busy carrier, and the random tickets of the sd_dma bench and of ``formal/dma`` send more.
 The case was first met in the second run of an earlier ``top_uw_reserved``, whose carrier 3 held a 400-symbol burst with two plan conflicts and an open burst behind it when a further conflict opened.
 
 Unit tests
@@ -1223,8 +1224,9 @@ Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default p
 * The top-level tests that the design review names, on the revision before the size defines of sd_chan, sd_mf and sd_est were merged (they leave the default sizes unchanged): ``top_smoke``, ``top_reset_access``, ``top_b2b``, ``top_early_open``, ``top_ext_strobe``, ``top_drop_run``, ``top_reset``, ``top_quiesce``, ``top_walk``, ``top_late_corr``, ``top_plan_switch``, ``top_switch_mid``, ``top_axi_drop``, ``top_axi_stall_all``, ``top_rates``, ``top_edge``, ``top_ber``, ``top_power``, ``top_ber_d2``, ``top_gardner_level``, ``top_detect`` and ``top_ber_d4`` passed, with the figures of the Targets table.
   ``top_detect_d4``, the d = 4 detection run before its split into three parts, was stopped by the 1,200 s time-out of ``dv/bin/run_tests`` on the loaded machine and gave no result.
   ``top_opening`` and ``top_seam_8psk`` failed as listed in the known issues of that revision. Neither was run again after the seam interpolation of sd_est.
-* ``top_plan_full`` (97 s), ``top_uw_reserved`` (65 s), ``top_detect_uw32`` (75 s) and ``top_detect_uw48`` (55 s) passed on this revision with ``make test-<name>``, two at a time, and ``top_queue_fate`` failed after 8 s as described above (Plan conflicts at a full queue).
-* Not run for this table: the other top-level tests and every unit test.
+* ``top_plan_full`` (97 s), ``top_uw_reserved`` (65 s), ``top_detect_uw32`` (75 s) and ``top_detect_uw48`` (55 s) passed with ``make test-<name>``, two at a time, on the revision before the rule for tickets of a busy carrier (Plan conflicts at a full queue).
+* With that rule ``top_queue_fate`` (31 s), ``top_smoke`` (69 s), ``top_miss`` (61 s), ``top_b2b`` (62 s) and ``top_plan_switch`` (109 s) passed, two at a time, and so did every unit test of sd_dma and sd_btp.
+* Not run for this table: the other top-level tests and the other unit tests.
 
 The first version of ``top_aperture_out`` also sent 8PSK, and with the earlier seam rule of sd_est one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), as in ``top_seam_8psk`` then. For a while the test sent QPSK only. With the seam interpolation of sd_est it sends every modulation again and passes: 33 UWs outside the window (12 early, 21 late), all missed, 37 bursts detected inside with no bit error in 9,884, and 365 CARRIER_ACTIVE reads, 294 of them with a carrier active.
 
