@@ -129,21 +129,21 @@ Synthesis figures per unit, before and after the area and timing work, are in `d
 Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it, as long as they run to their own verdict. A listed test that does not build, runs past the time-out or stops without a verdict fails `make test`.
 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
-- top_est_acc_10: 28 of 1,790 bursts at Es/N0 10 dB slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW). The cause has not been traced beyond the spread of the estimates at that SNR. No QPSK burst slips (three did before the weighted block cross products). Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
+- top_est_acc_10: 28 of 1,790 bursts at Es/N0 10 dB slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), and the scoreboard also counts one QPSK burst with the 32-symbol UW (carrier 12 seq 78, 3.3 bound deviations off in frequency) as a slip. They are pull-in failures of the carrier loop after UW estimates 1.5 to 3.5 bound deviations off in frequency, not a fault of sd_trk or sd_est: the loop model started from the same sd_est output slips on 27 of the same bursts, and on none when started from the true phase and frequency. From the same header errors in AWGN, 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`, doc/units/trk.rst, Slips after a short UW). The requirements set no operating point for 8PSK. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
 - gate_top: the whole chip's netlist has not been built in Verilator here, so the top-level test on netlists (`make gate-top`, top_smoke) has run in parts, each with the rest of the design in RTL. It passes with sd_chan (run A), sd_mf in both lanes (run B), sd_det in both lanes (run C) and sd_est in both lanes (run D, after its post-processing was split), each built alone on this revision's netlists, and with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune together in an earlier build, whose netlists predate the narrower burst header of sd_trk, sd_map and sd_dma. Runs A to D took 15 to 38 minutes and 1.6 to 3.0 GB each to build. By estimate, from the 1.73 million cells that Verilator would compile for the chip (one copy of each lane unit but both sd_tune lanes) times the 5.6 to 10.5 KB and 3.4 to 7.7 ms per cell of runs A to D, the whole chip would take 10 to 18 GB and 1.5 to 4 hours to build here (doc/units/syn.rst, Gate-level checks). top_smoke carries QPSK bursts only, so pi/2-BPSK and 8PSK have not been run on netlists.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
 - The phase target is met with a small margin: 2.69 to 2.91 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
-- Hold repair stays above 5 % of the cells under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). At clock tree synthesis sd_fe took 839 hold buffers (8 % of 10,080 cells), sd_map 3,132 (14 %) and sd_regs 5,666 (36 %), so `syn/pnr_check.py` fails all three. Before repair no register-to-register or input-to-register path has negative hold slack at either corner. Every negative endpoint is an output port at the fast corner, captured against the late latency of the slow corner (sd_regs 2,515 of its outputs), and the rest have positive slack below the 0.2 ns margin (doc/units/syn.rst, Hold endpoints before repair). Neither is a short path that the RTL or the floorplan can lengthen, so the runs are reported as they are and the constraints are left as decided.
+- Hold repair stays above 5 % of the cells under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). At clock tree synthesis sd_fe took 839 hold buffers (8 % of 10,080 cells), sd_map 3,132 (14 %) and sd_regs 5,666 (36 %), so `syn/pnr_check.py` fails all three. Before repair no register-to-register or input-to-register path has negative hold slack at either corner. Every negative endpoint is an output port at the fast corner, captured against the late latency of the slow corner (sd_regs 2,515 of its outputs), and the rest have positive slack below the 0.2 ns margin (doc/units/syn.rst, Hold endpoints before repair). Nearly all of the rest are enable flops: SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin (2,570 of 2,574 such register pins in sd_regs, 1,898 of 2,018 in sd_map, 488 of 523 in sd_fe). A trial of clock gating in synthesis (Yosys `clockgate` with `sg13g2_lgcp_1`, outside `make`, up to clock tree synthesis) removed nearly every loop and 11 to 35 % of the cells of the three units, but left them at 7.9 %, 47 % and 6.5 % of hold buffers, because the deeper tree raised the insertion delay at the slow corner by 0.33 to 0.57 ns (sd_fe 1.080 ns) and so no longer matches the latency of `vclk`. The flow of this revision has no clock gating, and the constraints are left as decided.
 - Layout (`make pnr`): sd_fe routes all 11,040 nets with no router DRC violation and no negative slack (setup 5.459 / 9.749 ns, hold 0.376 / 0.010 ns at slow / fast), and fails only on its hold buffers (845, 8.4 % of its cells). sd_regs and sd_map, started at the beginning of this revision on the new SDC, were in detailed routing when this list was written, and the other 19 runs of `syn/runs.txt` have not been started (doc/units/syn.rst, Runs).
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
 - sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
-- The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. No top-level test measures the rates of the 32- and 48-symbol UWs.
+- The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold in the unit test (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. At the top it detects 92.3% (1,544 of 1,672, 95% interval 91.0 to 93.5%, top_detect_uw32), about 3 points below the unit figure, which is about 0.2 dB by the unit's threshold curve. The difference has not been traced. The 48-symbol UW detects 99.9% at the top (1,315 of 1,316, top_detect_uw48).
 - The d = 4 detection target is judged in three parts of one superframe (top_detect_d4_1 to top_detect_d4_3), and each part allows no false detection in its 693 noise-only apertures, where the whole set of 2,079 allows 2. At the model's expected 0.25 false detections per 2,000 apertures a part fails with a probability of about 8% on a new noise draw, although the whole set would pass. The first opening of each carrier in parts 2 and 3 is cold, where the single run opened it warm.
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
 - Verilator 5.052 orders `$urandom` draws into a packed struct by the struct's layout, so changing a type that a bench draws into moves that bench's stimulus for a given seed. The sd_trk and sd_dma benches draw their headers into sd_est's own header layout (`est_hdr_t`) for this reason.
