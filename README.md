@@ -94,6 +94,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | false detections in noise-only apertures | at most 2 in 2,000 | 0 in 2,070 | top_detect |
 | bursts detected at Es/N0 2 dB and false detections at 0.2 Msym/s (d = 4) | 99%, at most 2 in 2,000 | 100% (981 of 981), 0 in 2,079, over the three parts on this revision | top_detect_d4_1 to top_detect_d4_3 |
 | bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
+| the same at the top, both lanes, with the testbench's plans | reported | 99.9% (1,315 of 1,316) and 92.3% (1,544 of 1,672), 0 false detections in 604 and 720 apertures | top_detect_uw48, top_detect_uw32 |
 | residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.69 to 2.91 | top_loop_trk_N |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
 | the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 | top_loop_trk_N +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12 |
