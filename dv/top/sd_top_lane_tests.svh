@@ -811,10 +811,6 @@ class lane_tests extends top_tests;
   endfunction
 
   virtual task automatic run();
-    if ($test$plusargs("tap")) begin
-      lane_tap::enabled = 1'b1;
-      env.sig.keep = 1'b1;
-    end
     case (name)
       "carrier0": carrier0();
       "opening": opening();
@@ -828,6 +824,5 @@ class lane_tests extends top_tests;
       "detect_d4_3": detect_rate(320.0, 3, 2);
       default: super.run();
     endcase
-    if ($test$plusargs("tap")) diagnose_errors();
   endtask
 endclass

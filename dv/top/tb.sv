@@ -105,7 +105,13 @@ module tb;
     env   = new(top_if, apb_if, axi_if);
     tests = new(env, name);
     env.start();
+    // Lane tap on request
+    if ($test$plusargs("tap")) begin
+      lane_tap::enabled = 1'b1;
+      env.sig.keep = 1'b1;
+    end
     tests.run();
+    if ($test$plusargs("tap")) tests.diagnose_errors();
     env.summary(name);
     if (env.passed()) $display("TEST PASSED");
     else $display("TEST FAILED");
