@@ -303,7 +303,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - 15 carriers, 8PSK bursts of 400 to 900 symbols at 3.2 Msym/s on even carriers and 0.5 Msym/s on odd ones, AXI held for 12,000 clocks. Fast bursts across the hold may drop for LLR overflow, and the test requires a drop while a slow burst across the hold is detected
      - C5
    * - ``top_switch_mid``
-     - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2, requiring bursts that open under the old bank and end in a superframe of the new one
+     - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2. The last entry of every carrier in the old bank is a 200-symbol QPSK burst that ends 24 symbols into the next superframe, so every carrier has a burst that opens under the old bank and ends under the new one, and the test requires them
      - C3
    * - ``top_apb_access``
      - writes with every strobe pattern, none included, to every global read-only register and LLR_WR of three carriers (no PSLVERR, values kept, the time base runs on; FE_POWER and FE_DC take one random strobe pattern and are not compared, as they move on their own), to the read-write registers that ``top_apb`` leaves out, and to five plan entries. Then the whole setup, both banks and the segment and settings windows written in strobed parts with garbage in the bytes not strobed (and partial writes of garbage ahead of every window word), and a run of three superframes with a switch at superframe 2. While it runs, random writes to read-only registers and CTRL writes without the strobe of RUN, and strobed window writes while the switch is pending (PSLVERR, no effect). Every record, LLR, counter and interrupt checked

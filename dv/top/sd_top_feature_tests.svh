@@ -652,7 +652,25 @@ class feature_tests extends lane_tests;
     if (fast_drops > 0 && slow_detected > 0) env.sb.hit("axi_stall_drop_while_others_detect");
   endtask
 
-  // A plan switch while every carrier has bursts running across the boundary
+  // The last entry of every carrier ends STRADDLE_DEPTH symbols into the next
+  // superframe, well before the first entry that the generator may place there
+  localparam int STRADDLE_DEPTH = 24;
+  localparam int STRADDLE_LENGTH = 200;
+
+  function void add_straddles(plan_bank b, plan_knobs k);
+    foreach (k.carriers[i]) begin
+      int c = k.carriers[i];
+      int start = int'($ceil(env.sf_len / b.cfg[c].period())) + STRADDLE_DEPTH - STRADDLE_LENGTH;
+      plan_entry e = mk(c, start, STRADDLE_LENGTH, 1, irange(0, 7), irange(0, 16));
+      while (b.per_carrier[c].size() > 0 &&
+             b.per_carrier[c][$].start + b.per_carrier[c][$].length > start - 4)
+        void'(b.per_carrier[c].pop_back());
+      b.per_carrier[c].push_back(e);
+    end
+    b.build();
+  endfunction
+
+  // A plan switch while every carrier has a burst running across the boundary
   task automatic switch_mid();
     plan_knobs k = all_carriers();
     plan_gen g;
@@ -672,6 +690,7 @@ class feature_tests extends lane_tests;
     g = new(k, env.sf_len);
     a = g.make(env.uw);
     b = same_settings(g, a, k);
+    add_straddles(a, k);
     env.program_common();
     env.start_plan(a, 2);
     switch_at_two(b, 2);
