@@ -370,6 +370,48 @@ The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and
 It only observes unit ports, and every expected value still comes from the model.
 ``+tap`` on any top test prints this view for every burst with a bit error.
 
+Seed sweep
+^^^^^^^^^^
+
+We ran the randomized top-level tests on seeds that CI does not use, with the binary and plusargs of ``dv/bin/run_tests``.
+The runs were:
+
+* ``top_random`` with ``+seed=100`` to ``139`` at simulator seed 7, and seeds 100 to 103 again at simulator seeds 31 to 34 (44 runs);
+* ``top_smoke``, ``top_miss``, ``top_b2b``, ``top_walk``, ``top_edge``, ``top_plan_switch``, ``top_axi_drop``, ``top_axi_stall_all``, ``top_switch_mid``, ``top_drop_run``, ``top_rates`` and ``top_early_open``, which draw their plans from the simulator seed, at simulator seeds 101, 102 and 103 (36 runs);
+* ``top_random_1`` to ``top_random_8``, and ``top_switch_mid`` at simulator seeds 7 and 101 to 105 after the change below.
+
+Every run ended with its own verdict, in 31 s on average, and none reached the watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - runs
+     - passed
+     - failed
+   * - ``top_random``, 44
+     - 44
+     - none
+   * - the twelve plan tests, 36
+     - 32
+     - ``top_b2b`` at 102 (bit errors), ``top_switch_mid`` at 101 (a bit error), 102 and 103 (required cover point)
+   * - ``top_random_1`` to ``top_random_8``, 8
+     - 8
+     - none
+   * - ``top_switch_mid`` after the change, 6
+     - 5
+     - 101 (a bit error)
+
+``top_switch_mid`` at 102 and 103 reached no burst across the switch, because the generator places the last burst of a carrier by chance.
+The test now ends the old bank of every carrier with a burst that runs into the next superframe, and all six runs after the change reached 15 such bursts.
+
+The two bit-error failures are kept as ``top_b2b_102`` and ``top_switch_mid_101``, listed as known failures.
+In ``top_b2b_102`` the model's matched filter on the same ADC samples decides every bit right, while sd_est's frequency estimate is 4.2 bound deviations off and its payload drifts past the 8PSK decision boundary.
+In ``top_switch_mid_101`` the model's matched filter at the true timing, frequency and phase decides the same symbol wrong, so the strict bit check fails on an error that the ideal receiver shares.
+
+The CI seeds of ``top_random`` reach neither ``detected_phase_walk`` nor ``detected_walk_past_pi_over_m``, and only seed 6 reaches ``detected_aperture_edge``.
+We added ``top_random_117`` and ``top_random_134`` (phase walks past pi/M, the second with a plan switch and 54% back to back) and ``top_random_138`` (aperture-edge starts with a plan switch, an AXI hold and 59% back to back).
+No ``top_random`` run, old or new, dropped a burst for LLR overflow, so that reason is reached only by ``top_axi_drop`` and ``top_axi_stall_all``.
+
 Late corrections and ring overflow
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
