@@ -592,7 +592,8 @@ Loop gains
 ``interface.rst`` has GAINS read 0 after reset and names no working value, so we chose the model's gains by measurement at the top level.
 Each loop test row adds ``+seed=N +verilator+seed+N``, so the plan, the bursts and the noise all follow N.
 The same rows with ``+car_kp``, ``+car_ki``, ``+tim_kp`` and ``+tim_ki`` appended give the other settings below.
-Seeds 1 and 4 are not used, because the port checker's ``in_reset`` flag is not reset and those simulator seeds start it at 1, so ``a_reset_quiet`` fails in the first clock before any stimulus (seeds 11 and 12 as well).
+Seeds 1 and 4 were left out while the port checker's ``in_reset`` flag started from the random initial state, which made ``a_reset_quiet`` fail in the first clock at those simulator seeds (and at 11 and 12).
+The flag now starts at 0, and ``top_smoke`` passes at simulator seeds 1 and 4. The loop rows have not been rerun at those seeds.
 A ``top_loop_trk_N`` or ``top_loop_ber_N`` row takes one to two minutes, and a ``top_loop_gardner_N`` row 3.5 to 9 minutes of one core on a loaded machine, like ``top_gardner_level``.
 With GAINS at 0, the value an unwritten settings word reads, ``top_loop_trk_2`` detects 20 of 26 bursts, every one of them slips, and the phase error is 103 degrees RMS.
 
