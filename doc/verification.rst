@@ -304,7 +304,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - 15 carriers, 8PSK bursts of 400 to 900 symbols at 3.2 Msym/s on even carriers and 0.5 Msym/s on odd ones, AXI held for 12,000 clocks. Fast bursts across the hold may drop for LLR overflow, and the test requires a drop while a slow burst across the hold is detected
      - C5
    * - ``top_switch_mid``
-     - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2, requiring bursts that open under the old bank and end in a superframe of the new one
+     - 15 carriers with 200 to 500-symbol bursts and a plan switch at superframe 2. The last entry of every carrier in the old bank is a 200-symbol QPSK burst that ends 24 symbols into the next superframe, so every carrier has a burst that opens under the old bank and ends under the new one, and the test requires them
      - C3
    * - ``top_apb_access``
      - writes with every strobe pattern, none included, to every global read-only register and LLR_WR of three carriers (no PSLVERR, values kept, the time base runs on; FE_POWER and FE_DC take one random strobe pattern and are not compared, as they move on their own), to the read-write registers that ``top_apb`` leaves out, and to five plan entries. Then the whole setup, both banks and the segment and settings windows written in strobed parts with garbage in the bytes not strobed (and partial writes of garbage ahead of every window word), and a run of three superframes with a switch at superframe 2. While it runs, random writes to read-only registers and CTRL writes without the strobe of RUN, and strobed window writes while the switch is pending (PSLVERR, no effect). Every record, LLR, counter and interrupt checked
@@ -385,6 +385,48 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
 It only observes unit ports, and every expected value still comes from the model.
 ``+tap`` on any top test prints this view for every burst with a bit error.
+
+Seed sweep
+^^^^^^^^^^
+
+We ran the randomized top-level tests on seeds that CI does not use, with the binary and plusargs of ``dv/bin/run_tests``.
+The runs were:
+
+* ``top_random`` with ``+seed=100`` to ``139`` at simulator seed 7, and seeds 100 to 103 again at simulator seeds 31 to 34 (44 runs);
+* ``top_smoke``, ``top_miss``, ``top_b2b``, ``top_walk``, ``top_edge``, ``top_plan_switch``, ``top_axi_drop``, ``top_axi_stall_all``, ``top_switch_mid``, ``top_drop_run``, ``top_rates`` and ``top_early_open``, which draw their plans from the simulator seed, at simulator seeds 101, 102 and 103 (36 runs);
+* ``top_random_1`` to ``top_random_8``, and ``top_switch_mid`` at simulator seeds 7 and 101 to 105 after the change below.
+
+Every run ended with its own verdict, in 31 s on average, and none reached the watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - runs
+     - passed
+     - failed
+   * - ``top_random``, 44
+     - 44
+     - none
+   * - the twelve plan tests, 36
+     - 32
+     - ``top_b2b`` at 102 (bit errors), ``top_switch_mid`` at 101 (a bit error), 102 and 103 (required cover point)
+   * - ``top_random_1`` to ``top_random_8``, 8
+     - 8
+     - none
+   * - ``top_switch_mid`` after the change, 6
+     - 5
+     - 101 (a bit error)
+
+``top_switch_mid`` at 102 and 103 reached no burst across the switch, because the generator places the last burst of a carrier by chance.
+The test now ends the old bank of every carrier with a burst that runs into the next superframe, and all six runs after the change reached 15 such bursts.
+
+The two bit-error failures are kept as ``top_b2b_102`` and ``top_switch_mid_101``, listed as known failures.
+In ``top_b2b_102`` the model's matched filter on the same ADC samples decides every bit right, while sd_est's frequency estimate is 4.2 bound deviations off and its payload drifts past the 8PSK decision boundary.
+In ``top_switch_mid_101`` the model's matched filter at the true timing, frequency and phase decides the same symbol wrong, so the strict bit check fails on an error that the ideal receiver shares.
+
+The CI seeds of ``top_random`` reach neither ``detected_phase_walk`` nor ``detected_walk_past_pi_over_m``, and only seed 6 reaches ``detected_aperture_edge``.
+We added ``top_random_117`` and ``top_random_134`` (phase walks past pi/M, the second with a plan switch and 54% back to back) and ``top_random_138`` (aperture-edge starts with a plan switch, an AXI hold and 59% back to back).
+No ``top_random`` run, old or new, dropped a burst for LLR overflow, so that reason is reached only by ``top_axi_drop`` and ``top_axi_stall_all``.
 
 Late corrections and ring overflow
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -608,7 +650,8 @@ Loop gains
 ``interface.rst`` has GAINS read 0 after reset and names no working value, so we chose the model's gains by measurement at the top level.
 Each loop test row adds ``+seed=N +verilator+seed+N``, so the plan, the bursts and the noise all follow N.
 The same rows with ``+car_kp``, ``+car_ki``, ``+tim_kp`` and ``+tim_ki`` appended give the other settings below.
-Seeds 1 and 4 are not used, because the port checker's ``in_reset`` flag is not reset and those simulator seeds start it at 1, so ``a_reset_quiet`` fails in the first clock before any stimulus (seeds 11 and 12 as well).
+Seeds 1 and 4 were left out while the port checker's ``in_reset`` flag started from the random initial state, which made ``a_reset_quiet`` fail in the first clock at those simulator seeds (and at 11 and 12).
+The flag now starts at 0, and ``top_smoke`` passes at simulator seeds 1 and 4. The loop rows have not been rerun at those seeds.
 A ``top_loop_trk_N`` or ``top_loop_ber_N`` row takes one to two minutes, and a ``top_loop_gardner_N`` row 3.5 to 9 minutes of one core on a loaded machine, like ``top_gardner_level``.
 With GAINS at 0, the value an unwritten settings word reads, ``top_loop_trk_2`` detects 20 of 26 bursts, every one of them slips, and the phase error is 103 degrees RMS.
 

@@ -971,10 +971,6 @@ class lane_tests extends top_tests;
   endtask
 
   virtual task automatic run();
-    if ($test$plusargs("tap")) begin
-      lane_tap::enabled = 1'b1;
-      env.sig.keep = 1'b1;
-    end
     case (name)
       "carrier0": carrier0();
       "opening": opening();
@@ -991,6 +987,5 @@ class lane_tests extends top_tests;
       "detect_uw48": detect_short_uw(1);
       default: super.run();
     endcase
-    if ($test$plusargs("tap")) diagnose_errors();
   endtask
 endclass
