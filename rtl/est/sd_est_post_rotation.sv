@@ -69,7 +69,7 @@ module sd_est_post_rotation
   logic [4:0] rot_count_r;  // block steps, three per block
   logic [1:0] rot_phase_r;  // D_j, E_j, then their sum
   logic [3:0] rot_out_r;  // rotated blocks back from the CORDIC
-  logic signed [ANGLE_W+3:0] turns_r;  // rotation of the next block, 4 times its angle
+  logic signed [ANGLE_W+1:0] turns_r;  // rotation of the next block, 4 times its angle
   logic signed [T_W-1:0] t_re_r, t_im_r;
   logic [5:0] t_shift_r;
   angle_t center_r;
@@ -84,7 +84,7 @@ module sd_est_post_rotation
   logic blk_pair_valid_r;
   logic [2:0] blk_sq_valid_r;
   logic [1:0] blk_kind_r[3];  // D_j, E_j or D_j + E_j
-  logic signed [CROSS_W-1:0] blk_cross_re_r, blk_cross_im_r;
+  acc_t blk_cross_re_r, blk_cross_im_r;
   acc_t blk_sum_re_r, blk_sum_im_r;
   logic signed [ACC_W:0] blk_derot_re_r, blk_derot_im_r;
   logic signed [ACC_W:0] blk_keep_re_r, blk_keep_im_r;  // D'_j until E'_j arrives
@@ -188,6 +188,12 @@ module sd_est_post_rotation
   assign front_mom_re = block_r[2][0];
   assign front_mom_im = block_r[3][0];
 
+  // The negation of a rotated sum is taken at the width of the sum, where
+  // -(-2^22) reads correctly as unsigned.
+  function automatic logic [T_W-1:0] sum_magnitude(input logic signed [T_W-1:0] value);
+    return value < 0 ? T_W'(-value) : T_W'(value);
+  endfunction
+
   // ROTATION
   // Block j is centred 4 (nsub - 1 - 2j) symbols before the UW centre.
   // The words shift down by one per step and the angle moves by
@@ -197,8 +203,8 @@ module sd_est_post_rotation
   // with Omega / 2 on the CORDIC output, which gives the first angle.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      turns_r <= ((ANGLE_W + 4)'(i_cordic_angle) <<< 1) *
-          (ANGLE_W + 4)'(signed'({1'b0, i_len[6:3]}) - 5'sd1);
+      turns_r <= ((ANGLE_W + 2)'(i_cordic_angle) <<< 1) *
+          (ANGLE_W + 2)'(signed'({1'b0, i_len[6:3]}) - 5'sd1);
       rot_count_r <= '0;
       rot_phase_r <= '0;
       rot_out_r <= '0;
@@ -207,7 +213,7 @@ module sd_est_post_rotation
     end
     if (rot_issue) begin
       if (rot_phase_r == 2'd0) begin
-        turns_r <= turns_r - ((ANGLE_W + 4)'(i_omega) <<< 1);
+        turns_r <= turns_r - ((ANGLE_W + 2)'(i_omega) <<< 1);
       end
       rot_count_r <= rot_count_r + 1'b1;
       rot_phase_r <= rot_phase_r == 2'd2 ? 2'd0 : rot_phase_r + 1'b1;
@@ -222,7 +228,7 @@ module sd_est_post_rotation
 
     if (p_state_r == P_TNORM) begin
       logic [5:0] top;
-      top = msb_of(magnitude_bits(WIDE_W'(t_re_r)) | magnitude_bits(WIDE_W'(t_im_r)));
+      top = msb_of(WIDE_W'(sum_magnitude(t_re_r) | sum_magnitude(t_im_r)));
       t_shift_r <= top > 6'd16 ? top - 6'd16 : 6'd0;
     end
     if (o_done) begin
@@ -302,15 +308,19 @@ module sd_est_post_rotation
     blk_slope_r <= {blk_slope_r[0], rot_phase_r == 2'd1};
     if (rot_issue && rot_phase_r != 2'd2) begin
       logic signed [CROSS_W-1:0] factor;
-      factor = CROSS_W'(i_omega_pi);
-      blk_cross_re_r <= CROSS_W'(front_mom_im) * factor;
-      blk_cross_im_r <= CROSS_W'(front_mom_re) * factor;
+      logic signed [CROSS_W-1:0] cross_re;
+      logic signed [CROSS_W-1:0] cross_im;
+      factor   = CROSS_W'(i_omega_pi);
+      cross_re = CROSS_W'(front_mom_im) * factor;
+      cross_im = CROSS_W'(front_mom_re) * factor;
+      blk_cross_re_r <= ACC_W'(cross_re >>> 22);
+      blk_cross_im_r <= ACC_W'(cross_im >>> 22);
       blk_sum_re_r   <= front_re;
       blk_sum_im_r   <= front_im;
     end
     if (blk_valid_r[0]) begin
-      blk_derot_re_r <= (ACC_W + 1)'(blk_sum_re_r) + (ACC_W + 1)'(blk_cross_re_r >>> 22);
-      blk_derot_im_r <= (ACC_W + 1)'(blk_sum_im_r) - (ACC_W + 1)'(blk_cross_im_r >>> 22);
+      blk_derot_re_r <= (ACC_W + 1)'(blk_sum_re_r) + (ACC_W + 1)'(blk_cross_re_r);
+      blk_derot_im_r <= (ACC_W + 1)'(blk_sum_im_r) - (ACC_W + 1)'(blk_cross_im_r);
     end
     if (blk_valid_r[1]) begin
       if (blk_slope_r[1]) begin
