@@ -391,6 +391,13 @@ In ``make synth-sd_est_post_lc2uw4_rest`` the frequency step went from 9,106 to 
 Its worst path before the change, from the block sums into the CORDIC shift, was also the worst of the run.
 The run as a whole went from 42,481 to 38,697 cells with 3,156 flops, and its worst slack from 6.68 to 6.73 ns (a port path into the amplitude step).
 Between the two runs the CORDIC, amplitude and scale modules, whose RTL did not change, moved by -891, +275 and +85 cells, so differences of that size between runs do not come from the RTL.
+The rotation step negated its rotated sums t_re and t_im at 54 bits in the same way, although they are 23-bit registers, and it now negates them at 23 bits.
+Its block cross products are held at the 24 bits that the derotation reads instead of the whole 46-bit product, and the angle of the next block at 20 bits, because the two bits above it count whole turns.
+Synthesis had already dropped those register bits and shared the repeated sign bits of the wide negations, so only a few gates go.
+The same equivalence check proves every register and output equal for 4 and 8 blocks, with the shortened registers compared on the bits they keep.
+In ``make synth-sd_est_post_rotation_lc2uw4`` the step went from 35,652 to 36,281 cells (415,039 to 428,618 um2) with 1,564 and 1,563 flops, and its worst setup slack at the slow corner from 4.33 to 3.62 ns, both times on a path from pi omega into the block cross products.
+With the 23-bit negation alone the same run gave 34,683 cells and 4.06 ns, and a second run of the final RTL gave the same 36,281 cells.
+The flow is therefore repeatable, but its count moves by several hundred cells when a few gates change, and these figures do not measure the change.
 At Es/N0 2 dB the weighted blocks are 10 % worse than the 16-symbol sums for L = 48 and 64 in the NumPy Monte Carlo (1.17 and 1.25 times the bound against 1.10 and 1.14), which no target measures.
 
 The amplitude carries the cubic interpolator's loss, up to 3 % near tau = plus or minus 0.25.
