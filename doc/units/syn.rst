@@ -404,25 +404,29 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_trk_gain``
      - none
      - 7,836
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 352 (4.5 %)
+     - 8,083 of 8,083
+     - 0
+     - 6.913 / 0.613
+     - 9.608 / 0.184
+     - 1.3 h
    * - ``sd_bdm_rest``
      - ``sd_bdm`` without ``sd_fe``, ``sd_chan``, ``sd_lane``, ``sd_btp``, ``sd_dma``, ``sd_regs``
      - none
      - 27
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 16 (59.3 %)
+     - 66 of 66
+     - 0
+     - 4.567 / 0.790
+     - 6.076 / 0.265
+     - under 0.1 h
 
 ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner, but ``syn/pnr_check.py`` fails it on its 845 hold buffers, 8.4 % of its cells (Hold endpoints before repair).
-``sd_regs`` and ``sd_map`` were started at the beginning of this revision on the new SDC and were in detailed routing when these notes were written, and the other runs have not been started.
+``sd_trk_gain`` passes every check of ``syn/pnr_check.py``, with 352 hold buffers (4.5 % of its cells).
+``sd_bdm_rest`` routes with no DRC violation and no negative slack, but 16 of its 27 cells are hold buffers, one or two on each output port, so it fails the 5 % limit.
+``sd_regs`` and ``sd_map`` did not finish detailed routing in either of two starts, the second of ``sd_regs`` resumed from its global route with the same RTL and SDC and stopped after an hour in the first iteration of the detailed router.
+``sd_det_hist_lc2_uw32`` took 4,842 hold buffers at clock tree synthesis (45 % of 10,771 cells), because its history is a shift register of enable flops, each with a self loop and a direct path from the flop before it.
+The other runs have not been started.
 The wall time of ``sd_fe`` includes its flow synthesis and was spent on a machine loaded to an average of 20 to 30 by the other runs and by simulation.
 
 The cells of ``sd_fe`` and ``sd_regs`` are those of ``make synth`` in this revision, and those of ``sd_map`` of ``make synth-sd_map`` after the header was cut (Results below).
