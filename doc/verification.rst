@@ -385,6 +385,8 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
 It only observes unit ports, and every expected value still comes from the model.
 ``+tap`` on any top test prints this view for every burst with a bit error.
+With ``+dump_carrier=N`` added, the tap also writes the sd_chan, sd_tune and sd_mf streams of carrier N to files in the run folder, and the diagnosis of a burst of that carrier with a bit error writes its ADC samples (the burst's own signal and that of all other bursts apart) and its parameters.
+``scripts/lane_dump.py`` compares these streams with floating-point models of each stage and with the model's matched filter, for carriers at 2 Msym/s.
 
 Seed sweep
 ^^^^^^^^^^

@@ -1225,6 +1225,28 @@ package sd_tb_env_pkg;
     static real mf_re[int];  // sd_mf output, key carrier * 131072 + 2 * symbol + mid
     static real mf_im[int];
     static int seam_sym[int];  // symbol number of the seam, key carrier * 65536 + ticket
+    static int dump_carrier = -1;  // stream dump of one carrier (+dump_carrier=N)
+    static int dump_fd[3];  // sd_chan, sd_tune and sd_mf outputs
+
+    static function void dump_open(int carrier);
+      string names[3] = '{"chan", "tune", "mf"};
+      dump_carrier = carrier;
+      foreach (names[i]) dump_fd[i] = $fopen($sformatf("dump_%s_%0d.txt", names[i], carrier), "w");
+    endfunction
+
+    static function void chan_sample(bit lane, chan_item_t c, longint now);
+      int re = int'(c.data.re);
+      int im = int'(c.data.im);
+      if (dump_carrier < 0 || 8 * lane + c.channel != dump_carrier) return;
+      $fdisplay(dump_fd[0], "%0d %0d %0d", now, re, im);
+    endfunction
+
+    static function void tune_sample(tune_item_t m, longint now);
+      int re = int'(m.data.re);
+      int im = int'(m.data.im);
+      if (dump_carrier < 0 || m.carrier != dump_carrier) return;
+      $fdisplay(dump_fd[1], "%0d %0d %0d %0d %0d", now, re, im, m.open, m.cold);
+    endfunction
 
     static function tap_burst get(int carrier, int seq);
       int key = carrier * 65536 + seq;
@@ -1247,8 +1269,12 @@ package sd_tb_env_pkg;
       seam_sym.delete();
     endfunction
 
-    static function void mf_sample(mf_item_t m);
+    static function void mf_sample(mf_item_t m, longint now);
       int key = m.carrier * 131072 + 2 * m.sym + m.mid;
+      int re = int'(m.data.re);
+      int im = int'(m.data.im);
+      if (dump_carrier >= 0 && m.carrier == dump_carrier)
+        $fdisplay(dump_fd[2], "%0d %0d %0d %0d %0d %0d %0d", now, m.sym, m.mid, re, im, m.open, m.seam);
       mf_re[key] = real'(m.data.re);
       mf_im[key] = real'(m.data.im);
       if (m.seam) seam_sym[m.carrier*65536+m.ticket] = m.sym;

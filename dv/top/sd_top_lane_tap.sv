@@ -4,6 +4,9 @@ module sd_top_lane_tap
 (
     input logic        clk,
     input logic        rst_n,
+    input logic        lane,
+    input chan_item_t  chan,
+    input tune_item_t  tune,
     input mf_item_t    mf_item,
     input burst_desc_t mf_desc,
     input detection_t  det,
@@ -25,7 +28,9 @@ module sd_top_lane_tap
 
   always @(posedge clk) begin
     if (lane_tap::enabled) begin
-      if (mf_item.valid) lane_tap::mf_sample(mf_item);
+      if (chan.valid) lane_tap::chan_sample(lane, chan, now);
+      if (tune.valid) lane_tap::tune_sample(tune, now);
+      if (mf_item.valid) lane_tap::mf_sample(mf_item, now);
       if (mf_item.valid && mf_item.open)
         lane_tap::opening(mf_item.carrier, mf_desc.seq, mf_item.sym, mf_item.cold);
       if (det.valid) lane_tap::detection(det.desc.carrier, det.desc.seq, det.peak_sym, det.peak_mid, now);
@@ -39,6 +44,9 @@ endmodule
 bind sd_lane sd_top_lane_tap u_lane_tap (
     .clk    (i_clk),
     .rst_n  (i_rst_n),
+    .lane   (1'(LANE)),
+    .chan   (i_chan),
+    .tune   (tune_item),
     .mf_item(mf_item),
     .mf_desc(mf_desc),
     .det    (det),

@@ -747,6 +747,7 @@ class lane_tests extends top_tests;
              t.freq, b.f_off, t.timing, b.tau, t.snr_db, b.esn0_db, t.amplitude, t.llr_mant,
              t.llr_exp);
     seam_report(b, t);
+    if (c == lane_tap::dump_carrier) dump_scene(b, t);
     for (int s = b.uw_len; s < b.nsym; s++) begin
       real yr;
       real yi;
@@ -803,6 +804,71 @@ class lane_tests extends top_tests;
                  model_bits[2], trk_bits[0], trk_bits[1], trk_bits[2], llr_bits[0], llr_bits[1],
                  llr_bits[2]);
     end
+  endfunction
+
+  // ADC samples around a burst with the burst's own signal and that of every
+  // other sent burst apart, and the burst's parameters, for an offline model
+  // of sd_chan, sd_tune and sd_mf
+  function void dump_scene(tx_burst b, tap_burst t);
+    int fd = $fopen($sformatf("dump_adc_%0d.txt", b.carrier), "w");
+    longint t_lo = longint'($floor(b.t_first)) - 8192;
+    longint t_hi = longint'($ceil(b.t_last)) + 8192;
+    tx_burst others[$];
+    for (int c = 0; c < 16; c++) begin
+      foreach (env.pred.expected[c][i]) begin
+        tx_burst o = env.pred.expected[c][i].burst;
+        if (o == null || !o.present || o == b) continue;
+        if (o.t_last < real'(t_lo) || o.t_first > real'(t_hi)) continue;
+        others.push_back(o);
+      end
+    end
+    for (longint tt = t_lo; tt <= t_hi; tt++) begin
+      real own_re = 0.0;
+      real own_im = 0.0;
+      real other_re = 0.0;
+      real other_im = 0.0;
+      if (tt < env.sig.kept_t0 || tt - env.sig.kept_t0 >= env.sig.kept_i.size()) continue;
+      b.add_to(tt, own_re, own_im);
+      foreach (others[i]) others[i].add_to(tt, other_re, other_im);
+      $fdisplay(fd, "%0d %0d %0d %.4f %.4f %.4f %.4f", tt, env.sig.kept_i[tt-env.sig.kept_t0],
+                env.sig.kept_q[tt-env.sig.kept_t0], own_re, own_im, other_re, other_im);
+    end
+    $fclose(fd);
+    fd = $fopen($sformatf("dump_burst_%0d.txt", b.carrier), "w");
+    $fdisplay(fd, "t0 %.6f", b.t0);
+    $fdisplay(fd, "period %.9f", b.sym_period());
+    $fdisplay(fd, "fc_norm %.12f", b.fc_norm);
+    $fdisplay(fd, "nco_hz %.3f", b.cfg.nco_hz());
+    $fdisplay(fd, "amp %.6f", b.amp);
+    $fdisplay(fd, "phase0 %.9f", b.phase0);
+    $fdisplay(fd, "f_off %.9f", b.f_off);
+    $fdisplay(fd, "walk_rate %.9f", b.walk_rate);
+    $fdisplay(fd, "alpha %.3f", b.cfg.alpha());
+    $fdisplay(fd, "uw_len %0d", b.uw_len);
+    $fdisplay(fd, "nsym %0d", b.nsym);
+    $fdisplay(fd, "modulation %0d", b.entry.modulation);
+    $fdisplay(fd, "dc %.6f %.6f", env.sig.dc_re, env.sig.dc_im);
+    $fdisplay(fd, "noise_sigma %.6f", env.sig.noise_sigma);
+    $fdisplay(fd, "s0 %0d", t.s0);
+    $fdisplay(fd, "peak %0d %0d", t.peak_sym, t.peak_mid);
+    $fdisplay(fd, "est_timing %.6f", t.timing);
+    $fdisplay(fd, "est_freq %.8f", t.freq);
+    $fdisplay(fd, "est_phase %.8f", t.phase);
+    $fdisplay(fd, "est_amp %0d", t.amplitude);
+    // Settings of every carrier, from its first sent burst
+    for (int c = 0; c < 16; c++) begin
+      tx_burst o;
+      if (env.pred.expected[c].size() == 0) continue;
+      o = env.pred.expected[c][0].burst;
+      if (o == null) continue;
+      $fdisplay(fd, "carrier %0d period %.4f nco_hz %.1f alpha %.2f amp %.3f", c, o.period,
+                o.cfg.nco_hz(), o.cfg.alpha(), o.amp);
+    end
+    foreach (others[i])
+      $fdisplay(fd, "other %0d seq %0d t %.1f %.1f amp %.3f esn0 %.2f", others[i].carrier,
+                others[i].seq, others[i].t_first, others[i].t_last, others[i].amp, others[i].esn0_db);
+    for (int s = 0; s < b.nsym; s++) $fdisplay(fd, "sym %0d %.6f %.6f", s, b.sym_re[s], b.sym_im[s]);
+    $fclose(fd);
   endfunction
 
   // sd_mf samples around the seam against the model's matched filter on the

@@ -17,6 +17,7 @@ module tb;
   feature_tests tests;
   longint   max_cycles;
   longint   cycles;
+  int       dump_carrier;
 
   sd_bdm u_dut (
       .i_clk           (clk),
@@ -109,6 +110,7 @@ module tb;
     if ($test$plusargs("tap")) begin
       lane_tap::enabled = 1'b1;
       env.sig.keep = 1'b1;
+      if ($value$plusargs("dump_carrier=%d", dump_carrier)) lane_tap::dump_open(dump_carrier);
     end
     tests.run();
     if ($test$plusargs("tap")) tests.diagnose_errors();
