@@ -424,6 +424,7 @@ The test now ends the old bank of every carrier with a burst that runs into the 
 
 The two bit-error failures are kept as ``top_b2b_102`` and ``top_switch_mid_101``, listed as known failures.
 In ``top_b2b_102`` the model's matched filter on the same ADC samples decides every bit right, while sd_est's frequency estimate is 4.2 bound deviations off and its payload drifts past the 8PSK decision boundary.
+Every lane stage matches its floating-point model on that burst, and the error comes from a timing estimate 0.08 symbols late, which the UW metric gives at this burst's frequency offset (sd_est notes, Timing at a large frequency offset).
 In ``top_switch_mid_101`` the model's matched filter at the true timing, frequency and phase decides the same symbol wrong, so the strict bit check fails on an error that the ideal receiver shares.
 
 The CI seeds of ``top_random`` reach neither ``detected_phase_walk`` nor ``detected_walk_past_pi_over_m``, and only seed 6 reaches ``detected_aperture_edge``.

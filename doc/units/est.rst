@@ -435,6 +435,46 @@ Notes
 * The start offset follows the reading above. If the specification means u0 after the timing has moved it, the offset changes by one half symbol for peaks whose timing crosses to the next symbol.
 * The queue counts detections in work, so 8 is the limit of detections waiting and in work together.
 
+Timing at a large frequency offset
+----------------------------------
+
+The detector metric is a sum of 16-symbol segment powers, and a frequency offset turns the ISI terms of each segment against each other.
+For a given UW and its neighbouring payload symbols, the metric's peak then moves away from the true UW start, and the parabola and table follow it.
+The shift depends on the symbols, so it averages out over bursts but not within one.
+A NumPy run of the noise-free metric (raised-cosine pulses at roll-off 0.2, 32-symbol UW, 200 random UWs and payloads) puts the peak 0.008 symbols RMS from the UW start at 0 Hz and 0.025 symbols RMS at 0.94% of Rs, with 1% of the bursts at 0.07 symbols or more.
+
+The timing error also moves the UW samples that the frequency rule reads.
+Their ISI, turned by the frequency offset, biases the frequency by about 1e-3 cycles per symbol for 0.08 symbols of timing error on the burst below, which is four times the deviation that the bound allows at 19 dB.
+At high Es/N0 on 8PSK this takes the payload past the decision boundary, because the timing error remains on every straight payload symbol after the seam and the phase ramps with the frequency error.
+
+``top_b2b_102`` (known failure) is such a burst: carrier 11, 8PSK at 19.0 dB, 2 Msym/s, UW 32, offset -0.94% of Rs.
+We dumped its lane streams (``+tap +dump_carrier=11``) and compared them with ``scripts/lane_dump.py``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - result
+   * - sd_chan against the floating-point channelizer
+     - 64.9 dB
+   * - sd_tune against sd_chan's output mixed by the NCO
+     - 64.6 dB
+   * - sd_mf before the seam against the 33-tap filter on sd_tune's output
+     - 59.9 dB
+   * - neighbours against the burst at the sd_mf output
+     - -38.9 dB (noise -16.6 dB)
+   * - sd_det shift after the cold opening
+     - 3, measured on noise only
+   * - sd_mf items against the model's matched filter, before and after the seam
+     - 0.086 and 0.083 symbols late
+   * - metric peak of the noise-free burst, with and without the offset
+     - 0.070 and 0.010 symbols late
+   * - frequency rule on the UW at the true timing and 0.083 symbols late
+     - -0.00946 and -0.00853 (noise-free), sd_est -0.00844, sent -0.00944
+
+So the lane up to sd_est works as designed here, and the error comes from the timing estimator.
+A fix needs a timing estimate that does not depend on the frequency, for example from the UW samples after derotation by the estimated frequency, and has not been made.
+
 Accuracy at the top
 -------------------
 
