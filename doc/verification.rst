@@ -385,6 +385,8 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
 It only observes unit ports, and every expected value still comes from the model.
 ``+tap`` on any top test prints this view for every burst with a bit error.
+With ``+dump_carrier=N`` added, the tap also writes the sd_chan, sd_tune and sd_mf streams of carrier N to files in the run folder, and the diagnosis of a burst of that carrier with a bit error writes its ADC samples (the burst's own signal and that of all other bursts apart) and its parameters.
+``scripts/lane_dump.py`` compares these streams with floating-point models of each stage and with the model's matched filter, for carriers at 2 Msym/s.
 
 Seed sweep
 ^^^^^^^^^^
@@ -422,6 +424,7 @@ The test now ends the old bank of every carrier with a burst that runs into the 
 
 The two bit-error failures are kept as ``top_b2b_102`` and ``top_switch_mid_101``, listed as known failures.
 In ``top_b2b_102`` the model's matched filter on the same ADC samples decides every bit right, while sd_est's frequency estimate is 4.2 bound deviations off and its payload drifts past the 8PSK decision boundary.
+Every lane stage matches its floating-point model on that burst, and the error comes from a timing estimate 0.08 symbols late, which the UW metric gives at this burst's frequency offset (sd_est notes, Timing at a large frequency offset).
 In ``top_switch_mid_101`` the model's matched filter at the true timing, frequency and phase decides the same symbol wrong, so the strict bit check fails on an error that the ideal receiver shares.
 
 The CI seeds of ``top_random`` reach neither ``detected_phase_walk`` nor ``detected_walk_past_pi_over_m``, and only seed 6 reaches ``detected_aperture_edge``.
