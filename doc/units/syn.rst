@@ -334,12 +334,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_det_hist``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
      - 10,771
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 4,853 (45.1 %)
+     - 19,790 of 19,790
+     - 0
+     - 6.919 / 0.430
+     - 9.278 / -0.046
+     - 1.1 h
    * - ``sd_est_lc2uw4_rest``
      - ``sd_est`` without ``sd_est_calc``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
@@ -425,7 +425,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
 ``sd_trk_gain`` passes every check of ``syn/pnr_check.py``, with 352 hold buffers (4.5 % of its cells).
 ``sd_bdm_rest`` routes with no DRC violation and no negative slack, but 16 of its 27 cells are hold buffers, one or two on each output port, so it fails the 5 % limit.
 ``sd_regs`` and ``sd_map`` did not finish detailed routing in either of two starts, the second of ``sd_regs`` resumed from its global route with the same RTL and SDC and stopped after an hour in the first iteration of the detailed router.
-``sd_det_hist_lc2_uw32`` took 4,842 hold buffers at clock tree synthesis (45 % of 10,771 cells), because its history is a shift register of enable flops, each with a self loop and a direct path from the flop before it.
+``sd_det_hist_lc2_uw32`` took 4,853 hold buffers (45 % of 10,771 cells), because its history is a shift register of enable flops, each with a self loop and a direct path from the flop before it, and after routing it misses hold at the fast corner by 0.046 ns (total -0.94 ns), where the repair's estimate of the wires was short.
 The other runs have not been started.
 The wall time of ``sd_fe`` includes its flow synthesis and was spent on a machine loaded to an average of 20 to 30 by the other runs and by simulation.
 
