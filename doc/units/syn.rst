@@ -671,16 +671,32 @@ Verilation took 175 s and 1.65 GB, and the C++ compile with two jobs 795 s (0.51
 ``top_smoke`` passed on the same build in 42 s.
 ``gate_mix`` has not been run with any other unit netlist.
 
-The whole chip has not been built in Verilator here, and ``gate-chip-top`` has not run a test.
-On the whole-chip netlist of ``make synth`` on this revision, its file list was checked with ``make gate-chip-top GATE_DRY_RUN=1``: the fourteen packages of the RTL and no other RTL file, the inlined netlist, the SRAM models and the testbench without the lane tap.
-``inline_cells.py --two-state`` inlined 1,033,209 cells and dropped 696,230 buffers in 88 s with 0.80 GB.
-Verilator's front end alone (``verilator --lint-only`` with the options of ``run_top.sh`` on that file list) elaborated the testbench around the netlist without an error in 1,448 s with a peak of 13.9 GB.
-It gave the same two kinds of warning as the ``gate-top`` builds (``TIMESCALEMOD`` and ``SIDEEFFECT``).
-The full build was not started, because the front end alone took 13.9 GB of the machine's 24 GB beside two layout runs.
-Verilator compiles one copy of each module, so the chip comes to about 1.73 million cells: the buffered netlists of runs A to D and the other units of the table in Timing closure, with both ``sd_tune`` lanes and one copy of each other lane unit.
-Runs A to D took 5.6 to 10.5 KB of Verilation memory and 3.4 to 7.7 ms of build per cell, the RTL of the rest of the design included.
-By that measure we estimate 10 to 18 GB and 1.5 to 4 hours with three compile jobs for the whole chip, and the 13.9 GB of the front end alone puts the build at the upper end of that range or above it.
-The C++ compile stays near 1.2 GB in all, because each file is compiled on its own, so the peak is Verilator's own.
+``make gate-chip-top`` passes ``gate_mix`` on the whole chip's netlist (run F).
+The netlist is that of ``make synth`` on the RTL after ``sd_est_post`` was split and the header was cut, the run whose figures are given under The joined chip above, and the testbench is that of ``gate_mix``.
+Two later changes of ``sd_est_post`` (the two-adder weighting of the frequency step and the narrower words of the rotation step) are not in that netlist, and each was proved equal to the RTL before it, register for register, with Yosys' ``equiv_induct``.
+The file list holds the fourteen packages of the RTL and no other RTL file, the inlined netlist, the SRAM models and the testbench without the lane tap, which has no ``sd_lane`` module to bind to in the netlist.
+
+.. list-table:: Whole-chip top-level test in Verilator (run F, ``make gate-chip-top GATE_JOBS=2``)
+   :header-rows: 1
+
+   * - step
+     - wall time
+     - peak memory
+   * - inlining (``inline_cells.py --two-state``, 1,033,209 cells, 696,230 buffers dropped)
+     - 88 s
+     - 0.80 GB
+   * - Verilation
+     - 1,441 s
+     - 13.9 GB
+   * - C++ compile, two jobs
+     - 2,187 s
+     - 1.85 GB in all
+   * - ``gate_mix``
+     - 331 s
+     - 76 MB
+
+``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536 and no error from the environment, the scoreboard or the bus checkers, and carried pi/2-BPSK, QPSK and 8PSK with 4-bit and 6-bit LLRs in both lanes.
+The build ran on the shared machine beside a layout run and CI, and Verilator's own peak of 13.9 GB sets the memory the build needs.
 
 RAM macros
 ----------

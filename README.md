@@ -75,7 +75,7 @@ This revision is not release 1.0.
 Every feature of the requirements is built and reached from the ports, every target of the results table is met, and doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
 The layout is not complete: of the 22 runs of `syn/runs.txt`, one passes every check (sd_trk_gain), three more are routed and fail on hold buffers or hold slack (sd_fe, sd_bdm_rest, sd_det_hist_lc2_uw32), and the others are unfinished or not started (Known issues, Layout).
-Every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`), and the top-level test on netlists passes with every unit from its netlist, over several runs rather than on the whole chip.
+The whole chip's netlist of `make synth` passes the top-level test gate_mix in Verilator (`make gate-chip-top`: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. The netlist predates two changes of sd_est's post-processing, the two-adder weighting and the narrower words of the rotation step, each proved equal to the RTL before it with Yosys `equiv_induct` (doc/units/syn.rst, Gate-level checks). Every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
 top_reg_rules, top_switch_mid_101 and top_b2b_102 still have wrong 8PSK bits at Es/N0 18 to 19 dB, and top_est_acc_10 slips on 8PSK at 10 dB (Known issues).
 The known issues below list everything that is open.
 
@@ -133,7 +133,6 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - top_b2b_102: carrier 11's first burst (8PSK at Es/N0 19.0 dB, 2 Msym/s, UW 32, offset -0.94% of Rs) has 3 bit errors in 192 against none allowed, while the model's matched filter on the same ADC samples decides every bit right. sd_chan, sd_tune and sd_mf match their floating-point models on this burst (59.9 to 64.9 dB), the neighbours lie 39 dB below it and sd_det's scale is measured on noise. The UW metric of this burst peaks 0.070 symbols late at its frequency offset (0.010 without the offset), so sd_est's timing is 0.08 symbols late. The UW samples' ISI then takes the frequency estimate 1.0e-3 cycles per symbol off, and the payload symbols after the seam keep the timing error, so sd_trk sees a phase ramp past the 22.5-degree boundary. Over random 32-symbol UWs at 0.94% of Rs the metric's peak lies 0.025 symbols RMS off, and 1% of bursts reach 0.07 (doc/units/est.rst, Timing at a large frequency offset).
 - top_est_acc_10: 28 of 1,790 bursts at Es/N0 10 dB slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), and the scoreboard also counts one QPSK burst with the 32-symbol UW (carrier 12 seq 78, 3.3 bound deviations off in frequency) as a slip. They are pull-in failures of the carrier loop after UW estimates 1.5 to 3.5 bound deviations off in frequency, not a fault of sd_trk or sd_est: the loop model started from the same sd_est output slips on 27 of the same bursts, and on none when started from the true phase and frequency. From the same header errors in AWGN, 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`, doc/units/trk.rst, Slips after a short UW). The requirements set no operating point for 8PSK. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
 - top_switch_mid_101 (a seed of the sweep): carrier 11's seventh burst (8PSK at Es/N0 18.4 dB, 1 Msym/s, UW 48) has 1 bit error in 1,056 against none allowed. The model's matched filter at the true timing, frequency and phase decides the same symbol wrong (26.4 degrees off), so the error is one the ideal receiver makes too. The scoreboard allows floor(5 n BER(Es/N0 - 2 dB)) errors, which is 0 here, and has no allowance for errors the ideal receiver shares. Carrier 11 of this plan shows more spread than its noise (4.9 degrees RMS against 4.4), whose source has not been found.
-- gate_top: the whole chip's netlist has not been built in Verilator here, so the top-level test on netlists (`make gate-top`, top_smoke) has run in parts, each with the rest of the design in RTL. It passes with sd_chan (run A), sd_mf in both lanes (run B), sd_det in both lanes (run C) and sd_est in both lanes (run D, after its post-processing was split), each built alone on this revision's netlists, and with sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk and both lanes of sd_tune together in an earlier build, whose netlists predate the narrower burst header of sd_trk, sd_map and sd_dma. Runs A to D took 15 to 38 minutes and 1.6 to 3.0 GB each to build. By estimate, from the 1.73 million cells that Verilator would compile for the chip (one copy of each lane unit but both sd_tune lanes) times the 5.6 to 10.5 KB and 3.4 to 7.7 ms per cell of runs A to D, the whole chip would take 10 to 18 GB and 1.5 to 4 hours to build here (doc/units/syn.rst, Gate-level checks). top_smoke carries QPSK bursts only, so pi/2-BPSK and 8PSK have not been run on netlists.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
