@@ -114,7 +114,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | RTL line and branch coverage over every test | at least 90% | 98.7% lines (4,636 of 4,697), 98.3% branches (5,717 of 5,814) | make coverage |
-| layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack, at most 5 % of cells | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %); sd_fe, sd_bdm_rest and sd_det_hist_lc2_uw32 fail on hold buffers (8.4 %, 59 %, 45 %) and sd_det_hist_lc2_uw32 on fast-corner hold (-0.046 ns); 18 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
+| layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %); sd_fe, sd_bdm_rest and sd_det_hist_lc2_uw32 fail on hold buffers (8.4 %, 59 %, 45 %) and sd_det_hist_lc2_uw32 on fast-corner hold (-0.046 ns); 18 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.098 ns worst unit (sd_det), 3.028 ns whole design | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
 
