@@ -219,7 +219,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - not finished
      - not finished
      - not finished
-     - over 2.5 h, in detailed routing
+     - stopped twice in detailed routing, after over 2.5 h and again 1 h after resuming from global routing
    * - ``sd_map``
      - ``sd_map``
      - none
