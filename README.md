@@ -62,9 +62,7 @@ make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outsid
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage` and `make mutants`, so every test runs once.
 `make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
-On the same machine at a load average of about 17 to 22 (two layout runs, one gate-level build and simulations alongside), the test stage of `.ci/run` (`make test COVERAGE=1` at 8 jobs, 201 tests) took 55 minutes from the start of its bench builds, with top_detect_d4 alone taking 2,232 s, and lint, elaboration and formal took 10 minutes before it. The whole `.ci/run` on a clean clone with an empty HOME took 79 minutes (4,737 s) under that load and passed. It has not been timed on an idle machine. On the shared 8-core machine at a load average of 18 to 35 (layout runs and other jobs), `make test COVERAGE=1 JOBS=3` under nice took 132 minutes, 25 of them to build the testbenches (the top-level one had been built before, in 10 minutes), and its 182 tests used 5,787 s of CPU time.
-In the 201-test run the tests used 6,365 s of CPU time, and the single d = 4 detection run (top_detect_d4) 1,138 s of it, so on an idle 8-core machine the test stage lasted at least that plus the build of the top-level testbench.
-That run is now split into top_detect_d4_1 to top_detect_d4_3 of one superframe each. top_detect_d4_1 took 387 s of CPU time with coverage (`SD_COVERAGE=1 bash dv/bin/run_tests build/cov dv/tests.d 1 top_detect_d4_1`), and the three took 274 to 281 s each without coverage (`make test-top_detect_d4_N`). With three parts at about 387 s the tests add up to about 6,390 s, so the longest test is top_ber_d4 (517 s) and the bound becomes that CPU time shared over 8 cores, about 800 s plus the build. At the load of the CI run above, with each part at a third of 2,232 s, the same estimate gives about 2,090 s (the summed test times over 8 jobs) against 2,232 s before. Neither figure comes from a whole CI run after the split.
+On the shared 8-core machine, with a layout run and a whole-chip gate-level build alongside, the whole `.ci/run` on a clean clone with an empty HOME took 56 minutes (3,363 s) and passed: lint, elaboration and formal took about 8 minutes, the test stage (`make test COVERAGE=1` at 8 jobs, 214 tests, 210 passed and 4 known failing) about 38 minutes, and `make coverage` and `make mutants` the rest. Its longest tests were top_ber_d4 (966 s) and the three parts of the d = 4 detection run (771 to 779 s each). It has not been timed on an idle machine.
 
 `make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. The glue of sd_bdm is a run of its own.
 `doc/units/syn.rst` gives the table of runs with their sizes and results.
@@ -81,7 +79,7 @@ The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In the `.ci/run` of this revision top_ber (101 errors in 100,352 bits, 1.01e-3) and top_detect (1,584 of 1,584 detected, 0 false in 2,070) gave the figures of the table, and the other rows were not compared with it. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
@@ -113,7 +111,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
-| RTL line and branch coverage over every test | at least 90% | 98.7% lines (4,636 of 4,697), 98.3% branches (5,717 of 5,814) | make coverage |
+| RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,686 of 4,737), 98.5% branches (5,774 of 5,860) | make coverage |
 | layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %); sd_fe, sd_bdm_rest and sd_det_hist_lc2_uw32 fail on hold buffers (8.4 %, 59 %, 45 %) and sd_det_hist_lc2_uw32 on fast-corner hold (-0.046 ns); 18 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.098 ns worst unit (sd_det), 3.028 ns whole design | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
