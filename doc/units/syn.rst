@@ -584,6 +584,7 @@ AXI allows that, so the check treats ``o_wlast`` as write payload.
 Icarus compiled it in 727 s with a peak of 5.68 GB and ran it in 145 s with 1.87 GB.
 The joined chip of the end of this revision (2,830,820 cells, The whole design below) passes the same check, compiled in 311 s with a peak of 5.73 GB and run in 81 s with 1.89 GB.
 The joined chip of ``make synth`` after ``sd_est_post`` was split and the header was cut (2,758,614 cells, the netlist of run F) passes it too, compiled in 328 s with a peak of 5.72 GB and run in 83 s with 1.89 GB.
+On the unit netlists of that run, ``make gate-reset`` passes for all twelve (every unit and the second lane's ``sd_tune``).
 
 .. list-table:: Top-level test on netlists (``make gate-top``, ``top_smoke``), the other units from RTL, earlier builds (``-j 4``, with Verilator's default output groups)
    :header-rows: 1

@@ -73,7 +73,7 @@ This revision is not release 1.0.
 Every feature of the requirements is built and reached from the ports, every target of the results table is met, and doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
 The layout is not complete: of the 22 runs of `syn/runs.txt`, one passes every check (sd_trk_gain), three more are routed and fail on hold buffers or hold slack (sd_fe, sd_bdm_rest, sd_det_hist_lc2_uw32), and the others are unfinished or not started (Known issues, Layout).
-The whole chip's netlist of `make synth` passes the top-level test gate_mix in Verilator (`make gate-chip-top`: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. The netlist predates two changes of sd_est's post-processing, the two-adder weighting and the narrower words of the rotation step, each proved equal to the RTL before it with Yosys `equiv_induct` (doc/units/syn.rst, Gate-level checks). Every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
+The whole chip's netlist of `make synth` passes the top-level test gate_mix in Verilator (`make gate-chip-top`: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. The netlist predates two changes of sd_est's post-processing, the two-adder weighting and the narrower words of the rotation step, each proved equal to the RTL before it with Yosys `equiv_induct` (doc/units/syn.rst, Gate-level checks). On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
 top_reg_rules, top_switch_mid_101 and top_b2b_102 still have wrong 8PSK bits at Es/N0 18 to 19 dB, and top_est_acc_10 slips on 8PSK at 10 dB (Known issues).
 The known issues below list everything that is open.
 
