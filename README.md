@@ -70,7 +70,7 @@ On the shared 8-core machine, with a layout run and a whole-chip gate-level buil
 ## Release status
 
 This revision is not release 1.0.
-Every feature of the requirements is built and reached from the ports, every target of the results table is met, and doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
+Every feature of the requirements is built and reached from the ports, every target of the results table but the layout is met, and doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
 The layout is not complete: of the 22 runs of `syn/runs.txt`, one passes every check (sd_trk_gain), three more are routed and fail on hold buffers or hold slack (sd_fe, sd_bdm_rest, sd_det_hist_lc2_uw32), and the others are unfinished or not started (Known issues, Layout).
 The whole chip's netlist of `make synth` passes the top-level test gate_mix in Verilator (`make gate-chip-top`: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. The netlist predates two changes of sd_est's post-processing, the two-adder weighting and the narrower words of the rotation step, each proved equal to the RTL before it with Yosys `equiv_induct` (doc/units/syn.rst, Gate-level checks). On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
