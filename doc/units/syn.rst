@@ -304,12 +304,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_mf_farrow``
      - none
      - 17,136
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 564 (3.3 %)
+     - 17,452 of 17,452
+     - 0
+     - 4.066 / 0.437
+     - 8.197 / 0.100
+     - 1.1 h
    * - ``sd_det_lc2_uw32_rest``
      - ``sd_det`` without ``sd_det_corr``, ``sd_det_hist``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
@@ -422,7 +422,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - under 0.1 h
 
 ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner, but ``syn/pnr_check.py`` fails it on its 845 hold buffers, 8.4 % of its cells (Hold endpoints before repair).
-``sd_trk_gain`` passes every check of ``syn/pnr_check.py``, with 352 hold buffers (4.5 % of its cells).
+``sd_trk_gain`` and ``sd_mf_farrow`` pass every check of ``syn/pnr_check.py``, with 352 and 564 hold buffers (4.5 % and 3.3 % of their cells).
 ``sd_bdm_rest`` routes with no DRC violation and no negative slack, but 16 of its 27 cells are hold buffers, one or two on each output port, so it fails the 5 % limit.
 ``sd_regs`` and ``sd_map`` did not finish detailed routing in either of two starts, the second of ``sd_regs`` resumed from its global route with the same RTL and SDC and stopped after an hour in the first iteration of the detailed router.
 ``sd_det_hist_lc2_uw32`` took 4,853 hold buffers (45 % of 10,771 cells), because its history is a shift register of enable flops, each with a self loop and a direct path from the flop before it, and in the final timing with extracted parasitics it misses hold at the fast corner by 0.046 ns (total -0.94 ns), which has not been traced.
