@@ -426,7 +426,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
 ``sd_bdm_rest`` routes with no DRC violation and no negative slack, but 16 of its 27 cells are hold buffers, one or two on each output port, so it fails the 5 % limit.
 ``sd_regs`` and ``sd_map`` did not finish detailed routing in either of two starts, the second of ``sd_regs`` resumed from its global route with the same RTL and SDC and stopped after an hour in the first iteration of the detailed router.
 ``sd_det_hist_lc2_uw32`` took 4,853 hold buffers (45 % of 10,771 cells), because its history is a shift register of enable flops, each with a self loop and a direct path from the flop before it, and in the final timing with extracted parasitics it misses hold at the fast corner by 0.046 ns (total -0.94 ns), which has not been traced.
-``sd_tune_mix`` was still running when these notes were written, and the other runs have not been started.
+``sd_tune_mix`` took 911 hold buffers at clock tree synthesis (4.5 % of 20,345 cells) and was in detailed routing when these notes were written, and the other runs have not been started.
 The wall time of ``sd_fe`` includes its flow synthesis and was spent on a machine loaded to an average of 20 to 30 by the other runs and by simulation.
 
 The cells of ``sd_fe`` and ``sd_regs`` are those of ``make synth`` in this revision, and those of ``sd_map`` of ``make synth-sd_map`` after the header was cut (Results below).
