@@ -121,9 +121,7 @@ module sd_fe
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
-      accumulator_r <= accumulator_nxt;
-    end
+    accumulator_r <= accumulator_nxt;
   end
 
   // DC LOOP
@@ -136,29 +134,26 @@ module sd_fe
   logic difference_valid_r;
   logic [GEAR_W-1:0] gear_r;
   logic [GEAR_W-1:0] step_gear_r;
-  logic [GEAR_W-1:0] step_target_r;
   logic [DWELL_W-1:0] dwell_r;
   logic dwell_done;
 
+  // The difference is zero outside its update, so it does not toggle with
+  // the accumulator and needs no feedback mux.
   always_ff @(posedge i_clk) begin
-    if (block_valid_r) begin
-      for (int r = 0; r < RAILS; r++) begin
-        difference_r[r] <= (diff_t'(accumulator_r[r]) <<< SUM_SHIFT) - diff_t'(dc_r[r]);
-      end
+    for (int r = 0; r < RAILS; r++) begin
+      difference_r[r] <= block_valid_r ? (diff_t'(accumulator_r[r]) <<< SUM_SHIFT) - diff_t'(dc_r[r]) : '0;
     end
   end
 
+  // The gear and the block target stay put from a block's end to its update,
+  // so the step gear can load in every clock.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       difference_valid_r <= 1'b0;
       step_gear_r <= '0;
-      step_target_r <= '0;
     end else begin
       difference_valid_r <= block_valid_r;
-      if (block_valid_r) begin
-        step_gear_r   <= (gear_r < block_target_r) ? gear_r : block_target_r;
-        step_target_r <= block_target_r;
-      end
+      step_gear_r <= (gear_r < block_target_r) ? gear_r : block_target_r;
     end
   end
 
@@ -175,8 +170,8 @@ module sd_fe
       for (int r = 0; r < RAILS; r++) begin
         dc_r[r] <= dc_r[r] + DC_W'(difference_r[r] >>> step_gear_r);
       end
-      if (gear_r >= step_target_r) begin
-        gear_r  <= step_target_r;
+      if (gear_r >= block_target_r) begin
+        gear_r  <= block_target_r;
         dwell_r <= '0;
       end else if (dwell_done) begin
         gear_r  <= gear_r + 1'b1;
@@ -188,38 +183,31 @@ module sd_fe
   end
 
   // CORRECTION
-  // The estimate is split into its floor and its half bit, so the rounded
-  // subtraction below is one add with a carry in.
-  sample_t dc_floor_r[RAILS];
-  logic dc_half_r[RAILS];
-  sample_t delayed_r[RAILS];
+  // Each sample is corrected with the estimate of its own clock in
+  // in_adc_r. The estimate is split into its floor and its half bit, so the
+  // rounded subtraction is one add with a carry in.
+  rounded_t unclamped_r[RAILS];
+  sample_t corrected[RAILS];
   logic delayed_valid_r;
   logic [LOG2_W-1:0] delayed_log2_r;
 
   always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
-      for (int r = 0; r < RAILS; r++) begin
-        dc_floor_r[r] <= dc_r[r][DC_W-1-:SAMPLE_W];
-        dc_half_r[r]  <= dc_r[r][DC_FRAC-1];
-        delayed_r[r]  <= {in_adc_r[r], {ADC_SHIFT{1'b0}}};
-      end
-      delayed_log2_r <= log2_r;
+    for (int r = 0; r < RAILS; r++) begin
+      unclamped_r[r] <= rounded_t'(sample_t'({in_adc_r[r], {ADC_SHIFT{1'b0}}}))
+          - rounded_t'(sample_t'(dc_r[r][DC_W-1-:SAMPLE_W])) - rounded_t'({1'b0, dc_r[r][DC_FRAC-1]});
     end
+    delayed_log2_r <= log2_r;
   end
 
   // OUTPUT
-  rounded_t difference[RAILS];
-  sample_t  corrected [RAILS];
-
   always_comb begin
     for (int r = 0; r < RAILS; r++) begin
-      difference[r] = rounded_t'(delayed_r[r]) - rounded_t'(dc_floor_r[r]) - rounded_t'({1'b0, dc_half_r[r]});
-      if (difference[r] > SAMPLE_MAX) begin
+      if (unclamped_r[r] > SAMPLE_MAX) begin
         corrected[r] = SAMPLE_MAX[SAMPLE_W-1:0];
-      end else if (difference[r] < SAMPLE_MIN) begin
+      end else if (unclamped_r[r] < SAMPLE_MIN) begin
         corrected[r] = SAMPLE_MIN[SAMPLE_W-1:0];
       end else begin
-        corrected[r] = difference[r][SAMPLE_W-1:0];
+        corrected[r] = unclamped_r[r][SAMPLE_W-1:0];
       end
     end
   end
@@ -235,19 +223,33 @@ module sd_fe
   end
 
   always_ff @(posedge i_clk) begin
-    if (delayed_valid_r) begin
-      o_data.re <= corrected[0];
-      o_data.im <= corrected[1];
-    end
+    o_data.re <= corrected[0];
+    o_data.im <= corrected[1];
   end
 
-  // The reported estimate is the one that corrected the sample on o_data.
+  // DC REPORT
+  // o_dc must show the estimate that corrected the sample on o_data, which
+  // is the one of two clocks earlier. An update changes dc_r at most once in
+  // three clocks, so o_dc is loaded two clocks after each update instead of
+  // through a second copy of the estimate.
+  cplx_t dc_floor;
+  logic  dc_updated_r;
+  logic  dc_report_r;
+
+  assign dc_floor.re = dc_r[0][DC_W-1-:SAMPLE_W];
+  assign dc_floor.im = dc_r[1][DC_W-1-:SAMPLE_W];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      dc_updated_r <= 1'b0;
+      dc_report_r <= 1'b0;
       o_dc <= '0;
-    end else if (delayed_valid_r) begin
-      o_dc.re <= dc_floor_r[0];
-      o_dc.im <= dc_floor_r[1];
+    end else begin
+      dc_updated_r <= difference_valid_r;
+      dc_report_r  <= dc_updated_r;
+      if (dc_report_r) begin
+        o_dc <= dc_floor;
+      end
     end
   end
 
@@ -261,21 +263,12 @@ module sd_fe
   logic [LOG2_W-1:0] energy_log2_r;
 
   always_ff @(posedge i_clk) begin
-    if (delayed_valid_r) begin
-      output_log2_r <= delayed_log2_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_valid) begin
-      square_r[0]   <= SQUARE_W'(o_data.re * o_data.re);
-      square_r[1]   <= SQUARE_W'(o_data.im * o_data.im);
-      square_log2_r <= output_log2_r;
-    end
-    if (square_valid_r) begin
-      energy_r <= ENERGY_W'(square_r[0]) + ENERGY_W'(square_r[1]);
-      energy_log2_r <= square_log2_r;
-    end
+    output_log2_r <= delayed_log2_r;
+    square_r[0] <= SQUARE_W'(o_data.re * o_data.re);
+    square_r[1] <= SQUARE_W'(o_data.im * o_data.im);
+    square_log2_r <= output_log2_r;
+    energy_r <= ENERGY_W'(square_r[0]) + ENERGY_W'(square_r[1]);
+    energy_log2_r <= square_log2_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -289,17 +282,19 @@ module sd_fe
   end
 
   // WINDOW
-  // The window length is taken from the setting that came with its first sample.
+  // The window length is taken from the setting that came with its first
+  // sample. The running sum restarts at every window start, so it needs no
+  // enable while the count waits for the first energy. In the clock after a
+  // window's end the sum and the length still hold that window's.
   logic [LOG2_MAX-1:0] count_r;
   logic [LOG2_W-1:0] window_log2_r;
   logic [SUM_W-1:0] sum_r;
-  logic [SUM_W-1:0] total_r;
-  logic [LOG2_W-1:0] total_log2_r;
-  logic total_valid_r;
+  logic window_done_r;
   logic window_start;
   logic [LOG2_W-1:0] window_log2;
   logic [SUM_W-1:0] sum_nxt;
   logic window_end;
+  logic [SUM_W-1:0] window_sum;
 
   assign window_start = count_r == '0;
   assign window_log2 = window_start ? energy_log2_r : window_log2_r;
@@ -311,33 +306,31 @@ module sd_fe
       count_r <= '0;
       window_log2_r <= LOG2_W'(LOG2_MIN);
       sum_r <= '0;
-      total_valid_r <= 1'b0;
+      window_done_r <= 1'b0;
     end else begin
-      total_valid_r <= energy_valid_r && window_end;
+      window_done_r <= energy_valid_r && window_end;
+      sum_r <= sum_nxt;
       if (energy_valid_r) begin
-        sum_r <= sum_nxt;
         window_log2_r <= window_log2;
         count_r <= window_end ? '0 : count_r + 1'b1;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (energy_valid_r && window_end) begin
-      total_r <= sum_nxt;
-      total_log2_r <= window_log2;
-    end
-  end
+  // MEAN
+  // The shifter sees zero outside a window end, because the sum changes in
+  // every clock. The mean of values up to 2^31 never exceeds 32 bits, so no
+  // clamp is needed.
+  assign window_sum = window_done_r ? sum_r : '0;
 
-  // The mean of values up to 2^31 never exceeds 32 bits, so no clamp is needed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_power <= '0;
       o_power_ready <= 1'b0;
     end else begin
-      o_power_ready <= total_valid_r;
-      if (total_valid_r) begin
-        o_power <= MEAN_W'(total_r >> total_log2_r);
+      o_power_ready <= window_done_r;
+      if (window_done_r) begin
+        o_power <= MEAN_W'(window_sum >> window_log2_r);
       end
     end
   end
@@ -351,6 +344,14 @@ module sd_fe
   a_update_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       block_valid_r |=> !block_valid_r ##1 !block_valid_r);
+  a_dc_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) |-> o_dc == $past(
+      dc_floor, 2
+  ));
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid && !o_power_ready);
   a_valid_stays :
@@ -365,7 +366,7 @@ module sd_fe
       !window_start |-> (64'(count_r) >> window_log2_r) == 0);
   a_mean_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      total_valid_r |-> (total_r >> total_log2_r) <= SUM_W'(64'd1 << 31));
+      window_done_r |-> (sum_r >> window_log2_r) <= SUM_W'(64'd1 << 31));
 `endif
 
 endmodule
