@@ -79,6 +79,40 @@ At the end of a window ``o_power`` is loaded with floor(sum / 2^k) and ``o_power
 A square is at most 2^30, so the mean is at most 2^31 and always fits the 32-bit port.
 The sum is 52 bits wide.
 
+Registers
+---------
+
+The sample path and the power meter take a sample in every clock from the first clock after reset, so their pipeline registers load in every clock and have no enable.
+Only state that must hold between rarer events keeps an enable.
+SG13G2 has no flop with an enable, so every such flop becomes a flop with a feedback mux, which is a short path that takes a hold buffer in layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - loads
+   * - ``accumulator_r``, ``unclamped_r``, ``o_data``, ``square_r``, ``energy_r``, ``sum_r``, the ``power_log2`` delay line
+     - every clock
+   * - ``step_gear_r``
+     - every clock, because the gear and the block target do not change between a block's end and its update
+   * - ``difference_r``
+     - every clock, with zero outside the clock after a block's end, so that it does not follow the accumulator
+   * - ``block_count_r``
+     - every clock but the first after reset, whose sample was taken during reset
+   * - ``count_r``, ``window_log2_r``
+     - from the first output after reset
+   * - ``block_target_r``
+     - at a block's end without ``dc_freeze``
+   * - ``dc_r``, ``gear_r``, ``dwell_r``
+     - at an update
+   * - ``o_dc``
+     - two clocks after an update, when the first sample corrected with the new estimate reaches ``o_data``
+   * - ``o_power``
+     - in the clock after a window's end, from ``sum_r`` and ``window_log2_r``, which still hold that window's sum and length
+
+The sample is corrected in the clock after its input register, with the estimate of that clock.
+Updates are at least 256 clocks apart, so ``o_dc`` can follow the estimate two clocks late without a second copy of it.
+
 Ports and timing
 ----------------
 
