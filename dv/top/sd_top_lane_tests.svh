@@ -628,8 +628,10 @@ class lane_tests extends top_tests;
     int uw_len = uw_length_of(len_code);
     int n_frames = (frames > 0) ? frames : 4;
     int on_peak = 0;
-    int sent_kind[4];
-    int detected_kind[4];
+    int sent_grid[2];
+    int detected_grid[2];
+    int sent_place[2];
+    int detected_place[2];
     int n;
     real pd;
     real z = 1.96;
@@ -637,6 +639,7 @@ class lane_tests extends top_tests;
     real half;
     rec_item r[$];
     tx_burst t[$];
+    bit dump = $test$plusargs("detect_dump");
     k.periods = '{20.0, 32.0};
     k.alternate = 1'b1;
     k.rolloff = 0;
@@ -657,6 +660,7 @@ class lane_tests extends top_tests;
     env.sb.check_est = 1'b0;
     env.reset(8, 1'b1);
     epoch_first = env.mon.items.size();
+    if (dump) lane_tap::enabled = 1'b1;
     begin
       plan_gen g = new(k, env.sf_len);
       plan_bank b = g.make(env.uw);
@@ -685,27 +689,42 @@ class lane_tests extends top_tests;
       if (fabs(d_grid - (t[i].delta + t[i].tau)) <= bound) on_peak++;
     end
 
-    // Sent bursts by opening and by position in the aperture
+    // Sent bursts by sampling phase and by place in the aperture. A burst that
+    // continues the symbol grid of the carrier's last sent burst, when that one
+    // was detected, is sampled where its timing estimate left the grid. Every
+    // other burst meets the on-time grid at a random phase.
     for (int c = 0; c < 16; c++) begin
+      tx_burst last = null;
+      bit last_hit = 1'b0;
       foreach (env.pred.expected[c][i]) begin
-        exp_record x = env.pred.expected[c][i];
-        int kind;
+        tx_burst b = env.pred.expected[c][i].burst;
         bit hit = 1'b0;
-        if (x.burst == null || !x.burst.present || i >= env.sb.pos[c]) continue;
-        kind = (x.burst.cold ? 0 : 2) + (fabs(x.burst.delta + x.burst.tau) > 12.0 ? 1 : 0);
+        bit on_grid = 1'b0;
+        bit far;
+        if (b == null || !b.present || i >= env.sb.pos[c]) continue;
         for (int j = epoch_first; j < env.mon.items.size(); j++)
-        if (env.mon.items[j].carrier == c && env.mon.items[j].seq == x.seq)
+        if (env.mon.items[j].carrier == c && env.mon.items[j].seq == b.seq)
           hit = env.mon.items[j].status == 0;
-        sent_kind[kind]++;
-        if (hit) detected_kind[kind]++;
+        if (last != null) begin
+          real gap = (b.t0 - last.t0 - last.nsym * last.sym_period()) / b.period;
+          on_grid = last_hit && !b.cold && fabs(gap - $floor(gap + 0.5)) < 1.0e-6;
+        end
+        far = fabs(b.delta + b.tau) > 12.0;
+        sent_grid[on_grid]++;
+        sent_place[far]++;
+        if (hit) begin
+          detected_grid[on_grid]++;
+          detected_place[far]++;
+        end
+        last = b;
+        last_hit = hit;
       end
     end
-    for (int kind = 0; kind < 4; kind++) begin
-      string opening = (kind < 2) ? "cold" : "possibly warm";
-      string place = kind[0] ? "beyond 12 symbols from S" : "within 12 symbols of S";
-      $display("%s opening, UW start %s: detected %0d of %0d", opening, place, detected_kind[kind],
-               sent_kind[kind]);
-    end
+    $display("UW on the grid of a detected burst: detected %0d of %0d", detected_grid[1], sent_grid[1]);
+    $display("UW at a random sampling phase (cold opening or new grid): detected %0d of %0d",
+             detected_grid[0], sent_grid[0]);
+    $display("UW start within 12 symbols of S: detected %0d of %0d", detected_place[0], sent_place[0]);
+    $display("UW start beyond 12 symbols from S: detected %0d of %0d", detected_place[1], sent_place[1]);
     if (env.sb.n_present == 0) env.error("no burst sent");
     n = (env.sb.n_present > 0) ? env.sb.n_present : 1;
     pd = real'(env.sb.n_detected_present) / n;
@@ -720,7 +739,56 @@ class lane_tests extends top_tests;
     env.figure($sformatf("top_detect_uw%0d_bursts", uw_len), env.sb.n_present, "-");
     env.figure($sformatf("top_detect_uw%0d_false", uw_len), env.sb.n_false, "-");
     env.figure($sformatf("top_detect_uw%0d_noise_apertures", uw_len), env.sb.n_noise, "-");
+    env.figure($sformatf("top_detect_uw%0d_pd_on_grid", uw_len),
+               real'(detected_grid[1]) / ((sent_grid[1] > 0) ? sent_grid[1] : 1), "-");
+    env.figure($sformatf("top_detect_uw%0d_pd_random_phase", uw_len),
+               real'(detected_grid[0]) / ((sent_grid[0] > 0) ? sent_grid[0] : 1), "-");
+    if (dump) dump_detection(epoch_first);
   endtask
+
+  // Every opened burst with what was sent and what the lane did, every sd_mf
+  // item and the UW table, for scripts/detect_split.py (+detect_dump)
+  function void dump_detection(int from);
+    int fd = $fopen("detect_bursts.txt", "w");
+    $fdisplay(fd, "carrier seq superframe period aperture uw uw_len length present cold delta tau f_off phase0 esn0_db t0 t_s t_open nsym status tap_s0 tap_cold peak_sym peak_mid have_hdr timing start_offset freq snr_db");
+    for (int c = 0; c < 16; c++) begin
+      foreach (env.pred.expected[c][i]) begin
+        exp_record x = env.pred.expected[c][i];
+        tx_burst b = x.burst;
+        tap_burst t;
+        int status = -1;
+        if (b == null || i >= env.sb.pos[c]) continue;
+        for (int j = from; j < env.mon.items.size(); j++)
+        if (env.mon.items[j].carrier == c && env.mon.items[j].seq == x.seq)
+          status = env.mon.items[j].status;
+        t = lane_tap::has(c, x.seq) ? lane_tap::get(c, x.seq) : null;
+        $fdisplay(fd,
+                  "%0d %0d %0d %.6f %0d %0d %0d %0d %0d %0d %0d %.6f %.6f %.6f %.3f %.3f %.3f %.3f %0d %0d %0d %0d %0d %0d %0d %.6f %0d %.6f %.3f",
+                  c, x.seq, b.superframe, b.period, b.entry.aperture, b.entry.uw, b.uw_len,
+                  b.entry.length, b.present, b.cold, b.delta, b.tau, b.f_off, b.phase0, b.esn0_db,
+                  b.t0, b.t_s, b.t_open, b.nsym, status, (t != null) ? t.s0 : -1,
+                  (t != null) ? t.cold : 0, (t != null) ? t.peak_sym : -1,
+                  (t != null) ? t.peak_mid : -1, (t != null) ? t.have_hdr : 0,
+                  (t != null) ? t.timing : 0.0, (t != null) ? t.start_offset : 0,
+                  (t != null) ? t.freq : 0.0, (t != null) ? t.snr_db : 0.0);
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen("detect_mf.txt", "w");
+    foreach (lane_tap::mf_re[key])
+    $fdisplay(fd, "%0d %0d %0d %0d %0d", key / 131072, (key % 131072) / 2, key % 2,
+              int'(lane_tap::mf_re[key]), int'(lane_tap::mf_im[key]));
+    $fclose(fd);
+
+    fd = $fopen("detect_uw.txt", "w");
+    foreach (env.uw[u]) begin
+      string line = $sformatf("%0d %0d %0d", u, env.uw[u].length(), env.uw[u].threshold);
+      for (int k = 0; k < env.uw[u].length(); k++) line = {line, $sformatf(" %0d", env.uw[u].sym[k])};
+      $fdisplay(fd, "%s", line);
+    end
+    $fclose(fd);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // DIAGNOSIS AT THE UNIT BOUNDARIES
