@@ -379,7 +379,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - carriers 3, 6 and 12 at 3.2 Msym/s, each with a 1,000-symbol burst and three entries that overlap it, so the three plan-conflict tickets wait behind the burst and the queue of four is full while it is on air. The next ticket meets the full queue: an entry that would open (carrier 3), one that breaks the payload rule (carrier 12), and one with a plan conflict followed by another (carrier 6). Each must end in a drop-run record (dropped, queue full, ID_VALID 0), and an entry 1,100 symbols after the long burst is detected (below)
      - none
    * - ``top_detect_uw32``, ``top_detect_uw48``
-     - the plan of ``top_detect`` with the 32- or 48-symbol UW and the shortest bursts (64 or 80 symbols) back to back at A = 16, 30% of the apertures without signal, four superframes of 65,536 clocks. Records checked as in ``top_detect``, and the detection rate reported with its 95% interval, by opening and by the UW's place in the aperture, without a limit (Detection of the shorter UWs, below)
+     - the plan of ``top_detect`` with the 32- or 48-symbol UW and the shortest bursts (64 or 80 symbols) back to back at A = 16, 30% of the apertures without signal, four superframes of 65,536 clocks. Records checked as in ``top_detect``, and the detection rate reported with its 95% interval, by sampling phase and by the UW's place in the aperture, without a limit (Detection of the shorter UWs, below)
      - none
 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
@@ -501,10 +501,82 @@ A detection counts when its record says detected, and every detected burst also 
 
 The 48-symbol UW agrees with the unit.
 The 32-symbol UW detects about 3 points fewer bursts at the top than in the unit, and the two intervals do not overlap.
-Only 8 of the openings are surely cold, and the rate hardly depends on the UW's place in the aperture (725 of 795 within 12 symbols of S, 812 of 869 beyond).
-The unit bench sets Es/N0 at the detector's input, while the top-level bench sets it at the ADC with every carrier loaded, so the gap includes any loss of the channelizer, the tuner and the matched filter.
-By the threshold figures of ``units/det.rst`` (about 1.6 points per 0.1 dB) the gap corresponds to about 0.2 dB.
-We have not traced it further.
+The difference is the sampling phase of the UW.
+The unit bench places its on-time samples exactly on the symbol instants.
+At the top, sd_mf samples the UW on its own on-time grid, which a cold opening sets to within half an input sample of the opening instant and which a warm opening takes over from the carrier's loop (``design.rst``, Carrier lanes).
+The nearer of the two samples per symbol then lies up to a quarter symbol from the symbol instants, where the matched filter's output is smaller and carries intersymbol interference.
+The 32-symbol UW at its threshold sits on the steep part of its curve, so it loses several points, while the 48- and 64-symbol UWs stay near 100% (``top_detect_uw48``: 848 of 848 on the grid of a detected burst, 467 of 468 at a random phase).
+
+With ``+detect_dump`` the test writes every opened burst (what was sent, the record, the tapped opening and detection), every sd_mf item and the UW table, and ``scripts/detect_split.py`` splits the run from those files.
+It runs the detector of ``units/det.rst`` on the tapped sd_mf items and measures the vertex of the full-precision metric around each sent UW, which in the model stream places the UW to 0.056 symbols RMS at 2 dB.
+``scripts/detect_phase_mc.py`` gives the rate of a full-precision detector on a matched-filter stream of the same bursts (RRC 0.2 on both sides, random symbols around the UW, frequency offset within 1% of the symbol rate) against the sampling phase.
+The figures below are from one run of each at the test's seed and 4,000 model bursts per step:
+
+.. code-block:: sh
+
+   make test-top_detect_uw32
+   cd build/out/top_detect_uw32
+   ../../top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=detect_uw32 +detect_dump
+   python3 ../../../scripts/detect_split.py .
+   python3 ../../../scripts/detect_phase_mc.py 32 2.0 4000
+
+We found the following:
+
+* The detector is not the cause. At 9 bits it gives the record's outcome at all 2,392 openings (1,672 with signal, 720 without), and at full precision it detects 1,547 bursts against the 1,544 of the block.
+* The chain ahead of the detector shows no SNR loss. Bursts whose vertex lies within 0.05 symbols of a sample have a mean peak C / (L P) of 0.6234 at the top and 0.6228 to 0.6233 in the model stream at 2 dB. The standard error of the top's mean is 0.0024, about 0.05 dB.
+* In the model stream the rate falls from 0.957 at the symbol instant (full precision in ``det_pd_uw32``: 0.956) to 0.929 at 0.1 symbols and 0.821 at a quarter symbol, and a uniform sampling phase gives 0.902.
+* A burst that continues the symbol grid of a detected burst of its carrier is sampled where that burst's timing estimate left the grid, because a 32-symbol payload ends before the Gardner loop tracks. Every other burst meets the grid at a random phase. The test prints both groups. In the model we stand in for the estimate's error with the vertex error of bursts sampled on their symbol instants, which gives 0.950.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bursts at the top
+     - sampling phase
+     - top level
+     - model stream
+   * - continuing the grid of a detected burst
+     - that burst's timing error
+     - 980 of 1,047 (0.936)
+     - 0.950
+   * - after a cold opening or on a new grid
+     - uniform, 0 to 0.25 symbols
+     - 564 of 625 (0.902)
+     - 0.902
+   * - all
+     -
+     - 1,544 of 1,672 (0.923)
+     - 1,559 expected (0.932)
+
+.. list-table::
+   :header-rows: 1
+
+   * - vertex from the nearest sample (symbols)
+     - top level
+     - model stream, uniform phase
+   * - 0 to 0.05
+     - 725 of 760 (0.954)
+     - 0.965
+   * - 0.05 to 0.10
+     - 436 of 460 (0.948)
+     - 0.934
+   * - 0.10 to 0.15
+     - 207 of 237 (0.873)
+     - 0.905
+   * - 0.15 to 0.20
+     - 110 of 125 (0.880)
+     - 0.853
+   * - 0.20 to 0.26
+     - 66 of 90 (0.733)
+     - 0.771
+
+The bursts at a random phase match the model exactly.
+The bursts on a detected burst's grid fall 14 short of the model (2.1 standard deviations of that count), and their vertices spread a little wider than the stand-in's (15.4% beyond 0.1 symbols against 12.0%), so sd_est probably leaves a larger timing error at 2 dB than the stand-in assumes.
+We have not measured that error.
+Over all bursts the top detects 15 fewer than the model expects, which is 1.4 standard deviations of the count.
+The frequency offset costs both levels alike (0.961 at the top and 0.943 in the model with a uniform phase below 0.25% of the symbol rate, 0.858 and 0.843 from 0.75 to 1%).
+The rate does not depend on the symbol rate (0.923 at 3.2 and 0.924 at 2 Msym/s), the lane (0.919 and 0.928) or the UW's place in the aperture (731 of 801 within 12 symbols of S, 813 of 871 beyond).
+The loss is therefore that of detection on two samples per symbol, which the specification sets, and the requirements give no rate for the 32-symbol UW.
+The 64-symbol UW meets its 99% at the top with the same sampling (``top_detect``).
 
 Plan conflicts at a full queue
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

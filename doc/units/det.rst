@@ -419,3 +419,4 @@ The metrics that sd_est reads move by less than 0.01 symbols of timing up to 45 
 Its samples have no pulse shaping, so a matched-filter output with its overshoot will clip a few dB earlier, which this test does not measure.
 
 The synthetic stream has no pulse shaping and perfect symbol timing on the UW's phase, so the detection figure does not include the matched filter's timing loss.
+At the top the UW meets sd_mf's on-time grid at any phase, and that loss takes the 32-symbol UW from 95.3% to 92.3% (full precision 95.6% and 92.5%, ``verification.rst``, Detection of the shorter UWs).
