@@ -136,6 +136,15 @@ def main():
     print(f"sampling phase of a previous burst's vertex error: {sum(row[0] for row in rows)} of {len(rows)}")
     split("by the metric's vertex from the nearest sample (symbols)", rows, 1, [0, 0.05, 0.10, 0.15, 0.20, 0.26])
 
+    # Normal timing errors of a given RMS, folded onto the nearest sample, to
+    # tell a wider error from the spread of the vertices
+    for sigma in (0.05, 0.07, 0.09):
+        error = rng.normal(0.0, sigma, 2 * trials)
+        rows = [burst(length, esn0_db, abs(e - 0.5 * np.round(e / 0.5)), rng, pulse) for e in error]
+        wide = np.mean([row[1] >= 0.1 for row in rows])
+        print(f"timing error {sigma:.2f} symbols RMS: {sum(row[0] for row in rows)} of {len(rows)}, "
+              f"vertex beyond 0.1 symbols {wide:.3f}")
+
 
 if __name__ == "__main__":
     main()
