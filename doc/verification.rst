@@ -525,7 +525,7 @@ We found the following:
 * The detector is not the cause. At 9 bits it gives the record's outcome at all 2,392 openings (1,672 with signal, 720 without), and at full precision it detects 1,547 bursts against the 1,544 of the block.
 * The chain ahead of the detector shows no SNR loss. Bursts whose vertex lies within 0.05 symbols of a sample have a mean peak C / (L P) of 0.6234 at the top and 0.6228 to 0.6233 in the model stream at 2 dB. The standard error of the top's mean is 0.0024, about 0.05 dB.
 * In the model stream the rate falls from 0.957 at the symbol instant (full precision in ``det_pd_uw32``: 0.956) to 0.929 at 0.1 symbols and 0.821 at a quarter symbol, and a uniform sampling phase gives 0.902.
-* A burst that continues the symbol grid of a detected burst of its carrier is sampled where that burst's timing estimate left the grid, because a 32-symbol payload ends before the Gardner loop tracks. Every other burst meets the grid at a random phase. The test prints both groups. In the model we stand in for the estimate's error with the vertex error of bursts sampled on their symbol instants, which gives 0.950.
+* A burst that continues the symbol grid of a detected burst of its carrier is sampled where that burst's timing estimate left the grid, because a 32-symbol payload ends before the Gardner loop tracks. Every other burst meets the grid at a random phase. The test prints both groups. The timing error that sd_est leaves is not known, so the model draws it from a normal distribution whose RMS is chosen to match the spread of the top's vertices.
 
 .. list-table::
    :header-rows: 1
@@ -537,7 +537,7 @@ We found the following:
    * - continuing the grid of a detected burst
      - that burst's timing error
      - 980 of 1,047 (0.936)
-     - 0.950
+     - 0.946
    * - after a cold opening or on a new grid
      - uniform, 0 to 0.25 symbols
      - 564 of 625 (0.902)
@@ -545,7 +545,7 @@ We found the following:
    * - all
      -
      - 1,544 of 1,672 (0.923)
-     - 1,559 expected (0.932)
+     - 1,554 expected (0.929)
 
 .. list-table::
    :header-rows: 1
@@ -570,9 +570,10 @@ We found the following:
      - 0.771
 
 The bursts at a random phase match the model exactly.
-The bursts on a detected burst's grid fall 14 short of the model (2.1 standard deviations of that count), and their vertices spread a little wider than the stand-in's (15.4% beyond 0.1 symbols against 12.0%), so sd_est probably leaves a larger timing error at 2 dB than the stand-in assumes.
-We have not measured that error.
-Over all bursts the top detects 15 fewer than the model expects, which is 1.4 standard deviations of the count.
+Of the bursts on a detected burst's grid, 15.4% have their vertex beyond 0.1 symbols.
+Timing errors of 0.05 and 0.07 symbols RMS give 12.4% and 18.2% in the model and both detect 0.946, while an error of 0.09 symbols RMS gives 25.1% and 0.939.
+These bursts detect 10 fewer than the model expects (1.4 standard deviations of that count), and a timing error large enough to explain that would spread their vertices wider than the top's.
+Over all bursts the top detects 10 fewer than the model expects, which is about one standard deviation of the count.
 The frequency offset costs both levels alike (0.961 at the top and 0.943 in the model with a uniform phase below 0.25% of the symbol rate, 0.858 and 0.843 from 0.75 to 1%).
 The rate does not depend on the symbol rate (0.923 at 3.2 and 0.924 at 2 Msym/s), the lane (0.919 and 0.928) or the UW's place in the aperture (731 of 801 within 12 symbols of S, 813 of 871 beyond).
 The loss is therefore that of detection on two samples per symbol, which the specification sets, and the requirements give no rate for the 32-symbol UW.
@@ -1203,7 +1204,7 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - scoreboard: outcome, start offset within its bound, metric at least T L / 2; detection and false-detection counts
    * - UW lengths 32, 48, 64
      - ``top_rates``, ``top_detect_uw32``, ``top_detect_uw48``
-     - scoreboard, ``detected_uw_32``, ``48`` and ``64`` required. Detection rates of the 32 and 48-symbol UW at Es/N0 2 dB (FIGURE, no limit)
+     - scoreboard, ``detected_uw_32``, ``48`` and ``64`` required. Detection rates of the 32 and 48-symbol UW at Es/N0 2 dB, overall and by sampling phase (FIGURE, no limit)
    * - detector armed only in the aperture
      - ``top_aperture_out``, ``top_detect``
      - UWs sent 4 symbols before S - A or after S + A must end missed (scoreboard outcome); false detections in noise-only apertures

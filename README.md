@@ -144,7 +144,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
 - sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
-- The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold in the unit test (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. At the top it detects 92.3% (1,544 of 1,672, 95% interval 91.0 to 93.5%, top_detect_uw32), about 3 points below the unit figure. The difference is the sampling phase of the UW. The unit bench samples on the symbol instants, while at the top the nearer of sd_mf's two samples per symbol lies up to a quarter symbol from them, as the specification's on-time grid allows. In a full-precision model of the matched-filter stream the rate falls from 95.7% at the symbol instant to 82.1% at a quarter symbol (`scripts/detect_phase_mc.py`). At the top, bursts at a random sampling phase (after a cold opening or on a new grid) detect 90.2% (564 of 625) as in the model, and bursts that continue the grid of a detected burst 93.6% (980 of 1,047) against 95.0% in the model, whose stand-in for the timing error that sd_est leaves at 2 dB has not been checked against sd_est. Over all bursts the model expects 1,559 detections (1.4 standard deviations above the block's count). The detector run on the tapped sd_mf items gives the block's outcome at all 2,392 openings, and the chain ahead of it shows no SNR loss, with a standard error of 0.05 dB (`scripts/detect_split.py` on a run with `+detect_dump`, doc/verification.rst, Detection of the shorter UWs). The 48-symbol UW detects 99.9% at the top (1,315 of 1,316, top_detect_uw48).
+- The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold in the unit test (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. At the top it detects 92.3% (1,544 of 1,672, 95% interval 91.0 to 93.5%, top_detect_uw32), about 3 points below the unit figure. The difference is the sampling phase of the UW. The unit bench samples on the symbol instants, while at the top the nearer of sd_mf's two samples per symbol lies up to a quarter symbol from them, as the specification's on-time grid allows. In a full-precision model of the matched-filter stream the rate falls from 95.7% at the symbol instant to 82.1% at a quarter symbol (`scripts/detect_phase_mc.py`). At the top, bursts at a random sampling phase (after a cold opening or on a new grid) detect 90.2% (564 of 625) as in the model, and bursts that continue the grid of a detected burst 93.6% (980 of 1,047) against 94.6% in the model with a timing error that matches their spread. Over all bursts the model expects 1,554 detections, about one standard deviation above the block's count. The detector run on the tapped sd_mf items gives the block's outcome at all 2,392 openings, and the chain ahead of it shows no SNR loss, with a standard error of 0.05 dB (`scripts/detect_split.py` on a run with `+detect_dump`, doc/verification.rst, Detection of the shorter UWs). The 48-symbol UW detects 99.9% at the top (1,315 of 1,316, top_detect_uw48).
 - The d = 4 detection target is judged in three parts of one superframe (top_detect_d4_1 to top_detect_d4_3), and each part allows no false detection in its 693 noise-only apertures, where the whole set of 2,079 allows 2. At the model's expected 0.25 false detections per 2,000 apertures a part fails with a probability of about 8% on a new noise draw, although the whole set would pass. The first opening of each carrier in parts 2 and 3 is cold, where the single run opened it warm.
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
 - Verilator 5.052 orders `$urandom` draws into a packed struct by the struct's layout, so changing a type that a bench draws into moves that bench's stimulus for a given seed. The sd_trk and sd_dma benches draw their headers into sd_est's own header layout (`est_hdr_t`) for this reason.
