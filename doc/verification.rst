@@ -569,7 +569,7 @@ We found the following:
      - 66 of 90 (0.733)
      - 0.771
 
-The bursts at a random phase match the model exactly.
+The bursts at a random phase detect as often as in the model (0.902 in both).
 Of the bursts on a detected burst's grid, 15.4% have their vertex beyond 0.1 symbols.
 Timing errors of 0.05 and 0.07 symbols RMS give 12.4% and 18.2% in the model and both detect 0.946, while an error of 0.09 symbols RMS gives 25.1% and 0.939.
 These bursts detect 10 fewer than the model expects (1.4 standard deviations of that count), and a timing error large enough to explain that would spread their vertices wider than the top's.
