@@ -3,6 +3,7 @@ sd_regs: APB registers and interrupts
 
 sd_regs is the APB4 slave of the block.
 It holds the global registers, the LLR and record ring settings, the UW table, the counters and the interrupt block, and it bridges the shadow windows (carrier settings, segment table, plan bank) to sd_btp.
+It also forms the interrupt events and STATUS.IDLE from the signals of the units that raise them, so that ``sd_bdm`` holds no logic of its own.
 The register map, access types and reset values are those of Shelduck-BDM interface, Register map, and ``sw/sd_bdm_regs.h`` lists them for software.
 
 APB transfer
@@ -55,12 +56,12 @@ Registers
 * Writable registers keep only their defined fields, and byte strobes select the bytes written.
   The alignment bits of the ring registers (REC_BASE[4:0], LLR_BASE, LLR_SIZE and LLR_RD [2:0]) have no flops and read 0.
   PLAN_SWITCH needs bit 0 and its strobe, and gives a one-clock ``o_switch_req`` in the clock after the write.
-* The counters (CNT_DETECTED, CNT_MISSED, CNT_DROPPED, CNT_PLAN_ERROR, CNT_LATE_CORR, CNT_BUS_ERROR) count ``i_events`` and saturate at 2^32 - 1.
+* The counters (CNT_DETECTED, CNT_MISSED, CNT_DROPPED, CNT_PLAN_ERROR, CNT_LATE_CORR, CNT_BUS_ERROR) count their events (below) and saturate at 2^32 - 1.
   Any write clears a counter, whatever its data and strobes, and an event in the clock of the clearing write leaves it at 1.
 * IRQ_STATUS bits are set by their events and cleared by writing 1 with the byte strobe.
   An event in the clock of the clearing write leaves its bit set.
   ``o_irq`` is the OR of the status bits masked by IRQ_ENABLE, taken from the registers.
-* STATUS.IDLE and BANK are the inputs of the same clock.
+* STATUS.IDLE (``i_dma_idle`` and not ``i_plan_busy``) and BANK follow the inputs of the same clock.
   SWITCH_PENDING is ``i_switch_pending`` or ``o_switch_req``, because sd_btp sets its flag one clock after the request.
   The same signal locks the windows, so a window write is refused exactly when a STATUS read in its setup clock shows SWITCH_PENDING, and sd_btp never sees a write while its own flag is set.
   STATUS.RUNNING is set once sd_btp shows a superframe number other than 2^24 - 1 in a clock after RUN was set, and it is cleared with RUN, so it follows the first superframe start by two clocks.
@@ -68,15 +69,53 @@ Registers
 
 Addresses outside the map are 0x03C, 0x068 to 0x0FF, 0x200 to 0x3FF, 0x500 to 0x7FF, 0xA00 to 0xBFF, 0xC40 to 0x1FFF and 0x4000 upwards.
 
+Events
+------
+
+Each event is a one-clock pulse that sets its IRQ_STATUS bit and, where it has one, increments its counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - from
+     - event
+   * - ``i_rec_written``
+     - sd_dma
+     - REC_WRITTEN, and MISSED when neither ``i_detected`` nor ``i_dropped`` is set in the same clock
+   * - ``i_detected``, ``i_dropped``
+     - sd_dma, in the clock of the record they describe
+     - DETECTED, DROPPED
+   * - ``i_rec_ring_full``, ``i_bus_error``
+     - sd_dma
+     - REC_RING_FULL, BUS_ERROR
+   * - ``i_plan_switched``, ``i_plan_error``
+     - sd_btp
+     - PLAN_SWITCHED, PLAN_ERROR
+   * - ``i_power_ready``
+     - sd_fe
+     - POWER_READY
+   * - ``i_late_corr`` (one bit per lane)
+     - sd_mf of each lane
+     - LATE_CORRECTION
+   * - ``i_dma_idle``, ``i_plan_busy``
+     - sd_dma, sd_btp
+     - none (STATUS.IDLE)
+
+Both lanes can discard a timing correction in the same clock, but a counter takes one event per clock.
+A 2-bit count keeps the corrections not yet counted, and LATE_CORRECTION is raised in every clock in which that count or a new correction is nonzero.
+A pair in one clock is therefore counted in that clock and the next, and CNT_LATE_CORR ends equal to the number of discarded corrections.
+The count is loaded in every clock, because it is zero whenever its total is, so it needs no enable.
+
 Assertions
 ----------
 
-Concurrent assertions check the APB protocol (access phase after setup, address, direction, data and strobes stable while waiting, PREADY only in an access phase, every access answered within 12 clocks), the request stage (a register write only in the access phase of a write without error, with the address, data and strobes still on the ports, for one clock, and the registered address stable while a transfer is under way and equal to PADDR while a window request is out), the window handshake (fields stable until acknowledged, an acknowledge only for a request, an answer within 8 clocks, no write request while a switch is pending), and that an IRQ status bit only falls by its own clearing write.
+Concurrent assertions check the APB protocol (access phase after setup, address, direction, data and strobes stable while waiting, PREADY only in an access phase, every access answered within 12 clocks), the request stage (a register write only in the access phase of a write without error, with the address, data and strobes still on the ports, for one clock, and the registered address stable while a transfer is under way and equal to PADDR while a window request is out), the window handshake (fields stable until acknowledged, an acknowledge only for a request, an answer within 8 clocks, no write request while a switch is pending), that an IRQ status bit only falls by its own clearing write, that the late corrections not yet counted fit their count (``a_late_pending``), and that a detection or a drop comes only with its record and never both (``a_missed_record``).
 
 Synthesis
 ---------
 
-``make synth-sd_regs`` (flow synthesis, then the slow corner with ideal clocks) on this revision and, for comparison, on the revision before the request stage and the ring alignment change:
+``make synth-sd_regs`` (flow synthesis, then the slow corner with ideal clocks) on this revision and on two earlier ones, before the request stage and the ring alignment change, and before the interrupt events moved in from ``sd_bdm``:
 
 .. list-table::
    :header-rows: 1
@@ -87,29 +126,53 @@ Synthesis
      - area (um2)
      - setup slack, unbuffered (ns)
      - setup slack after repair_design (ns)
-   * - before
+   * - before the request stage
      - 16,540
      - 2,906
      - 291,074
      - 8.987
      - 8.384 (41 buffers)
-   * - this revision
+   * - before the events moved in
      - 15,657
      - 2,762
      - 277,737
      - 9.194
      - 9.031 (17 buffers)
+   * - this revision
+     - 15,983
+     - 2,764
+     - 280,330
+     - 9.270
+     - 8.680 (24 buffers)
 
-The 144 flops fewer are the ring alignment bits less the request stage.
+The 144 flops fewer of the second row are the ring alignment bits less the request stage.
 The LLR ring and UW writes merge each register with its own old value instead of reading the old word back through the carrier or entry select, which in a first version of the request stage gave 16,257 cells and 298,950 um2.
-The worst hold slack with ideal clocks is -0.263 ns (-0.272 ns before), on outputs driven straight from flops against the -0.3 ns minimum output delay; the layout times these with propagated clocks.
-The layout has not been rerun on this revision.
+The events add the two flops of the late-correction count and a few gates.
+The other cells of the difference come from ABC, which mapped the hold muxes of the register bank differently (1,044 more ``nand3`` and 1,032 fewer ``o21ai``).
+With the present constraints the worst hold slack with ideal clocks is -0.063 ns on both of the last two revisions, on outputs driven straight from flops (``o_pready``, ``o_win``) against the -0.3 ns minimum output delay, and the layout times these with propagated clocks.
+
+The flow was run up to clock tree synthesis on the last two revisions, outside ``make`` (one core, the run's settings from ``syn/runs.txt``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - revision
+     - cells after flow synthesis
+     - hold buffers at clock tree synthesis
+   * - before the events moved in
+     - 15,657
+     - 5,666 (36.2 %)
+   * - this revision
+     - 15,983
+     - 5,553 (34.7 %)
+
+The hold buffers come from the output ports and the hold loops of the register bank, as described in the synthesis notes under Hold endpoints before repair.
 
 Verification
 ------------
 
 ``dv/unit/regs`` drives APB transfers and stands in for sd_btp with a window responder that answers after 0 to 8 clocks and refuses writes while its lock is set.
-Expected values come from the register list of the interface note, kept in the testbench.
+Expected values come from the register list of the interface note and from a reference of the event rules above, both kept in the testbench.
 ``dv/unit/regs/btp`` joins sd_regs to sd_btp for the rules of the interface note under Run, superframes and plan switch, with the clocks given there as expected values.
 
 .. list-table::
@@ -119,7 +182,7 @@ Expected values come from the register list of the interface note, kept in the t
      - case
      - status
    * - regs_map
-     - reset value of every register, three rounds of random writes with random strobes and readback of every register and output (all 32 bits of SF_LEN and SF_DELAY, alignment bits of the rings reading 0), status inputs, TIME latch, holes in the map with PSLVERR, PLAN_SWITCH pulses and its strobe, SWITCH_PENDING and the window lock in the clock after PLAN_SWITCH, 300 clocks of random events against the counters, IRQ_STATUS cleared byte by byte, every IRQ bit and every counter cleared in the clock of an event, counters cleared with PSTRB = 0, interrupt masking, saturation from a value placed at 2^32 - 3, window reads and writes with wait states, merged partial plan write, dropped partial segment write, refused writes while a switch is pending, refusal by the window passed on, RUNNING, an access in the first clock after reset, reset during a window access and during a register write, an access phase across the end of reset
+     - reset value of every register, three rounds of random writes with random strobes and readback of every register and output (all 32 bits of SF_LEN and SF_DELAY, alignment bits of the rings reading 0), status inputs, TIME latch, STATUS.IDLE for each state of ``i_dma_idle`` and ``i_plan_busy``, holes in the map with PSLVERR, PLAN_SWITCH pulses and its strobe, SWITCH_PENDING and the window lock in the clock after PLAN_SWITCH, 300 clocks of random event sources (a detection or drop only with its record, late corrections of both lanes within what the count holds) with the counters and IRQ_STATUS compared in every clock against a reference in the testbench, late corrections of both lanes in one clock and back to back counted one per clock, records written alone, detected and dropped against CNT_MISSED, IRQ_STATUS cleared byte by byte, every IRQ bit and every counter cleared in the clock of an event, counters cleared with PSTRB = 0, interrupt masking, saturation from a value placed at 2^32 - 3, window reads and writes with wait states, merged partial plan write, dropped partial segment write, refused writes while a switch is pending, refusal by the window passed on, RUNNING, an access in the first clock after reset, reset during a window access and during a register write, an access phase across the end of reset
      - pass
    * - regs_btp
      - ``dv/unit/regs/btp``, sd_regs joined to sd_btp as in sd_bdm with idle lanes: strobes while RUN is clear, in clock w of the CTRL write that sets RUN, in clock w + 1 of the write that clears it and in internal mode are ignored and not counted, a strobe in clock w + 1 of the setting write starts superframe 0 SF_DELAY clocks later, STATUS and IRQ_STATUS read in clocks w + 1 to w + 6 of a PLAN_SWITCH write while RUN is clear, window writes in clocks w + 1 to w + 4, SWITCH_PENDING in clock w + 1 while running, RUN cleared with a switch pending and STATUS read in clocks w + 1 to w + 3

@@ -28,7 +28,8 @@ module sd_regs
     output win_req_t                                         o_win,
     input  win_rsp_t                                         i_win,
     // status
-    input  logic                                             i_idle,
+    input  logic                                             i_dma_idle,
+    input  logic                                             i_plan_busy,
     input  logic                                             i_bank,
     input  logic                                             i_switch_pending,
     input  logic          [        SF_W-1:0]                 i_sf_count,
@@ -38,7 +39,16 @@ module sd_regs
     input  logic          [NUM_CARRIERS-1:0]                 i_active,
     input  logic          [NUM_CARRIERS-1:0][RING_OFS_W-1:0] i_llr_wr,
     input  logic          [            15:0]                 i_rec_wr,
-    input  irq_events_t                                      i_events,
+    // events
+    input  logic                                             i_rec_written,
+    input  logic                                             i_rec_ring_full,
+    input  logic                                             i_detected,
+    input  logic                                             i_dropped,
+    input  logic                                             i_bus_error,
+    input  logic                                             i_plan_switched,
+    input  logic                                             i_plan_error,
+    input  logic                                             i_power_ready,
+    input  logic          [   NUM_LANES-1:0]                 i_late_corr,
     output logic                                             o_irq
 );
 
@@ -130,29 +140,61 @@ module sd_regs
 
   assign switch_pending = i_switch_pending || switch_req_r;
 
+  logic idle;
+
+  assign idle = i_dma_idle && !i_plan_busy;
+
+  // ---------------------------------------------------------------------------
+  // EVENTS
+  // ---------------------------------------------------------------------------
+  // Both lanes can discard a correction in the same clock, while the counter
+  // takes one event per clock, so the surplus is counted in later clocks.
+  localparam int unsigned LATE_W = 2;
+
+  logic [LATE_W-1:0] late_pending_r;
+  logic [  LATE_W:0] late_total;
+
+  assign late_total = (LATE_W + 1)'(late_pending_r) + (LATE_W + 1)'(i_late_corr[0]) +
+      (LATE_W + 1)'(i_late_corr[1]);
+
+  // The count loads every clock. It is zero whenever the total is, so no
+  // enable is needed to hold it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_pending_r <= '0;
+    end else begin
+      late_pending_r <= (late_total == '0) ? '0 : LATE_W'(late_total - 1'b1);
+    end
+  end
+
+  logic late_event;
+  logic missed;
   logic [IRQ_W-1:0] irq_event;
   logic [NUM_COUNTERS-1:0] count_event;
 
+  assign late_event = late_total != '0;
+  assign missed = i_rec_written && !i_detected && !i_dropped;
+
   always_comb begin
     irq_event = '0;
-    irq_event[IRQ_REC_WRITTEN] = i_events.rec_written;
-    irq_event[IRQ_REC_RING_FULL] = i_events.rec_ring_full;
-    irq_event[IRQ_PLAN_SWITCHED] = i_events.plan_switched;
-    irq_event[IRQ_PLAN_ERROR] = i_events.plan_error;
-    irq_event[IRQ_DROPPED] = i_events.dropped;
-    irq_event[IRQ_BUS_ERROR] = i_events.bus_error;
-    irq_event[IRQ_POWER_READY] = i_events.power_ready;
-    irq_event[IRQ_LATE_CORRECTION] = i_events.late_correction;
-    irq_event[IRQ_MISSED] = i_events.missed;
-    irq_event[IRQ_DETECTED] = i_events.detected;
+    irq_event[IRQ_REC_WRITTEN] = i_rec_written;
+    irq_event[IRQ_REC_RING_FULL] = i_rec_ring_full;
+    irq_event[IRQ_PLAN_SWITCHED] = i_plan_switched;
+    irq_event[IRQ_PLAN_ERROR] = i_plan_error;
+    irq_event[IRQ_DROPPED] = i_dropped;
+    irq_event[IRQ_BUS_ERROR] = i_bus_error;
+    irq_event[IRQ_POWER_READY] = i_power_ready;
+    irq_event[IRQ_LATE_CORRECTION] = late_event;
+    irq_event[IRQ_MISSED] = missed;
+    irq_event[IRQ_DETECTED] = i_detected;
 
     count_event = '0;
-    count_event[CNT_DETECTED] = i_events.detected;
-    count_event[CNT_MISSED] = i_events.missed;
-    count_event[CNT_DROPPED] = i_events.dropped;
-    count_event[CNT_PLAN_ERROR] = i_events.plan_error;
-    count_event[CNT_LATE_CORR] = i_events.late_correction;
-    count_event[CNT_BUS_ERROR] = i_events.bus_error;
+    count_event[CNT_DETECTED] = i_detected;
+    count_event[CNT_MISSED] = missed;
+    count_event[CNT_DROPPED] = i_dropped;
+    count_event[CNT_PLAN_ERROR] = i_plan_error;
+    count_event[CNT_LATE_CORR] = late_event;
+    count_event[CNT_BUS_ERROR] = i_bus_error;
   end
 
   // ---------------------------------------------------------------------------
@@ -173,7 +215,7 @@ module sd_regs
           case (addr)
             ADDR_ID: reg_rdata = ID_VALUE;
             ADDR_CTRL: reg_rdata = {30'd0, sf_ext_r, run_r};
-            ADDR_STATUS: reg_rdata = {28'd0, running_r, switch_pending, i_bank, i_idle};
+            ADDR_STATUS: reg_rdata = {28'd0, running_r, switch_pending, i_bank, idle};
             ADDR_SF_LEN: reg_rdata = sf_len_r;
             ADDR_SF_DELAY: reg_rdata = sf_delay_r;
             ADDR_SF_COUNT: reg_rdata = {8'd0, i_sf_count};
@@ -597,6 +639,15 @@ module sd_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win.ack |-> o_win.req);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win.ack |=> !o_win.req || xfer_r == XFER_WIN);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win.req |-> ##[0:8] i_win.ack);
+
+  // events: the pending late corrections fit their count, and a detection or
+  // drop comes only with its record
+  a_late_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_total <= (LATE_W + 1)'(2 ** LATE_W));
+  a_missed_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_detected || i_dropped |-> i_rec_written && !(i_detected && i_dropped));
 
   // a status bit only falls by its own clearing write
   for (genvar b = 0; b < IRQ_W; b++) begin : g_irq

@@ -92,7 +92,6 @@ module sd_bdm
   logic detected;
   logic dropped;
   logic bus_error;
-  irq_events_t events;
 
   sd_fe u_fe (
       .i_clk        (i_clk),
@@ -202,40 +201,6 @@ module sd_bdm
       .o_bready       (o_bready)
   );
 
-  // LATE CORRECTIONS
-  // Both lanes can discard a correction in the same clock, while the counter
-  // takes one event per clock, so the surplus is counted in later clocks.
-  localparam int unsigned LATE_W = 2;
-
-  logic [LATE_W-1:0] late_pending_r;
-  logic [  LATE_W:0] late_total;
-
-  assign late_total = (LATE_W + 1)'(late_pending_r) + (LATE_W + 1)'(late_corr[0]) +
-      (LATE_W + 1)'(late_corr[1]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      late_pending_r <= '0;
-    end else if (late_total != '0) begin
-      late_pending_r <= LATE_W'(late_total - 1'b1);
-    end
-  end
-
-  // INTERRUPT EVENTS
-  always_comb begin
-    events = '0;
-    events.rec_written = rec_written;
-    events.rec_ring_full = rec_ring_full;
-    events.plan_switched = plan_switched;
-    events.plan_error = plan_error;
-    events.dropped = dropped;
-    events.bus_error = bus_error;
-    events.power_ready = fe_power_ready;
-    events.late_correction = late_total != '0;
-    events.missed = rec_written && !detected && !dropped;
-    events.detected = detected;
-  end
-
   sd_regs u_regs (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -259,7 +224,8 @@ module sd_bdm
       .o_rec_ring      (rec_ring),
       .o_win           (win_req),
       .i_win           (win_rsp),
-      .i_idle          (dma_idle & ~plan_busy),
+      .i_dma_idle      (dma_idle),
+      .i_plan_busy     (plan_busy),
       .i_bank          (bank),
       .i_switch_pending(switch_pending),
       .i_sf_count      (sf_count),
@@ -269,22 +235,18 @@ module sd_bdm
       .i_active        (active),
       .i_llr_wr        (llr_wr),
       .i_rec_wr        (rec_wr),
-      .i_events        (events),
+      .i_rec_written   (rec_written),
+      .i_rec_ring_full (rec_ring_full),
+      .i_detected      (detected),
+      .i_dropped       (dropped),
+      .i_bus_error     (bus_error),
+      .i_plan_switched (plan_switched),
+      .i_plan_error    (plan_error),
+      .i_power_ready   (fe_power_ready),
+      .i_late_corr     (late_corr),
       .o_irq           (o_irq)
   );
 
   assign o_carrier_active = active;
-
-  // ---------------------------------------------------------------------------
-  // ASSERTIONS
-  // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  a_late_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      late_total <= (LATE_W + 1)'(2 ** LATE_W));
-  a_missed_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      detected || dropped |-> rec_written && !(detected && dropped));
-`endif
 
 endmodule

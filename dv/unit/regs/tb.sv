@@ -30,7 +30,8 @@ module tb;
   rec_ring_cfg_t rec_ring;
   win_req_t win;
   win_rsp_t win_rsp = '0;
-  logic idle = 1'b1;
+  logic dma_idle = 1'b1;
+  logic plan_busy = 1'b0;
   logic bank_in = 1'b0;
   logic switch_pending = 1'b0;
   logic [SF_W-1:0] sf_count = '0;
@@ -40,8 +41,21 @@ module tb;
   logic [NUM_CARRIERS-1:0] active_in = '0;
   logic [NUM_CARRIERS-1:0][RING_OFS_W-1:0] llr_wr = '0;
   logic [15:0] rec_wr = '0;
-  irq_events_t events = '0;
   logic irq;
+
+  typedef struct packed {
+    logic rec_written;
+    logic rec_ring_full;
+    logic detected;
+    logic dropped;
+    logic bus_error;
+    logic plan_switched;
+    logic plan_error;
+    logic power_ready;
+    logic [NUM_LANES-1:0] late_corr;
+  } sources_t;
+
+  sources_t sources = '0;
 
   sd_regs u_dut (
       .i_clk           (clk),
@@ -66,7 +80,8 @@ module tb;
       .o_rec_ring      (rec_ring),
       .o_win           (win),
       .i_win           (win_rsp),
-      .i_idle          (idle),
+      .i_dma_idle      (dma_idle),
+      .i_plan_busy     (plan_busy),
       .i_bank          (bank_in),
       .i_switch_pending(switch_pending),
       .i_sf_count      (sf_count),
@@ -76,7 +91,15 @@ module tb;
       .i_active        (active_in),
       .i_llr_wr        (llr_wr),
       .i_rec_wr        (rec_wr),
-      .i_events        (events),
+      .i_rec_written   (sources.rec_written),
+      .i_rec_ring_full (sources.rec_ring_full),
+      .i_detected      (sources.detected),
+      .i_dropped       (sources.dropped),
+      .i_bus_error     (sources.bus_error),
+      .i_plan_switched (sources.plan_switched),
+      .i_plan_error    (sources.plan_error),
+      .i_power_ready   (sources.power_ready),
+      .i_late_corr     (sources.late_corr),
       .o_irq           (irq)
   );
 
@@ -106,6 +129,95 @@ module tb;
   always @(posedge clk) begin
     #1;
     if (!rst_n && pready) fail("PREADY high in reset");
+  end
+
+  // ---------------------------------------------------------------------------
+  // EVENT REFERENCE
+  // ---------------------------------------------------------------------------
+  // Late corrections are owed to their counter and paid at one per clock.
+  // Status bits and counters are numbered as in the register map.
+  int late_owed = 0;
+
+  function automatic int late_sum(sources_t s, int owed);
+    return owed + int'(s.late_corr[0]) + int'(s.late_corr[1]);
+  endfunction
+
+  function automatic logic [9:0] status_of(sources_t s, int owed);
+    logic [9:0] bits;
+    bits = '0;
+    bits[0] = s.rec_written;
+    bits[1] = s.rec_ring_full;
+    bits[2] = s.plan_switched;
+    bits[3] = s.plan_error;
+    bits[4] = s.dropped;
+    bits[5] = s.bus_error;
+    bits[6] = s.power_ready;
+    bits[7] = late_sum(s, owed) > 0;
+    bits[8] = s.rec_written && !s.detected && !s.dropped;
+    bits[9] = s.detected;
+    return bits;
+  endfunction
+
+  function automatic logic [5:0] counted_of(sources_t s, int owed);
+    logic [9:0] bits;
+    bits = status_of(s, owed);
+    return {bits[5], bits[7], bits[3], bits[4], bits[8], bits[9]};
+  endfunction
+
+  // Legal sources: a detection or drop only with its record, never both, and
+  // at most four late corrections in a clock, counting those still owed.
+  function automatic sources_t random_sources(int owed);
+    sources_t s;
+    s = sources_t'($urandom);
+    if (!s.rec_written) begin
+      s.detected = 1'b0;
+      s.dropped  = 1'b0;
+    end else if (s.detected && s.dropped) begin
+      s.detected = $urandom_range(1);
+      s.dropped  = !s.detected;
+    end
+    if (late_sum(s, owed) > 4) s.late_corr = '0;
+    return s;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) late_owed <= 0;
+    else if (late_sum(sources, late_owed) > 0) late_owed <= late_sum(sources, late_owed) - 1;
+  end
+
+  // While watched, the counters and status follow the reference in every
+  // clock. The watch starts with both cleared and stops before a clearing
+  // write.
+  bit watch = 1'b0;
+  int watch_count[6];
+  logic [9:0] watch_status;
+
+  task automatic watch_start();
+    for (int k = 0; k < 6; k++) watch_count[k] = 0;
+    watch_status = '0;
+    watch = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && watch) begin
+      logic [5:0] counted;
+      counted = counted_of(sources, late_owed);
+      watch_status |= status_of(sources, late_owed);
+      for (int k = 0; k < 6; k++) watch_count[k] += int'(counted[k]);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && watch) begin
+      for (int k = 0; k < 6; k++) begin
+        if (u_dut.count_r[k] !== 32'(watch_count[k])) begin
+          fail($sformatf("counter %0d = %0d, reference %0d", k, u_dut.count_r[k], watch_count[k]));
+        end
+      end
+      if (u_dut.irq_status_r !== watch_status) begin
+        fail($sformatf("status %h, reference %h", u_dut.irq_status_r, watch_status));
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -346,13 +458,19 @@ module tb;
   task automatic test_status_inputs();
     logic [31:0] lo;
     logic [31:0] hi;
-    idle = 1'b0;
+    dma_idle = 1'b0;
     bank_in = 1'b1;
     switch_pending = 1'b1;
     check(16'h008, 32'h6);
-    idle = 1'b1;
     bank_in = 1'b0;
     switch_pending = 1'b0;
+    // IDLE needs sd_dma idle and the plan not busy
+    plan_busy = 1'b1;
+    check(16'h008, 32'h0, "IDLE with sd_dma busy and the plan busy");
+    dma_idle = 1'b1;
+    check(16'h008, 32'h0, "IDLE with the plan busy");
+    plan_busy = 1'b0;
+    check(16'h008, 32'h1, "IDLE");
     sf_count = 24'hABCDEF;
     check(16'h014, 32'h00AB_CDEF);
     fe_power = 32'h1234_5678;
@@ -444,28 +562,30 @@ module tb;
   // A status bit set by an event in the clock of its clearing write stays
   // set, and a counter cleared in the clock of an event reads 1.
   task automatic test_irq_counters();
-    irq_events_t ev;
     int expected[6];
     logic [31:0] data;
+    logic [9:0] event_bits;
     wr(16'h034, 32'h3FF);
     for (int k = 0; k < 6; k++) expected[k] = 0;
 
     // count random events
+    watch_start();
     repeat (300) begin
+      logic [5:0] counted;
       @(negedge clk);
-      ev = irq_events_t'($urandom);
-      events = ev;
-      expected[0] += ev.detected;
-      expected[1] += ev.missed;
-      expected[2] += ev.dropped;
-      expected[3] += ev.plan_error;
-      expected[4] += ev.late_correction;
-      expected[5] += ev.bus_error;
+      sources = random_sources(late_owed);
+      counted = counted_of(sources, late_owed);
+      for (int k = 0; k < 6; k++) expected[k] += int'(counted[k]);
     end
     @(negedge clk);
-    events = '0;
+    sources = '0;
+    while (late_owed > 0) begin
+      expected[4]++;
+      @(negedge clk);
+    end
     for (int k = 0; k < 6; k++) check(16'h050 + 16'(4 * k), 32'(expected[k]), "counter");
     check(16'h030, 32'h3FF, "all status bits");
+    watch = 1'b0;
     if (irq !== 1'b1) fail("IRQ low with enabled status");
 
     // a status bit is cleared only with the strobe of its byte
@@ -475,24 +595,19 @@ module tb;
     check(16'h030, 32'h300, "status bits with no data bit strobed");
     wr(16'h030, 32'h3FF, 4'b0010);
     check(16'h030, 32'h0, "status bits cleared byte by byte");
-    @(negedge clk);
-    events = '1;
-    @(negedge clk);
-    events = '0;
 
     // clear with an event in the same clock
     for (int b = 0; b < IRQ_W; b++) begin
-      logic [IRQ_W-1:0] event_bits;
-      event_bits = '0;
-      event_bits[b] = 1'b1;
       fork
         wr(16'h030, 32'h3FF);
         begin
           // the write completes in the clock after its setup
           @(negedge clk);
-          set_event_bit(b, 1'b1);
+          set_event_bit(b);
+          event_bits = status_of(sources, late_owed);
+          if (!event_bits[b]) fail($sformatf("no event %0d in the reference", b));
           @(negedge clk);
-          events = '0;
+          sources = '0;
         end
       join
       check(16'h030, 32'(event_bits), "event in the clearing clock");
@@ -509,7 +624,7 @@ module tb;
           @(negedge clk);
           set_counter_event(k);
           @(negedge clk);
-          events = '0;
+          sources = '0;
         end
       join
       check(16'h050 + 16'(4 * k), 32'h1, "counter cleared with an event");
@@ -521,16 +636,17 @@ module tb;
     // enables gate the interrupt
     wr(16'h034, 32'h004);
     @(negedge clk);
-    events.detected = 1'b1;
+    sources.rec_written = 1'b1;
+    sources.detected = 1'b1;
     @(negedge clk);
-    events = '0;
+    sources = '0;
     @(posedge clk);
     #1;
     if (irq) fail("IRQ from a disabled bit");
     @(negedge clk);
-    events.plan_switched = 1'b1;
+    sources.plan_switched = 1'b1;
     @(negedge clk);
-    events = '0;
+    sources = '0;
     @(posedge clk);
     #1;
     if (!irq) fail("no IRQ from an enabled bit");
@@ -543,38 +659,88 @@ module tb;
     u_dut.count_r[2] = 32'hFFFF_FFFD;
     repeat (5) begin
       @(negedge clk);
-      events.dropped = 1'b1;
+      sources.rec_written = 1'b1;
+      sources.dropped = 1'b1;
     end
     @(negedge clk);
-    events = '0;
+    sources = '0;
     check(16'h058, 32'hFFFF_FFFF, "counter saturates");
     rd(16'h058, data);
   endtask
 
-  task automatic set_event_bit(input int b, input bit value);
+  // Sources for one status bit. A record raises REC_WRITTEN together with
+  // MISSED, DETECTED or DROPPED.
+  task automatic set_event_bit(input int b);
     case (b)
-      0: events.rec_written = value;
-      1: events.rec_ring_full = value;
-      2: events.plan_switched = value;
-      3: events.plan_error = value;
-      4: events.dropped = value;
-      5: events.bus_error = value;
-      6: events.power_ready = value;
-      7: events.late_correction = value;
-      8: events.missed = value;
-      default: events.detected = value;
+      0: sources.rec_written = 1'b1;
+      1: sources.rec_ring_full = 1'b1;
+      2: sources.plan_switched = 1'b1;
+      3: sources.plan_error = 1'b1;
+      4: sources = '{rec_written: 1'b1, dropped: 1'b1, default: '0};
+      5: sources.bus_error = 1'b1;
+      6: sources.power_ready = 1'b1;
+      7: sources.late_corr = 2'b10;
+      8: sources.rec_written = 1'b1;
+      default: sources = '{rec_written: 1'b1, detected: 1'b1, default: '0};
     endcase
   endtask
 
   task automatic set_counter_event(input int k);
     case (k)
-      0: events.detected = 1'b1;
-      1: events.missed = 1'b1;
-      2: events.dropped = 1'b1;
-      3: events.plan_error = 1'b1;
-      4: events.late_correction = 1'b1;
-      default: events.bus_error = 1'b1;
+      0: sources = '{rec_written: 1'b1, detected: 1'b1, default: '0};
+      1: sources.rec_written = 1'b1;
+      2: sources = '{rec_written: 1'b1, dropped: 1'b1, default: '0};
+      3: sources.plan_error = 1'b1;
+      4: sources.late_corr = 2'b01;
+      default: sources.bus_error = 1'b1;
     endcase
+  endtask
+
+  // Late corrections of both lanes in one clock are counted one per clock,
+  // and a record with neither detection nor drop counts as missed.
+  task automatic test_event_sources();
+    logic [NUM_LANES-1:0] late[$] = '{2'b11, 2'b11, 2'b00, 2'b01, 2'b10, 2'b11, 2'b00};
+    int late_counts[$] = '{1, 2, 3, 4, 5, 6, 7};
+    wr(16'h030, 32'h3FF);
+    for (int k = 0; k < 6; k++) wr(16'h050 + 16'(4 * k), 32'h0, 4'h0);
+    watch_start();
+
+    foreach (late[i]) begin
+      @(negedge clk);
+      sources.late_corr = late[i];
+      @(posedge clk);
+      #1;
+      if (u_dut.count_r[4] !== 32'(late_counts[i])) begin
+        fail($sformatf("CNT_LATE_CORR %0d after clock %0d", u_dut.count_r[4], i));
+      end
+    end
+    @(negedge clk);
+    sources = '0;
+    repeat (2) begin
+      @(posedge clk);
+      #1;
+    end
+    check(16'h060, 32'd8, "late corrections of both lanes");
+    check(16'h030, 32'h080, "LATE_CORRECTION alone");
+
+    // records: written alone, detected, dropped, alone again
+    @(negedge clk);
+    sources.rec_written = 1'b1;
+    @(negedge clk);
+    sources.detected = 1'b1;
+    @(negedge clk);
+    sources.detected = 1'b0;
+    sources.dropped  = 1'b1;
+    @(negedge clk);
+    sources.dropped = 1'b0;
+    @(negedge clk);
+    sources = '0;
+    check(16'h050, 32'd1, "detected records");
+    check(16'h054, 32'd2, "missed records");
+    check(16'h058, 32'd1, "dropped records");
+    check(16'h030, 32'h391, "status after records");
+    watch = 1'b0;
+    wr(16'h030, 32'h3FF);
   endtask
 
   // Window accesses with wait states, refusal while locked, partial writes.
@@ -734,6 +900,7 @@ module tb;
     test_unmapped();
     test_plan_switch();
     test_irq_counters();
+    test_event_sources();
     test_window();
     test_running();
     test_resets();

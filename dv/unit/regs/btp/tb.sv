@@ -53,14 +53,7 @@ module tb;
   logic busy;
   logic plan_error;
   logic plan_switched;
-  irq_events_t events;
   logic irq;
-
-  always_comb begin
-    events = '0;
-    events.plan_switched = plan_switched;
-    events.plan_error = plan_error;
-  end
 
   sd_btp u_btp (
       .i_clk           (clk),
@@ -113,7 +106,8 @@ module tb;
       .o_rec_ring      (rec_ring),
       .o_win           (win_req),
       .i_win           (win_rsp),
-      .i_idle          (!busy),
+      .i_dma_idle      (1'b1),
+      .i_plan_busy     (busy),
       .i_bank          (bank),
       .i_switch_pending(switch_pending),
       .i_sf_count      (sf_count),
@@ -123,7 +117,15 @@ module tb;
       .i_active        (active),
       .i_llr_wr        ('0),
       .i_rec_wr        ('0),
-      .i_events        (events),
+      .i_rec_written   (1'b0),
+      .i_rec_ring_full (1'b0),
+      .i_detected      (1'b0),
+      .i_dropped       (1'b0),
+      .i_bus_error     (1'b0),
+      .i_plan_switched (plan_switched),
+      .i_plan_error    (plan_error),
+      .i_power_ready   (1'b0),
+      .i_late_corr     ('0),
       .o_irq           (irq)
   );
 
