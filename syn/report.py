@@ -34,6 +34,12 @@ def read_stat(path, areas):
                 unit["flops"] += count
         elif not kind.startswith("sd_"):
             fail(f"cell {kind} in {path} is neither a standard cell, a macro nor a module")
+    # Yosys leaves out the area of a netlist without library cells, which
+    # the glue of sd_bdm is.
+    if "area" not in design:
+        if unit["cells"] or unit["macros"]:
+            fail(f"{path} has cells but no area")
+        design["area"] = 0.0
     unit["area"] = design["area"] - unit["macro_area"]
     return unit
 
