@@ -75,13 +75,6 @@ export HOLD_SLACK_MARGIN = 0.2
 export CORE_UTILIZATION ?= 40
 export CORE_MARGIN = 20
 
-# The run of sd_bdm's own logic holds a few dozen cells, so its core is set
-# to the smallest that the power ring takes instead of by utilization.
-ifeq ($(SD_NICK),sd_bdm_rest)
-  export CORE_UTILIZATION =
-  export DIE_AREA = 0 0 150 150
-  export CORE_AREA = 20 20 130 130
-endif
 export PLACE_DENSITY ?= 0.60
 export PDN_TCL = $(SD_ROOT)/syn/pdn.tcl
 export MACRO_PLACE_HALO = 20 20

@@ -10,6 +10,7 @@ A single flow run of ``sd_bdm`` maps the modules with ABC one after another and 
 ``make synth`` therefore synthesizes bottom-up, from the same config and SDC.
 Each unit is a run of its own, in parallel (``syn/synth_unit.sh``), and so is the second lane's ``sd_tune`` (``LANE = 1``).
 A last run synthesizes the glue, that is ``sd_bdm`` and both ``sd_lane`` modules with every unit left as a black box (``SYNTH_BLACKBOXES``).
+The glue has no cells, only the unit instances and the nets between them, and ``syn/report.py`` counts it as zero cells and zero area.
 ``syn/stitch.py`` then joins the glue and the unit netlists into one netlist of the whole chip, giving the submodules of each unit a prefix so that two units cannot clash on a module name.
 
 Flow
@@ -165,7 +166,7 @@ Routing takes about an hour per 30,000 cells on this machine, so every run holds
 * ``sd_fe``, ``sd_regs`` and ``sd_map`` are laid out whole.
 * ``sd_chan`` and ``sd_btp`` are laid out in reduced forms.
 * ``sd_tune`` and ``sd_dma`` are laid out whole, and ``sd_mf``, ``sd_det``, ``sd_est`` and ``sd_trk`` in their reduced forms, each in pieces.
-* The glue of ``sd_bdm`` is a run of its own.
+* ``sd_bdm`` and ``sd_lane`` hold only the instances of the units and the nets between them, so they have no run.
 
 A reduced form sets size defines whose defaults are the chip's sizes, so it keeps every module and pipeline stage of the unit and shrinks only what is replicated: channels per lane (``SD_LANE_CHANNELS``, read by ``sd_pkg``), taps, history depth, UW blocks and plan slots.
 Word widths are never reduced.
@@ -179,9 +180,9 @@ The pins are timed like the unit's own ports, with a quarter of the period outsi
 A path from the rest of a unit into a piece is therefore checked in two parts, each with 3.906 ns for the other side, and is timed as a whole only in the joined netlist of ``make synth``.
 The pieces are left out rather than placed as hard macros, because a macro needs the abstract of the piece's finished run.
 
-* ``sd_lane`` holds only the instances of a lane's units and the nets between them.
-  ``sd_bdm_rest`` leaves it out with the other units and lays out the logic of ``sd_bdm`` itself, the late-correction counter and the interrupt events, with about 30 cells and 20 pins.
-  Its core is fixed at 110 um, the smallest that takes the power ring, instead of following the utilization.
+* The run ``sd_bdm_rest`` was removed because ``sd_bdm`` no longer has logic of its own.
+  It laid out the late-correction counter and the interrupt events, which now sit in ``sd_regs``, their only reader.
+  Its 27 cells took 16 hold buffers, one or two on each output pin, so it failed the 5 % limit.
 * The second lane's ``sd_tune`` differs from the laid-out one by its ``LANE`` parameter only and has no run of its own.
 * The UW interpolator of ``sd_est_calc`` is ``sd_est_cubic`` with its slope output (``TAG_W = 6``, ``SLOPE = 1``) and is a run of its own, while the readout's interpolator stays in ``sd_est_lc2uw4_rest``.
 * ``sd_trk_sincos`` is combinational between two registers of ``sd_trk``, so it stays in ``sd_trk_lc2_rest``.
@@ -213,13 +214,13 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_regs``
      - ``sd_regs``
      - none
-     - 15,657
-     - 5,666 at clock tree synthesis
+     - 15,983
+     - 5,553 at clock tree synthesis
      - not finished
      - not finished
      - not finished
      - not finished
-     - stopped twice in detailed routing, after over 2.5 h and again 1 h after resuming from global routing
+     - stopped twice in detailed routing, after over 2.5 h and again 1 h after resuming from global routing, before the interrupt events moved in
    * - ``sd_map``
      - ``sd_map``
      - none
@@ -410,28 +411,17 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - 6.913 / 0.613
      - 9.608 / 0.184
      - 1.3 h
-   * - ``sd_bdm_rest``
-     - ``sd_bdm`` without ``sd_fe``, ``sd_chan``, ``sd_lane``, ``sd_btp``, ``sd_dma``, ``sd_regs``
-     - none
-     - 27
-     - 16 (59.3 %)
-     - 66 of 66
-     - 0
-     - 4.567 / 0.790
-     - 6.076 / 0.265
-     - under 0.1 h
 
 ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner, but ``syn/pnr_check.py`` fails it on its 845 hold buffers, 8.4 % of its cells (Hold endpoints before repair).
 ``sd_trk_gain`` and ``sd_mf_farrow`` pass every check of ``syn/pnr_check.py``, with 352 and 564 hold buffers (4.5 % and 3.3 % of their cells).
-``sd_bdm_rest`` routes with no DRC violation and no negative slack, but 16 of its 27 cells are hold buffers, one or two on each output port, so it fails the 5 % limit.
 ``sd_regs`` and ``sd_map`` did not finish detailed routing in either of two starts, the second of ``sd_regs`` resumed from its global route with the same RTL and SDC and stopped after an hour in the first iteration of the detailed router.
 ``sd_det_hist_lc2_uw32`` took 4,853 hold buffers (45 % of 10,771 cells), because its history is a shift register of enable flops, each with a self loop and a direct path from the flop before it, and in the final timing with extracted parasitics it misses hold at the fast corner by 0.046 ns (total -0.94 ns), which has not been traced.
 ``sd_tune_mix`` took 911 hold buffers at clock tree synthesis (4.5 % of 20,345 cells) and was in detailed routing when these notes were written, and the other runs have not been started.
 The wall time of ``sd_fe`` includes its flow synthesis and was spent on a machine loaded to an average of 20 to 30 by the other runs and by simulation.
 
-The cells of ``sd_fe`` and ``sd_regs`` are those of ``make synth`` in this revision, and those of ``sd_map`` of ``make synth-sd_map`` after the header was cut (Results below).
+The cells of ``sd_fe`` are those of ``make synth`` in this revision, those of ``sd_regs`` of ``make synth-sd_regs`` after the interrupt events moved in, and those of ``sd_map`` of ``make synth-sd_map`` after the header was cut (Results below).
 Every other run was synthesized with ``make synth-<run>`` in this revision, one at a time on a machine shared with layout and simulation jobs.
-``sd_trk_lc2_rest``, ``sd_dma_rest``, ``sd_est_lc2uw4_rest`` and ``sd_bdm_rest`` were run after the header was cut, and the two runs of ``sd_est_post`` after it was split into step modules.
+``sd_trk_lc2_rest``, ``sd_dma_rest`` and ``sd_est_lc2uw4_rest`` were run after the header was cut, and the two runs of ``sd_est_post`` after it was split into step modules.
 The others were synthesized before the header was cut and were not run again.
 Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of 2.848 ns (``sd_det_lc2_uw32_rest``) to 10.480 ns (``sd_det_hist_lc2_uw32``) after ``repair_design``.
 ``sd_trk_lc2_rest`` is 49,827 cells against 81,477 for ``sd_trk_lc2`` (synthesized before the header was cut), although ``sd_trk_gain`` holds only 8,217 of those.

@@ -65,7 +65,7 @@ CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`
 `make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
 On the shared 8-core machine, with a layout run and a whole-chip gate-level build alongside, the whole `.ci/run` on a clean clone with an empty HOME took 56 minutes (3,363 s) and passed: lint, elaboration and formal took about 8 minutes, the test stage (`make test COVERAGE=1` at 8 jobs, 214 tests, 210 passed and 4 known failing) about 38 minutes, and `make coverage` and `make mutants` the rest. Its longest tests were top_ber_d4 (966 s) and the three parts of the d = 4 detection run (771 to 779 s each). It has not been timed on an idle machine.
 
-`make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. The glue of sd_bdm is a run of its own.
+`make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. sd_bdm and sd_lane hold only instances and nets and have no run.
 `doc/units/syn.rst` gives the table of runs with their sizes and results.
 
 ## Release status
@@ -73,7 +73,7 @@ On the shared 8-core machine, with a layout run and a whole-chip gate-level buil
 This revision is not release 1.0.
 Every feature of the requirements is built and reached from the ports, every target of the results table but the layout is met, and doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
-The layout is not complete: of the 22 runs of `syn/runs.txt`, two pass every check (sd_trk_gain, sd_mf_farrow), three more are routed and fail on hold buffers or hold slack (sd_fe, sd_bdm_rest, sd_det_hist_lc2_uw32), and the others are unfinished or not started (Known issues, Layout).
+The layout is not complete: of the 21 runs of `syn/runs.txt`, two pass every check (sd_trk_gain, sd_mf_farrow), two more are routed and fail on hold buffers or hold slack (sd_fe, sd_det_hist_lc2_uw32), and the others are unfinished or not started (Known issues, Layout).
 The whole chip's netlist of `make synth` passes the top-level test gate_mix in Verilator (`make gate-chip-top`: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. The netlist predates two changes of sd_est's post-processing, the two-adder weighting and the narrower words of the rotation step, each proved equal to the RTL before it with Yosys `equiv_induct` (doc/units/syn.rst, Gate-level checks). On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
 top_reg_rules, top_switch_mid_101 and top_b2b_102 still have wrong 8PSK bits at Es/N0 18 to 19 dB, and top_est_acc_10 slips on 8PSK at 10 dB (Known issues).
 The known issues below list everything that is open.
@@ -113,7 +113,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,686 of 4,737), 98.5% branches (5,774 of 5,860) | make coverage |
-| layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %) and sd_mf_farrow passes (all 17,452 routed, 0, setup 4.066 / 8.197 ns, hold 0.437 / 0.100 ns, 3.3 %); sd_fe, sd_bdm_rest and sd_det_hist_lc2_uw32 fail on hold buffers (8.4 %, 59 %, 45 %) and sd_det_hist_lc2_uw32 on fast-corner hold (-0.046 ns); 17 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
+| layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %) and sd_mf_farrow passes (all 17,452 routed, 0, setup 4.066 / 8.197 ns, hold 0.437 / 0.100 ns, 3.3 %); sd_fe and sd_det_hist_lc2_uw32 fail on hold buffers (8.4 %, 45 %) and sd_det_hist_lc2_uw32 on fast-corner hold (-0.046 ns); 17 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.098 ns worst unit (sd_det), 3.028 ns whole design | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
 
@@ -138,7 +138,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The phase target is met with a small margin: 2.69 to 2.91 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold repair stays above 5 % of the cells under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). At clock tree synthesis sd_fe took 839 hold buffers (8 % of 10,080 cells), sd_map 3,132 (14 %) and sd_regs 5,666 (36 %), so `syn/pnr_check.py` fails all three. Before repair no register-to-register or input-to-register path has negative hold slack at either corner. Every negative endpoint is an output port at the fast corner, captured against the late latency of the slow corner (sd_regs 2,515 of its outputs), and the rest have positive slack below the 0.2 ns margin (doc/units/syn.rst, Hold endpoints before repair). Nearly all of the rest are enable flops: SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin (2,570 of 2,574 such register pins in sd_regs, 1,898 of 2,018 in sd_map, 488 of 523 in sd_fe). A trial of clock gating in synthesis (Yosys `clockgate` with `sg13g2_lgcp_1`, outside `make`, up to clock tree synthesis) removed nearly every loop and 11 to 35 % of the cells of the three units, but left them at 7.9 %, 47 % and 6.5 % of hold buffers, because the deeper tree raised the insertion delay at the slow corner by 0.33 to 0.57 ns (sd_fe 1.080 ns) and so no longer matches the latency of `vclk`. The flow of this revision has no clock gating, and the constraints are left as decided.
-- Layout (`make pnr`, doc/units/syn.rst, Runs): of the 22 runs of `syn/runs.txt`, sd_trk_gain and sd_mf_farrow pass every check of `syn/pnr_check.py` (352 and 564 hold buffers, 4.5 % and 3.3 % of their cells). sd_fe (845 hold buffers, 8.4 %) and sd_bdm_rest (16 of its 27 cells) route every net with no router DRC violation and no negative slack, but fail the 5 % limit on hold buffers. sd_det_hist_lc2_uw32 routes with no DRC violation but has 4,853 hold buffers (45 %, a shift register of enable flops) and misses hold at the fast corner by 0.046 ns. sd_regs and sd_map did not finish detailed routing in two starts each, sd_tune_mix (911 hold buffers at clock tree synthesis, 4.5 %) was in detailed routing when this list was written, and the other 14 runs have not been started. The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
+- Layout (`make pnr`, doc/units/syn.rst, Runs): of the 21 runs of `syn/runs.txt`, sd_trk_gain and sd_mf_farrow pass every check of `syn/pnr_check.py` (352 and 564 hold buffers, 4.5 % and 3.3 % of their cells). sd_fe (845 hold buffers, 8.4 %) routes every net with no router DRC violation and no negative slack, but fails the 5 % limit on hold buffers. sd_det_hist_lc2_uw32 routes with no DRC violation but has 4,853 hold buffers (45 %, a shift register of enable flops) and misses hold at the fast corner by 0.046 ns. sd_regs and sd_map did not finish detailed routing in two starts each, sd_tune_mix (911 hold buffers at clock tree synthesis, 4.5 %) was in detailed routing when this list was written, and the other 14 runs have not been started. The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
