@@ -516,7 +516,7 @@ The figures below are from one run of each at the test's seed and 4,000 model bu
 
    make test-top_detect_uw32
    cd build/out/top_detect_uw32
-   ../../top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=detect_uw32 +detect_dump
+   ../../bench/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=detect_uw32 +detect_dump
    python3 ../../../scripts/detect_split.py .
    python3 ../../../scripts/detect_phase_mc.py 32 2.0 4000
 

@@ -179,7 +179,7 @@ Slips after a short UW
 ----------------------
 
 ``top_est_acc_10`` sends 96-symbol bursts at Es/N0 10 dB with kp = 5 and ki = 10, and sd_trk slips by one 8PSK step (some by a second before the burst ends) on 27 of its 295 8PSK bursts with the 32-symbol UW and on 1 of the 300 with the 48-symbol UW.
-We traced every burst of that test with ``+tap``, running the testbench that ``make test-top_est_acc_10`` builds with that target's plusargs and ``+tap`` added (``build/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=est_acc +esn0_db=10 +tap``, from a folder of its own).
+We traced every burst of that test with ``+tap``, running the testbench that ``make test-top_est_acc_10`` builds with that target's plusargs and ``+tap`` added (``build/bench/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=est_acc +esn0_db=10 +tap``, from a folder of its own).
 The trace runs the loop above in real arithmetic on the payload that sd_est handed to sd_trk, from the header, from the maximum-likelihood estimate on the model's matched filter and from the true phase and frequency, and prints one ``TRACE`` line per burst and one per burst kind.
 
 The slips are pull-in failures after the largest errors of the UW estimate:
