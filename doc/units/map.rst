@@ -10,6 +10,12 @@ The output register ``o_hdr`` loads the entry when the item reaches M7, so it ch
 Two entries hold every header in flight when first items arrive at least 3 clocks apart, which sd_est guarantees through sd_trk.
 Assertions check the spacing, that the FIFO never overflows or underflows, and that the entry read is the one named by the item's tag.
 
+The stage registers, the tags and the data fields of the outputs load in every clock and are read only while their valid flag, which is reset, is set.
+Only the per-carrier settings and the header FIFO hold their values.
+SG13G2 has no flop with an enable, so every held register gets a feedback mux and, in layout, a hold buffer on that loop.
+Between items the stages reload the last item, which sd_trk holds on its output, so an idle lane does not toggle them.
+The per-carrier settings (24 bits for each of 8 carriers) stay in flops, because the smallest SRAM macro (64 x 64) is about five times their area.
+
 Metrics
 -------
 
@@ -39,15 +45,15 @@ Rounding is done as floor(P 2^-(e+7)), saturated to 8 bits, then plus one and ha
    * - M1
      - input, burst settings
    * - M2
-     - x and y times 2^24/sqrt(2) (11,863,283)
+     - x + y and x - y
    * - M3
-     - s and d truncated to 8 fraction bits, x and y aligned
+     - both times 2^24/sqrt(2) (11,863,283), giving s and d truncated to 8 fraction bits, x and y aligned
    * - M4
-     - pairwise maxima and minima, magnitudes
+     - pairwise maxima and minima, magnitudes, s + d and s - d
    * - M5
      - Lambda per bit, 27 bits with 8 fraction bits
    * - M6
-     - Lambda times llr_mant, 44 bits
+     - Lambda times llr_mant, 44 bits, of which the 37 above the lowest 7 are kept
    * - M7
      - shift, round, saturate, pack; o_llr, o_hdr (from the header FIFO) and o_end registered
 
@@ -69,10 +75,10 @@ It computes each LLR from the definition, by searching all labelled points of th
    * - test (``make test-NAME``)
      - result
    * - map_random
-     - 56,027 LLRs exact, none on a rounding edge, noisy points and full-range samples, back-to-back items of any carrier, 126 dropped items
+     - 56,828 LLRs exact, none on a rounding edge, noisy points and full-range samples, back-to-back items of any carrier, 130 dropped items
    * - map_gray
-     - exact points of every label: 39,137 LLR signs equal to their Gray bits, carriers 8 to 15
+     - exact points of every label: 40,238 LLR signs equal to their Gray bits, carriers 8 to 15
    * - map_saturation
-     - corner samples and random scales, 23,874 saturated LLRs exact
+     - corner samples and random scales, 24,393 saturated among 41,083 LLRs, exact except 113 on a rounding edge
    * - map_reset
      - four resets with items in flight, no output during reset, traffic from the first clock after it

@@ -15,12 +15,14 @@ module sd_map
   localparam int unsigned DIAG_K_W = 25;  // signed coefficient
   localparam logic signed [DIAG_K_W-1:0] DIAG_K = 25'sd11863283;  // 2^24 / sqrt(2)
   localparam int unsigned DIAG_FRAC = 24;
-  localparam int unsigned DIAG_PROD_W = SAMPLE_W + DIAG_K_W;
+  localparam int unsigned PAIR_W = SAMPLE_W + 1;  // x + y, x - y
+  localparam int unsigned DIAG_PROD_W = PAIR_W + DIAG_K_W;
   localparam int unsigned SOFT_W = SAMPLE_W + 1 + FRAC;  // x, y, s, d
   localparam int unsigned LAMBDA_W = SOFT_W + 2;
   localparam int unsigned MANT_W = 16;
   localparam int unsigned EXP_W = 5;
-  localparam int unsigned SCALED_W = LAMBDA_W + MANT_W + 1;
+  localparam int unsigned PRODUCT_W = LAMBDA_W + MANT_W + 1;
+  localparam int unsigned SCALED_W = PRODUCT_W - (FRAC - 1);  // one fraction bit left
   localparam int unsigned ROUND_W = 8;  // LLR with one extra bit before rounding
   localparam int unsigned STAGES = 7;
   localparam int unsigned BITS_MAX = 3;
@@ -28,9 +30,12 @@ module sd_map
   localparam int unsigned HDR_PTR_W = $clog2(HDR_DEPTH);
   localparam int unsigned FIRST_GAP = 3;  // clocks between two first items, at least
 
+  typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [DIAG_PROD_W-1:0] diag_prod_t;
   typedef logic signed [SOFT_W-1:0] metric_t;
+  typedef logic signed [SOFT_W:0] quad_t;
   typedef logic signed [LAMBDA_W-1:0] lambda_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [ROUND_W-1:0] half_t;
   typedef logic signed [LLR_W-1:0] llr_t;
@@ -59,10 +64,10 @@ module sd_map
     return a[SOFT_W-1] ? -a : a;
   endfunction
 
-  // floor(p 2^-(e+7)) saturated to 8 bits
+  // floor(p 2^-e) saturated to 8 bits
   function automatic half_t scale_down(input scaled_t product, input logic [EXP_W-1:0] exponent);
     scaled_t shifted;
-    shifted = product >>> ({1'b0, exponent} + 6'd7);
+    shifted = product >>> exponent;
     if (shifted > scaled_t'(127)) return half_t'(127);
     if (shifted < scaled_t'(-128)) return half_t'(-128);
     return half_t'(shifted);
@@ -127,6 +132,9 @@ module sd_map
   // TAGS AND HEADERS
   // ---------------------------------------------------------------------------
   // The header waits in a FIFO beside the pipeline, and the item carries its slot.
+  // Tags and stage registers load in every clock and are read only under valid_r.
+  // SG13G2 has no enable flop, and a held register would need a feedback mux and
+  // a hold buffer on it. Only the burst settings and the FIFO hold their values.
   logic [STAGES-1:0] valid_r;
   tag_t tag_r[STAGES-1];
   logic hdr_push;
@@ -141,10 +149,8 @@ module sd_map
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_sym.valid) tag_r[0] <= in_tag;
-    for (int s = 1; s < STAGES - 1; s++) begin
-      if (valid_r[s-1]) tag_r[s] <= tag_r[s-1];
-    end
+    tag_r[0] <= in_tag;
+    for (int s = 1; s < STAGES - 1; s++) tag_r[s] <= tag_r[s-1];
   end
 
   sd_hdr_fifo #(
@@ -163,46 +169,40 @@ module sd_map
   );
 
   // ---------------------------------------------------------------------------
-  // M1, M2: DIAGONAL PROJECTIONS
+  // M1 TO M3: DIAGONAL PROJECTIONS
   // ---------------------------------------------------------------------------
   // s = (x + y) / sqrt(2), d = (x - y) / sqrt(2), everything with FRAC fraction bits
   sample_t m1_re_r;
   sample_t m1_im_r;
-  diag_prod_t m2_re_k_r;
-  diag_prod_t m2_im_k_r;
+  pair_t m2_sum_r;
+  pair_t m2_diff_r;
   sample_t m2_re_r;
   sample_t m2_im_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_sym.valid) begin
-      m1_re_r <= i_sym.data.re;
-      m1_im_r <= i_sym.data.im;
-    end
-    if (valid_r[0]) begin
-      m2_re_k_r <= m1_re_r * DIAG_K;
-      m2_im_k_r <= m1_im_r * DIAG_K;
-      m2_re_r   <= m1_re_r;
-      m2_im_r   <= m1_im_r;
-    end
+    m1_re_r <= i_sym.data.re;
+    m1_im_r <= i_sym.data.im;
+    m2_sum_r <= pair_t'(m1_re_r) + pair_t'(m1_im_r);
+    m2_diff_r <= pair_t'(m1_re_r) - pair_t'(m1_im_r);
+    m2_re_r <= m1_re_r;
+    m2_im_r <= m1_im_r;
   end
 
-  logic signed [DIAG_PROD_W:0] diag_sum;
-  logic signed [DIAG_PROD_W:0] diag_diff;
+  diag_prod_t diag_sum;
+  diag_prod_t diag_diff;
   metric_t m3_x_r;
   metric_t m3_y_r;
   metric_t m3_s_r;
   metric_t m3_d_r;
 
-  assign diag_sum  = (DIAG_PROD_W + 1)'(m2_re_k_r) + (DIAG_PROD_W + 1)'(m2_im_k_r);
-  assign diag_diff = (DIAG_PROD_W + 1)'(m2_re_k_r) - (DIAG_PROD_W + 1)'(m2_im_k_r);
+  assign diag_sum  = diag_prod_t'(m2_sum_r) * diag_prod_t'(DIAG_K);
+  assign diag_diff = diag_prod_t'(m2_diff_r) * diag_prod_t'(DIAG_K);
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[1]) begin
-      m3_x_r <= metric_t'(m2_re_r) <<< FRAC;
-      m3_y_r <= metric_t'(m2_im_r) <<< FRAC;
-      m3_s_r <= metric_t'(diag_sum >>> (DIAG_FRAC - FRAC));
-      m3_d_r <= metric_t'(diag_diff >>> (DIAG_FRAC - FRAC));
-    end
+    m3_x_r <= metric_t'(m2_re_r) <<< FRAC;
+    m3_y_r <= metric_t'(m2_im_r) <<< FRAC;
+    m3_s_r <= metric_t'(diag_sum >>> (DIAG_FRAC - FRAC));
+    m3_d_r <= metric_t'(diag_diff >>> (DIAG_FRAC - FRAC));
   end
 
   // ---------------------------------------------------------------------------
@@ -218,64 +218,69 @@ module sd_map
   metric_t m4_lo_b_r;
   metric_t m4_edge_r;
   metric_t m4_diag_r;
-  metric_t m4_s_r;
-  metric_t m4_d_r;
+  quad_t m4_sum_r;  // s + d
+  quad_t m4_diff_r;  // s - d
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[2]) begin
-      m4_hi_xs_r <= max_of(m3_x_r, m3_s_r);
-      m4_lo_xs_r <= min_of(m3_x_r, m3_s_r);
-      m4_hi_a_r <= max_of(m3_y_r, -m3_d_r);
-      m4_lo_a_r <= min_of(m3_y_r, -m3_d_r);
-      m4_hi_b_r <= max_of(-m3_y_r, m3_d_r);
-      m4_lo_b_r <= min_of(-m3_y_r, m3_d_r);
-      m4_edge_r <= max_of(abs_of(m3_x_r), abs_of(m3_d_r));
-      m4_diag_r <= max_of(abs_of(m3_s_r), abs_of(m3_y_r));
-      m4_s_r <= m3_s_r;
-      m4_d_r <= m3_d_r;
-    end
+    m4_hi_xs_r <= max_of(m3_x_r, m3_s_r);
+    m4_lo_xs_r <= min_of(m3_x_r, m3_s_r);
+    m4_hi_a_r <= max_of(m3_y_r, -m3_d_r);
+    m4_lo_a_r <= min_of(m3_y_r, -m3_d_r);
+    m4_hi_b_r <= max_of(-m3_y_r, m3_d_r);
+    m4_lo_b_r <= min_of(-m3_y_r, m3_d_r);
+    m4_edge_r <= max_of(abs_of(m3_x_r), abs_of(m3_d_r));
+    m4_diag_r <= max_of(abs_of(m3_s_r), abs_of(m3_y_r));
+    m4_sum_r <= quad_t'(m3_s_r) + quad_t'(m3_d_r);
+    m4_diff_r <= quad_t'(m3_s_r) - quad_t'(m3_d_r);
   end
 
+  // pi/2-BPSK takes 2s as (s + d) + (s - d), so L0 has one adder for every modulation
+  lambda_t l0_a;
+  lambda_t l0_b;
   lambda_t lambda[BITS_MAX];
   lambda_t m5_lambda_r[BITS_MAX];
 
   always_comb begin
+    l0_a = lambda_t'(m4_sum_r);
+    l0_b = '0;
+    lambda[1] = lambda_t'(m4_diff_r);
+    lambda[2] = '0;
     case (tag_r[3].modulation)
       MOD_BPSK: begin
-        lambda[0] = lambda_t'(m4_s_r) <<< 1;
+        l0_b = lambda_t'(m4_diff_r);
         lambda[1] = '0;
-        lambda[2] = '0;
       end
       MOD_8PSK: begin
-        lambda[0] = lambda_t'(max_of(m4_hi_xs_r, m4_hi_a_r)) +
-            lambda_t'(min_of(m4_lo_xs_r, m4_lo_a_r));
+        l0_a = lambda_t'(max_of(m4_hi_xs_r, m4_hi_a_r));
+        l0_b = lambda_t'(min_of(m4_lo_xs_r, m4_lo_a_r));
         lambda[1] = lambda_t'(max_of(m4_hi_xs_r, m4_hi_b_r)) +
             lambda_t'(min_of(m4_lo_xs_r, m4_lo_b_r));
         lambda[2] = lambda_t'(m4_edge_r) - lambda_t'(m4_diag_r);
       end
-      default: begin
-        lambda[0] = lambda_t'(m4_s_r) + lambda_t'(m4_d_r);
-        lambda[1] = lambda_t'(m4_s_r) - lambda_t'(m4_d_r);
-        lambda[2] = '0;
-      end
+      default: ;
     endcase
+    lambda[0] = l0_a + l0_b;
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[3]) m5_lambda_r <= lambda;
+    m5_lambda_r <= lambda;
   end
 
   // ---------------------------------------------------------------------------
   // M6, M7: SCALE, ROUND, SATURATE
   // ---------------------------------------------------------------------------
+  product_t mant_factor;
+  product_t lambda_mant[BITS_MAX];
   scaled_t m6_scaled_r[BITS_MAX];
 
+  assign mant_factor = product_t'($signed({1'b0, tag_r[4].mant}));
+
+  always_comb begin
+    for (int b = 0; b < BITS_MAX; b++) lambda_mant[b] = product_t'(m5_lambda_r[b]) * mant_factor;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (valid_r[4]) begin
-      for (int b = 0; b < BITS_MAX; b++) begin
-        m6_scaled_r[b] <= m5_lambda_r[b] * $signed({1'b0, tag_r[4].mant});
-      end
-    end
+    for (int b = 0; b < BITS_MAX; b++) m6_scaled_r[b] <= scaled_t'(lambda_mant[b] >>> (FRAC - 1));
   end
 
   tag_t out_tag;
@@ -317,15 +322,13 @@ module sd_map
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[5]) begin
-      llr_r.carrier <= out_tag.carrier;
-      llr_r.first <= out_tag.first;
-      llr_r.last <= out_tag.last;
-      llr_r.dropped <= out_tag.dropped;
-      llr_r.count <= count;
-      llr_r.llr <= packed_llr;
-      end_r.carrier <= out_tag.carrier;
-    end
+    llr_r.carrier <= out_tag.carrier;
+    llr_r.first <= out_tag.first;
+    llr_r.last <= out_tag.last;
+    llr_r.dropped <= out_tag.dropped;
+    llr_r.count <= count;
+    llr_r.llr <= packed_llr;
+    end_r.carrier <= out_tag.carrier;
   end
 
   assign o_llr = llr_r;
