@@ -47,7 +47,7 @@ Rounding is done as floor(P 2^-(e+7)), saturated to 8 bits, then plus one and ha
    * - M2
      - x + y and x - y
    * - M3
-     - both times 2^24/sqrt(2) (11,863,283), giving s and d truncated to 8 fraction bits, x and y aligned
+     - both times 2^24/sqrt(2) (11,863,283) for s and d, truncated to 8 fraction bits, and x and y again as half their sum and difference
    * - M4
      - pairwise maxima and minima, magnitudes, s + d and s - d
    * - M5

@@ -176,18 +176,17 @@ module sd_map
   sample_t m1_im_r;
   pair_t m2_sum_r;
   pair_t m2_diff_r;
-  sample_t m2_re_r;
-  sample_t m2_im_r;
 
   always_ff @(posedge i_clk) begin
     m1_re_r <= i_sym.data.re;
     m1_im_r <= i_sym.data.im;
     m2_sum_r <= pair_t'(m1_re_r) + pair_t'(m1_im_r);
     m2_diff_r <= pair_t'(m1_re_r) - pair_t'(m1_im_r);
-    m2_re_r <= m1_re_r;
-    m2_im_r <= m1_im_r;
   end
 
+  // x and y come back from the sum and difference instead of two more copies
+  pair_t twice_x;
+  pair_t twice_y;
   diag_prod_t diag_sum;
   diag_prod_t diag_diff;
   metric_t m3_x_r;
@@ -195,12 +194,14 @@ module sd_map
   metric_t m3_s_r;
   metric_t m3_d_r;
 
-  assign diag_sum  = diag_prod_t'(m2_sum_r) * diag_prod_t'(DIAG_K);
+  assign twice_x = m2_sum_r + m2_diff_r;
+  assign twice_y = m2_sum_r - m2_diff_r;
+  assign diag_sum = diag_prod_t'(m2_sum_r) * diag_prod_t'(DIAG_K);
   assign diag_diff = diag_prod_t'(m2_diff_r) * diag_prod_t'(DIAG_K);
 
   always_ff @(posedge i_clk) begin
-    m3_x_r <= metric_t'(m2_re_r) <<< FRAC;
-    m3_y_r <= metric_t'(m2_im_r) <<< FRAC;
+    m3_x_r <= metric_t'($signed(twice_x[PAIR_W-1:1])) <<< FRAC;
+    m3_y_r <= metric_t'($signed(twice_y[PAIR_W-1:1])) <<< FRAC;
     m3_s_r <= metric_t'(diag_sum >>> (DIAG_FRAC - FRAC));
     m3_d_r <= metric_t'(diag_diff >>> (DIAG_FRAC - FRAC));
   end
@@ -335,7 +336,7 @@ module sd_map
   assign o_end = end_r;
 
   logic unused;
-  assign unused = ^{i_sym.index, valid_r[STAGES-1], out_tag.mant, out_tag.hdr_slot};
+  assign unused = ^{i_sym.index, valid_r[STAGES-1], out_tag.mant, out_tag.hdr_slot, twice_x[0], twice_y[0]};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
