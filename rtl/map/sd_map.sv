@@ -45,10 +45,6 @@ module sd_map
     logic first;
     logic last;
     logic dropped;
-    mod_t modulation;
-    logic llr6;
-    logic [MANT_W-1:0] mant;
-    logic [EXP_W-1:0] exponent;
     logic [HDR_PTR_W-1:0] hdr_slot;
   } tag_t;
 
@@ -100,25 +96,17 @@ module sd_map
 
   assign in_channel = i_sym.carrier[LANE_CH_W-1:0];
 
-  always_comb begin
-    in_tag.carrier = i_sym.carrier;
-    in_tag.first = i_sym.first;
-    in_tag.last = i_sym.last;
-    in_tag.dropped = i_sym.dropped;
-    in_tag.hdr_slot = hdr_wr;
-    if (i_sym.first) begin
-      in_tag.modulation = i_hdr.desc.modulation;
-      in_tag.llr6 = i_hdr.desc.llr6;
-      in_tag.mant = i_hdr.llr_mant;
-      in_tag.exponent = i_hdr.llr_exp;
-    end else begin
-      in_tag.modulation = mod_r[in_channel];
-      in_tag.llr6 = llr6_r[in_channel];
-      in_tag.mant = mant_r[in_channel];
-      in_tag.exponent = exponent_r[in_channel];
-    end
-  end
+  assign in_tag = '{
+          carrier: i_sym.carrier,
+          first: i_sym.first,
+          last: i_sym.last,
+          dropped: i_sym.dropped,
+          hdr_slot: hdr_wr
+      };
 
+  // M5 and M7 read the settings by their item's carrier. A first item never
+  // finds an older item of its carrier in the pipeline, because sd_est spaces
+  // the items of a carrier by TRK_LOOP_LATENCY clocks.
   always_ff @(posedge i_clk) begin
     if (i_sym.valid && i_sym.first) begin
       mod_r[in_channel] <= i_hdr.desc.modulation;
@@ -240,13 +228,14 @@ module sd_map
   lambda_t l0_b;
   lambda_t lambda[BITS_MAX];
   lambda_t m5_lambda_r[BITS_MAX];
+  logic [MANT_W-1:0] m5_mant_r;
 
   always_comb begin
     l0_a = lambda_t'(m4_sum_r);
     l0_b = '0;
     lambda[1] = lambda_t'(m4_diff_r);
     lambda[2] = '0;
-    case (tag_r[3].modulation)
+    case (mod_r[tag_r[3].carrier[LANE_CH_W-1:0]])
       MOD_BPSK: begin
         l0_b = lambda_t'(m4_diff_r);
         lambda[1] = '0;
@@ -265,6 +254,7 @@ module sd_map
 
   always_ff @(posedge i_clk) begin
     m5_lambda_r <= lambda;
+    m5_mant_r <= mant_r[tag_r[3].carrier[LANE_CH_W-1:0]];
   end
 
   // ---------------------------------------------------------------------------
@@ -274,7 +264,7 @@ module sd_map
   product_t lambda_mant[BITS_MAX];
   scaled_t m6_scaled_r[BITS_MAX];
 
-  assign mant_factor = product_t'($signed({1'b0, tag_r[4].mant}));
+  assign mant_factor = product_t'($signed({1'b0, m5_mant_r}));
 
   always_comb begin
     for (int b = 0; b < BITS_MAX; b++) lambda_mant[b] = product_t'(m5_lambda_r[b]) * mant_factor;
@@ -285,22 +275,24 @@ module sd_map
   end
 
   tag_t out_tag;
+  logic [LANE_CH_W-1:0] out_channel;
   logic [1:0] count;
   logic [3*LLR_W-1:0] packed_llr;
   llr_item_t llr_r;
   burst_end_t end_r;
 
   assign out_tag = tag_r[5];
+  assign out_channel = out_tag.carrier[LANE_CH_W-1:0];
 
   always_comb begin
-    case (out_tag.modulation)
+    case (mod_r[out_channel])
       MOD_BPSK: count = 2'd1;
       MOD_8PSK: count = 2'd3;
       default:  count = 2'd2;
     endcase
     for (int b = 0; b < BITS_MAX; b++) begin
       packed_llr[b*LLR_W+:LLR_W] =
-          finish(scale_down(m6_scaled_r[b], out_tag.exponent), out_tag.llr6);
+          finish(scale_down(m6_scaled_r[b], exponent_r[out_channel]), llr6_r[out_channel]);
     end
     if (out_tag.dropped) begin
       count = '0;
@@ -336,7 +328,7 @@ module sd_map
   assign o_end = end_r;
 
   logic unused;
-  assign unused = ^{i_sym.index, valid_r[STAGES-1], out_tag.mant, out_tag.hdr_slot, twice_x[0], twice_y[0]};
+  assign unused = ^{i_sym.index, valid_r[STAGES-1], out_tag.hdr_slot, twice_x[0], twice_y[0]};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -383,6 +375,21 @@ module sd_map
   a_end_with_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_end.valid == (o_llr.valid && o_llr.last) && (!o_end.valid || o_end.carrier == o_llr.carrier));
+
+  // the settings of a carrier stay until its last item in flight has read them,
+  // in M7 at the latest
+  logic [LANE_CHANNELS-1:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int s = 0; s < STAGES - 2; s++) begin
+      if (valid_r[s]) in_flight[tag_r[s].carrier[LANE_CH_W-1:0]] = 1'b1;
+    end
+  end
+
+  a_settings_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sym.valid && i_sym.first |-> !in_flight[in_channel]);
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym.valid |-> ##(STAGES) o_llr.valid);

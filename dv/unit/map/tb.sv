@@ -5,6 +5,7 @@ module tb;
   localparam real PI = 3.14159265358979323846;
   localparam int unsigned LATENCY = 7;
   localparam int unsigned FIRST_GAP = 3;  // clocks between first items, as sd_est keeps them
+  localparam int unsigned CARRIER_GAP = 6;  // clocks from an item to the next first item of its carrier
   localparam real METRIC_ERROR = 0.0094;  // bound of the design's max-log error, sample LSBs
 
   // ---------------------------------------------------------------------------
@@ -132,6 +133,7 @@ module tb;
   expect_t queue[$];
   longint cycle = 0;
   longint last_first = -100;
+  longint last_item[LANE_CHANNELS] = '{default: -100};
   int errors = 0;
   int checked_items = 0;
   int checked_llrs = 0;
@@ -277,9 +279,11 @@ module tb;
     sym_item_t item;
     int candidates[$];
     item = '0;
-    // a new burst waits until the last first item is FIRST_GAP clocks old
+    // a new burst waits until the last first item is FIRST_GAP clocks old and
+    // the last item of its carrier CARRIER_GAP clocks old
     for (int c = 0; c < LANE_CHANNELS; c++) begin
-      if (open_burst[c] || cycle - last_first >= FIRST_GAP) candidates.push_back(c);
+      if (open_burst[c] || (cycle - last_first >= FIRST_GAP && cycle - last_item[c] >= CARRIER_GAP))
+        candidates.push_back(c);
     end
     if (candidates.size() != 0 && $urandom_range(99, 0) < send_percent) begin
       int c;
@@ -292,6 +296,7 @@ module tb;
       item.carrier = carrier_t'(base_carrier + c);
       item.first = (b.position == 0);
       if (item.first) last_first = cycle;
+      last_item[c] = cycle;
       item.dropped = (b.position == b.drop_at);
       item.last = item.dropped || (b.position == b.count - 1);
       item.index = 12'(64 + b.position);
@@ -457,6 +462,7 @@ module tb;
     e.sent = cycle;
     queue.push_back(e);
     bursts[c].position++;
+    last_item[c] = cycle;
     if (item.last) open_burst[c] = 1'b0;
     sym_in <= item;
   endtask
