@@ -3,18 +3,21 @@ sd_map demapper
 
 sd_map turns each derotated symbol into max-log LLRs, scales them by the burst's ``llr_mant`` and ``llr_exp`` and saturates them to 6 or 4 bits.
 It is a seven-stage pipeline with one symbol per clock and no stall.
-The modulation, width and scale of a carrier are taken from the header with the first symbol and held per carrier, and each item carries them down the pipeline.
+The modulation, width and scale of a carrier are taken from the header with the first symbol and held per carrier.
+The stages M5 and M7 read them by the item's carrier, so an item needs only its carrier, flags and header slot as a tag.
+This is safe because the settings of a carrier are not replaced while an older item of that carrier is still in M1 to M5.
+sd_est sends the symbols of one carrier at least 14 clocks apart and sd_trk keeps that spacing, while sd_map needs 6 clocks from an item to the next first item of its carrier.
 The header itself waits in a two-entry FIFO beside the pipeline, and a first item carries only the entry's index.
 The FIFO keeps the 145 bits of ``dma_hdr_t``, without the carrier and the LLR scale, which sd_dma does not read.
 The output register ``o_hdr`` loads the entry when the item reaches M7, so it changes in the same clocks as ``o_llr`` with ``first``.
 Two entries hold every header in flight when first items arrive at least 3 clocks apart, which sd_est guarantees through sd_trk.
-Assertions check the spacing, that the FIFO never overflows or underflows, and that the entry read is the one named by the item's tag.
+Assertions check both spacings, that the FIFO never overflows or underflows, and that the entry read is the one named by the item's tag.
 
 The stage registers, the tags and the data fields of the outputs load in every clock and are read only while their valid flag, which is reset, is set.
 Only the per-carrier settings and the header FIFO hold their values.
 SG13G2 has no flop with an enable, so every held register gets a feedback mux and, in layout, a hold buffer on that loop.
 Between items the stages reload the last item, which sd_trk holds on its output, so an idle lane does not toggle them.
-The per-carrier settings (24 bits for each of 8 carriers) stay in flops, because the smallest SRAM macro (64 x 64) is about five times their area.
+The per-carrier settings (24 bits for each of 8 carriers) are read by two stages in one clock, so they stay in flops, and the smallest SRAM macro (64 x 64) would also be about five times their area.
 
 Metrics
 -------
@@ -51,7 +54,7 @@ Rounding is done as floor(P 2^-(e+7)), saturated to 8 bits, then plus one and ha
    * - M4
      - pairwise maxima and minima, magnitudes, s + d and s - d
    * - M5
-     - Lambda per bit, 27 bits with 8 fraction bits
+     - Lambda per bit, 27 bits with 8 fraction bits, llr_mant of the carrier
    * - M6
      - Lambda times llr_mant, 44 bits, of which the 37 above the lowest 7 are kept
    * - M7
@@ -66,7 +69,7 @@ LLR slots above the count are zero, and 4-bit LLRs are sign-extended to 6 bits.
 Verification
 ------------
 
-The testbench (``dv/unit/map``) sends first items at least 3 clocks apart and other items of any carrier in any clock.
+The testbench (``dv/unit/map``) sends first items at least 3 clocks apart and at least 6 clocks after the last item of their carrier, and other items of any carrier in any clock.
 It computes each LLR from the definition, by searching all labelled points of the constellation in real arithmetic, and demands an exact match except on a rounding edge as above.
 
 .. list-table::
@@ -75,10 +78,10 @@ It computes each LLR from the definition, by searching all labelled points of th
    * - test (``make test-NAME``)
      - result
    * - map_random
-     - 56,828 LLRs exact, none on a rounding edge, noisy points and full-range samples, back-to-back items of any carrier, 130 dropped items
+     - 55,727 LLRs, 1 on a rounding edge and the rest exact, noisy points and full-range samples, back-to-back items of any carrier, 121 dropped items
    * - map_gray
-     - exact points of every label: 40,238 LLR signs equal to their Gray bits, carriers 8 to 15
+     - exact points of every label: 39,881 LLR signs equal to their Gray bits, carriers 8 to 15
    * - map_saturation
-     - corner samples and random scales, 24,393 saturated among 41,083 LLRs, exact except 113 on a rounding edge
+     - corner samples and random scales, 24,717 saturated among 41,117 LLRs, 147 on a rounding edge and the rest exact
    * - map_reset
      - four resets with items in flight, no output during reset, traffic from the first clock after it
