@@ -66,6 +66,66 @@ An item with ``dropped`` leaves with count 0, zero LLRs and ``last``.
 LLR slots above the count are zero, and 4-bit LLRs are sign-extended to 6 bits.
 ``o_end`` is asserted with the carrier in the clock where an item with ``last`` leaves.
 
+Area and hold repair
+--------------------
+
+Removing the enables from the stage registers, reading the settings by carrier instead of carrying them in the tags, and forming s and d from x + y and x - y took the unit from the first column to the second.
+Cells, flops, area and setup slack are those of ``make synth-sd_map`` (the flow's synthesis, slow corner, before buffering).
+The hold buffers are those that the flow inserted when run up to clock tree synthesis outside ``make`` (``Inserted N hold buffers`` in ``4_1_cts.log``), as a share of the cells of its own synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - stage registers with enables
+     - without enables
+   * - cells (``make synth-sd_map``)
+     - 23,007
+     - 20,366
+   * - flops
+     - 1,525
+     - 1,316
+   * - cell area (um2)
+     - 301,026
+     - 264,475
+   * - worst setup slack before buffering (ns)
+     - 7.935
+     - 7.531
+   * - hold buffers at clock tree synthesis (flow outside ``make``)
+     - 3,132, before the header was cut
+     - 1,254 (6.2 %)
+
+The first hold figure was measured on the RTL before the burst header was cut, with 386 output ports against 178 now, so it is not a like-for-like comparison.
+The RTL with enables and the cut header was not run through the flow.
+
+The run still exceeds the 5 % share of the layout checks.
+To see where the buffers sit, we took the flow's snapshot before repair (``CTS_SNAPSHOTS=1``) and counted the endpoints below the 0.2 ns margin at the fast corner, and in the repaired database we followed the worst fast-corner hold path through each buffer (OpenSTA in the flow's ``run`` target, outside ``make``).
+
+.. list-table:: Hold endpoints and buffers at clock tree synthesis
+   :header-rows: 1
+
+   * - cause
+     - endpoints below 0.2 ns before repair
+     - buffers after repair
+   * - output ports
+     - 178, all negative (worst -0.455 ns)
+     - 236 (o_hdr 145, o_llr 84, o_end 7)
+   * - self loops of held flops
+     - 628
+     - 768 (header FIFO output register 288, its two entries 288, settings 192)
+   * - register to register
+     - 117
+     - 211 (FIFO entry to output register 63, stage registers 148)
+   * - input to register
+     - none at the fast corner, 40 at the slow corner (1 negative)
+     - 39 (M1 and the first tag)
+
+The output ports and the registers that drive them account for about 600 of the buffers, 496 of them for ``o_hdr``.
+An output port must be delayed by up to about 0.65 ns at the fast corner to meet the latency of ``vclk`` and the flow's margin, and the ports are fixed by the interface to sd_dma.
+The held flops are the per-carrier settings, which must last for a whole burst, and the header FIFO with its output register, which must hold ``o_hdr`` until the next first item.
+The register-to-register paths are the tag shift and the low bits of the adders, which have no logic to delay them.
+The flow reports no setup or hold violation after repair, and a worst setup slack of 4.43 ns after clock tree synthesis.
+
 Verification
 ------------
 
@@ -85,3 +145,9 @@ It computes each LLR from the definition, by searching all labelled points of th
      - corner samples and random scales, 24,717 saturated among 41,117 LLRs, 147 on a rounding edge and the rest exact
    * - map_reset
      - four resets with items in flight, no output during reset, traffic from the first clock after it
+
+The gap of 6 clocks is the smallest that the design allows.
+A copy of the testbench with a gap of 5 clocks, built outside ``make``, stops on ``a_settings_kept`` in map_random, map_gray and map_saturation.
+
+At the top, top_smoke, top_llr_scale, top_aperture_out and top_ber_8psk_1e2 pass on this RTL (``make test-NAME``).
+top_llr_scale finds LLR slopes of 0.93 to 1.08 against the model, and top_ber_8psk_1e2 971 bit errors in 75,264 (loss 0.42 dB), as in the results table of the README.
