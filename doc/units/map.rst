@@ -123,7 +123,7 @@ To see where the buffers sit, we took the flow's snapshot before repair (``CTS_S
 The output ports and the registers that drive them account for about 600 of the buffers, 496 of them for ``o_hdr``.
 An output port must be delayed by up to about 0.65 ns at the fast corner to meet the latency of ``vclk`` and the flow's margin, and the ports are fixed by the interface to sd_dma.
 The held flops are the per-carrier settings, which must last for a whole burst, and the header FIFO with its output register, which must hold ``o_hdr`` until the next first item.
-The register-to-register paths are the tag shift and the low bits of the adders, which have no logic to delay them.
+The register-to-register paths are the tag shift, the valid flags and the low bits of the adders and comparators, which have little or no logic to delay them.
 The flow reports no setup or hold violation after repair, and a worst setup slack of 4.43 ns after clock tree synthesis.
 
 Verification
