@@ -94,10 +94,12 @@
 
   // Matched filter output of a burst at symbol k of its UW from the ADC
   // samples that the signal generator kept, mixed down by the carrier's
-  // frequency only, so the frequency offset passes the filter as in the chain
-  function void acc_mf_symbol(tx_burst b, int k, output real zr, output real zi);
+  // frequency only, so the frequency offset passes the filter as in the chain.
+  // A sampling offset in symbols moves the instant off the true one.
+  function void acc_mf_symbol(tx_burst b, int k, output real zr, output real zi,
+                              input real offset = 0.0);
     real tp = b.sym_period();
-    real tk = b.t0 + k * tp;
+    real tk = b.t0 + (k + offset) * tp;
     longint t_lo = longint'($ceil(tk - PULSE_SPAN * tp));
     longint t_hi = longint'($floor(tk + PULSE_SPAN * tp));
     zr = 0.0;
@@ -117,12 +119,13 @@
     end
   endfunction
 
-  // Reference estimates from the model's matched filter at the true timing:
-  // the sd_est rule (phase step between 16-symbol sums of z conj(u)) and the
+  // Reference estimates from the model's matched filter at the true timing,
+  // or a sampling offset from it: the sd_est rule (phase step between
+  // 16-symbol sums of z conj(u)) and the
   // maximum-likelihood frequency (peak of the UW periodogram, refined on
   // three grids) with its phase at the UW centre
   function void acc_reference(tx_burst b, output real f_step, output real f_ml,
-                              output real phase_centre);
+                              output real phase_centre, input real offset = 0.0);
     int  l = b.uw_len;
     real centre = (l - 1) / 2.0;
     real dr[];
@@ -139,7 +142,7 @@
     for (int k = 0; k < l; k++) begin
       real zr;
       real zi;
-      acc_mf_symbol(b, k, zr, zi);
+      acc_mf_symbol(b, k, zr, zi, offset);
       dr[k] = zr * b.sym_re[k] + zi * b.sym_im[k];
       di[k] = zi * b.sym_re[k] - zr * b.sym_im[k];
       sr[k/16] += dr[k];
