@@ -799,6 +799,7 @@ class feature_tests extends lane_tests;
   `include "sd_top_llr_tests.svh"
   `include "sd_top_accuracy_tests.svh"
   `include "sd_top_plan_tests.svh"
+  `include "sd_top_scale_tests.svh"
 
   virtual task automatic run();
     require_plan_covers(name);
@@ -829,6 +830,7 @@ class feature_tests extends lane_tests;
       "plan_full": full_bank();
       "uw_reserved": uw_reserved();
       "queue_fate": queue_fate();
+      "full_scale": full_scale();
       "b2b": begin
         require('{"detected_back_to_back"});
         super.run();
