@@ -115,22 +115,18 @@ module sd_mf
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      in_ch_r <= in_ch;
-      in_data_r <= i_item.data;
-      in_flush_r <= i_item.open && i_item.cold;
-      in_sel_r <= i_item.open ? open_sel : carrier_sel;
-      in_meta_r.carrier <= i_item.carrier;
-      in_meta_r.flag <= centre;
-      in_meta_r.cold <= mark_cold_r[in_ch];
-    end
+    in_ch_r <= in_ch;
+    in_data_r <= i_item.data;
+    in_flush_r <= i_item.open && i_item.cold;
+    in_sel_r <= i_item.open ? open_sel : carrier_sel;
+    in_meta_r.carrier <= i_item.carrier;
+    in_meta_r.flag <= centre;
+    in_meta_r.cold <= mark_cold_r[in_ch];
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
-      for (int k = 0; k < HALF_TAPS; k++) begin
-        coef_r[k] <= sd_mf_coeffs_pkg::RRC_COEF[in_sel_r[SEL_W-1:BIN_W]][in_sel_r[BIN_W-1:0]][k+COEF_SKIP];
-      end
+    for (int k = 0; k < HALF_TAPS; k++) begin
+      coef_r[k] <= sd_mf_coeffs_pkg::RRC_COEF[in_sel_r[SEL_W-1:BIN_W]][in_sel_r[BIN_W-1:0]][k+COEF_SKIP];
     end
   end
 
@@ -164,10 +160,8 @@ module sd_mf
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_valid_r) fir_meta_r[0] <= in_meta_r;
-    for (int s = 1; s < FIR_LATENCY; s++) begin
-      if (fir_valid_r[s-1]) fir_meta_r[s] <= fir_meta_r[s-1];
-    end
+    fir_meta_r[0] <= in_meta_r;
+    for (int s = 1; s < FIR_LATENCY; s++) fir_meta_r[s] <= fir_meta_r[s-1];
   end
 
   // ---------------------------------------------------------------------------
@@ -243,10 +237,8 @@ module sd_mf
   end
 
   always_ff @(posedge i_clk) begin
-    if (strobe.valid) out_meta_r[0] <= strobe.meta;
-    for (int s = 1; s < FARROW_LATENCY; s++) begin
-      if (out_valid_r[s-1]) out_meta_r[s] <= out_meta_r[s-1];
-    end
+    out_meta_r[0] <= strobe.meta;
+    for (int s = 1; s < FARROW_LATENCY; s++) out_meta_r[s] <= out_meta_r[s-1];
   end
 
   // ---------------------------------------------------------------------------

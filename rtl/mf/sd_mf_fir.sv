@@ -62,6 +62,8 @@ module sd_mf_fir
   pre_t  pre_r [HALF_TAPS];
   prod_t prod_r[HALF_TAPS];
 
+  // The fold keeps its enable, because the taps change again once the line
+  // has shifted and it would otherwise load twice per sample.
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       for (int k = 0; k < HALF_TAPS - 1; k++) begin
@@ -72,10 +74,8 @@ module sd_mf_fir
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[0]) begin
-      for (int k = 0; k < HALF_TAPS; k++) begin
-        prod_r[k] <= PROD_W'((FULL_W'(pre_r[k]) * FULL_W'(i_coef[k])) >>> PROD_DROP);
-      end
+    for (int k = 0; k < HALF_TAPS; k++) begin
+      prod_r[k] <= PROD_W'((FULL_W'(pre_r[k]) * FULL_W'(i_coef[k])) >>> PROD_DROP);
     end
   end
 
@@ -127,19 +127,11 @@ module sd_mf_fir
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[1]) begin
-      for (int j = 0; j < SUMS1; j++) sum1_r[j] <= level1[2*j] + level1[2*j+1];
-    end
-    if (valid_r[2]) begin
-      for (int j = 0; j < SUMS2; j++) sum2_r[j] <= level2[2*j] + level2[2*j+1];
-    end
-    if (valid_r[3]) begin
-      for (int j = 0; j < SUMS3; j++) sum3_r[j] <= level3[2*j] + level3[2*j+1];
-    end
-    if (valid_r[4]) begin
-      sum4_r[0] <= level4[0] + level4[1];
-      sum4_r[1] <= level4[2] + ROUND;
-    end
+    for (int j = 0; j < SUMS1; j++) sum1_r[j] <= level1[2*j] + level1[2*j+1];
+    for (int j = 0; j < SUMS2; j++) sum2_r[j] <= level2[2*j] + level2[2*j+1];
+    for (int j = 0; j < SUMS3; j++) sum3_r[j] <= level3[2*j] + level3[2*j+1];
+    sum4_r[0] <= level4[0] + level4[1];
+    sum4_r[1] <= level4[2] + ROUND;
   end
 
   // ---------------------------------------------------------------------------
@@ -148,11 +140,9 @@ module sd_mf_fir
   assign total = (sum4_r[0] + sum4_r[1]) >>> OUT_DROP;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[5]) begin
-      if (total > OUT_MAX) o_sample <= OUT_MAX[MF_W-1:0];
-      else if (total < OUT_MIN) o_sample <= OUT_MIN[MF_W-1:0];
-      else o_sample <= MF_W'(total);
-    end
+    if (total > OUT_MAX) o_sample <= OUT_MAX[MF_W-1:0];
+    else if (total < OUT_MIN) o_sample <= OUT_MIN[MF_W-1:0];
+    else o_sample <= MF_W'(total);
   end
 
   always_ff @(posedge i_clk) begin
