@@ -198,12 +198,10 @@ module sd_mf_loop
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_tcorr.valid) begin
-      tcorr_r.carrier <= i_tcorr.carrier;
-      tcorr_r.ticket <= i_tcorr.ticket;
-      tcorr_r.step <= i_tcorr.step;
-      tcorr_r.payload_end <= i_tcorr.payload_end;
-    end
+    tcorr_r.carrier <= i_tcorr.carrier;
+    tcorr_r.ticket <= i_tcorr.ticket;
+    tcorr_r.step <= i_tcorr.step;
+    tcorr_r.payload_end <= i_tcorr.payload_end;
   end
 
   always_comb begin
@@ -295,33 +293,29 @@ module sd_mf_loop
       ted_epoch_r[0] <= i_done.epoch;
       ted_kind_r[0] <= i_done.kind;
     end
-    if (ted_valid_r[0]) begin
-      prod_re_r <= prod_t'(mid_re_r) * prod_t'(op_re_r);
-      prod_im_r <= prod_t'(mid_im_r) * prod_t'(op_im_r);
-    end
-    if (ted_valid_r[1]) ted_r <= ted_t'(prod_re_r) + ted_t'(prod_im_r);
-    if (ted_valid_r[2]) begin
-      scaled_r <= scaled_t'(ted_r) * scaled_t'({1'b0, norm});
-      exp_amount_r <= exp_amount;
-      kp_amount_r[0] <= kp_amount;
-      ki_amount_r[0] <= ki_amount;
-    end
-    if (ted_valid_r[3]) begin
-      norm_err_r <= saturate(norm_wide);
-      kp_amount_r[1] <= kp_amount_r[0];
-      ki_amount_r[1] <= ki_amount_r[0];
-    end
-    if (ted_valid_r[4]) begin
-      integ_new_r <= INTEG_W'(integ_sum);
-      prop_r[0]   <= norm_err_r >>> kp_amount_r[1];
-    end
-    if (ted_valid_r[5]) prop_r[1] <= prop_r[0];
+  end
+
+  // Later stages load in every clock, as the operands hold between items.
+  // The integrator sum keeps its enable, because it reads the integrator
+  // that its own stage writes and would otherwise load twice per update.
+  always_ff @(posedge i_clk) begin
+    prod_re_r <= prod_t'(mid_re_r) * prod_t'(op_re_r);
+    prod_im_r <= prod_t'(mid_im_r) * prod_t'(op_im_r);
+    ted_r <= ted_t'(prod_re_r) + ted_t'(prod_im_r);
+    scaled_r <= scaled_t'(ted_r) * scaled_t'({1'b0, norm});
+    exp_amount_r <= exp_amount;
+    kp_amount_r[0] <= kp_amount;
+    ki_amount_r[0] <= ki_amount;
+    norm_err_r <= saturate(norm_wide);
+    kp_amount_r[1] <= kp_amount_r[0];
+    ki_amount_r[1] <= ki_amount_r[0];
+    if (ted_valid_r[4]) integ_new_r <= INTEG_W'(integ_sum);
+    prop_r[0] <= norm_err_r >>> kp_amount_r[1];
+    prop_r[1] <= prop_r[0];
     for (int s = 1; s < STAGES; s++) begin
-      if (ted_valid_r[s-1]) begin
-        ted_ch_r[s] <= ted_ch_r[s-1];
-        ted_epoch_r[s] <= ted_epoch_r[s-1];
-        ted_kind_r[s] <= ted_kind_r[s-1];
-      end
+      ted_ch_r[s] <= ted_ch_r[s-1];
+      ted_epoch_r[s] <= ted_epoch_r[s-1];
+      ted_kind_r[s] <= ted_kind_r[s-1];
     end
   end
 
@@ -532,6 +526,8 @@ module sd_mf_loop
     else nco_valid_r <= fire;
   end
 
+  // The request keeps its enable, because the carrier's samples and phase
+  // change with every filter output and only a strobe takes them.
   always_ff @(posedge i_clk) begin
     if (fire) begin
       nco_meta_r.carrier <= i_fir.carrier;
@@ -562,12 +558,10 @@ module sd_mf_loop
   end
 
   always_ff @(posedge i_clk) begin
-    if (nco_valid_r) begin
-      o_strobe.meta <= nco_meta_r;
-      o_strobe.taps <= nco_taps_r;
-      if (nco_far_r || frac_top[OFS_PROD_W-OFS_DROP-1:FRAC_W] != '0) o_strobe.frac <= '1;
-      else o_strobe.frac <= frac_top[FRAC_W-1:0];
-    end
+    o_strobe.meta <= nco_meta_r;
+    o_strobe.taps <= nco_taps_r;
+    if (nco_far_r || frac_top[OFS_PROD_W-OFS_DROP-1:FRAC_W] != '0) o_strobe.frac <= '1;
+    else o_strobe.frac <= frac_top[FRAC_W-1:0];
   end
 
   // ---------------------------------------------------------------------------
