@@ -245,14 +245,14 @@ module sd_mf
   // OUTPUT
   // ---------------------------------------------------------------------------
   strobe_meta_t out_meta;
+  logic out_open;
 
   assign out_meta = out_meta_r[FARROW_LATENCY-1];
+  assign out_open = out_valid_r[FARROW_LATENCY-1] && out_meta.open;
 
-  always_ff @(posedge i_clk) begin
-    if (out_valid_r[FARROW_LATENCY-2] && out_meta_r[FARROW_LATENCY-2].open) begin
-      o_desc <= desc_r[out_meta_r[FARROW_LATENCY-2].carrier[LANE_CH_W-1:0]];
-    end
-  end
+  // The descriptor is read from the carrier's register with the opening item
+  // and is zero otherwise, so that the bus does not follow the carrier order.
+  assign o_desc = out_open ? desc_r[out_meta.carrier[LANE_CH_W-1:0]] : '0;
 
   assign o_item.valid = out_valid_r[FARROW_LATENCY-1];
   assign o_item.carrier = out_meta.carrier;
