@@ -25,7 +25,7 @@ module sd_mf_fir
   localparam logic signed [ACC_W-1:0] OUT_MIN = -(ACC_W'(1) <<< (MF_W - 1));
   localparam int unsigned SUMS1 = (HALF_TAPS + 1) / 2;
   localparam int unsigned SUMS2 = (SUMS1 + 1) / 2;
-  localparam int unsigned SUMS3 = (SUMS2 + 1) / 2;  // at most 3, the last level takes 3
+  localparam int unsigned SUMS3 = (SUMS2 + 1) / 2;  // the last level adds three at most
 
   typedef logic signed [PRE_W-1:0] pre_t;
   typedef logic signed [PROD_W-1:0] prod_t;
