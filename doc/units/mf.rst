@@ -4,7 +4,7 @@ sd_mf: matched filter and timing
 sd_mf takes the lane's tuner stream (at most one sample per clock, carriers interleaved, 2.5 to 5 samples per symbol) and delivers two items per symbol for each carrier, the on-time sample and the mid-symbol sample.
 A folded 33-tap RRC filter runs on every input sample, a cubic Farrow interpolator runs on every strobe of the carrier's NCO, and a Gardner loop steers that NCO once the burst's timing correction has been applied.
 All per-carrier state sits in flop arrays indexed by the lane channel (carrier bits 2:0), because every tap is read in the same clock.
-Every register loads only for a valid item of an active carrier, or for a correction.
+Per-carrier state loads only for a valid item of its carrier while the carrier is active, or for a correction, and pipeline registers whose sources hold between items load in every clock (Registers).
 
 Pipeline
 --------
@@ -45,6 +45,49 @@ The output item for a strobe leaves 18 clocks after the input sample that comple
    * - Gardner
      - 8
      - operands, products, error, level scale, level shift, integrator, rate or normalizer, phase kick (after the output register)
+
+Registers
+---------
+
+SG13G2 has no flop with an enable, so a flop that holds its value loops through a mux from its own output, and the flow adds a hold buffer to nearly every such loop.
+A pipeline register of sd_mf therefore loads in every clock wherever its sources hold while its stage is idle, so it does not toggle then.
+A register keeps its enable where it must hold, or where a source changes in clocks whose item the stage does not take.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - loads
+   * - ``in_ch_r``, ``in_data_r``, ``in_flush_r``, ``in_sel_r``, ``in_meta_r``
+     - every clock, from the output register of sd_tune, which holds between items
+   * - ``coef_r``
+     - every clock, from ``in_sel_r``
+   * - ``line_r``
+     - the carrier's line, with a valid item
+   * - ``pre_r`` (fold)
+     - with a valid item, because the carrier's line has shifted in the next clock
+   * - ``prod_r``, ``sum1_r`` to ``sum4_r``, filter output, ``fir_meta_r``
+     - every clock
+   * - ``tcorr_r`` except ``valid``
+     - every clock, from the correction register of sd_est, which holds between corrections
+   * - ``op_re_r``, ``op_im_r``, ``mid_re_r``, ``mid_im_r``, ``ted_ch_r[0]``, ``ted_epoch_r[0]``, ``ted_kind_r[0]``
+     - with an on-time item that carries a level or an update, because the output items change with every strobe
+   * - ``prod_re_r``, ``prod_im_r``, ``ted_r``, ``scaled_r``, ``norm_err_r``, ``prop_r``, the shift amounts, later ``ted_*_r``
+     - every clock
+   * - ``integ_new_r``
+     - with its stage's item, because it reads the carrier's integrator, which the same stage writes
+   * - ``nco_meta_r``, ``nco_taps_r``, ``nco_over_r``, ``nco_far_r``, ``nco_recip_r``
+     - with a strobe, because the carrier's samples and phase change with every filter output
+   * - ``o_strobe`` except ``valid``, ``out_meta_r``
+     - every clock
+   * - per-carrier state (NCO, history, Gardner samples, loop, descriptors)
+     - for its carrier's item, strobe, correction, update or opening
+   * - ``sd_mf_farrow`` stages
+     - with their item
+
+``o_desc`` is not a register.
+It is the carrier's descriptor register, selected with the opening item and zero otherwise, so that it does not follow the carrier of every item.
+The input and correction registers rely on sd_tune and sd_est holding their outputs between items, as both do.
 
 Formats
 -------
@@ -188,6 +231,88 @@ The coefficient set is looked up per item from the carrier's settings. The top l
 For layout the tap count can be lowered with the define ``SD_MF_TAPS`` (33 unless set, odd, from 3 to 33).
 The filter then uses the centre taps of each generated set, so its gain is slightly off, and the opening flag still marks the output whose centre tap holds the opening sample.
 The reduced runs are described in the synthesis notes (Layout).
+The full-size figures above were taken before the pipeline registers lost their enables (Registers) and were not measured again.
+
+The layout run ``sd_mf_lc2t3_rest`` is sd_mf with two channels per lane and three taps, without ``sd_mf_farrow``.
+We synthesized it with ``make synth-sd_mf_lc2t3_rest`` before and after the enables were removed, and ran the flow up to clock tree synthesis once on the later RTL (outside ``make``, with the run's defines from ``syn/runs.txt``).
+
+.. list-table:: ``sd_mf_lc2t3_rest``
+   :header-rows: 1
+
+   * - figure
+     - with enables
+     - without
+     - measured by
+   * - cells
+     - 35,722
+     - 33,194
+     - ``make synth-sd_mf_lc2t3_rest``
+   * - flops
+     - 3,279
+     - 3,074
+     - ``make synth-sd_mf_lc2t3_rest``
+   * - two-input muxes
+     - 2,835
+     - 1,748
+     - ``make synth-sd_mf_lc2t3_rest``
+   * - area (um^2)
+     - 505,628
+     - 465,011
+     - ``make synth-sd_mf_lc2t3_rest``
+   * - worst setup slack, slow corner
+     - 6.375 ns
+     - 6.266 ns
+     - ``make synth-sd_mf_lc2t3_rest``
+   * - hold buffers at clock tree synthesis
+     - 4,529 (12.7 %)
+     - 3,855 (11.6 %)
+     - the flow up to clock tree synthesis (outside ``make``)
+
+The figure with enables comes from an earlier run of the same flow on the RTL before the change, whose logs are not kept with this revision.
+The run without enables took 14 minutes at ``NUM_CORES=1`` and found 3,054 hold endpoints before repair.
+The share is still more than twice the 5 % that the layout plan allows, so the run has not been taken further.
+
+We traced each hold buffer in the clock tree database to the flop pin or port that it delays (an OpenROAD script outside the project), with this result.
+
+.. list-table:: Hold buffers of ``sd_mf_lc2t3_rest`` at clock tree synthesis
+   :header-rows: 1
+
+   * - what the buffer delays
+     - buffers
+     - share
+   * - descriptor: ``o_desc`` (204 bits, 474 buffers), ``desc_r`` and the paths from ``i_desc``
+     - 1,033
+     - 26.8 %
+   * - per-carrier loop state with enables (``hist_r``, ``prev_on_r``, ``mid_r``, ``integ_r``, ``pos_r``, rate and step registers)
+     - 873
+     - 22.6 %
+   * - item and control pipelines without enables (``out_meta_r``, ``fir_meta_r``, ``o_strobe``, stage tags of the loop filter)
+     - 691
+     - 17.9 %
+   * - arithmetic pipelines without enables (adder tree, filter output, loop filter products)
+     - 292
+     - 7.6 %
+   * - pins of the left-out ``sd_mf_farrow`` (taps and offset)
+     - 279
+     - 7.2 %
+   * - filter delay lines and fold
+     - 242
+     - 6.3 %
+   * - request and operand stages with enables (``nco_*_r``, ``op_*_r``, ``mid_*_r``, ``integ_new_r``)
+     - 217
+     - 5.6 %
+   * - ``o_item``, ``o_late_corr`` and the paths from ``i_item`` and ``i_tcorr``
+     - 204
+     - 5.3 %
+   * - valid bits and opening marker
+     - 24
+     - 0.6 %
+
+Most of the pipeline buffers sit on paths from one flop straight into the next.
+Such a path is shorter than the 0.2 ns hold margin of the flow with or without an enable, so a pure delay line still takes one buffer per bit, while its feedback mux is gone.
+With three taps the levels of the adder tree after the first add only zero pads, so they are delay lines in this run, while in the 33-tap filter they hold real adders.
+The Farrow pins are ports only because ``sd_mf_farrow`` is left out, and they are not in the whole unit.
+The descriptor is held per carrier only to be handed on with the opening item, so the largest cut left is to give ``sd_det`` the descriptor by another route, which changes the lane and is not done here.
 
 Assertions
 ----------
@@ -238,6 +363,9 @@ The testbench sets tim_kp_shift 2 and tim_ki_shift 12, except in ``mf_level``.
    * - mf_reset
      - reset while tracking, cold opening in the first clock after reset
      - pass
+
+After the pipeline registers lost their enables, the eleven tests above were run again one by one with ``make test-<name>`` and gave the same figures, and ``top_smoke``, ``top_gardner_level`` and ``top_ber`` passed.
+Mutant M33 (a logical instead of an arithmetic shift in the level scale) was run alone on a copy and is killed by ``mf_gardner``.
 
 ``make formal-equiv-M22`` proves that mutant M22 of the mutant table (reset value 1 instead of 0 for ``mark_cold_r``) is equivalent to ``sd_mf_loop``.
 The miter in ``formal/equiv/M22`` holds the module and a copy with the mutant applied, starts both from the same unknown state under reset, and proves by induction (unbounded, bitwuzla) that every other register agrees and that ``mark_cold_r`` agrees wherever ``run_r`` is set.
