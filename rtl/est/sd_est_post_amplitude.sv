@@ -209,6 +209,14 @@ module sd_est_post_amplitude
   a_done_ends_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> p_state_r == P_IDLE)
   else $error("amplitude step went on after its end");
+
+  // fit numerator, checked on the full-width value before it is stored
+  a_fit_num_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p_state_r == P_AMP && amp_step_r == 4'd2 |-> in_bound(longint'(i_zs), ZS_MAX)
+      && in_bound(longint'(dot_twice_r), DOT_MAX)
+      && in_bound(longint'(i_zs) - (longint'(dot_twice_r) >>> 5), FIT_NUM_MAX))
+  else $error("fit numerator or its operands beyond their bounds");
 `endif
 
 endmodule

@@ -13,6 +13,22 @@ package sd_est_post_pkg;
   localparam int unsigned MUL_W = ACC_W + 1;  // shared multiplier operands
   localparam int unsigned PRODUCT_W = 2 * MUL_W;
 
+  // Largest values of the block words
+  // The UW interpolator saturates z and s to 16 bits, which bounds every sum
+  // behind it. Only the assertions read these.
+  localparam longint UW_PRODUCT_MAX = 65536;  // z conj(u) or s conj(u), per rail
+  localparam longint BLOCK_MAX = 8 * UW_PRODUCT_MAX;  // D_j, E_j
+  localparam longint MOMENT_MAX = 32 * UW_PRODUCT_MAX;  // M_j, ME_j
+  localparam longint OMEGA_PI_MAX = 823552;  // 2^17 51472 / 2^13
+  localparam longint DEROT_MAX = BLOCK_MAX + MOMENT_MAX * OMEGA_PI_MAX / 64'sd4194304;
+  localparam longint PAIR_MAX = 2 * DEROT_MAX;  // D'_j + E'_j, below 2^21
+  localparam longint SQUARE_MAX = 2 * PAIR_MAX * PAIR_MAX;  // below 2^43
+  localparam longint ENERGY_MAX = EST_SUBS * 2 * DEROT_MAX * DEROT_MAX;  // below 2^44
+  localparam longint PAIR_ENERGY_MAX = EST_SUBS * SQUARE_MAX;  // below 2^46
+  localparam longint ZS_MAX = 64 * 64'sd2147483648;  // sum of Re(z conj(s)), 2^37
+  localparam longint DOT_MAX = EST_SUBS * 4 * DEROT_MAX * DEROT_MAX;  // 2 sum Re(D'_j conj(E'_j))
+  localparam longint FIT_NUM_MAX = ZS_MAX + DOT_MAX / 32 + 1;  // below 2^40
+
   typedef logic signed [CORDIC_W-1:0] cdata_t;
   typedef logic signed [ANGLE_W-1:0] angle_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -32,6 +48,10 @@ package sd_est_post_pkg;
 
   function automatic logic [WIDE_W-1:0] magnitude_bits(input wide_t value);
     return value < 0 ? WIDE_W'(-value) : WIDE_W'(value);
+  endfunction
+
+  function automatic bit in_bound(input longint value, input longint limit);
+    return value <= limit && value >= -limit;
   endfunction
 
 endpackage
