@@ -370,7 +370,18 @@ module sd_est_post
   // ---------------------------------------------------------------------------
   // Es/N0 in dB is the last product of the scale step. The multiplier is idle
   // until the next detection starts, so the product is still there when the
-  // result is taken.
+  // result is taken. A noise estimate of 1 LSB^2 under a full-scale amplitude
+  // gives about 131 dB, so the product is saturated to the header's 128 dB.
+  localparam int unsigned SNR_WIDE_W = PRODUCT_W - 14;
+
+  logic signed [SNR_WIDE_W-1:0] snr_wide;
+  logic snr_over;  // bits above the field are not its sign
+  logic signed [15:0] snr_db;
+
+  assign snr_wide = SNR_WIDE_W'(mul_product >>> 14);
+  assign snr_over = snr_wide[SNR_WIDE_W-1:15] != {(SNR_WIDE_W - 15) {snr_wide[15]}};
+  assign snr_db = !snr_over ? snr_wide[15:0] : snr_wide[SNR_WIDE_W-1] ? 16'sh8000 : 16'sh7FFF;
+
   always_ff @(posedge i_clk) begin
     if (p_state_r == P_DONE && !pr_valid_r) begin
       pr_res_r.hdr.desc <= p_entry.desc;
@@ -379,7 +390,7 @@ module sd_est_post
       pr_res_r.hdr.phase_payload <= phase_payload;
       pr_res_r.hdr.timing <= ar_tau_keep_r;
       pr_res_r.hdr.amplitude <= amplitude[23:20] != 0 ? 16'hFFFF : amplitude[19:4];
-      pr_res_r.hdr.snr_db <= 16'(mul_product >>> 14);
+      pr_res_r.hdr.snr_db <= snr_db;
       pr_res_r.hdr.metric <= metric;
       pr_res_r.hdr.start_offset <= ar_start_keep_r;
       pr_res_r.hdr.llr_mant <= llr_mant;
