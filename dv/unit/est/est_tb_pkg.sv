@@ -66,6 +66,23 @@ package est_tb_pkg;
     return ((c3 * mu + c2) * mu + c1) * mu + c0;
   endfunction
 
+  // slope of the Catmull-Rom cubic, (dy/dmu) / 2, with mu of the last step rounded down to 9 fraction bits
+  function automatic real cubic_slope(real x0, real x1, real x2, real x3, real mu);
+    real c1, c2, c3, mu_short;
+    c1 = (x2 - x0) / 2.0;
+    c2 = x0 - 2.5 * x1 + 2.0 * x2 - 0.5 * x3;
+    c3 = (x3 - x0) / 2.0 + 1.5 * (x1 - x2);
+    mu_short = $floor(mu * 512.0) / 512.0;
+    return (c1 + mu_short * (2.0 * c2 + 3.0 * c3 * mu)) / 2.0;
+  endfunction
+
+  // the interpolator's output range
+  function automatic real saturate(real x);
+    if (x > 32767.0) return 32767.0;
+    if (x < -32768.0) return -32768.0;
+    return x;
+  endfunction
+
   // Seam polynomial across a timing step, on mid(n - 1), mid(n), on(n + 1) and
   // mid(n + 1) at mu = 1 + 2 tau, weights in sixteenths
   function automatic real seam_cubic(real x0, real x1, real x2, real x3, real mu);

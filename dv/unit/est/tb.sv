@@ -63,6 +63,7 @@ module tb;
   bit bound_cells;  // UW length and Es/N0 of each burst from its ticket, six cells
   bit seam_reset;  // reset after the first seams, first bursts after it with later payloads
   real tau_min;  // smallest fractional timing magnitude, symbols
+  bit full_scale;  // UW samples clipped at full scale
 
   // ---------------------------------------------------------------------------
   // MODEL STATE
@@ -184,7 +185,8 @@ module tb;
       b.freq = uniform_in(-0.01, 0.01);
     end
     b.phase = uniform();
-    b.amp = uniform_in(1500.0, 6000.0);
+    // twice full scale on each rail, so nearly every sample clips
+    b.amp = full_scale ? uniform_in(90000.0, 100000.0) : uniform_in(1500.0, 6000.0);
     b.esn0_db = esn0_max > esn0_db ? uniform_in(esn0_db, esn0_max) : esn0_db;
     if (bound_cells) b.esn0_db = bound_esn0[(b.seq%BOUND_CELLS)/3];
     b.n0 = b.amp * b.amp / $pow(10.0, b.esn0_db / 10.0);
@@ -786,6 +788,199 @@ module tb;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // ESTIMATOR IN REAL ARITHMETIC
+  // ---------------------------------------------------------------------------
+  // sd_est's estimator on the UW at timing tau, from the interpolator's
+  // saturated z and s to Es/N0. peak returns the largest magnitudes of the
+  // block words on the way, per rail where the design keeps rails apart.
+  localparam int PEAK_BLOCK = 0;  // D_j, E_j
+  localparam int PEAK_MOMENT = 1;  // M_j, ME_j
+  localparam int PEAK_PAIR = 2;  // D'_j + E'_j
+  localparam int PEAK_SQUARE = 3;  // abs(D'_j + E'_j)^2
+  localparam int PEAK_FIT_NUM = 4;  // b1
+  localparam int PEAKS = 5;
+
+  function automatic void estimator_model(burst_c b, real tau, output real f, output real phase,
+                                          output real amplitude, output real snr_db,
+                                          output real peak[PEAKS]);
+    carrier_c car;
+    int n, nsub;
+    real pz, zs, ss, pr, p_im, omega, half, tr, ti, centre, gain, inv_g2;
+    real coherent, dot, slope_energy, b1, b2, noise;
+    real dr[], di[], mr[], mi[], er[], ei[], nr[], ni[];
+    car = cars[b.carrier];
+    n = b.uw_len;
+    nsub = n / 8;
+    dr = new[nsub];
+    di = new[nsub];
+    mr = new[nsub];
+    mi = new[nsub];
+    er = new[nsub];
+    ei = new[nsub];
+    nr = new[nsub];
+    ni = new[nsub];
+    for (int j = 0; j < nsub; j++) begin
+      dr[j] = 0.0;
+      di[j] = 0.0;
+      mr[j] = 0.0;
+      mi[j] = 0.0;
+      er[j] = 0.0;
+      ei[j] = 0.0;
+      nr[j] = 0.0;
+      ni[j] = 0.0;
+    end
+    foreach (peak[i]) peak[i] = 0.0;
+
+    // UW sums
+    pz = 0.0;
+    zs = 0.0;
+    ss = 0.0;
+    for (int k = 0; k < n; k++) begin
+      int m, j;
+      real x_re[4], x_im[4], mu, zr, zi, sr, si, weight;
+      m = b.u0 + k;
+      if (tau < 0) begin
+        mu = 1.0 + 2.0 * tau;
+        x_re = '{car.on_re[m-1], car.mid_re[m-1], car.on_re[m], car.mid_re[m]};
+        x_im = '{car.on_im[m-1], car.mid_im[m-1], car.on_im[m], car.mid_im[m]};
+      end else begin
+        mu = 2.0 * tau;
+        x_re = '{car.mid_re[m-1], car.on_re[m], car.mid_re[m], car.on_re[m+1]};
+        x_im = '{car.mid_im[m-1], car.on_im[m], car.mid_im[m], car.on_im[m+1]};
+      end
+      zr = saturate(cubic(x_re[0], x_re[1], x_re[2], x_re[3], mu));
+      zi = saturate(cubic(x_im[0], x_im[1], x_im[2], x_im[3], mu));
+      sr = saturate(cubic_slope(x_re[0], x_re[1], x_re[2], x_re[3], mu));
+      si = saturate(cubic_slope(x_im[0], x_im[1], x_im[2], x_im[3], mu));
+      pz += zr * zr + zi * zi;
+      zs += zr * sr + zi * si;
+      ss += sr * sr + si * si;
+      j = k / 8;
+      weight = real'(2 * (k % 8) - 7);
+      // z conj(u) and s conj(u)
+      dr[j] += zr * b.re[k] + zi * b.im[k];
+      di[j] += zi * b.re[k] - zr * b.im[k];
+      mr[j] += weight * (zr * b.re[k] + zi * b.im[k]);
+      mi[j] += weight * (zi * b.re[k] - zr * b.im[k]);
+      er[j] += sr * b.re[k] + si * b.im[k];
+      ei[j] += si * b.re[k] - sr * b.im[k];
+      nr[j] += weight * (sr * b.re[k] + si * b.im[k]);
+      ni[j] += weight * (si * b.re[k] - sr * b.im[k]);
+    end
+
+    // frequency from the weighted block cross products
+    pr = 0.0;
+    p_im = 0.0;
+    for (int j = 0; j + 1 < nsub; j++) begin
+      real w;
+      w = real'((j + 1) * (nsub - 1 - j));
+      pr += w * (dr[j+1] * dr[j] + di[j+1] * di[j]);
+      p_im += w * (di[j+1] * dr[j] - dr[j+1] * di[j]);
+    end
+    omega = 2.0 * $atan2(p_im, pr);
+    f = omega / (2.0 * PI * 16.0);
+
+    // blocks turned to the UW centre
+    tr = 0.0;
+    ti = 0.0;
+    for (int j = 0; j < nsub; j++) begin
+      real w;
+      w = omega * real'(nsub - 1 - 2 * j) / 4.0;
+      tr += dr[j] * $cos(w) - di[j] * $sin(w);
+      ti += dr[j] * $sin(w) + di[j] * $cos(w);
+    end
+    centre = $atan2(ti, tr) / (2.0 * PI);
+    phase = centre - f * real'(n - 1) / 2.0;
+    gain = 1.0 + (8.0 * PI * f) ** 2 * (1.0 - 1.0 / 64.0) / 6.0;
+    amplitude = $sqrt(tr * tr + ti * ti) / ($sqrt(2.0) * real'(n)) * gain;
+    inv_g2 = 1.0 - 2.0 * (gain - 1.0) + 4.75 * (gain - 1.0) ** 2;
+
+    // derotated blocks, D'_j = D_j - j (w/2) M_j with w = omega / 16 rad per symbol
+    half = omega / 32.0;
+    coherent = 0.0;
+    dot = 0.0;
+    slope_energy = 0.0;
+    for (int j = 0; j < nsub; j++) begin
+      real d_re, d_im, e_re, e_im;
+      d_re = dr[j] + half * mi[j];
+      d_im = di[j] - half * mr[j];
+      e_re = er[j] + half * ni[j];
+      e_im = ei[j] - half * nr[j];
+      coherent += d_re * d_re + d_im * d_im;
+      dot += d_re * e_re + d_im * e_im;
+      slope_energy += e_re * e_re + e_im * e_im;
+      peak[PEAK_BLOCK] = max_abs(peak[PEAK_BLOCK], '{dr[j], di[j], er[j], ei[j]});
+      peak[PEAK_MOMENT] = max_abs(peak[PEAK_MOMENT], '{mr[j], mi[j], nr[j], ni[j]});
+      peak[PEAK_PAIR] = max_abs(peak[PEAK_PAIR], '{d_re + e_re, d_im + e_im, 0.0, 0.0});
+      peak[PEAK_SQUARE] = max_abs(peak[PEAK_SQUARE], '{(d_re + e_re) ** 2 + (d_im + e_im) ** 2, 0.0, 0.0, 0.0});
+    end
+
+    // noise energy less the slope fit
+    b1 = zs - dot / 16.0;
+    b2 = ss - slope_energy / 16.0;
+    peak[PEAK_FIT_NUM] = b1 < 0.0 ? -b1 : b1;
+    noise = pz - coherent * inv_g2 / 16.0;
+    if (b1 != 0.0 && b2 > 0.0) noise -= b1 * b1 / b2;
+    snr_db = 10.0 * $log10(amplitude * amplitude * (real'(n) - real'(n) / 8.0 - 0.5) / noise);
+  endfunction
+
+  function automatic real max_abs(real start, real values[4]);
+    real result;
+    result = start;
+    foreach (values[i]) begin
+      if (values[i] > result) result = values[i];
+      if (-values[i] > result) result = -values[i];
+    end
+    return result;
+  endfunction
+
+  // Header against the estimator in real arithmetic. The limits follow from the
+  // fixed-point steps: 16 fraction bits of the header's frequency and phase,
+  // the block-loss term and 1/g^2 truncated to 16 fraction bits, which leaves
+  // the noise energy uncertain by up to 5e-5 of the UW energy, and log2 tables
+  // accurate to 0.012. Above 30 dB that uncertainty passes 0.3 dB, so there the
+  // header must only report at least 27 dB.
+  localparam real FULL_SCALE_FREQ_LIMIT = 2e-5;  // cycles per symbol
+  localparam real FULL_SCALE_PHASE_LIMIT = 2e-4;  // cycles
+  localparam real FULL_SCALE_AMP_LIMIT = 0.005;  // relative
+  localparam real FULL_SCALE_SNR_LIMIT = 0.3;  // dB
+  localparam real FULL_SCALE_SNR_TOP = 30.0;  // dB, highest Es/N0 compared
+  int full_scale_checked;
+  int full_scale_above;  // model above FULL_SCALE_SNR_TOP
+  real full_scale_worst[4];  // frequency, phase, amplitude, Es/N0
+  real full_scale_peak[PEAKS];
+
+  function automatic void check_full_scale(burst_c b);
+    real f, phase, amplitude, snr_db, peak[PEAKS], error[4];
+    estimator_model(b, real'(hdr.timing) / 32768.0, f, phase, amplitude, snr_db, peak);
+    error[0] = real'(hdr.freq) / 65536.0 - f;
+    error[1] = wrap_cycles(real'(hdr.phase) / 65536.0 - phase);
+    error[2] = real'(hdr.amplitude) / amplitude - 1.0;
+    error[3] = real'(hdr.snr_db) / 256.0 - snr_db;
+    full_scale_checked++;
+    if (snr_db > FULL_SCALE_SNR_TOP) begin
+      full_scale_above++;
+      error[3] = real'(hdr.snr_db) / 256.0 >= FULL_SCALE_SNR_TOP - 3.0 ? 0.0 : error[3];
+    end
+    foreach (error[i]) begin
+      real magnitude;
+      magnitude = error[i] < 0.0 ? -error[i] : error[i];
+      if (magnitude > full_scale_worst[i]) full_scale_worst[i] = magnitude;
+    end
+    foreach (peak[i]) if (peak[i] > full_scale_peak[i]) full_scale_peak[i] = peak[i];
+    if (trace)
+      $display("TRACE full scale c=%0d ticket=%0d L=%0d f %.6f/%.6f phase %.5f/%.5f amp %0d/%.1f snr %.2f/%.2f block %.0f",
+               b.carrier, b.seq, b.uw_len, real'(hdr.freq) / 65536.0, f, real'(hdr.phase) / 65536.0,
+               phase, hdr.amplitude, amplitude, real'(hdr.snr_db) / 256.0, snr_db, peak[PEAK_BLOCK]);
+    if (error[0] > FULL_SCALE_FREQ_LIMIT || error[0] < -FULL_SCALE_FREQ_LIMIT ||
+        error[1] > FULL_SCALE_PHASE_LIMIT || error[1] < -FULL_SCALE_PHASE_LIMIT ||
+        error[2] > FULL_SCALE_AMP_LIMIT || error[2] < -FULL_SCALE_AMP_LIMIT ||
+        error[3] > FULL_SCALE_SNR_LIMIT || error[3] < -FULL_SCALE_SNR_LIMIT)
+      fail($sformatf("carrier %0d ticket %0d off the estimator in real arithmetic: frequency %.2e, phase %.2e, amplitude %.4f, Es/N0 %.3f dB",
+                     b.carrier, b.seq, error[0], error[1], error[2], error[3]));
+  endfunction
+
   function automatic void check_header(burst_c b);
     real value, metric_truth, llr_truth, llr_value, snr, n, var_omega, var_center;
     int start_expected;
@@ -830,6 +1025,7 @@ module tb;
     st_amp.add_theory(real'(hdr.amplitude) / b.amp - 1.0, var_center);
     st_snr.add_theory(real'(hdr.snr_db) / 256.0 - b.esn0_db, ideal_rms(b.uw_len, 1'b0) ** 2);
     if (test_name == "high_snr") check_high_snr(b);
+    if (full_scale) check_full_scale(b);
     if (bound_cells) check_bound(b);
     if (trace)
       $display("TRACE ref snr %.2f at the estimated timing %.2f", reference_snr(b, b.tau),
@@ -869,7 +1065,11 @@ module tb;
            real'(hdr.timing) / 32768.0,
            b.tau
            ));
-    if (real'(hdr.freq) / 65536.0 - b.freq > 0.003 || real'(hdr.freq) / 65536.0 - b.freq < -0.003)
+    // Clipping at twice full scale moves the UW samples to the corners of the
+    // 16-bit range and loses most of the rotation, so est_full_scale checks the
+    // frequency against the estimator on the same samples instead.
+    if (!full_scale &&
+        (real'(hdr.freq) / 65536.0 - b.freq > 0.003 || real'(hdr.freq) / 65536.0 - b.freq < -0.003))
       fail($sformatf(
            "carrier %0d ticket %0d frequency %.5f, true %.5f",
            b.carrier,
@@ -904,18 +1104,18 @@ module tb;
       mu = 1.0 + 2.0 * tau_h;
       if (!imag) seam_gap_count++;
       if (imag)
-        return seam_cubic(car.mid_im[n-1], car.mid_im[n], car.on_im[n+1], car.mid_im[n+1], mu);
-      return seam_cubic(car.mid_re[n-1], car.mid_re[n], car.on_re[n+1], car.mid_re[n+1], mu);
+        return saturate(seam_cubic(car.mid_im[n-1], car.mid_im[n], car.on_im[n+1], car.mid_im[n+1], mu));
+      return saturate(seam_cubic(car.mid_re[n-1], car.mid_re[n], car.on_re[n+1], car.mid_re[n+1], mu));
     end
     if (straight) return imag ? real'(car.on_im[n]) : real'(car.on_re[n]);
     if (tau_h < 0) begin
       mu = 1.0 + 2.0 * tau_h;
-      if (imag) return cubic(car.on_im[n-1], car.mid_im[n-1], car.on_im[n], car.mid_im[n], mu);
-      return cubic(car.on_re[n-1], car.mid_re[n-1], car.on_re[n], car.mid_re[n], mu);
+      if (imag) return saturate(cubic(car.on_im[n-1], car.mid_im[n-1], car.on_im[n], car.mid_im[n], mu));
+      return saturate(cubic(car.on_re[n-1], car.mid_re[n-1], car.on_re[n], car.mid_re[n], mu));
     end
     mu = 2.0 * tau_h;
-    if (imag) return cubic(car.mid_im[n-1], car.on_im[n], car.mid_im[n], car.on_im[n+1], mu);
-    return cubic(car.mid_re[n-1], car.on_re[n], car.mid_re[n], car.on_re[n+1], mu);
+    if (imag) return saturate(cubic(car.mid_im[n-1], car.on_im[n], car.mid_im[n], car.on_im[n+1], mu));
+    return saturate(cubic(car.mid_re[n-1], car.on_re[n], car.mid_re[n], car.on_re[n+1], mu));
   endfunction
 
   function automatic void check_symbol();
@@ -1225,6 +1425,7 @@ module tb;
     bound_cells = 1'b0;
     seam_reset = 1'b0;
     tau_min = 0.0;
+    full_scale = 1'b0;
     restarted = 1'b0;
     last_seam_cycle = 0;
     watchdog_cycles = 3_000_000;
@@ -1336,6 +1537,12 @@ module tb;
         payload_min = 32;
         payload_max = 64;
         watchdog_cycles = 6_000_000;
+      end
+      // UW samples at twice full scale, so the block sums reach their largest values
+      "full_scale": begin
+        full_scale = 1'b1;
+        esn0_db = 30.0;
+        bursts_per_carrier = 8;
       end
       "reset": begin
         bursts_per_carrier = 6;
@@ -1515,6 +1722,23 @@ module tb;
         if (bias > 0.5 || bias < -0.5) fail("Es/N0 biased against the reference estimate");
       end
       "freq_bound": report_bound();
+      "full_scale": begin
+        string names[PEAKS] = '{"block sum", "moment", "D'_j + E'_j", "its square", "b1"};
+        real bounds[PEAKS];
+        bounds = '{real'(sd_est_post_pkg::BLOCK_MAX), real'(sd_est_post_pkg::MOMENT_MAX),
+                   real'(sd_est_post_pkg::PAIR_MAX), real'(sd_est_post_pkg::SQUARE_MAX),
+                   real'(sd_est_post_pkg::FIT_NUM_MAX)};
+        $display("FULL_SCALE %0d headers against the estimator in real arithmetic, worst frequency %.2e (limit %.0e), phase %.2e (limit %.0e), amplitude %.4f (limit %.3f), Es/N0 %.3f dB (limit %.1f, %0d bursts above %.0f dB)",
+                 full_scale_checked, full_scale_worst[0], FULL_SCALE_FREQ_LIMIT, full_scale_worst[1],
+                 FULL_SCALE_PHASE_LIMIT, full_scale_worst[2], FULL_SCALE_AMP_LIMIT, full_scale_worst[3],
+                 FULL_SCALE_SNR_LIMIT, full_scale_above, FULL_SCALE_SNR_TOP);
+        foreach (names[i])
+          $display("FULL_SCALE largest %s %.4g, bound %.4g (%.3f)", names[i], full_scale_peak[i], bounds[i],
+                   full_scale_peak[i] / bounds[i]);
+        if (full_scale_checked != planned_bursts) fail("not every burst gave a checked header");
+        if (full_scale_peak[PEAK_BLOCK] < 0.9 * bounds[PEAK_BLOCK])
+          fail("block sums below 90 % of their bound");
+      end
       "reset_seam": begin
         if (!restarted) fail("no reset after the first seams");
         for (int c = 0; c < LANE; c++) begin
