@@ -190,7 +190,91 @@ Formats
    * - interpolator position mu
      - unsigned 1.15, mu = 2 tau for tau >= 0 and 1 + 2 tau otherwise
    * - header fields
-     - as ``burst_hdr_t``, amplitude saturated to 65535
+     - as ``burst_hdr_t``, amplitude saturated to 65535, Es/N0 to plus or minus 128 dB
+
+Word lengths
+------------
+
+The UW interpolator rounds and saturates z and its slope s to 16 bits per rail, and that saturation bounds every sum behind it.
+sd_mf saturates its output to 16 bits as well, so the bounds hold for every ADC input level, and we take no tighter bound from the specification's signal range.
+Each rail of z conj(u) or s conj(u) is the sum or difference of two 16-bit values, so its magnitude is at most 2^16.
+The derotation multiplies the moments by pi omega, which is an 18-bit CORDIC angle times 51,472 / 2^13 and so at most 823,552.
+With blocks of 8 symbols, at most 8 blocks and a UW of at most 64 symbols, the words of post-processing stay within these magnitudes (per rail where the rails are kept apart):
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - register
+     - largest magnitude
+     - width
+   * - D_j and E_j
+     - ``block_r``
+     - 8 x 2^16 = 524,288
+     - signed 24
+   * - M_j and ME_j
+     - ``block_r``
+     - 32 x 2^16 = 2,097,152 (32 is the sum of abs(2k - 7))
+     - signed 24
+   * - pi omega
+     - ``omega_pi_r``
+     - 823,552
+     - signed 22
+   * - M_j pi omega 2^-22
+     - ``blk_cross_re_r``, ``blk_cross_im_r``
+     - 411,776
+     - signed 24
+   * - D'_j and E'_j
+     - ``blk_derot_re_r``, ``blk_keep_re_r`` and their im
+     - 524,288 + 411,776 = 936,064
+     - signed 25
+   * - D'_j + E'_j
+     - ``blk_pair_re_r``, ``blk_pair_im_r``
+     - 1,872,128, below 2^21
+     - signed 25
+   * - abs(D'_j + E'_j)^2
+     - ``blk_sq_r``
+     - 2 x 1,872,128^2 = 7.01e12, below 2^43
+     - 44
+   * - sum abs(D'_j)^2 and sum abs(E'_j)^2
+     - ``blk_energy_r``, ``slope_energy_r``
+     - 8 x 2 x 936,064^2 = 1.40e13, below 2^44
+     - 44
+   * - sum abs(D'_j + E'_j)^2
+     - ``pair_energy_r``
+     - 8 x 7.01e12 = 5.61e13, below 2^46
+     - 46
+   * - sum Re(z conj(s))
+     - ``zs_r``
+     - 64 x 2^31 = 2^37
+     - signed 41
+   * - 2 sum Re(D'_j conj(E'_j))
+     - ``dot_twice_r``
+     - 8 x 4 x 936,064^2 = 2.80e13
+     - signed 47
+   * - b1
+     - ``fit_num_r``
+     - 2^37 + 2.80e13 / 32 = 1.01e12, below 2^40
+     - signed 42
+
+So every word holds every value that its inputs can carry, with at least one bit to spare, and no word is widened.
+The bound of b1 takes the cross term as what it is, twice the sum of Re(D'_j conj(E'_j)), because the three energies are squares of the same D'_j and E'_j.
+From the widths of the energies alone, b1 could need 43 bits.
+
+The limits are in ``sd_est_post_pkg``, and assertions check them on the full-width values before they are stored.
+``sd_est_post_rotation`` checks the block sums, moments and pi omega that enter the derotation, D'_j and E'_j, their sum, the squarer operands, each square and the summed energies.
+``sd_est_post_amplitude`` checks sum Re(z conj(s)), the cross term and b1.
+
+est_full_scale (``make test-est_full_scale``) drives UWs at twice full scale, so that nearly every UW sample clips, and reaches 0.999 of the block-sum bound.
+It reaches 0.41 of the moment bound, 0.32 of the bound of D'_j + E'_j and 0.05 of the bound of its square.
+Those bounds assume pi omega at its largest, which is a phase step of half a cycle between neighbouring blocks (0.0625 cycles per symbol, twice the estimator's unambiguous range), together with moments at full scale.
+No UW within the specification gives that, so the derivation and the assertions cover that part of the range.
+
+The header's Es/N0 is 16 bits with 8 fraction bits.
+When the noise estimate of a clipped, noise-free UW falls to zero or below and counts as 1 LSB^2, the ratio reaches about 131 dB, which would wrap to -124 dB in the header.
+The product is therefore saturated to plus or minus 128 dB.
+The block-loss term x and 1/g^2 are truncated to 16 fraction bits, which leaves the noise energy uncertain by up to about 5e-5 of the UW energy.
+That is 0.3 dB of Es/N0 at about 30 dB, and above about 45 dB a figure says only that the burst is that clean or cleaner.
 
 Readout
 -------
@@ -275,7 +359,8 @@ Assertions
 * ring writes of a carrier come in symbol order,
 * the post-processing steps run one at a time and only while a detection is in post-processing, each starts only when idle, and at most one step drives the shared multiplier or the CORDIC in a clock,
 * CORDIC and log2 results arrive only in a step that waits for them, and cross products and block energies are summed before their step ends,
-* the block registers take no load during the rotation, and the copies of their step enable follow the rotation state.
+* the block registers take no load during the rotation, and the copies of their step enable follow the rotation state,
+* the block sums, moments, pi omega, derotated blocks, their sums, squares and energies, and the terms of b1 stay within the bounds of Word lengths.
 
 Verification
 ------------
@@ -285,11 +370,13 @@ It stands in for the timing loop of sd_mf by shifting the sampling grid by the r
 Detections are computed from the generated samples with the detector's own definitions (segment sums, C, P, largest C/P among the five positions around the true UW end, and the neighbouring metrics).
 Symbol numbers start 1,500 below the 16-bit wrap.
 
-Every payload symbol is compared with the model: straight symbols exactly, interpolated ones within 2.5 LSB of the model's cubic at the header's timing.
+Every payload symbol is compared with the model: straight symbols exactly, interpolated ones within 2.5 LSB of the model's cubic at the header's timing, saturated to 16 bits as the interpolator's output is.
 The model forms the seam symbol by the same rule as the readout, with ``sym_inc`` set from each carrier's rate.
 In ``est_seam_step`` the stand-in also clamps the seam item after a negative step as sd_mf does, with a random input phase per carrier, and the seam symbol is compared with the sample that the stand-in would have delivered at the corrected instant.
 Its limits (5 % of the amplitude RMS, 20 % for any symbol) are bench criteria, as the specification gives no figure for the seam symbol.
 The header's timing is itself checked against the true timing.
+In est_full_scale the clipping moves the UW samples to the corners of the 16-bit range and loses most of the carrier's rotation, so there the frequency, phase, amplitude and Es/N0 are compared with sd_est's estimator in real arithmetic on the same interpolated samples instead of the sent values.
+Its limits follow from the fixed-point steps (16 fraction bits of the header's frequency and phase, of x and of 1/g^2, log2 tables accurate to 0.012).
 The estimates are compared with the true burst parameters.
 For frequency and phase the reference is the Cramer-Rao bound of a tone of L symbols.
 For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimator with known timing and frequency (0.89, 0.71 and 0.61 dB, and 21.5 %, 16.4 % and 14.0 % RMS for L = 32, 48 and 64).
@@ -327,6 +414,9 @@ For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimato
    * - est_high_snr
      - 64 bursts on one carrier, UW 32, Es/N0 25 to 28 dB, frequency offset 0.9 to 1% of Rs of either sign
      - reported Es/N0 0.19 dB above the reference estimate on average (limit 0.5 dB), -0.64 to +1.54 dB per burst (limit 3 dB), lowest 22.6 dB against the floor of 19.7 dB
+   * - est_full_scale
+     - 64 QPSK bursts on 8 carriers at an amplitude of 90,000 to 100,000 (twice full scale on each rail), Es/N0 30 dB, L of 32, 48 and 64, frequency within 1% of Rs
+     - against sd_est's estimator in real arithmetic on the same samples: frequency within 8.5e-6 cycles per symbol (limit 2e-5), phase within 4.7e-5 cycles (limit 2e-4), amplitude within 0.01 % (limit 0.5 %), Es/N0 within 0.19 dB (limit 0.3 dB up to 30 dB, at least 27 dB above it, where one burst reads 128 dB against 60 dB), largest block sum 0.999 of its bound
    * - est_reset
      - reset with a detection queued and five carriers in readout
      - no output from the second clock of reset, every burst after reset delivered

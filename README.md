@@ -149,6 +149,6 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
 - Verilator 5.052 orders `$urandom` draws into a packed struct by the struct's layout, so changing a type that a bench draws into moves that bench's stimulus for a given seed. The sd_trk and sd_dma benches draw their headers into sd_est's own header layout (`est_hdr_t`) for this reason.
 - After a negative timing step the seam symbol is interpolated across the step from mid(n - 1), mid(n), on(n + 1) and mid(n + 1) with fixed least-squares weights. At 2.5 samples per symbol with 0.5 + tau near 0.4 symbol its design error is 4 to 7% RMS of the amplitude and its noise gain 2.3 (doc/units/est.rst, est_seam_step).
-- Three words in sd_est's post-processing hold their values only while the block sums stay below their port widths, which no test or proof bounds: the pair sums of sd_est_post_rotation (`blk_pair_re_r`, `blk_pair_im_r`, two sums of up to 25 bits each in 25 bits), the block energy `blk_sq_r` (44 bits for the square of a 25-bit magnitude) and the fit numerator `fit_num_r` of sd_est_post_amplitude (42 bits, where its operands' widths allow 43). They were found by reading the RTL. No run has reached them, and the signals of the specification's input range have not been worked out against them.
+- The Es/N0 estimate of sd_est carries more than 0.3 dB of rounding error above about 30 dB, and above about 45 dB it says only that the burst is that clean or cleaner. The noise energy is the UW energy less the coherent block energy, whose block-loss term x and 1/g^2 are truncated to 16 fraction bits, so it is uncertain by up to about 5e-5 of the UW energy. An estimate of zero or less counts as 1 LSB^2 and reads 128 dB, as a clipped burst of est_full_scale does that the estimator in real arithmetic puts at 60 dB (doc/units/est.rst, Word lengths).
 - `make gate-chip-top` builds the testbench without the lane tap, because the whole netlist has no `sd_lane` module to bind it to, so tests that read the tap cannot run on the whole chip's netlist.
 - The reduced layout forms of syn/runs.txt are linted and elaborated with their defines but not simulated. The whole chip does not elaborate below four channels per lane, because sd_chan takes its FFT size from the lane size. In the reduced forms of sd_btp a register-window write for a carrier without a slot lands on the slot with the same lane and low bits.
