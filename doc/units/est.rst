@@ -272,7 +272,10 @@ No UW within the specification gives that, so the derivation and the assertions 
 
 The header's Es/N0 is 16 bits with 8 fraction bits.
 When the noise estimate of a clipped, noise-free UW falls to zero or below and counts as 1 LSB^2, the ratio reaches about 131 dB, which would wrap to -124 dB in the header.
-The product is therefore saturated to plus or minus 128 dB.
+The product is therefore saturated to plus or minus 128 dB, by a check that the 21 bits above the field repeat its sign.
+``make synth-sd_est_post_lc2uw4_rest`` gives 38,270 cells (518,270 um2) with it against 38,697 (520,580 um2) without, with 3,156 flops both times and a worst setup slack at the slow corner of 6.81 against 6.73 ns.
+Saturating by two 36-bit comparisons gave 38,907 cells, so these counts move with the run by some hundreds of cells, as noted under Verification, and do not measure the few gates added.
+``make synth-sd_est_post_rotation_lc2uw4``, whose RTL gained only assertions, gives the same 36,281 cells, 1,563 flops and 3.62 ns as before.
 The block-loss term x and 1/g^2 are truncated to 16 fraction bits, which leaves the noise energy uncertain by up to about 5e-5 of the UW energy.
 That is 0.3 dB of Es/N0 at about 30 dB, and above about 45 dB a figure says only that the burst is that clean or cleaner.
 
