@@ -211,11 +211,19 @@ module sd_est_post_amplitude
   else $error("amplitude step went on after its end");
 
   // fit numerator, checked on the full-width value before it is stored
+  logic fit_num_in_bound;
+
+  assign fit_num_in_bound = in_bound(
+      longint'(i_zs), ZS_MAX
+  ) && in_bound(
+      longint'(dot_twice_r), DOT_MAX
+  ) && in_bound(
+      longint'(i_zs) - (longint'(dot_twice_r) >>> 5), FIT_NUM_MAX
+  );
+
   a_fit_num_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      p_state_r == P_AMP && amp_step_r == 4'd2 |-> in_bound(longint'(i_zs), ZS_MAX)
-      && in_bound(longint'(dot_twice_r), DOT_MAX)
-      && in_bound(longint'(i_zs) - (longint'(dot_twice_r) >>> 5), FIT_NUM_MAX))
+      p_state_r == P_AMP && amp_step_r == 4'd2 |-> fit_num_in_bound)
   else $error("fit numerator or its operands beyond their bounds");
 `endif
 

@@ -407,44 +407,69 @@ module sd_est_post_rotation
       i_cordic_valid && o_busy |-> p_state_r inside {P_ROT, P_RWAIT, P_TWAIT})
   else $error("CORDIC result outside a rotation wait");
 
-  // word bounds, each checked on the full-width value before it is stored
+  // WORD BOUNDS
+  // Each is checked on the full-width value before it is stored, and each
+  // addition to an energy is checked, because a wrapped sum could end below
+  // its bound.
+  logic   operands_in_bound;
+  logic   derotated_in_bound;
+  logic   pair_in_bound;
+  logic   magnitude_in_bound;
+  logic   square_in_bound;
+  logic   energy_in_bound;
+  longint energy_sum;
+
+  assign operands_in_bound = in_bound(
+      longint'(front_re), BLOCK_MAX
+  ) && in_bound(
+      longint'(front_im), BLOCK_MAX
+  ) && in_bound(
+      longint'(front_mom_re), MOMENT_MAX
+  ) && in_bound(
+      longint'(front_mom_im), MOMENT_MAX
+  ) && in_bound(
+      longint'(i_omega_pi), OMEGA_PI_MAX
+  );
+  assign derotated_in_bound = in_bound(
+      longint'(blk_derot_re_r), DEROT_MAX
+  ) && in_bound(
+      longint'(blk_derot_im_r), DEROT_MAX
+  );
+  assign pair_in_bound = in_bound(
+      longint'(blk_keep_re_r) + longint'(blk_derot_re_r), PAIR_MAX
+  ) && in_bound(
+      longint'(blk_keep_im_r) + longint'(blk_derot_im_r), PAIR_MAX
+  );
+  assign magnitude_in_bound = longint'(blk_mag_re_r) <= PAIR_MAX && longint'(blk_mag_im_r) <= PAIR_MAX;
+  assign square_in_bound = longint'(blk_sq_re_r) + longint'(blk_sq_im_r) <= SQUARE_MAX;
+  assign energy_sum = longint'(blk_sq_r) + (blk_kind_r[2] == 2'd0 ? longint'(blk_energy_r) :
+      blk_kind_r[2] == 2'd1 ? longint'(slope_energy_r) : longint'(pair_energy_r));
+  assign energy_in_bound = energy_sum <= (blk_kind_r[2] == 2'd2 ? PAIR_ENERGY_MAX : ENERGY_MAX);
+
   a_block_operands_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rot_issue && rot_phase_r != 2'd2 |->
-      in_bound(longint'(front_re), BLOCK_MAX) && in_bound(longint'(front_im), BLOCK_MAX)
-      && in_bound(longint'(front_mom_re), MOMENT_MAX)
-      && in_bound(longint'(front_mom_im), MOMENT_MAX)
-      && in_bound(longint'(i_omega_pi), OMEGA_PI_MAX))
+      rot_issue && rot_phase_r != 2'd2 |-> operands_in_bound)
   else $error("block sum, moment or pi omega beyond its bound");
 
   a_derotated_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      blk_valid_r[1] |-> in_bound(longint'(blk_derot_re_r), DEROT_MAX)
-      && in_bound(longint'(blk_derot_im_r), DEROT_MAX))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blk_valid_r[1] |-> derotated_in_bound)
   else $error("derotated block beyond its bound");
 
   a_pair_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      blk_valid_r[1] && blk_slope_r[1] |->
-      in_bound(longint'(blk_keep_re_r) + longint'(blk_derot_re_r), PAIR_MAX)
-      && in_bound(longint'(blk_keep_im_r) + longint'(blk_derot_im_r), PAIR_MAX))
+      blk_valid_r[1] && blk_slope_r[1] |-> pair_in_bound)
   else $error("D'_j + E'_j beyond its bound");
 
   a_magnitude_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      blk_sq_valid_r[0] |->
-      longint'(blk_mag_re_r) <= PAIR_MAX && longint'(blk_mag_im_r) <= PAIR_MAX)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blk_sq_valid_r[0] |-> magnitude_in_bound)
   else $error("squarer operand beyond its bound");
 
   a_square_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      blk_sq_valid_r[1] |-> longint'(blk_sq_re_r) + longint'(blk_sq_im_r) <= SQUARE_MAX)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blk_sq_valid_r[1] |-> square_in_bound)
   else $error("block energy beyond its bound");
 
   a_energies_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done |-> longint'(blk_energy_r) <= ENERGY_MAX && longint'(slope_energy_r) <= ENERGY_MAX
-      && longint'(pair_energy_r) <= PAIR_ENERGY_MAX)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blk_sq_valid_r[2] |-> energy_in_bound)
   else $error("summed block energies beyond their bounds");
 `endif
 
