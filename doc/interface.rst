@@ -513,6 +513,7 @@ A record is written only after all LLR writes of its burst have been acknowledge
 Reasons: 0 none, 1 plan conflict, 2 payload rule, 3 queue full, 4 LLR space, 5 LLR overflow, 6 ring overflow, 7 bus error.
 A missed record has reason 0.
 Estimates, the metric, the modulation and LLR6 are given for detected bursts and for bursts dropped after their detection, and are 0 otherwise.
+An Es/N0 beyond the range of its field reads as the nearest end of that range (0x7FFF or 0x8000).
 Records of a drop run have ID_VALID = 0, status dropped, reason queue full, and zero in every field but sequence, carrier, status, reason and RING_NEXT.
 Software identifies those bursts by their sequence numbers.
 

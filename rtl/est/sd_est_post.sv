@@ -371,7 +371,7 @@ module sd_est_post
   // Es/N0 in dB is the last product of the scale step. The multiplier is idle
   // until the next detection starts, so the product is still there when the
   // result is taken. A noise estimate of 1 LSB^2 under a full-scale amplitude
-  // gives about 131 dB, so the product is saturated to the header's 128 dB.
+  // gives about 131 dB, so the product is saturated to the ends of the field.
   localparam int unsigned SNR_WIDE_W = PRODUCT_W - 14;
 
   logic signed [SNR_WIDE_W-1:0] snr_wide;
@@ -380,7 +380,7 @@ module sd_est_post
 
   assign snr_wide = SNR_WIDE_W'(mul_product >>> 14);
   assign snr_over = snr_wide[SNR_WIDE_W-1:15] != {(SNR_WIDE_W - 15) {snr_wide[15]}};
-  assign snr_db = !snr_over ? snr_wide[15:0] : snr_wide[SNR_WIDE_W-1] ? 16'sh8000 : 16'sh7FFF;
+  assign snr_db   = !snr_over ? snr_wide[15:0] : snr_wide[SNR_WIDE_W-1] ? 16'sh8000 : 16'sh7FFF;
 
   always_ff @(posedge i_clk) begin
     if (p_state_r == P_DONE && !pr_valid_r) begin
