@@ -951,9 +951,16 @@ module tb;
   real full_scale_worst[4];  // frequency, phase, amplitude, Es/N0
   real full_scale_peak[PEAKS];
 
+  // The model reads the UW at its own timing from the detection metrics, so no
+  // expected value is taken from the header.
   function automatic void check_full_scale(burst_c b);
     real f, phase, amplitude, snr_db, peak[PEAKS], error[4];
-    estimator_model(b, real'(hdr.timing) / 32768.0, f, phase, amplitude, snr_db, peak);
+    int step;
+    step = expected_step(b);
+    if (int'(hdr.timing) - step > 1 || int'(hdr.timing) - step < -1)
+      fail($sformatf("carrier %0d ticket %0d timing %0d, expected %0d from the metrics", b.carrier,
+                     b.seq, hdr.timing, step));
+    estimator_model(b, real'(step) / 32768.0, f, phase, amplitude, snr_db, peak);
     error[0] = real'(hdr.freq) / 65536.0 - f;
     error[1] = wrap_cycles(real'(hdr.phase) / 65536.0 - phase);
     error[2] = real'(hdr.amplitude) / amplitude - 1.0;
@@ -1589,7 +1596,7 @@ module tb;
     end
     active = '0;
 
-    if (vertex_ties) make_vertex_table();
+    if (vertex_ties || full_scale) make_vertex_table();
     repeat (5) @(posedge clk);
     start_traffic();
     for (int c = 0; c < LANE; c++) active[c] = cars[c] != null;
