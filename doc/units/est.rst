@@ -190,13 +190,14 @@ Formats
    * - interpolator position mu
      - unsigned 1.15, mu = 2 tau for tau >= 0 and 1 + 2 tau otherwise
    * - header fields
-     - as ``burst_hdr_t``, amplitude saturated to 65535, Es/N0 to plus or minus 128 dB
+     - as ``burst_hdr_t``, amplitude saturated to 65535, Es/N0 to 0x7FFF and 0x8000 (127.996 and -128 dB)
 
 Word lengths
 ------------
 
 The UW interpolator rounds and saturates z and its slope s to 16 bits per rail, and that saturation bounds every sum behind it.
-sd_mf saturates its output to 16 bits as well, so the bounds hold for every ADC input level, and we take no tighter bound from the specification's signal range.
+The specification's ADC samples are 12 bits, and sd_mf also saturates its output to 16 bits, so the bounds hold for every input that the ports can carry.
+We take no tighter bound from the gains of the chain or from the specification's frequency range.
 Each rail of z conj(u) or s conj(u) is the sum or difference of two 16-bit values, so its magnitude is at most 2^16.
 The derotation multiplies the moments by pi omega, which is an 18-bit CORDIC angle times 51,472 / 2^13 and so at most 823,552.
 With blocks of 8 symbols, at most 8 blocks and a UW of at most 64 symbols, the words of post-processing stay within these magnitudes (per rail where the rails are kept apart):
@@ -257,27 +258,30 @@ With blocks of 8 symbols, at most 8 blocks and a UW of at most 64 symbols, the w
      - 2^37 + 2.80e13 / 32 = 1.01e12, below 2^40
      - signed 42
 
-So every word holds every value that its inputs can carry, with at least one bit to spare, and no word is widened.
+So every word holds every value that its inputs can carry, and no word is widened.
+The energies use every bit of their widths, and the other words keep one to three bits to spare.
 The bound of b1 takes the cross term as what it is, twice the sum of Re(D'_j conj(E'_j)), because the three energies are squares of the same D'_j and E'_j.
 From the widths of the energies alone, b1 could need 43 bits.
 
-The limits are in ``sd_est_post_pkg``, and assertions check them on the full-width values before they are stored.
-``sd_est_post_rotation`` checks the block sums, moments and pi omega that enter the derotation, D'_j and E'_j, their sum, the squarer operands, each square and the summed energies.
+The limits are in ``sd_est_post_pkg``, and concurrent assertions check them in every simulation, on the full-width values before they are stored.
+``sd_est_post_rotation`` checks the block sums, moments and pi omega that enter the derotation, D'_j and E'_j, their sum, the squarer operands, each square and each addition to the summed energies (a sum that wrapped could end below its bound).
 ``sd_est_post_amplitude`` checks sum Re(z conj(s)), the cross term and b1.
 
 est_full_scale (``make test-est_full_scale``) drives UWs at twice full scale, so that nearly every UW sample clips, and reaches 0.999 of the block-sum bound.
-It reaches 0.41 of the moment bound, 0.32 of the bound of D'_j + E'_j and 0.05 of the bound of its square.
-Those bounds assume pi omega at its largest, which is a phase step of half a cycle between neighbouring blocks (0.0625 cycles per symbol, twice the estimator's unambiguous range), together with moments at full scale.
-No UW within the specification gives that, so the derivation and the assertions cover that part of the range.
+It reaches 0.41 of the moment bound, 0.32 of the bound of D'_j + E'_j, 0.05 of the bound of its square and 0.003 of the bound of b1.
+Those bounds assume pi omega at its largest, which is a phase step of half a cycle between neighbouring blocks (0.0625 cycles per symbol, twice the estimator's unambiguous range), together with moments at full scale, and the bound of b1 also assumes samples and slopes at full scale and in phase.
+No UW within the specification gives that, so that part of the range rests on the derivation alone, and no run or proof has reached it.
 
 The header's Es/N0 is 16 bits with 8 fraction bits.
-When the noise estimate of a clipped, noise-free UW falls to zero or below and counts as 1 LSB^2, the ratio reaches about 131 dB, which would wrap to -124 dB in the header.
-The product is therefore saturated to plus or minus 128 dB, by a check that the 21 bits above the field repeat its sign.
-``make synth-sd_est_post_lc2uw4_rest`` gives 38,270 cells (518,270 um2) with it against 38,697 (520,580 um2) without, with 3,156 flops both times and a worst setup slack at the slow corner of 6.81 against 6.73 ns.
-Saturating by two 36-bit comparisons gave 38,907 cells, so these counts move with the run by some hundreds of cells, as noted under Verification, and do not measure the few gates added.
-``make synth-sd_est_post_rotation_lc2uw4``, whose RTL gained only assertions, gives the same 36,281 cells, 1,563 flops and 3.62 ns as before.
+When the noise estimate of a clipped, noise-free UW falls to zero or below and counts as 1 LSB^2, the ratio reaches about 131 dB, which would wrap to -125 dB in the header.
+The product is therefore saturated to the ends of the field (0x7FFF and 0x8000), as the specification gives, by a check that the 21 bits above the field repeat its sign.
 The block-loss term x and 1/g^2 are truncated to 16 fraction bits, which leaves the noise energy uncertain by up to about 5e-5 of the UW energy.
 That is 0.3 dB of Es/N0 at about 30 dB, and above about 45 dB a figure says only that the burst is that clean or cleaner.
+
+``make synth-sd_est_post_lc2uw4_rest`` gives 38,270 cells (518,270 um2), 3,156 flops and a worst setup slack at the slow corner of 6.81 ns with the saturation, against 38,697 cells (520,580 um2), 3,156 flops and 6.73 ns without it.
+The saturation only adds gates, so the 427 fewer cells come from ABC mapping the whole run differently and do not measure it.
+Synthesized as a module of its own (Yosys ``synth`` and ``abc`` on the slow-corner library, outside make), the saturation takes 49 cells and 446 um2, about 0.1 % of the run.
+``make synth-sd_est_post_rotation_lc2uw4``, whose RTL gained only assertions, gives the same netlist before and after (36,281 cells, 1,563 flops, 3.62 ns).
 
 Readout
 -------
@@ -378,7 +382,8 @@ The model forms the seam symbol by the same rule as the readout, with ``sym_inc`
 In ``est_seam_step`` the stand-in also clamps the seam item after a negative step as sd_mf does, with a random input phase per carrier, and the seam symbol is compared with the sample that the stand-in would have delivered at the corrected instant.
 Its limits (5 % of the amplitude RMS, 20 % for any symbol) are bench criteria, as the specification gives no figure for the seam symbol.
 The header's timing is itself checked against the true timing.
-In est_full_scale the clipping moves the UW samples to the corners of the 16-bit range and loses most of the carrier's rotation, so there the frequency, phase, amplitude and Es/N0 are compared with sd_est's estimator in real arithmetic on the same interpolated samples instead of the sent values.
+In est_full_scale the clipping moves the UW samples to the corners of the 16-bit range and loses most of the carrier's rotation, so there the frequency, phase, amplitude and Es/N0 are compared with sd_est's estimator in real arithmetic on the same samples instead of the sent values.
+That estimator follows the steps of Estimator above, interpolates the UW at the timing that the bench derives from the detection metrics with its own vertex table, and saturates z and s to 16 bits, and the header's timing must match that timing within one LSB.
 Its limits follow from the fixed-point steps (16 fraction bits of the header's frequency and phase, of x and of 1/g^2, log2 tables accurate to 0.012).
 The estimates are compared with the true burst parameters.
 For frequency and phase the reference is the Cramer-Rao bound of a tone of L symbols.
@@ -419,7 +424,7 @@ For SNR and LLR scale it is a NumPy Monte Carlo of the ideal data-aided estimato
      - reported Es/N0 0.19 dB above the reference estimate on average (limit 0.5 dB), -0.64 to +1.54 dB per burst (limit 3 dB), lowest 22.6 dB against the floor of 19.7 dB
    * - est_full_scale
      - 64 QPSK bursts on 8 carriers at an amplitude of 90,000 to 100,000 (twice full scale on each rail), Es/N0 30 dB, L of 32, 48 and 64, frequency within 1% of Rs
-     - against sd_est's estimator in real arithmetic on the same samples: frequency within 8.5e-6 cycles per symbol (limit 2e-5), phase within 4.7e-5 cycles (limit 2e-4), amplitude within 0.01 % (limit 0.5 %), Es/N0 within 0.19 dB (limit 0.3 dB up to 30 dB, at least 27 dB above it, where one burst reads 128 dB against 60 dB), largest block sum 0.999 of its bound
+     - timing within one LSB of the bench's vertex table, and against sd_est's estimator in real arithmetic on the same samples: frequency within 8.5e-6 cycles per symbol (limit 2e-5), phase within 4.7e-5 cycles (limit 2e-4), amplitude within 0.01 % (limit 0.5 %), Es/N0 within 0.19 dB (limit 0.3 dB up to 30 dB, at least 27 dB above it, where one burst reads 128 dB against 60 dB), largest block sum 0.999 of its bound
    * - est_reset
      - reset with a detection queued and five carriers in readout
      - no output from the second clock of reset, every burst after reset delivered
