@@ -149,6 +149,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
 - Verilator 5.052 orders `$urandom` draws into a packed struct by the struct's layout, so changing a type that a bench draws into moves that bench's stimulus for a given seed. The sd_trk and sd_dma benches draw their headers into sd_est's own header layout (`est_hdr_t`) for this reason.
 - After a negative timing step the seam symbol is interpolated across the step from mid(n - 1), mid(n), on(n + 1) and mid(n + 1) with fixed least-squares weights. At 2.5 samples per symbol with 0.5 + tau near 0.4 symbol its design error is 4 to 7% RMS of the amplitude and its noise gain 2.3 (doc/units/est.rst, est_seam_step).
-- The Es/N0 estimate of sd_est carries more than 0.3 dB of rounding error above about 30 dB, and above about 45 dB it says only that the burst is that clean or cleaner. The noise energy is the UW energy less the coherent block energy, whose block-loss term x and 1/g^2 are truncated to 16 fraction bits, so it is uncertain by up to about 5e-5 of the UW energy. An estimate of zero or less counts as 1 LSB^2 and reads 128 dB, as a clipped burst of est_full_scale does that the estimator in real arithmetic puts at 60 dB (doc/units/est.rst, Word lengths).
+- The pair sums of sd_est_post_rotation (`blk_pair_re_r`, `blk_pair_im_r`), its block energy `blk_sq_r` and the fit numerator `fit_num_r` of sd_est_post_amplitude are bounded by hand from the 16-bit saturation of the UW interpolator and the 18-bit frequency angle, for every input the ports can carry, to below 2^21 in 25 bits, 2^43 in 44 bits and 2^40 in 42 bits (doc/units/est.rst, Word lengths). Concurrent assertions check these bounds and those of the words before them in every simulation, and est_full_scale drives clipped UWs that reach 0.999 of the block-sum bound but only 0.32, 0.05 and 0.003 of these three, whose worst cases join full-scale samples and slopes to a frequency far outside the estimator's range. No proof covers them, so above what runs reach they rest on the derivation alone.
+- Above about 30 dB the Es/N0 estimate of sd_est carries more than 0.3 dB of rounding error, and above about 45 dB it says only that the burst is that clean or cleaner, because the block-loss term and 1/g^2 have 16 fraction bits. A noise estimate of zero or less reads 127.996 dB, as one clipped burst of est_full_scale does (doc/units/est.rst, Word lengths).
 - `make gate-chip-top` builds the testbench without the lane tap, because the whole netlist has no `sd_lane` module to bind it to, so tests that read the tap cannot run on the whole chip's netlist.
 - The reduced layout forms of syn/runs.txt are linted and elaborated with their defines but not simulated. The whole chip does not elaborate below four channels per lane, because sd_chan takes its FFT size from the lane size. In the reduced forms of sd_btp a register-window write for a carrier without a slot lands on the slot with the same lane and low bits.
