@@ -259,7 +259,7 @@ With blocks of 8 symbols, at most 8 blocks and a UW of at most 64 symbols, the w
      - signed 42
 
 So every word holds every value that its inputs can carry, and no word is widened.
-The energies use every bit of their widths, and the other words keep one to three bits to spare.
+The three summed energies use every bit of their widths, and the other words keep one to four bits to spare.
 The bound of b1 takes the cross term as what it is, twice the sum of Re(D'_j conj(E'_j)), because the three energies are squares of the same D'_j and E'_j.
 From the widths of the energies alone, b1 could need 43 bits.
 

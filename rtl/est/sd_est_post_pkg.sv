@@ -15,7 +15,7 @@ package sd_est_post_pkg;
 
   // Largest values of the block words
   // The UW interpolator saturates z and s to 16 bits, which bounds every sum
-  // behind it. Only the assertions read these.
+  // behind it. No logic reads these, only assertions and the testbench.
   localparam longint UW_PRODUCT_MAX = 65536;  // z conj(u) or s conj(u), per rail
   localparam longint BLOCK_MAX = 8 * UW_PRODUCT_MAX;  // D_j, E_j
   localparam longint MOMENT_MAX = 32 * UW_PRODUCT_MAX;  // M_j, ME_j
