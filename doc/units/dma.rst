@@ -19,6 +19,10 @@ Stage 4 reads the carrier's allocation offset (LLR_WR) and the ring settings, st
 Because stage 4 reads LLR_WR and stage 5 writes it, two allocating headers of one carrier must be at least two clocks apart.
 This holds because an allocating burst has at least one item after its header, and an assertion checks it.
 
+The stage registers other than the valid flags load in every clock without an enable.
+An item's fields are read only while its stage valid is set, and the header's fields only with the first item, so a stage that took an idle clock's inputs is never read.
+The item and header registers of ``sd_map`` that feed stage 1 hold while the lane is idle, so the stages do not toggle then.
+
 The fit rule is the one of the interface note: with sizes in words, the burst fits when used + words < size, where used = (LLR_WR - LLR_RD) modulo size.
 A burst whose first item is already dropped upstream gets no allocation and ends with reason ring overflow.
 

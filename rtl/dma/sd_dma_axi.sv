@@ -339,10 +339,8 @@ module sd_dma_axi
     end
     if (do_rec) rec_beat_r <= 2'd0;
     else if (state_r == ENG_RECORD) rec_beat_r <= rec_beat_r + 1'b1;
-    if (rd_active) begin
-      rd_lane_r[0] <= lane_of(rd_carrier);
-      rd_last_r[0] <= do_chunk ? chunk_len == BEAT_W'(1) : eng_left_r == BEAT_W'(1);
-    end
+    rd_lane_r[0] <= lane_of(rd_carrier);
+    rd_last_r[0] <= do_chunk ? chunk_len == BEAT_W'(1) : eng_left_r == BEAT_W'(1);
     rd_lane_r[1] <= rd_lane_r[0];
     rd_last_r[1] <= rd_last_r[0];
   end

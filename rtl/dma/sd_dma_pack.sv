@@ -59,18 +59,19 @@ module sd_dma_pack
     else s1_valid_r <= i_llr.valid;
   end
 
+  // Stage registers load in every clock. An item is read only while its
+  // valid is set, and the header fields only with the first item. The item
+  // and header registers in sd_map hold while the lane is idle.
   always_ff @(posedge i_clk) begin
-    if (i_llr.valid) s1_item_r <= i_llr;
-    if (hdr_in) begin
-      s1_seq_r  <= i_hdr.desc.seq;
-      s1_llr6_r <= i_hdr.desc.llr6;
-      case (i_hdr.desc.modulation)
-        MOD_BPSK: s1_bits_r <= 2'd1;
-        MOD_8PSK: s1_bits_r <= 2'd3;
-        default:  s1_bits_r <= 2'd2;
-      endcase
-      s1_pay_r <= PAY_W'(i_hdr.desc.length_m1) + 1'b1 - PAY_W'(uw_symbols(i_hdr.desc.uw_length));
-    end
+    s1_item_r <= i_llr;
+    s1_seq_r  <= i_hdr.desc.seq;
+    s1_llr6_r <= i_hdr.desc.llr6;
+    case (i_hdr.desc.modulation)
+      MOD_BPSK: s1_bits_r <= 2'd1;
+      MOD_8PSK: s1_bits_r <= 2'd3;
+      default:  s1_bits_r <= 2'd2;
+    endcase
+    s1_pay_r <= PAY_W'(i_hdr.desc.length_m1) + 1'b1 - PAY_W'(uw_symbols(i_hdr.desc.uw_length));
   end
 
   // Estimates go to the table at once, keyed by carrier and queue slot
@@ -116,16 +117,14 @@ module sd_dma_pack
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_valid_r) s2_item_r <= s1_item_r;
-    if (s1_valid_r && s1_item_r.first) begin
-      s2_seq_r  <= s1_seq_r;
-      s2_llr6_r <= s1_llr6_r;
-      case (s1_bits_r)
-        2'd1: s2_llrs_r <= LLR_COUNT_W'(s1_pay_r);
-        2'd3: s2_llrs_r <= LLR_COUNT_W'(s1_pay_r) + LLR_COUNT_W'({s1_pay_r, 1'b0});
-        default: s2_llrs_r <= LLR_COUNT_W'({s1_pay_r, 1'b0});
-      endcase
-    end
+    s2_item_r <= s1_item_r;
+    s2_seq_r  <= s1_seq_r;
+    s2_llr6_r <= s1_llr6_r;
+    case (s1_bits_r)
+      2'd1: s2_llrs_r <= LLR_COUNT_W'(s1_pay_r);
+      2'd3: s2_llrs_r <= LLR_COUNT_W'(s1_pay_r) + LLR_COUNT_W'({s1_pay_r, 1'b0});
+      default: s2_llrs_r <= LLR_COUNT_W'({s1_pay_r, 1'b0});
+    endcase
   end
 
   // ---------------------------------------------------------------------------
@@ -150,17 +149,15 @@ module sd_dma_pack
   end
 
   always_ff @(posedge i_clk) begin
-    if (s2_valid_r) s3_item_r <= s2_item_r;
-    if (s2_valid_r && s2_item_r.first) begin
-      s3_seq_r  <= s2_seq_r;
-      s3_llr6_r <= s2_llr6_r;
-      if (s2_llr6_r) begin
-        s3_bytes_r <= s2_llrs_r;
-        s3_words_r <= BURST_WORDS_W'(llrs_round >> 3);
-      end else begin
-        s3_bytes_r <= LLR_COUNT_W'(({1'b0, s2_llrs_r} + 1'b1) >> 1);
-        s3_words_r <= BURST_WORDS_W'(llrs_round >> 4);
-      end
+    s3_item_r <= s2_item_r;
+    s3_seq_r  <= s2_seq_r;
+    s3_llr6_r <= s2_llr6_r;
+    if (s2_llr6_r) begin
+      s3_bytes_r <= s2_llrs_r;
+      s3_words_r <= BURST_WORDS_W'(llrs_round >> 3);
+    end else begin
+      s3_bytes_r <= LLR_COUNT_W'(({1'b0, s2_llrs_r} + 1'b1) >> 1);
+      s3_words_r <= BURST_WORDS_W'(llrs_round >> 4);
     end
   end
 
@@ -191,27 +188,25 @@ module sd_dma_pack
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r) s4_item_r <= s3_item_r;
-    if (s3_valid_r && s3_item_r.first) begin
-      s4_seq_r <= s3_seq_r;
-      s4_llr6_r <= s3_llr6_r;
-      s4_bytes_r <= s3_bytes_r;
-      s4_words_r <= s3_words_r;
-      s4_used_r <= $signed(
-          {2'b00, wr_r[s3_index]}
-      ) - $signed(
-          {2'b00, i_ring[s3_index].rd[RING_OFS_W-1:3]}
-      );
-      s4_limit_r <= $signed(
-          {2'b00, i_ring[s3_index].size[RING_OFS_W-1:3]}
-      ) - $signed(
-          (RING_WORD_W + 2)'(s3_words_r)
-      );
-      s4_end_r <= {2'b00, wr_r[s3_index]} + (RING_WORD_W + 2)'(s3_words_r);
-      s4_start_r <= wr_r[s3_index];
-      s4_size_r <= i_ring[s3_index].size[RING_OFS_W-1:3];
-      s4_rd_r <= i_ring[s3_index].rd[RING_OFS_W-1:3];
-    end
+    s4_item_r <= s3_item_r;
+    s4_seq_r <= s3_seq_r;
+    s4_llr6_r <= s3_llr6_r;
+    s4_bytes_r <= s3_bytes_r;
+    s4_words_r <= s3_words_r;
+    s4_used_r <= $signed(
+        {2'b00, wr_r[s3_index]}
+    ) - $signed(
+        {2'b00, i_ring[s3_index].rd[RING_OFS_W-1:3]}
+    );
+    s4_limit_r <= $signed(
+        {2'b00, i_ring[s3_index].size[RING_OFS_W-1:3]}
+    ) - $signed(
+        (RING_WORD_W + 2)'(s3_words_r)
+    );
+    s4_end_r <= {2'b00, wr_r[s3_index]} + (RING_WORD_W + 2)'(s3_words_r);
+    s4_start_r <= wr_r[s3_index];
+    s4_size_r <= i_ring[s3_index].size[RING_OFS_W-1:3];
+    s4_rd_r <= i_ring[s3_index].rd[RING_OFS_W-1:3];
   end
 
   // ---------------------------------------------------------------------------
@@ -287,14 +282,12 @@ module sd_dma_pack
   end
 
   always_ff @(posedge i_clk) begin
-    if (s4_valid_r) s5_item_r <= s4_item_r;
-    if (s4_valid_r && s4_item_r.first) begin
-      s5_seq_r   <= s4_seq_r;
-      s5_llr6_r  <= s4_llr6_r;
-      s5_fits_r  <= fits;
-      s5_words_r <= s4_words_r;
-      s5_start_r <= s4_start_r;
-    end
+    s5_item_r  <= s4_item_r;
+    s5_seq_r   <= s4_seq_r;
+    s5_llr6_r  <= s4_llr6_r;
+    s5_fits_r  <= fits;
+    s5_words_r <= s4_words_r;
+    s5_start_r <= s4_start_r;
   end
 
   // Per-carrier input state
@@ -488,7 +481,7 @@ module sd_dma_pack
   );
 
   always_ff @(posedge i_clk) begin
-    if (i_rd_en) rd_odd_d1_r <= i_rd_word[0];
+    rd_odd_d1_r <= i_rd_word[0];
     rd_odd_d2_r <= rd_odd_d1_r;
   end
 
