@@ -78,9 +78,16 @@ The upper half of each macro is not used.
 busy is queue full or run pending, computed from the registers only.
 A carrier is ready when its head slot is done, or when its queue is empty and a run is pending.
 The select stage picks a ready carrier round robin when the record ring has room, and the pop happens in the same clock.
-The tables are read in that clock, and two clocks later the record is assembled into the record buffer.
+The tables are read in that clock, and two clocks later the record enters the record buffer.
 RING_NEXT is the record's own allocation end, or otherwise the previous record of the carrier, kept per carrier.
 A new record is selected only when the table read and the record buffer are empty.
+
+The record buffer holds no copy of the record.
+It is a valid flag, and the record is assembled from the table stage's registers and the table read data for as long as the flag is set.
+This works because no table is read again before the record is taken, and the RAM wrapper's output register keeps the last word read (the macro holds its output until its next read).
+The AXI side passes the beat number and takes one 64-bit word of the record per beat into its W FIFO, and an assertion checks that the record stays stable while it waits.
+The select stage loads in every clock, because it is read only in the clock after a pick and its inputs are the sequencer's own registers.
+The table stage keeps its enable, because it holds the record while it waits.
 
 A record goes out as one four-beat burst at REC_BASE + 32 * index.
 The issue index advances at selection and REC_WR at the write response, so the ring is full when the issue index + 1 equals REC_RD.

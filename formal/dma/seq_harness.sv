@@ -126,6 +126,8 @@ module seq_harness
       .i_est          ('0),
       .i_alloc        ('0),
       .o_rec          (rec),
+      .i_rec_beat     (2'd0),
+      .o_rec_word     (),
       .i_rec_take     (i_take && rec.valid),
       .i_rec_ack      (i_ack && acks_due != 0),
       .o_rec_wr       (rec_wr),
@@ -181,7 +183,7 @@ module seq_harness
         end
       end
       // one record in the pipeline at a time
-      assert (32'(u_seq.p1_valid_r) + 32'(u_seq.p2_valid_r) + 32'(u_seq.rec_r.valid) <= 1);
+      assert (32'(u_seq.p1_valid_r) + 32'(u_seq.p2_valid_r) + 32'(u_seq.rec_valid_r) <= 1);
     end
   end
 `else
@@ -190,7 +192,7 @@ module seq_harness
   assert property (@(posedge i_clk) disable iff (!rst_n)
       (u_seq.ready != '0) && u_seq.pipe_free && !u_seq.ring_full |-> pop);
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      32'(u_seq.p1_valid_r) + 32'(u_seq.p2_valid_r) + 32'(u_seq.rec_r.valid) <= 1);
+      32'(u_seq.p1_valid_r) + 32'(u_seq.p2_valid_r) + 32'(u_seq.rec_valid_r) <= 1);
 
   for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier
     assert property (@(posedge i_clk) disable iff (!rst_n)

@@ -95,12 +95,14 @@ module sd_dma
   // ---------------------------------------------------------------------------
   // RECORD SEQUENCER
   // ---------------------------------------------------------------------------
-  seq_outcome_t axi_outcome;
-  rec_buf_t     rec;
-  logic         rec_take;
-  logic         rec_ack;
-  logic         seq_idle;
-  logic         axi_idle;
+  seq_outcome_t                  axi_outcome;
+  rec_buf_t                      rec;
+  logic         [           1:0] rec_beat;
+  logic         [AXI_DATA_W-1:0] rec_word;
+  logic                          rec_take;
+  logic                          rec_ack;
+  logic                          seq_idle;
+  logic                          axi_idle;
 
   sd_dma_seq u_seq (
       .i_clk          (i_clk),
@@ -116,6 +118,8 @@ module sd_dma
       .i_est          (est),
       .i_alloc        (alloc),
       .o_rec          (rec),
+      .i_rec_beat     (rec_beat),
+      .o_rec_word     (rec_word),
       .i_rec_take     (rec_take),
       .i_rec_ack      (rec_ack),
       .o_rec_wr       (o_rec_wr),
@@ -145,6 +149,8 @@ module sd_dma
       .o_rd_word     (rd_word),
       .i_rd_data     (rd_data),
       .i_rec         (rec),
+      .o_rec_beat    (rec_beat),
+      .i_rec_word    (rec_word),
       .o_rec_take    (rec_take),
       .o_rec_ack     (rec_ack),
       .o_outcome     (axi_outcome),

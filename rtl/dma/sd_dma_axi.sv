@@ -19,6 +19,8 @@ module sd_dma_axi
     input  logic          [   NUM_LANES-1:0][        AXI_DATA_W-1:0] i_rd_data,
     // sequencer
     input  rec_buf_t                                                 i_rec,
+    output logic          [             1:0]                         o_rec_beat,
+    input  logic          [  AXI_DATA_W-1:0]                         i_rec_word,
     output logic                                                     o_rec_take,
     output logic                                                     o_rec_ack,
     output seq_outcome_t                                             o_outcome,
@@ -416,7 +418,7 @@ module sd_dma_axi
 
     w_push = rd_valid_r[1] || state_r == ENG_RECORD;
     if (state_r == ENG_RECORD) begin
-      w_data.data = i_rec.words[rec_beat_r];
+      w_data.data = i_rec_word;
       w_data.last = rec_beat_r == 2'd3;
     end else begin
       w_data.data = i_rd_data[rd_lane_r[1]];
@@ -425,6 +427,7 @@ module sd_dma_axi
   end
 
   assign o_rec_take = state_r == ENG_RECORD && rec_beat_r == 2'd3;
+  assign o_rec_beat = rec_beat_r;
 
   aw_t  aw_head;
   logic aw_valid;

@@ -105,7 +105,6 @@ package sd_dma_pkg;
     logic valid;
     logic [AXI_ADDR_W-1:0] addr;
     status_t status;
-    logic [REC_BEATS-1:0][AXI_DATA_W-1:0] words;
   } rec_buf_t;
 
 endpackage

@@ -21,6 +21,8 @@ module sd_dma_seq
     input  alloc_entry_t  [ NUM_LANES-1:0] i_alloc,
     // record buffer
     output rec_buf_t                       o_rec,
+    input  logic          [           1:0] i_rec_beat,
+    output logic          [AXI_DATA_W-1:0] o_rec_word,
     input  logic                           i_rec_take,
     input  logic                           i_rec_ack,
     output logic          [ REC_IDX_W-1:0] o_rec_wr,
@@ -84,7 +86,7 @@ module sd_dma_seq
   logic                                                 p2_alloc_r;
   logic        [AXI_ADDR_W-1:0]                         p1_addr_r;
   logic        [AXI_ADDR_W-1:0]                         p2_addr_r;
-  rec_buf_t                                             rec_r;
+  logic                                                 rec_valid_r;
 
   // ---------------------------------------------------------------------------
   // BUSY AND READY
@@ -120,7 +122,7 @@ module sd_dma_seq
   assign rec_issue_next = ring_step(rec_issue_r, i_rec_ring.size);
   assign rec_wr_next = ring_step(rec_wr_r, i_rec_ring.size);
   assign ring_full = i_rec_ring.size < 16'd2 || rec_issue_next == i_rec_ring.rd;
-  assign pipe_free = !p1_valid_r && !p2_valid_r && !rec_r.valid;
+  assign pipe_free = !p1_valid_r && !p2_valid_r && !rec_valid_r;
 
   // ---------------------------------------------------------------------------
   // SELECT
@@ -276,7 +278,7 @@ module sd_dma_seq
     if (!i_rst_n) begin
       p1_valid_r  <= 1'b0;
       p2_valid_r  <= 1'b0;
-      rec_r.valid <= 1'b0;
+      rec_valid_r <= 1'b0;
       rec_issue_r <= '0;
       rec_wr_r    <= '0;
       blocked_r   <= 1'b0;
@@ -286,8 +288,8 @@ module sd_dma_seq
       p2_valid_r <= p1_valid_r;
       if (pick) rec_issue_r <= rec_issue_next;
       if (i_rec_ack) rec_wr_r <= rec_wr_next;
-      if (p2_valid_r) rec_r.valid <= 1'b1;
-      else if (i_rec_take) rec_r.valid <= 1'b0;
+      if (p2_valid_r) rec_valid_r <= 1'b1;
+      else if (i_rec_take) rec_valid_r <= 1'b0;
       if (p2_valid_r && !p2_run_r && p2_alloc_r) begin
         last_next_r[p2_carrier_r] <= i_alloc[lane_of(carrier_t'(p2_carrier_r))].ring_next;
       end
@@ -295,17 +297,17 @@ module sd_dma_seq
     end
   end
 
+  // The select stage loads in every clock and is read only after a pick. The
+  // table stage holds the record's fields until the buffer is taken.
   always_ff @(posedge i_clk) begin
-    if (pick) begin
-      p1_carrier_r <= pick_carrier;
-      p1_seq_r     <= head_r[pick_carrier];
-      p1_run_r     <= count_r[pick_carrier] == '0;
-      p1_status_r  <= status_r[pick_carrier][slot_of(head_r[pick_carrier])];
-      p1_reason_r  <= reason_r[pick_carrier][slot_of(head_r[pick_carrier])];
-      p1_hdr_r     <= hdr_r[pick_carrier][slot_of(head_r[pick_carrier])];
-      p1_alloc_r   <= alloc_r[pick_carrier][slot_of(head_r[pick_carrier])];
-      p1_addr_r    <= i_rec_ring.base + AXI_ADDR_W'({rec_issue_r, 5'b00000});
-    end
+    p1_carrier_r <= pick_carrier;
+    p1_seq_r     <= head_r[pick_carrier];
+    p1_run_r     <= count_r[pick_carrier] == '0;
+    p1_status_r  <= status_r[pick_carrier][slot_of(head_r[pick_carrier])];
+    p1_reason_r  <= reason_r[pick_carrier][slot_of(head_r[pick_carrier])];
+    p1_hdr_r     <= hdr_r[pick_carrier][slot_of(head_r[pick_carrier])];
+    p1_alloc_r   <= alloc_r[pick_carrier][slot_of(head_r[pick_carrier])];
+    p1_addr_r    <= i_rec_ring.base + AXI_ADDR_W'({rec_issue_r, 5'b00000});
     if (p1_valid_r) begin
       p2_carrier_r <= p1_carrier_r;
       p2_seq_r     <= p1_seq_r;
@@ -319,7 +321,9 @@ module sd_dma_seq
   end
 
   // Assembly. RING_NEXT is the burst's own allocation end, or the value of
-  // the carrier's previous record.
+  // the carrier's previous record. The record is formed from the table stage
+  // and the table read data while it waits in the buffer, because no table is
+  // read again before it is taken and a macro keeps its last read word.
   record_t      record;
   est_entry_t   est;
   alloc_entry_t alloc;
@@ -359,15 +363,17 @@ module sd_dma_seq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (p2_valid_r) begin
-      rec_r.addr   <= p2_addr_r;
-      rec_r.status <= record.status;
-      rec_r.words  <= record;
-    end
-  end
+  logic [REC_BEATS-1:0][AXI_DATA_W-1:0] record_words;
 
-  assign o_rec = rec_r;
+  assign record_words = record;
+
+  always_comb begin
+    o_rec        = '0;
+    o_rec.valid  = rec_valid_r;
+    o_rec.addr   = p2_addr_r;
+    o_rec.status = record.status;
+  end
+  assign o_rec_word = record_words[i_rec_beat];
   assign o_rec_wr = rec_wr_r;
   assign o_rec_ring_full = found && pipe_free && ring_full && !blocked_r;
   assign o_pop = pick;
@@ -436,9 +442,15 @@ module sd_dma_seq
 
   // record buffer never overwritten
   a_record_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> !rec_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> !rec_valid_r);
   a_take_full_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_take |-> rec_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_take |-> rec_valid_r);
+  a_record_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rec_valid_r && !i_rec_take) |=> $stable(
+      record_words
+  ) && $stable(
+      o_rec
+  ));
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> ready[pick_carrier]);
 
