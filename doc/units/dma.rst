@@ -188,3 +188,80 @@ A record whose write gets an error response cannot be read back, but the model s
 
 All fourteen pass (``make test-<name>``), and dma_rec_error also passes on seeds 9 to 26 (``+seed=N``), which are not in the list.
 The SymbiYosys run in ``formal/dma`` proves the sequencer at two carriers without a bound (k-induction with strengthening invariants, see the verification plan): records leave in sequence order, the queue and run account for every ticket without a record, open tickets stay in the queue, and a ready head leaves when the ring has room.
+
+Synthesis and layout
+--------------------
+
+``sd_dma`` is laid out in two runs: ``sd_dma_rest`` (``sd_dma`` with ``sd_dma_axi`` left out, its connections as pins) and ``sd_dma_axi``.
+SG13G2 has no flop with an enable, so a register that holds loops through a mux from its own output, and that short path takes a hold buffer in layout.
+A register therefore keeps an enable only where it must hold its value:
+
+* The packer's stage registers, the staging read delays (``rd_odd_d1_r`` in the packer, ``rd_lane_r`` and ``rd_last_r`` on the AXI side) and the sequencer's select stage load in every clock.
+* The sequencer's table stage holds the record while it waits, and the per-carrier state of the packer, the sequencer and the AXI side holds between events, so they keep their enables.
+
+The record buffer no longer keeps a 256-bit copy of the record, which also takes 190 pins out of ``sd_dma_rest``.
+The cell counts below are standard cells from ``make synth-sd_dma_rest`` and ``make synth-sd_dma_axi`` (the 22 SRAM macros of ``sd_dma_rest`` are not counted).
+The hold buffers were measured by the flow up to clock tree synthesis (outside make, ``Inserted N hold buffers`` in ``4_1_cts.log``), and the share is of the standard cells, as ``syn/pnr_check.py`` counts it.
+The earlier cell and flop counts were measured with the same targets on the RTL with enables on these registers and the record copy.
+The earlier hold figure is from an earlier run of the flow up to clock tree synthesis on that RTL, which we did not repeat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells, earlier
+     - cells
+     - flops, earlier
+     - flops
+     - hold buffers, earlier
+     - hold buffers
+   * - ``sd_dma_rest``
+     - 29,656
+     - 27,928
+     - 4,401
+     - 4,129
+     - 5,802 (19.6 %)
+     - 4,817 (17.2 %)
+   * - ``sd_dma_axi``
+     - 44,941
+     - 45,497
+     - 5,808
+     - 5,807
+     - not run
+     - not run
+
+``sd_dma_axi`` has 556 more cells although its only changes are the record word select, which moved to the sequencer, and two registers without an enable.
+The cell types that changed most (``a21o``, ``a21oi``, ``nor2``, ``inv``) point to a different mapping of the same logic in synthesis, which we have not traced further.
+The flow was not run past clock tree synthesis, so the hold repair after global routing, which sign-off also counts, is not in these figures.
+
+``sd_dma_rest`` is still far above the 5 % that layout sign-off allows.
+We found where the remaining buffers sit from the worst hold path through each buffer (OpenSTA in the flow's ``4_1_cts.odb`` with placement parasitics):
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - buffers
+     - largest groups
+   * - registers that hold, through their own mux
+     - 1,844 (38 %)
+     - ``last_next_r`` 384, LLR_WR (``wr_r``) 320, ``head_r`` 256, the packer's nibble counts 253, ``in_end_r`` 192, slot states 128
+   * - SRAM inputs fed from input pins
+     - 1,163 (24 %)
+     - estimate tables from ``i_hdr`` 983, identity table from ``i_ticket`` 155
+   * - registers fed from input pins
+     - 1,151 (24 %)
+     - ring size and read pointer in packer stage 4 from ``i_llr_ring`` 497, packer stage 1 from ``i_llr`` and ``i_hdr`` 330, the record address from ``i_rec_ring`` 112
+   * - registers copied from another register without logic between
+     - 515 (11 %)
+     - the packer's item and sequence number from stage to stage
+   * - SRAM inputs fed from registers
+     - 143 (3 %)
+     - allocation tables and staging banks
+
+An SRAM data input has a hold time of 0.3 to 0.45 ns at the fast corner and about 1 ns at the slow corner.
+An input pin that feeds a macro directly takes about four buffers (983 on the 230 data pins of the estimate tables), against less than one for a register that feeds it (83 on the 128 data pins of the allocation tables).
+The registers that hold are state the unit needs (per-carrier allocation ends, sequence heads and staging positions).
+The rest has to be cut in the RTL or the floorplan, not in the constraints.
+The largest single group is the estimate table written straight from ``i_hdr``, which a header register in front of the table (230 flops over both lanes) would turn into register-fed inputs.
+This is not done, and neither is any change to the stage 4 registers fed from ``i_llr_ring``.
