@@ -233,6 +233,8 @@ The earlier hold figure is from an earlier run of the flow up to clock tree synt
 ``sd_dma_axi`` has 556 more cells although its only changes are the record word select, which moved to the sequencer, and two registers without an enable.
 The cell types that changed most (``a21o``, ``a21oi``, ``nor2``, ``inv``) point to a different mapping of the same logic in synthesis, which we have not traced further.
 The flow was not run past clock tree synthesis, so the hold repair after global routing, which sign-off also counts, is not in these figures.
+After clock tree synthesis no setup path of ``sd_dma_rest`` fails.
+The tightest (0.36 ns at the slow corner) runs from the AXI side's read positions through the packer's room check to its drop notes, so both of its ends are pins of the split and it is an internal path in ``sd_dma``.
 
 ``sd_dma_rest`` is still far above the 5 % that layout sign-off allows.
 We found where the remaining buffers sit from the worst hold path through each buffer (OpenSTA in the flow's ``4_1_cts.odb`` with placement parasitics):
