@@ -19,6 +19,10 @@ Stage 4 reads the carrier's allocation offset (LLR_WR) and the ring settings, st
 Because stage 4 reads LLR_WR and stage 5 writes it, two allocating headers of one carrier must be at least two clocks apart.
 This holds because an allocating burst has at least one item after its header, and an assertion checks it.
 
+The stage registers other than the valid flags load in every clock without an enable.
+An item's fields are read only while its stage valid is set, and the header's fields only with the first item, so a stage that took an idle clock's inputs is never read.
+The item and header registers of ``sd_map`` that feed stage 1 hold while the lane is idle, so the stages do not toggle then.
+
 The fit rule is the one of the interface note: with sizes in words, the burst fits when used + words < size, where used = (LLR_WR - LLR_RD) modulo size.
 A burst whose first item is already dropped upstream gets no allocation and ends with reason ring overflow.
 
@@ -74,9 +78,16 @@ The upper half of each macro is not used.
 busy is queue full or run pending, computed from the registers only.
 A carrier is ready when its head slot is done, or when its queue is empty and a run is pending.
 The select stage picks a ready carrier round robin when the record ring has room, and the pop happens in the same clock.
-The tables are read in that clock, and two clocks later the record is assembled into the record buffer.
+The tables are read in that clock, and two clocks later the record enters the record buffer.
 RING_NEXT is the record's own allocation end, or otherwise the previous record of the carrier, kept per carrier.
 A new record is selected only when the table read and the record buffer are empty.
+
+The record buffer holds no copy of the record.
+It is a valid flag, and the record is assembled from the table stage's registers and the table read data for as long as the flag is set.
+This works because no table is read again before the record is taken, and the RAM wrapper's output register keeps the last word read (the macro holds its output until its next read).
+The AXI side passes the beat number and takes one 64-bit word of the record per beat into its W FIFO, and an assertion checks that the record stays stable while it waits.
+The select stage loads in every clock, because it is read only in the clock after a pick and its inputs are the sequencer's own registers.
+The table stage keeps its enable, because it holds the record while it waits.
 
 A record goes out as one four-beat burst at REC_BASE + 32 * index.
 The issue index advances at selection and REC_WR at the write response, so the ring is full when the issue index + 1 equals REC_RD.
@@ -177,3 +188,82 @@ A record whose write gets an error response cannot be read back, but the model s
 
 All fourteen pass (``make test-<name>``), and dma_rec_error also passes on seeds 9 to 26 (``+seed=N``), which are not in the list.
 The SymbiYosys run in ``formal/dma`` proves the sequencer at two carriers without a bound (k-induction with strengthening invariants, see the verification plan): records leave in sequence order, the queue and run account for every ticket without a record, open tickets stay in the queue, and a ready head leaves when the ring has room.
+
+Synthesis and layout
+--------------------
+
+``sd_dma`` is laid out in two runs: ``sd_dma_rest`` (``sd_dma`` with ``sd_dma_axi`` left out, its connections as pins) and ``sd_dma_axi``.
+SG13G2 has no flop with an enable, so a register that holds loops through a mux from its own output, and that short path takes a hold buffer in layout.
+A register therefore keeps an enable only where it must hold its value:
+
+* The packer's stage registers, the staging read delays (``rd_odd_d1_r`` in the packer, ``rd_lane_r`` and ``rd_last_r`` on the AXI side) and the sequencer's select stage load in every clock.
+* The sequencer's table stage holds the record while it waits, and the per-carrier state of the packer, the sequencer and the AXI side holds between events, so they keep their enables.
+
+The record buffer no longer keeps a 256-bit copy of the record, which also takes 190 pins out of ``sd_dma_rest``.
+The cell counts below are standard cells from ``make synth-sd_dma_rest`` and ``make synth-sd_dma_axi`` (the 22 SRAM macros of ``sd_dma_rest`` are not counted).
+The hold buffers were measured by the flow up to clock tree synthesis (outside make, ``Inserted N hold buffers`` in ``4_1_cts.log``), and the share is of the standard cells, as ``syn/pnr_check.py`` counts it.
+The earlier cell and flop counts were measured with the same targets on the RTL with enables on these registers and the record copy.
+The earlier hold figure is from an earlier run of the flow up to clock tree synthesis on that RTL, which we did not repeat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells, earlier
+     - cells
+     - flops, earlier
+     - flops
+     - hold buffers, earlier
+     - hold buffers
+   * - ``sd_dma_rest``
+     - 29,656
+     - 27,928
+     - 4,401
+     - 4,129
+     - 5,802 (19.6 %)
+     - 4,817 (17.2 %)
+   * - ``sd_dma_axi``
+     - 44,941
+     - 45,497
+     - 5,808
+     - 5,807
+     - not run
+     - not run
+
+``sd_dma_axi`` has 556 more cells although its only changes are the record word select, which moved to the sequencer, and two registers without an enable.
+The cell types that changed most (``a21o``, ``a21oi``, ``nor2``, ``inv``) point to a different mapping of the same logic in synthesis, which we have not traced further.
+The flow was not run past clock tree synthesis, so the hold repair after global routing, which sign-off also counts, is not in these figures.
+After clock tree synthesis no setup path of ``sd_dma_rest`` fails.
+The tightest (0.36 ns at the slow corner) runs from the AXI side's read positions through the packer's room check to its drop notes, so both of its ends are pins of the split and it is an internal path in ``sd_dma``.
+
+``sd_dma_rest`` is still far above the 5 % that layout sign-off allows.
+We found where the remaining buffers sit from the worst hold path through each buffer (OpenSTA in the flow's ``4_1_cts.odb`` with placement parasitics):
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - buffers
+     - largest groups
+   * - registers that hold, through their own mux
+     - 1,844 (38 %)
+     - ``last_next_r`` 384, LLR_WR (``wr_r``) 320, ``head_r`` 256, the packer's nibble counts 253, ``in_end_r`` 192, slot states 128
+   * - SRAM inputs fed from input pins
+     - 1,163 (24 %)
+     - estimate tables from ``i_hdr`` 983, identity table from ``i_ticket`` 155
+   * - registers fed from input pins
+     - 1,151 (24 %)
+     - ring size and read pointer in packer stage 4 from ``i_llr_ring`` 497, packer stage 1 from ``i_llr`` and ``i_hdr`` 330, the record address from ``i_rec_ring`` 112
+   * - registers copied from another register without logic between
+     - 515 (11 %)
+     - the packer's item and sequence number from stage to stage
+   * - SRAM inputs fed from registers
+     - 143 (3 %)
+     - allocation tables and staging banks
+
+An SRAM data input has a hold time of 0.3 to 0.45 ns at the fast corner and about 1 ns at the slow corner.
+An input pin that feeds a macro directly takes about four buffers (983 on the 230 data pins of the estimate tables), against less than one for a register that feeds it (83 on the 128 data pins of the allocation tables).
+The registers that hold are state the unit needs (per-carrier allocation ends, sequence heads and staging positions).
+The rest has to be cut in the RTL or the floorplan, not in the constraints.
+The largest single group is the estimate table written straight from ``i_hdr``, which a header register in front of the table (230 flops over both lanes) would turn into register-fed inputs.
+This is not done, and neither is any change to the stage 4 registers fed from ``i_llr_ring``.
