@@ -83,6 +83,13 @@ Pipeline
 The correlator is shared by the eight carriers and takes one item per clock with no stall.
 Stage k holds the item k clocks after it was presented.
 The entry decodes the history enables (shift, clear and row select) of the item's carrier and phase and registers one copy per group of 8 history samples and per phase, so no enable flop drives more than 144 history bits.
+The history (``sd_det_hist``) is instantiated inside the correlator (``sd_det_corr``) that reads its window, so the 1,152-bit window never leaves the correlator.
+
+The row select is set only for an item in a correlation range, so the window read is zero for every other item.
+The registers behind the history (window, newest sample and leaving samples) are therefore loaded on every clock and have no enable.
+Each is read only in the clock after it was loaded, by the item that loaded it, and the window changes only for correlated items.
+The newest sample of the window is the sample register that also feeds the power sums.
+The leaving samples are read with the item's shift enable less its clear, which selects the item's own row for every accepted item and no row for a cold opening, whose history is being cleared.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +202,8 @@ Storage and power
      - about 2,900
 
 The histories dominate the area.
-Every history row, power sum and pipeline register loads only for an accepted item of its carrier, and the correlator stages load only for items in a correlation range.
+Every history row and power sum loads only for an accepted item of its carrier, and the correlator stages load only for items in a correlation range.
+The registers behind the history load on every clock, but their inputs change only with an item, and the window's only with a correlated one.
 The multipliers are one of 18 x 23 bits and four of 29 x 23 bits, one per stage, and the squares are 9 and 14 bits wide.
 The history is a shift register per carrier and phase with a read by carrier and phase.
 A rotating organisation would save the shift but needs a 64-way rotation of the row at the read, which costs more than the shift enables.
@@ -237,7 +245,8 @@ The module ends with concurrent assertions on these rules:
 * a search starts only on a pass inside the head burst's window, and every search step is a correlated position within five of the window end;
 * the reported peak lies between the first armed position and four past the last one;
 * the bursts opened minus the outcomes of each carrier equal its queue fill and never exceed two, so each opened burst gets exactly one outcome;
-* a carrier's scale is set before its first item at the new scale, and a reduced sample never takes the value -16;
+* a carrier's scale is set before its first item at the new scale, and a reduced sample never takes the value -256;
+* the window's row select is set only on a row that shifts in the same clock without a clear;
 * at most one of detection and miss per clock, and the note is valid exactly with them.
 
 Verification

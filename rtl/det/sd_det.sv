@@ -128,7 +128,8 @@ module sd_det
 
   // HISTORY ENABLES
   // Decoded at the entry and registered once per group of 8 samples and phase,
-  // so no flop drives more than one group of one phase.
+  // so no flop drives more than one group of one phase. The row select is set
+  // only for a correlated item, so the window stays at zero for the others.
   logic [LANE_CHANNELS-1:0][PHASES-1:0] in_load;
   logic [LANE_CHANNELS-1:0] in_clear;
   logic [LANE_CHANNELS-1:0][PHASES-1:0] in_select;
@@ -137,7 +138,6 @@ module sd_det
   logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] clear_r;
   logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] select_r;
   logic [LANE_CHANNELS-1:0][PHASES-1:0] blank_r;
-  logic [GROUPS-1:0] capture_r;
 
   always_comb begin
     for (int c = 0; c < LANE_CHANNELS; c++) begin
@@ -145,7 +145,8 @@ module sd_det
       for (int p = 0; p < PHASES; p++) begin
         in_load[c][p] = in_accept && in_channel == LANE_CH_W'(c) &&
             (in_ctrl.cold || i_item.mid == p[0]);
-        in_select[c][p] = !in_ctrl.cold && in_channel == LANE_CH_W'(c) && i_item.mid == p[0];
+        in_select[c][p] = in_accept && in_ctrl.compute && !in_ctrl.cold &&
+            in_channel == LANE_CH_W'(c) && i_item.mid == p[0];
         in_blank[c][p] = in_ctrl.cold && in_channel == LANE_CH_W'(c) && i_item.mid != p[0];
       end
     end
@@ -178,15 +179,6 @@ module sd_det
           .o_q    ({load_q, clear_q, select_q})
       );
     end
-
-    sd_reg_copy #(
-        .WIDTH(1)
-    ) u_capture (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_d    (in_accept && in_ctrl.compute),
-        .o_q    (capture_r[g])
-    );
   end
 
   sd_reg_copy #(
@@ -287,7 +279,6 @@ module sd_det
   // SCALE, HISTORY, POWER AND CORRELATION
   // ---------------------------------------------------------------------------
   det_cplx_t sample_s1;
-  det_cplx_t [DET_DEPTH-1:0] window_s2;
   det_cplx_t sample_s2;
   det_cplx_t [LENGTHS-1:0] leaving_s2;
   logic [POWER_W-1:0] power_s4;
@@ -305,18 +296,23 @@ module sd_det
       .o_sample (sample_s1)
   );
 
-  sd_det_hist u_hist (
-      .i_clk    (i_clk),
-      .i_load   (load_r),
-      .i_clear  (clear_r),
-      .i_select (select_r),
-      .i_blank  (blank_r),
-      .i_capture(capture_r),
-      .i_valid  (valid_r[1]),
-      .i_sample (sample_s1),
-      .o_window (window_s2),
-      .o_sample (sample_s2),
-      .o_leaving(leaving_s2)
+  sd_det_corr u_corr (
+      .i_clk        (i_clk),
+      .i_s1_load    (load_r),
+      .i_s1_clear   (clear_r),
+      .i_s1_select  (select_r),
+      .i_s1_blank   (blank_r),
+      .i_s1_sample  (sample_s1),
+      .i_enable     (enable_r[6:2]),
+      .i_uw_table   (i_uw_table),
+      .i_s2_uw_index(ctrl_r[2].uw_index),
+      .i_s2_length  (ctrl_r[2].length),
+      .i_s3_length  (ctrl_r[3].length),
+      .o_s2_sample  (sample_s2),
+      .o_s2_leaving (leaving_s2),
+      .o_s4_seg_re  (seg_re_s4),
+      .o_s4_seg_im  (seg_im_s4),
+      .o_s7_metric  (metric_s7)
   );
 
   sd_det_power u_power (
@@ -331,19 +327,6 @@ module sd_det
       .i_s3_cold   (ctrl_r[3].cold),
       .i_s3_length (ctrl_r[3].length),
       .o_s4_power  (power_s4)
-  );
-
-  sd_det_corr u_corr (
-      .i_clk        (i_clk),
-      .i_enable     (enable_r[6:2]),
-      .i_uw_table   (i_uw_table),
-      .i_s2_window  (window_s2),
-      .i_s2_uw_index(ctrl_r[2].uw_index),
-      .i_s2_length  (ctrl_r[2].length),
-      .i_s3_length  (ctrl_r[3].length),
-      .o_s4_seg_re  (seg_re_s4),
-      .o_s4_seg_im  (seg_im_s4),
-      .o_s7_metric  (metric_s7)
   );
 
   // ---------------------------------------------------------------------------
@@ -724,6 +707,8 @@ module sd_det
       t_peak_offset <= POSITION_W'(t_head.last) + POSITION_W'(SEARCH_SAMPLES));
   a_pop_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) t_pop |-> t_head_valid);
+  a_window_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (select_r & ~(load_r & ~clear_r)) == '0);
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_det.valid && o_miss.valid));
   a_note_event :

@@ -1,15 +1,21 @@
-// Segmented non-coherent correlator over one window of the history depth.
+// Sample history and segmented non-coherent correlator over its window.
 module sd_det_corr
   import sd_pkg::*;
   import sd_det_pkg::*;
 (
     input logic i_clk,
+    input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_s1_load,
+    input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_s1_clear,
+    input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_s1_select,
+    input logic [LANE_CHANNELS-1:0][PHASES-1:0] i_s1_blank,
+    input det_cplx_t i_s1_sample,
     input logic [6:2][ENABLE_COPIES-1:0] i_enable,  // compute item in stage k
     input uw_entry_t [UW_ENTRIES-1:0] i_uw_table,
-    input det_cplx_t [DET_DEPTH-1:0] i_s2_window,
     input logic [UW_IDX_W-1:0] i_s2_uw_index,
     input uw_len_t i_s2_length,
     input uw_len_t i_s3_length,
+    output det_cplx_t o_s2_sample,
+    output det_cplx_t [LENGTHS-1:0] o_s2_leaving,
     output logic signed [MAX_SEGS-1:0][SEG_W-1:0] o_s4_seg_re,  // S_j, first UW segment at 0
     output logic signed [MAX_SEGS-1:0][SEG_W-1:0] o_s4_seg_im,
     output logic [METRIC_W-1:0] o_s7_metric
@@ -17,6 +23,7 @@ module sd_det_corr
 
   localparam int unsigned OCTETS = DET_DEPTH / 8;
 
+  det_cplx_t [DET_DEPTH-1:0] window_s2;
   logic [2*UW_MAX_LEN-1:0] uw_symbols_s2;
   logic signed [TERM_W-1:0] term_re[DET_DEPTH];
   logic signed [TERM_W-1:0] term_im[DET_DEPTH];
@@ -36,6 +43,19 @@ module sd_det_corr
     wide = (SEG_SQUARE_W + 1)'(value);
     return SEG_SQUARE_W'(wide * wide);
   endfunction
+
+  // HISTORY
+  sd_det_hist u_hist (
+      .i_clk    (i_clk),
+      .i_load   (i_s1_load),
+      .i_clear  (i_s1_clear),
+      .i_select (i_s1_select),
+      .i_blank  (i_s1_blank),
+      .i_sample (i_s1_sample),
+      .o_window (window_s2),
+      .o_sample (o_s2_sample),
+      .o_leaving(o_s2_leaving)
+  );
 
   assign uw_symbols_s2 = i_uw_table[i_s2_uw_index].symbols;
 
@@ -70,8 +90,8 @@ module sd_det_corr
           weight = 1'b1;
         end
       endcase
-      x = TERM_W'(i_s2_window[a].re);
-      y = TERM_W'(i_s2_window[a].im);
+      x = TERM_W'(window_s2[a].re);
+      y = TERM_W'(window_s2[a].im);
       ux = point[0] ? -x : x;
       uy = point[0] ? -y : y;
       vx = point[1] ? -x : x;

@@ -6,10 +6,8 @@ module sd_det_hist
     input logic i_clk,
     input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_load,  // shift, per group
     input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_clear,  // cold opening
-    input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_select,  // row read, zero when cold
+    input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_select,  // row of a correlated item
     input logic [LANE_CHANNELS-1:0][PHASES-1:0] i_blank,  // cold opening, other phase
-    input logic [GROUPS-1:0] i_capture,  // item is correlated
-    input logic i_valid,
     input det_cplx_t i_sample,
     output det_cplx_t [DET_DEPTH-1:0] o_window,  // age 0 is the newest
     output det_cplx_t o_sample,
@@ -18,7 +16,8 @@ module sd_det_hist
 
   // Packed, so synthesis keeps the correlator windows in flops rather than a memory.
   det_cplx_t [LANE_CHANNELS-1:0][PHASES-1:0][DET_DEPTH-1:0] history;
-  det_cplx_t [DET_DEPTH-1:0] window;
+  det_cplx_t [DET_DEPTH-1:1] window;
+  det_cplx_t [DET_DEPTH-1:1] window_r;
   det_cplx_t [LENGTHS-1:0] leaving;
 
   // Row of the item's carrier and phase, by one-hot AND-OR
@@ -34,14 +33,18 @@ module sd_det_hist
     return value;
   endfunction
 
-  // WINDOW READ
+  // ROW READS
+  // The power sums need the leaving samples of every accepted item. The item's
+  // shift enable less its clear selects exactly its row, so they need no select
+  // of their own.
   always_comb begin
-    window[0] = i_sample;
     for (int k = 1; k < DET_DEPTH; k++) begin
       window[k] = row_read(k - 1, i_select[(k-1)/GROUP_LEN]);
     end
     for (int l = 0; l < LENGTHS; l++) begin
-      leaving[l] = row_read((l + 2) * SEG_LEN - 1, i_select[((l+2)*SEG_LEN-1)/GROUP_LEN]);
+      int age;
+      age = (l + 2) * SEG_LEN - 1;
+      leaving[l] = row_read(age, i_load[age/GROUP_LEN] & ~i_clear[age/GROUP_LEN]);
     end
   end
 
@@ -63,16 +66,15 @@ module sd_det_hist
   end
 
   // STAGE 2
+  // Pipeline registers with no enable, read only by the item that loaded them.
+  // The window is zero unless that item is correlated, so it toggles only for
+  // correlated items, and its newest sample is the sample register.
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      o_sample  <= i_sample;
-      o_leaving <= leaving;
-    end
-    for (int k = 0; k < DET_DEPTH; k++) begin
-      if (i_capture[k/GROUP_LEN]) begin
-        o_window[k] <= window[k];
-      end
-    end
+    o_sample  <= i_sample;
+    o_leaving <= leaving;
+    window_r  <= window;
   end
+
+  assign o_window = {window_r, o_sample};
 
 endmodule
