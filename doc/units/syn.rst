@@ -186,6 +186,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
 * The second lane's ``sd_tune`` differs from the laid-out one by its ``LANE`` parameter only and has no run of its own.
 * The UW interpolator of ``sd_est_calc`` is ``sd_est_cubic`` with its slope output (``TAG_W = 6``, ``SLOPE = 1``) and is a run of its own, while the readout's interpolator stays in ``sd_est_lc2uw4_rest``.
 * ``sd_trk_sincos`` is combinational between two registers of ``sd_trk``, so it stays in ``sd_trk_lc2_rest``.
+* The history of ``sd_det`` (``sd_det_hist``) is instantiated in ``sd_det_corr`` and laid out with it in ``sd_det_corr_lc2_uw32``, because its window to the correlator is 576 bits wide in the reduced form, and as pins of a run its bits took one or two delay cells each (Detector history).
 * ``sd_est_post`` is left out of ``sd_est_calc_lc2uw4_rest`` and laid out in ``sd_est_post_lc2uw4_rest``, which in turn leaves out its rotation step (``sd_est_post_rotation``).
 
 .. list-table:: Layout runs (cells after flow synthesis, ``make synth-<run>``; layout figures from ``make pnr``, slack in ns)
@@ -312,9 +313,9 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - 8.197 / 0.100
      - 1.1 h
    * - ``sd_det_lc2_uw32_rest``
-     - ``sd_det`` without ``sd_det_corr``, ``sd_det_hist``
+     - ``sd_det`` without ``sd_det_corr``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
-     - 50,512
+     - 47,814
      - not run
      - not run
      - not run
@@ -322,25 +323,15 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - not run
      - not run
    * - ``sd_det_corr_lc2_uw32``
-     - ``sd_det_corr``
+     - ``sd_det_corr`` with ``sd_det_hist``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
-     - 27,816
+     - 37,628
+     - 3,847 at clock tree synthesis (10.2 %)
      - not run
      - not run
      - not run
      - not run
      - not run
-     - not run
-   * - ``sd_det_hist_lc2_uw32``
-     - ``sd_det_hist``
-     - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
-     - 10,771
-     - 4,853 (45.1 %)
-     - 19,790 of 19,790
-     - 0
-     - 6.919 / 0.430
-     - 9.278 / -0.046
-     - 1.1 h
    * - ``sd_est_lc2uw4_rest``
      - ``sd_est`` without ``sd_est_calc``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
@@ -415,17 +406,71 @@ The pieces are left out rather than placed as hard macros, because a macro needs
 ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner, but ``syn/pnr_check.py`` fails it on its 845 hold buffers, 8.4 % of its cells (Hold endpoints before repair).
 ``sd_trk_gain`` and ``sd_mf_farrow`` pass every check of ``syn/pnr_check.py``, with 352 and 564 hold buffers (4.5 % and 3.3 % of their cells).
 ``sd_regs`` and ``sd_map`` did not finish detailed routing in either of two starts, the second of ``sd_regs`` resumed from its global route with the same RTL and SDC and stopped after an hour in the first iteration of the detailed router.
-``sd_det_hist_lc2_uw32`` took 4,853 hold buffers (45 % of 10,771 cells), because its history is a shift register of enable flops, each with a self loop and a direct path from the flop before it, and in the final timing with extracted parasitics it misses hold at the fast corner by 0.046 ns (total -0.94 ns), which has not been traced.
+``sd_det_corr_lc2_uw32`` now holds the detector's history, and it took 3,847 hold buffers at clock tree synthesis (10.2 % of 37,628 cells), almost all on the history's enable flops (Detector history below).
 ``sd_tune_mix`` took 911 hold buffers at clock tree synthesis (4.5 % of 20,345 cells) and was in detailed routing when these notes were written, and the other runs have not been started.
 The wall time of ``sd_fe`` includes its flow synthesis and was spent on a machine loaded to an average of 20 to 30 by the other runs and by simulation.
 
 The cells of ``sd_fe`` are those of ``make synth`` in this revision, those of ``sd_regs`` of ``make synth-sd_regs`` after the interrupt events moved in, and those of ``sd_map`` of ``make synth-sd_map`` after the header was cut (Results below).
 Every other run was synthesized with ``make synth-<run>`` in this revision, one at a time on a machine shared with layout and simulation jobs.
 ``sd_trk_lc2_rest``, ``sd_dma_rest`` and ``sd_est_lc2uw4_rest`` were run after the header was cut, and the two runs of ``sd_est_post`` after it was split into step modules.
+``sd_det_lc2_uw32_rest`` and ``sd_det_corr_lc2_uw32`` were run after the history moved into ``sd_det_corr``.
 The others were synthesized before the header was cut and were not run again.
-Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of 2.848 ns (``sd_det_lc2_uw32_rest``) to 10.480 ns (``sd_det_hist_lc2_uw32``) after ``repair_design``.
+Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of at least 2.848 ns after ``repair_design``, the figure of ``sd_det_lc2_uw32_rest`` before the history moved.
+Synthesized again, ``sd_det_lc2_uw32_rest`` has 3.591 ns and ``sd_det_corr_lc2_uw32`` 3.766 ns.
 ``sd_trk_lc2_rest`` is 49,827 cells against 81,477 for ``sd_trk_lc2`` (synthesized before the header was cut), although ``sd_trk_gain`` holds only 8,217 of those.
 In ``sd_trk_lc2`` ABC maps the top module with about 21,800 more buffers, and the flow removes the buffers of synthesis at global placement in any case.
+
+Detector history
+^^^^^^^^^^^^^^^^
+
+The history of ``sd_det`` (``sd_det_hist``) was laid out on its own in an earlier revision, as ``sd_det_hist_lc2_uw32`` (10,771 cells).
+That run routed with no router DRC violation, but it took 4,853 hold buffers (45 %), and with extracted parasitics it missed hold at the fast corner by 0.046 ns on outputs of its window.
+The window (576 bits in the reduced form) was a port of the run, and its outputs needed one or two delay cells each against the late latency of ``vclk``.
+The history now sits inside ``sd_det_corr``, which reads the window, and the window register loads on every clock without an enable (``doc/units/det.rst``, Pipeline).
+
+We ran the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, on one core) for both earlier runs and for the joined one, and sorted the hold buffers by the first flop or output port that each one reaches.
+
+.. list-table:: Hold buffers at clock tree synthesis, by endpoint
+   :header-rows: 1
+
+   * - run
+     - cells
+     - hold buffers
+     - history flops
+     - window flops
+     - output ports
+     - other flops
+   * - ``sd_det_hist_lc2_uw32``, earlier revision
+     - 10,771
+     - 4,842
+     - 2,868
+     - 1,015
+     - 870
+     - 89
+   * - ``sd_det_corr_lc2_uw32``, earlier revision
+     - 27,816
+     - 451
+     - none
+     - none
+     - 193
+     - 258
+   * - ``sd_det_corr_lc2_uw32``
+     - 37,628
+     - 3,847
+     - 3,146
+     - 254
+     - 167
+     - 280
+
+The two earlier runs took 5,293 hold buffers together, and the joined run takes 3,847.
+The window's ports are gone, and its flops (558, against 576 before) take 254 buffers instead of 1,015, because the register has no self loop and its data comes through the row read.
+The 2,304 history flops keep theirs, about 1.4 each.
+Each of them holds its value through a mux from its own output, and its shift path from the flop before it passes only the clear gate and that mux (0.164 to 0.177 ns of hold slack at the fast corner in the final timing of the earlier run, under the 0.2 ns margin).
+
+The joined run therefore stays above 5 %, and the history's buffers alone are 8.4 % of its cells.
+Clock gating would remove the self loops but not the shift paths, which would then pass the clear gate only.
+A history written in place (one word per item at a write pointer of its carrier and phase, with the row rotated at the read) has no shift path, so together with clock gating it would need no hold buffer in the history.
+Without clock gating it would still need about one buffer per flop for the self loops, and we estimate the rotation at six levels of two-input muxes over the 1,152-bit row (about 6,900 per lane at the chip's size), so it is not built.
 
 Gate-level checks
 -----------------
