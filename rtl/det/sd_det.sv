@@ -302,6 +302,7 @@ module sd_det
       .i_s1_clear   (clear_r),
       .i_s1_select  (select_r),
       .i_s1_blank   (blank_r),
+      .i_s1_valid   (valid_r[1]),
       .i_s1_sample  (sample_s1),
       .i_enable     (enable_r[6:2]),
       .i_uw_table   (i_uw_table),

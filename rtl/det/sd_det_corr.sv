@@ -8,6 +8,7 @@ module sd_det_corr
     input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_s1_clear,
     input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_s1_select,
     input logic [LANE_CHANNELS-1:0][PHASES-1:0] i_s1_blank,
+    input logic i_s1_valid,
     input det_cplx_t i_s1_sample,
     input logic [6:2][ENABLE_COPIES-1:0] i_enable,  // compute item in stage k
     input uw_entry_t [UW_ENTRIES-1:0] i_uw_table,
@@ -51,6 +52,7 @@ module sd_det_corr
       .i_clear  (i_s1_clear),
       .i_select (i_s1_select),
       .i_blank  (i_s1_blank),
+      .i_valid  (i_s1_valid),
       .i_sample (i_s1_sample),
       .o_window (window_s2),
       .o_sample (o_s2_sample),

@@ -8,6 +8,7 @@ module sd_det_hist
     input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_clear,  // cold opening
     input logic [GROUPS-1:0][LANE_CHANNELS-1:0][PHASES-1:0] i_select,  // row of a correlated item
     input logic [LANE_CHANNELS-1:0][PHASES-1:0] i_blank,  // cold opening, other phase
+    input logic i_valid,
     input det_cplx_t i_sample,
     output det_cplx_t [DET_DEPTH-1:0] o_window,  // age 0 is the newest
     output det_cplx_t o_sample,
@@ -66,11 +67,13 @@ module sd_det_hist
   end
 
   // STAGE 2
-  // Pipeline registers with no enable, read only by the item that loaded them.
-  // The window is zero unless that item is correlated, so it toggles only for
-  // correlated items, and its newest sample is the sample register.
+  // The window and leaving samples load on every clock, because their row
+  // selects are zero while no item arrives. The sample keeps its enable, as the
+  // scale's item count and shift can still change after the carrier's last item.
   always_ff @(posedge i_clk) begin
-    o_sample  <= i_sample;
+    if (i_valid) begin
+      o_sample <= i_sample;
+    end
     o_leaving <= leaving;
     window_r  <= window;
   end
