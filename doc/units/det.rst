@@ -85,11 +85,13 @@ Stage k holds the item k clocks after it was presented.
 The entry decodes the history enables (shift, clear and row select) of the item's carrier and phase and registers one copy per group of 8 history samples and per phase, so no enable flop drives more than 144 history bits.
 The history (``sd_det_hist``) is instantiated inside the correlator (``sd_det_corr``) that reads its window, so the 1,152-bit window never leaves the correlator.
 
-The row select is set only for an item in a correlation range, so the window read is zero for every other item.
-The registers behind the history (window, newest sample and leaving samples) are therefore loaded on every clock and have no enable.
-Each is read only in the clock after it was loaded, by the item that loaded it, and the window changes only for correlated items.
-The newest sample of the window is the sample register that also feeds the power sums.
+The row select is set only for an item in a correlation range, so the window read is zero for every other item and while no item arrives.
+The window and leaving-sample registers behind the history are therefore loaded on every clock and have no enable.
+Each is read only in the clock after it was loaded, by the item that loaded it.
 The leaving samples are read with the item's shift enable less its clear, which selects the item's own row for every accepted item and no row for a cold opening, whose history is being cleared.
+
+The newest sample of the window is the stage-2 sample register, which also feeds the power sums.
+It keeps its enable, because the reduced sample is formed from the carrier's item count and scale, and these can still change in the two clocks after the carrier's last item while the scale is being measured.
 
 .. list-table::
    :header-rows: 1
@@ -134,6 +136,7 @@ High-fanout controls are registered and replicated so that every flop drives a f
 
 Synthesis merges identical flops of one module, so every copy is its own instance of ``sd_reg_copy``, and the flow keeps the hierarchy.
 With them, ``make synth-sd_det`` meets the 15.625 ns clock at the slow corner before and after buffering.
+That run predates the move of the history into the correlator, and the chip-size unit has not been synthesized since, only its two reduced layout runs (``syn.rst``, Runs).
 The worst path runs from the UW table port through the symbol select to the sums of eight (``syn.rst`` gives the figures).
 
 The power sums are updated in one stage by all items in order, so back-to-back items of one carrier never see a stale sum.
@@ -203,7 +206,7 @@ Storage and power
 
 The histories dominate the area.
 Every history row and power sum loads only for an accepted item of its carrier, and the correlator stages load only for items in a correlation range.
-The registers behind the history load on every clock, but their inputs change only with an item, and the window's only with a correlated one.
+The window and leaving-sample registers load on every clock, but their row selects are zero while no item arrives, and the window's for every item outside a correlation range.
 The multipliers are one of 18 x 23 bits and four of 29 x 23 bits, one per stage, and the squares are 9 and 14 bits wide.
 The history is a shift register per carrier and phase with a read by carrier and phase.
 A rotating organisation would save the shift but needs a 64-way rotation of the row at the read, which costs more than the shift enables.
@@ -233,6 +236,9 @@ They keep every module and pipeline stage and shrink only what is replicated per
 A build with fewer segments than the longest UW correlates a longer UW over its newest ``DET_DEPTH`` symbols.
 Its segment order, power sum and threshold product are those of the longest UW that the history holds, so in the 32-symbol build the squares of segments 2 and 3 fold away.
 Such a build is for layout only, and the unit tests run at the chip's size.
+
+The reduced detector is laid out as two runs, ``sd_det_corr_lc2_uw32`` (the correlator with the history) and ``sd_det_lc2_uw32_rest``.
+Up to clock tree synthesis the first took 3,955 hold buffers, 10.5 % of its cells, and 3,199 of them sit on the history's enable flops (``syn.rst``, Detector history).
 
 Assertions
 ----------
