@@ -186,7 +186,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
 * The second lane's ``sd_tune`` differs from the laid-out one by its ``LANE`` parameter only and has no run of its own.
 * The UW interpolator of ``sd_est_calc`` is ``sd_est_cubic`` with its slope output (``TAG_W = 6``, ``SLOPE = 1``) and is a run of its own, while the readout's interpolator stays in ``sd_est_lc2uw4_rest``.
 * ``sd_trk_sincos`` is combinational between two registers of ``sd_trk``, so it stays in ``sd_trk_lc2_rest``.
-* The history of ``sd_det`` (``sd_det_hist``) is instantiated in ``sd_det_corr`` and laid out with it in ``sd_det_corr_lc2_uw32``, because its window to the correlator is 576 bits wide in the reduced form, and as pins of a run its bits took one or two delay cells each (Detector history).
+* The history of ``sd_det`` (``sd_det_hist``) is instantiated in ``sd_det_corr`` and laid out with it in ``sd_det_corr_lc2_uw32``, because its window to the correlator is 576 bits wide in the reduced form and would otherwise be output ports of a run (Detector history).
 * ``sd_est_post`` is left out of ``sd_est_calc_lc2uw4_rest`` and laid out in ``sd_est_post_lc2uw4_rest``, which in turn leaves out its rotation step (``sd_est_post_rotation``).
 
 .. list-table:: Layout runs (cells after flow synthesis, ``make synth-<run>``; layout figures from ``make pnr``, slack in ns)
@@ -325,8 +325,8 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_det_corr_lc2_uw32``
      - ``sd_det_corr`` with ``sd_det_hist``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
-     - 37,628
-     - 3,847 at clock tree synthesis (10.2 %)
+     - 37,571
+     - not run
      - not run
      - not run
      - not run
@@ -406,7 +406,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
 ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner, but ``syn/pnr_check.py`` fails it on its 845 hold buffers, 8.4 % of its cells (Hold endpoints before repair).
 ``sd_trk_gain`` and ``sd_mf_farrow`` pass every check of ``syn/pnr_check.py``, with 352 and 564 hold buffers (4.5 % and 3.3 % of their cells).
 ``sd_regs`` and ``sd_map`` did not finish detailed routing in either of two starts, the second of ``sd_regs`` resumed from its global route with the same RTL and SDC and stopped after an hour in the first iteration of the detailed router.
-``sd_det_corr_lc2_uw32`` now holds the detector's history, and it took 3,847 hold buffers at clock tree synthesis (10.2 % of 37,628 cells), almost all on the history's enable flops (Detector history below).
+``sd_det_corr_lc2_uw32`` now holds the detector's history, and it took 3,955 hold buffers at clock tree synthesis (10.5 % of 37,571 cells), 3,199 of them on the history's enable flops (Detector history below).
 ``sd_tune_mix`` took 911 hold buffers at clock tree synthesis (4.5 % of 20,345 cells) and was in detailed routing when these notes were written, and the other runs have not been started.
 The wall time of ``sd_fe`` includes its flow synthesis and was spent on a machine loaded to an average of 20 to 30 by the other runs and by simulation.
 
@@ -416,7 +416,7 @@ Every other run was synthesized with ``make synth-<run>`` in this revision, one 
 ``sd_det_lc2_uw32_rest`` and ``sd_det_corr_lc2_uw32`` were run after the history moved into ``sd_det_corr``.
 The others were synthesized before the header was cut and were not run again.
 Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of at least 2.848 ns after ``repair_design``, the figure of ``sd_det_lc2_uw32_rest`` before the history moved.
-Synthesized again, ``sd_det_lc2_uw32_rest`` has 3.591 ns and ``sd_det_corr_lc2_uw32`` 3.766 ns.
+Synthesized again, ``sd_det_lc2_uw32_rest`` has 3.591 ns and ``sd_det_corr_lc2_uw32`` 3.883 ns.
 ``sd_trk_lc2_rest`` is 49,827 cells against 81,477 for ``sd_trk_lc2`` (synthesized before the header was cut), although ``sd_trk_gain`` holds only 8,217 of those.
 In ``sd_trk_lc2`` ABC maps the top module with about 21,800 more buffers, and the flow removes the buffers of synthesis at global placement in any case.
 
@@ -424,50 +424,49 @@ Detector history
 ^^^^^^^^^^^^^^^^
 
 The history of ``sd_det`` (``sd_det_hist``) was laid out on its own in an earlier revision, as ``sd_det_hist_lc2_uw32`` (10,771 cells).
-That run routed with no router DRC violation, but it took 4,853 hold buffers (45 %), and with extracted parasitics it missed hold at the fast corner by 0.046 ns on outputs of its window.
-The window (576 bits in the reduced form) was a port of the run, and its outputs needed one or two delay cells each against the late latency of ``vclk``.
-The history now sits inside ``sd_det_corr``, which reads the window, and the window register loads on every clock without an enable (``doc/units/det.rst``, Pipeline).
+That run routed with no router DRC violation, but it took 4,853 hold buffers (45 %), and with extracted parasitics it missed hold at the fast corner by 0.046 ns (``make pnr``), which was not traced.
+Its window to the correlator (576 bits in the reduced form) was a set of output ports, each timed against the late latency of ``vclk``.
+The history now sits inside ``sd_det_corr``, which reads the window, and the window and leaving-sample registers load on every clock without an enable (``doc/units/det.rst``, Pipeline).
 
-We ran the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, on one core) for both earlier runs and for the joined one, and sorted the hold buffers by the first flop or output port that each one reaches.
+We ran the flow up to clock tree synthesis once for ``sd_det_corr_lc2_uw32`` (its ``cts`` target, outside ``make``, on one core).
+It inserted 3,955 hold buffers, 10.5 % of the 37,571 cells of its flow synthesis.
+We then read the database after clock tree synthesis in OpenROAD and followed each chain of hold buffers to the flops and output ports that it reaches through at most two further cells.
+A chain that reaches several kinds is counted in the first row that it reaches.
 
-.. list-table:: Hold buffers at clock tree synthesis, by endpoint
+.. list-table:: Hold buffers of ``sd_det_corr_lc2_uw32`` at clock tree synthesis, by endpoint
    :header-rows: 1
 
-   * - run
-     - cells
+   * - endpoint
      - hold buffers
-     - history flops
-     - window flops
-     - output ports
-     - other flops
-   * - ``sd_det_hist_lc2_uw32``, earlier revision
-     - 10,771
-     - 4,842
-     - 2,868
-     - 1,015
-     - 870
-     - 89
-   * - ``sd_det_corr_lc2_uw32``, earlier revision
-     - 27,816
-     - 451
-     - none
-     - none
-     - 193
-     - 258
-   * - ``sd_det_corr_lc2_uw32``
-     - 37,628
-     - 3,847
-     - 3,146
-     - 254
-     - 167
-     - 280
+     - endpoints reached
+   * - history flops
+     - 3,199
+     - 2,304 of 2,304
+   * - window flops
+     - 293
+     - 397 of 558
+   * - output ports
+     - 145
+     - 115
+   * - other correlator registers
+     - 291
+     - 325
+   * - none within two cells
+     - 27
+     -
+   * - all
+     - 3,955
+     -
 
-The two earlier runs took 5,293 hold buffers together, and the joined run takes 3,847.
-The window's ports are gone, and its flops (558, against 576 before) take 254 buffers instead of 1,015, because the register has no self loop and its data comes through the row read.
-The 2,304 history flops keep theirs, about 1.4 each.
-Each of them holds its value through a mux from its own output, and its shift path from the flop before it passes only the clear gate and that mux (0.164 to 0.177 ns of hold slack at the fast corner in the final timing of the earlier run, under the 0.2 ns margin).
+The buffers sit on register pins, not on ports.
+Every history flop has at least one, about 1.4 on average, and the history's buffers alone are 8.5 % of the run's cells.
+Each history flop holds its value through a mux from its own output, and its shift path from the flop before it passes only the clear gate and that mux.
+Of the history's 3,199 buffers, 2,221 sit on chains that lead from a flop back to its own mux, and 872 between the mux and the D pin, where they serve the self loop and the shift path together.
+The output ports take 145 buffers (3.7 %), 49 of them on chains that also return to the output register's own mux.
+The window register has no self loop, but its path from a history flop through the row read is two cells long, so 293 buffers remain on it.
+The other correlator registers are the stage registers of the sums and squares, which load under the stage enables, and 237 of their 291 buffers sit on their self loops.
 
-The joined run therefore stays above 5 %, and the history's buffers alone are 8.4 % of its cells.
+The joined run therefore stays above 5 %, and without the history's buffers it would take 756 (2.0 %).
 Clock gating would remove the self loops but not the shift paths, which would then pass the clear gate only.
 A history written in place (one word per item at a write pointer of its carrier and phase, with the row rotated at the read) has no shift path, so together with clock gating it would need no hold buffer in the history.
 Without clock gating it would still need about one buffer per flop for the self loops, and we estimate the rotation at six levels of two-input muxes over the 1,152-bit row (about 6,900 per lane at the chip's size), so it is not built.
