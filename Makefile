@@ -190,7 +190,7 @@ PNR_BUILD ?= $(BUILD)/pnr
 PNR_UNITS ?= sd_trk_gain sd_fe sd_regs sd_mf_farrow sd_tune_mix sd_map \
   sd_dma_rest sd_est_post_rotation_lc2uw4 sd_mf_lc2t3_rest sd_det_corr_lc2_uw32 sd_chan_lc4t2 \
   sd_est_post_lc2uw4_rest sd_est_calc_lc2uw4_rest sd_est_lc2uw4_rest sd_est_cubic_uw_lc2uw4 sd_dma_axi \
-  sd_trk_lc2_rest sd_det_lc2_uw32_rest sd_tune_rest sd_btp_lc2
+  sd_det_lc2_uw32_rest sd_trk_lc2_rest sd_tune_rest sd_btp_lc2
 PNR_JOBS ?= 1
 PNR_CORES ?= 4
 
