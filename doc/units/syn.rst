@@ -463,8 +463,8 @@ Every history flop has at least one, about 1.4 on average, and the history's buf
 Each history flop holds its value through a mux from its own output, and its shift path from the flop before it passes only the clear gate and that mux.
 Of the history's 3,199 buffers, 2,221 sit on chains that lead from a flop back to its own mux, and 872 between the mux and the D pin, where they serve the self loop and the shift path together.
 The output ports take 145 buffers (3.7 %), 49 of them on chains that also return to the output register's own mux.
-The window register has no self loop, but its path from a history flop through the row read is two cells long, so 293 buffers remain on it.
-The other correlator registers are the stage registers of the sums and squares, which load under the stage enables, and 237 of their 291 buffers sit on their self loops.
+The window register has no self loop, but in the reduced form its path from a history flop through the row read is two cells long, so 293 buffers remain on it.
+The other correlator registers are its stage registers (sums of eight, squares, magnitudes and outputs), nearly all loaded under the stage enables, and 237 of their 291 buffers sit on their self loops.
 
 The joined run therefore stays above 5 %, and without the history's buffers it would take 756 (2.0 %).
 Clock gating would remove the self loops but not the shift paths, which would then pass the clear gate only.
