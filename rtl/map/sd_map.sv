@@ -26,9 +26,6 @@ module sd_map
   localparam int unsigned ROUND_W = 8;  // LLR with one extra bit before rounding
   localparam int unsigned STAGES = 7;
   localparam int unsigned BITS_MAX = 3;
-  localparam int unsigned HDR_DEPTH = 2;  // headers between input and output
-  localparam int unsigned HDR_PTR_W = $clog2(HDR_DEPTH);
-  localparam int unsigned FIRST_GAP = 3;  // clocks between two first items, at least
 
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [DIAG_PROD_W-1:0] diag_prod_t;
@@ -45,7 +42,6 @@ module sd_map
     logic first;
     logic last;
     logic dropped;
-    logic [HDR_PTR_W-1:0] hdr_slot;
   } tag_t;
 
   function automatic metric_t max_of(input metric_t a, input metric_t b);
@@ -88,7 +84,6 @@ module sd_map
   // ---------------------------------------------------------------------------
   logic [LANE_CH_W-1:0] in_channel;
   tag_t in_tag;
-  logic [HDR_PTR_W-1:0] hdr_wr;
   mod_t mod_r[LANE_CHANNELS];
   logic [LANE_CHANNELS-1:0] llr6_r;
   logic [MANT_W-1:0] mant_r[LANE_CHANNELS];
@@ -100,8 +95,7 @@ module sd_map
           carrier: i_sym.carrier,
           first: i_sym.first,
           last: i_sym.last,
-          dropped: i_sym.dropped,
-          hdr_slot: hdr_wr
+          dropped: i_sym.dropped
       };
 
   // M5 and M7 read the settings by their item's carrier. A first item never
@@ -117,19 +111,14 @@ module sd_map
   end
 
   // ---------------------------------------------------------------------------
-  // TAGS AND HEADERS
+  // TAGS AND HEADER
   // ---------------------------------------------------------------------------
-  // The header waits in a FIFO beside the pipeline, and the item carries its slot.
-  // Tags and stage registers load in every clock and are read only under valid_r.
-  // SG13G2 has no enable flop, and a held register would need a feedback mux and
-  // a hold buffer on it. Only the burst settings and the FIFO hold their values.
+  // Tags, stage registers and the header register load in every clock and are
+  // read only under valid_r. SG13G2 has no enable flop, and a held register
+  // would need a feedback mux and a hold buffer on it. Only the burst settings
+  // hold their values.
   logic [STAGES-1:0] valid_r;
   tag_t tag_r[STAGES-1];
-  logic hdr_push;
-  logic hdr_pop;
-
-  assign hdr_push = i_sym.valid && i_sym.first;
-  assign hdr_pop  = valid_r[STAGES-2] && tag_r[STAGES-2].first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= '0;
@@ -141,20 +130,19 @@ module sd_map
     for (int s = 1; s < STAGES - 1; s++) tag_r[s] <= tag_r[s-1];
   end
 
-  sd_hdr_fifo #(
-      .HDR_T    (dma_hdr_t),
-      .DEPTH    (HDR_DEPTH),
-      .FIRST_GAP(FIRST_GAP)
-  ) u_hdr_fifo (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_push    (hdr_push),
-      .i_hdr     (dma_hdr_of(i_hdr)),
-      .o_slot    (hdr_wr),
-      .i_pop     (hdr_pop),
-      .i_pop_slot(tag_r[STAGES-2].hdr_slot),
-      .o_hdr     (o_hdr)
-  );
+  // sd_trk holds its header from a first item until the next one, so the
+  // header of a first item in M7 is still on i_hdr and needs no FIFO here.
+  // o_hdr follows i_hdr one clock later and is read only with a first item.
+  dma_hdr_t in_hdr;
+  dma_hdr_t hdr_r;
+
+  assign in_hdr = dma_hdr_of(i_hdr);
+
+  always_ff @(posedge i_clk) begin
+    hdr_r <= in_hdr;
+  end
+
+  assign o_hdr = hdr_r;
 
   // ---------------------------------------------------------------------------
   // M1 TO M3: DIAGONAL PROJECTIONS
@@ -328,7 +316,7 @@ module sd_map
   assign o_end = end_r;
 
   logic unused;
-  assign unused = ^{i_sym.index, valid_r[STAGES-1], out_tag.hdr_slot, twice_x[0], twice_y[0]};
+  assign unused = ^{i_sym.index, valid_r[STAGES-1], twice_x[0], twice_y[0]};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -390,6 +378,24 @@ module sd_map
   a_settings_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sym.valid && i_sym.first |-> !in_flight[in_channel]);
+
+  // the header of a first item stays on i_hdr until the item is in M7, so
+  // first items come at least STAGES clocks apart
+  logic first_in_flight;
+
+  always_comb begin
+    first_in_flight = 1'b0;
+    for (int s = 0; s < STAGES - 1; s++) begin
+      if (valid_r[s] && tag_r[s].first) first_in_flight = 1'b1;
+    end
+  end
+
+  a_first_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sym.valid && i_sym.first |-> !first_in_flight);
+
+  a_header_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_in_flight |-> $stable(in_hdr));
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym.valid |-> ##(STAGES) o_llr.valid);

@@ -4,7 +4,7 @@ module tb;
 
   localparam real PI = 3.14159265358979323846;
   localparam int unsigned LATENCY = 7;
-  localparam int unsigned FIRST_GAP = 3;  // clocks between first items, as sd_est keeps them
+  localparam int unsigned FIRST_GAP = 7;  // clocks between first items, sd_map's least
   localparam int unsigned CARRIER_GAP = 6;  // clocks from an item to the next first item of its carrier
   localparam real METRIC_ERROR = 0.0094;  // bound of the design's max-log error, sample LSBs
 
@@ -142,6 +142,7 @@ module tb;
   int gray_checked = 0;
   int ends = 0;
   int dropped_items = 0;
+  int tight_firsts = 0;
   int base_carrier = 0;
   int send_percent = 100;
   int kind_mask = 4'b0111;
@@ -295,7 +296,10 @@ module tb;
       item.valid = 1'b1;
       item.carrier = carrier_t'(base_carrier + c);
       item.first = (b.position == 0);
-      if (item.first) last_first = cycle;
+      if (item.first) begin
+        if (cycle - last_first == FIRST_GAP) tight_firsts++;
+        last_first = cycle;
+      end
       last_item[c] = cycle;
       item.dropped = (b.position == b.drop_at);
       item.last = item.dropped || (b.position == b.count - 1);
@@ -320,7 +324,8 @@ module tb;
           item.data.im = corners[$urandom_range(3, 0)];
         end
       endcase
-      hdr_in <= item.first ? b.hdr : map_hdr_t'({$urandom(), $urandom(), $urandom()});
+      // sd_trk holds its header until the next first item
+      if (item.first) hdr_in <= b.hdr;
       begin
         expect_t e;
         e = predict(item, b.hdr, b, label, b.kind == 1);
@@ -457,7 +462,7 @@ module tb;
     item.index = 12'(64 + b.position);
     label = $urandom_range((1 << bits_of(b.hdr.desc.modulation)) - 1, 0);
     item.data = cplx_t'($urandom());
-    hdr_in <= item.first ? b.hdr : '0;
+    if (item.first) hdr_in <= b.hdr;
     e = predict(item, b.hdr, b, label, 1'b0);
     e.sent = cycle;
     queue.push_back(e);
@@ -507,8 +512,9 @@ module tb;
     endcase
     drain();
     $display(
-        "checked %0d items, %0d LLRs (%0d on a rounding edge), %0d saturated, %0d Gray signs, %0d dropped, %0d ends",
-        checked_items, checked_llrs, either_llrs, saturated, gray_checked, dropped_items, ends);
+        "checked %0d items, %0d LLRs (%0d on a rounding edge), %0d saturated, %0d Gray signs, %0d dropped, %0d ends, %0d first items %0d clocks after the previous one",
+        checked_items, checked_llrs, either_llrs, saturated, gray_checked, dropped_items, ends,
+        tight_firsts, FIRST_GAP);
     if (checked_llrs == 0 || dropped_items == 0) fail("nothing checked");
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
