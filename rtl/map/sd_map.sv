@@ -113,10 +113,10 @@ module sd_map
   // ---------------------------------------------------------------------------
   // TAGS AND HEADER
   // ---------------------------------------------------------------------------
-  // Tags, stage registers and the header register load in every clock and are
-  // read only under valid_r. SG13G2 has no enable flop, and a held register
-  // would need a feedback mux and a hold buffer on it. Only the burst settings
-  // hold their values.
+  // Tags and stage registers load in every clock and are read only under
+  // valid_r. SG13G2 has no enable flop, and a held register would need a
+  // feedback mux and a hold buffer on it. Only the burst settings hold their
+  // values.
   logic [STAGES-1:0] valid_r;
   tag_t tag_r[STAGES-1];
 
@@ -131,18 +131,9 @@ module sd_map
   end
 
   // sd_trk holds its header from a first item until the next one, so the
-  // header of a first item in M7 is still on i_hdr and needs no FIFO here.
-  // o_hdr follows i_hdr one clock later and is read only with a first item.
-  dma_hdr_t in_hdr;
-  dma_hdr_t hdr_r;
-
-  assign in_hdr = dma_hdr_of(i_hdr);
-
-  always_ff @(posedge i_clk) begin
-    hdr_r <= in_hdr;
-  end
-
-  assign o_hdr = hdr_r;
+  // header is still on i_hdr when the item leaves and is passed through
+  // without a copy. o_hdr is valid only in the clock of a first item.
+  assign o_hdr = dma_hdr_of(i_hdr);
 
   // ---------------------------------------------------------------------------
   // M1 TO M3: DIAGONAL PROJECTIONS
@@ -379,12 +370,12 @@ module sd_map
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sym.valid && i_sym.first |-> !in_flight[in_channel]);
 
-  // the header of a first item stays on i_hdr until the item is in M7, so
-  // first items come at least STAGES clocks apart
+  // the header of a first item stays on i_hdr until the item leaves, so
+  // first items come at least STAGES + 1 clocks apart
   logic first_in_flight;
 
   always_comb begin
-    first_in_flight = 1'b0;
+    first_in_flight = o_llr.valid && o_llr.first;
     for (int s = 0; s < STAGES - 1; s++) begin
       if (valid_r[s] && tag_r[s].first) first_in_flight = 1'b1;
     end
@@ -395,7 +386,7 @@ module sd_map
     i_sym.valid && i_sym.first |-> !first_in_flight);
 
   a_header_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_in_flight |-> $stable(in_hdr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_in_flight |-> $stable(o_hdr));
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym.valid |-> ##(STAGES) o_llr.valid);

@@ -4,7 +4,7 @@ module tb;
 
   localparam real PI = 3.14159265358979323846;
   localparam int unsigned LATENCY = 7;
-  localparam int unsigned FIRST_GAP = 7;  // clocks between first items, sd_map's least
+  localparam int unsigned FIRST_GAP = 8;  // clocks between first items, sd_map's least
   localparam int unsigned CARRIER_GAP = 6;  // clocks from an item to the next first item of its carrier
   localparam real METRIC_ERROR = 0.0094;  // bound of the design's max-log error, sample LSBs
 
