@@ -150,8 +150,12 @@ Every datapath register loads only when it holds a valid item of an active carri
   A positive LLR favours bit 0.
   sd_est sets llr_mant and llr_exp to K / q, where K = 2a / N0 with the amplitude a and the noise energy per complex sample N0, and q is 0.25 for 6-bit and 1 for 4-bit LLRs.
 * **Burst header.**
-  sd_est sends the header with a burst's first payload item, and sd_trk and sd_map each hold it in a two-entry FIFO beside their pipelines.
-  Each of them passes on only the fields that the units after it read, as listed below.
+  sd_est sends the header with a burst's first payload item, and first items leave sd_est at least 11 clocks apart (``units/est.rst``).
+  sd_trk keeps the header in a two-entry FIFO beside its pipeline, presents it on ``o_hdr`` with the first item and holds it there until the next first item.
+  sd_map passes it from ``i_hdr`` to ``o_hdr`` without a register.
+  A first item leaves sd_map seven clocks after it arrives, so sd_map needs first items at least 8 clocks apart to find its header still there.
+  ``o_hdr`` is thus valid in the clock of the first item on ``o_llr`` but not necessarily later, and sd_dma reads it in that clock.
+  sd_trk and sd_map each pass on only the fields that the units after them read, as listed below.
   The descriptor fields that end at sd_est (superframe, entry, bank, UW index, aperture and the carrier's enable, tuning, rolloff and timing-loop settings) are used by sd_btp and the front of the lane only, and a record takes its superframe, entry and bank from the ticket.
 
 .. list-table:: Burst header between the lane units
