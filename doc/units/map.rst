@@ -4,17 +4,19 @@ sd_map demapper
 sd_map turns each derotated symbol into max-log LLRs, scales them by the burst's ``llr_mant`` and ``llr_exp`` and saturates them to 6 or 4 bits.
 It is a seven-stage pipeline with one symbol per clock and no stall.
 The modulation, width and scale of a carrier are taken from the header with the first symbol and held per carrier.
-The stages M5 and M7 read them by the item's carrier, so an item needs only its carrier, flags and header slot as a tag.
+The stages M5 and M7 read them by the item's carrier, so an item needs only its carrier and flags as a tag.
 This is safe because the settings of a carrier are not replaced while an older item of that carrier is still in M1 to M5.
 sd_est sends the symbols of one carrier at least 14 clocks apart and sd_trk keeps that spacing, while sd_map needs 6 clocks from an item to the next first item of its carrier.
-The header itself waits in a two-entry FIFO beside the pipeline, and a first item carries only the entry's index.
-The FIFO keeps the 145 bits of ``dma_hdr_t``, without the carrier and the LLR scale, which sd_dma does not read.
-The output register ``o_hdr`` loads the entry when the item reaches M7, so it changes in the same clocks as ``o_llr`` with ``first``.
-Two entries hold every header in flight when first items arrive at least 3 clocks apart, which sd_est guarantees through sd_trk.
-Assertions check both spacings, that the FIFO never overflows or underflows, and that the entry read is the one named by the item's tag.
+
+sd_map keeps no header of its own.
+sd_trk holds the header on its ``o_hdr`` from a first item until the next first item, and sd_est sends first items at least 11 clocks apart.
+``o_hdr`` is wired to the 145 bits of ``i_hdr`` that sd_dma reads (``dma_hdr_t``, the header without the carrier and the LLR scale).
+A first item leaves seven clocks after it arrives, so its header is still on ``o_hdr`` when first items arrive at least 8 clocks apart.
+``o_hdr`` changes when the next first item arrives, which can be before that item leaves, and sd_dma reads it only with ``first``.
+Assertions check both spacings, and that the fields passed to ``o_hdr`` stay unchanged from a first item's arrival until the item leaves.
 
 The stage registers, the tags and the data fields of the outputs load in every clock and are read only while their valid flag, which is reset, is set.
-Only the per-carrier settings and the header FIFO hold their values.
+Only the per-carrier settings hold their values.
 SG13G2 has no flop with an enable, so every held register gets a feedback mux and, in layout, a hold buffer on that loop.
 Between items the stages reload the last item, which sd_trk holds on its output, so an idle lane does not toggle them.
 The per-carrier settings (24 bits for each of 8 carriers) are read by two stages in one clock, so they stay in flops, and the smallest SRAM macro (64 x 64) would also be about five times their area.
@@ -58,7 +60,7 @@ Rounding is done as floor(P 2^-(e+7)), saturated to 8 bits, then plus one and ha
    * - M6
      - Lambda times llr_mant, 44 bits, of which the 37 above the lowest 7 are kept
    * - M7
-     - shift, round, saturate, pack; o_llr, o_hdr (from the header FIFO) and o_end registered
+     - shift, round, saturate, pack; o_llr and o_end registered
 
 The metric error is below 0.0094 sample LSB (truncation of s and d and the coefficient), so an LLR can differ from the exact rounding only when the scaled value lies within 0.0094 llr_mant 2^-llr_exp of a half-integer.
 
@@ -69,7 +71,7 @@ LLR slots above the count are zero, and 4-bit LLRs are sign-extended to 6 bits.
 Area and hold repair
 --------------------
 
-Removing the enables from the stage registers, reading the settings by carrier instead of carrying them in the tags, and forming s and d from x + y and x - y took the unit from the first column to the second.
+Removing the enables from the stage registers, reading the settings by carrier instead of carrying them in the tags, and forming s and d from x + y and x - y took the unit from the first column to the second, and passing the header through instead of keeping it in a FIFO to the third.
 Cells, flops, area and setup slack are those of ``make synth-sd_map`` (the flow's synthesis, slow corner, before buffering).
 The hold buffers are those that the flow inserted when run up to clock tree synthesis outside ``make`` (``Inserted N hold buffers`` in ``4_1_cts.log``), as a share of the cells of its own synthesis.
 
@@ -79,57 +81,70 @@ The hold buffers are those that the flow inserted when run up to clock tree synt
    * - figure
      - stage registers with enables
      - without enables
+     - header passed through
    * - cells (``make synth-sd_map``)
      - 23,007
      - 20,366
+     - 19,422
    * - flops
      - 1,525
      - 1,316
+     - 874
    * - cell area (um2)
      - 301,026
      - 264,475
+     - 234,436
    * - worst setup slack before buffering (ns)
      - 7.935
      - 7.531
+     - 7.401
    * - hold buffers at clock tree synthesis (flow outside ``make``)
      - 3,132, before the header was cut
      - 1,254 (6.2 %)
+     - 771 (4.0 %)
 
 The first hold figure was measured on the RTL before the burst header was cut, with 386 output ports against 178 now, so it is not a like-for-like comparison.
 The RTL with enables and the cut header was not run through the flow.
 
-The run still exceeds the 5 % share of the layout checks.
-To see where the buffers sit, we took the flow's snapshot before repair (``CTS_SNAPSHOTS=1``) and counted the endpoints below the 0.2 ns margin at the fast corner, and in the repaired database we followed the worst fast-corner hold path through each buffer (OpenSTA in the flow's ``run`` target, outside ``make``).
+We also ran the flow on an ``o_hdr`` register that loaded from ``i_hdr`` in every clock, without the FIFO.
+It took 1,075 hold buffers (5.4 % of 19,817 cells), because each of its 145 output ports then needed three buffers of its own and each of its inputs one.
+The held output register of the FIFO version had shared its loop buffers with the port path.
+A wire from ``i_hdr`` to ``o_hdr`` needs about two buffers a bit, since an input arrives later than a flop output.
 
-.. list-table:: Hold endpoints and buffers at clock tree synthesis
+To see where the buffers sit, we followed the worst fast-corner hold path through each buffer in the repaired database (OpenSTA in the flow's ``run`` target, outside ``make``).
+For the FIFO version we also counted the endpoints below the 0.2 ns margin in the flow's snapshot before repair (``CTS_SNAPSHOTS=1``), which shows that every output port had negative hold slack (worst -0.455 ns).
+That count was not repeated for the third column, whose log reports 543 endpoints below the margin before repair.
+
+.. list-table:: Hold buffers at clock tree synthesis, by the worst path through them
    :header-rows: 1
 
    * - cause
-     - endpoints below 0.2 ns before repair
-     - buffers after repair
+     - with the header FIFO
+     - header passed through
    * - output ports
-     - 178, all negative (worst -0.455 ns)
      - 236 (o_hdr 145, o_llr 84, o_end 7)
+     - 378 (o_hdr 287, o_llr 80, o_end 11)
    * - self loops of held flops
-     - 628
-     - 768 (header FIFO output register 288, its two entries 288, settings 192)
+     - 768 (FIFO output register 288, its two entries 288, settings 192)
+     - 192 (settings: llr_mant 128, llr_exp 40, modulation 16, llr6 8)
    * - register to register
-     - 117
      - 211 (FIFO entry to output register 63, stage registers 148)
+     - 161 (stage registers and tags)
    * - input to register
-     - none at the fast corner, 40 at the slow corner (1 negative)
      - 39 (M1 and the first tag)
+     - 40 (M1, the first tag and the settings)
 
-The output ports and the registers that drive them account for about 600 of the buffers, 496 of them for ``o_hdr``.
-An output port must be delayed by up to about 0.65 ns at the fast corner to meet the latency of ``vclk`` and the flow's margin, and the ports are fixed by the interface to sd_dma.
-The held flops are the per-carrier settings, which must last for a whole burst, and the header FIFO with its output register, which must hold ``o_hdr`` until the next first item.
+The output ports are fixed by the interface to sd_dma, and a port must be delayed by up to about 0.65 ns at the fast corner to meet the latency of ``vclk`` and the flow's margin.
+The held flops are the per-carrier settings, which must last for a whole burst.
 The register-to-register paths are the tag shift, the valid flags and the low bits of the adders and comparators, which have little or no logic to delay them.
-The flow reports no setup or hold violation after repair, and a worst setup slack of 4.43 ns after clock tree synthesis.
+The flow reports no setup or hold violation after repair.
+Its worst setup slack after clock tree synthesis is 3.90 ns, on the M6 multiplier, and the path from ``i_hdr`` to ``o_hdr`` has 5.72 ns.
 
 Verification
 ------------
 
-The testbench (``dv/unit/map``) sends first items at least 3 clocks apart and at least 6 clocks after the last item of their carrier, and other items of any carrier in any clock.
+The testbench (``dv/unit/map``) sends first items at least 8 clocks apart and at least 6 clocks after the last item of their carrier, and other items of any carrier in any clock.
+Like sd_trk, it changes ``i_hdr`` only with a first item, and it compares ``o_hdr`` with the burst's header in the clock of the first item on ``o_llr``.
 It computes each LLR from the definition, by searching all labelled points of the constellation in real arithmetic, and demands an exact match except on a rounding edge as above.
 
 .. list-table::
@@ -138,16 +153,19 @@ It computes each LLR from the definition, by searching all labelled points of th
    * - test (``make test-NAME``)
      - result
    * - map_random
-     - 55,727 LLRs, 1 on a rounding edge and the rest exact, noisy points and full-range samples, back-to-back items of any carrier, 121 dropped items
+     - 56,006 LLRs, all exact, noisy points and full-range samples, back-to-back items of any carrier, 132 dropped items, 23 first items 8 clocks after the previous one
    * - map_gray
-     - exact points of every label: 39,881 LLR signs equal to their Gray bits, carriers 8 to 15
+     - exact points of every label: 38,994 LLR signs equal to their Gray bits, carriers 8 to 15
    * - map_saturation
-     - corner samples and random scales, 24,717 saturated among 41,117 LLRs, 147 on a rounding edge and the rest exact
+     - corner samples and random scales, 25,615 saturated among 41,956 LLRs, 184 on a rounding edge and the rest exact
    * - map_reset
      - four resets with items in flight, no output during reset, traffic from the first clock after it
 
-The gap of 6 clocks is the smallest that the design allows.
-A copy of the testbench with a gap of 5 clocks, built outside ``make``, stops on ``a_settings_kept`` in map_random, map_gray and map_saturation.
+The gaps of 8 and 6 clocks are the smallest that the design allows.
+Copies of the testbench built outside ``make`` show that the assertions catch a smaller gap.
+With a carrier gap of 5 clocks, all four tests stop on ``a_settings_kept``.
+With first items 7 clocks apart, all four tests stop on ``a_first_spacing``, after the testbench has found a wrong ``o_hdr``.
+With ``i_hdr`` changed on every item, map_random stops on ``a_header_held``.
 
-At the top, top_smoke, top_llr_scale, top_aperture_out and top_ber_8psk_1e2 pass on this RTL (``make test-NAME``).
+At the top, top_smoke, top_llr_scale, top_aperture_out, top_ber_8psk_1e2 and top_b2b pass on this RTL (``make test-NAME``).
 top_llr_scale finds LLR slopes of 0.93 to 1.08 against the model, and top_ber_8psk_1e2 971 bit errors in 75,264 (loss 0.42 dB), as in the results table of the README.
