@@ -70,7 +70,7 @@ Carrier lanes
 -------------
 
 A lane moves items tagged with the carrier number, at most one per clock, and never stalls.
-Every datapath register loads only when it holds a valid item of an active carrier.
+A carrier's state and every register at the head of a unit's pipeline load only for a valid item of an active carrier. Pipeline registers behind them may load in every clock, because their inputs stay still while the lane is idle.
 
 * **Opening marker.**
   sd_btp sends the opening request (``open_req_t``) to the carrier's lane at t_open.

@@ -348,7 +348,7 @@ If the UW was overwritten before the estimator read it, the handoff issues that 
 The header bus ``o_hdr`` is the estimator's result register itself.
 The result is released when the burst's first item leaves, not at the handoff, so the header stays on the bus for that clock and the next one, and post-processing can already work on the next detection.
 The next handoff waits until the previous first item has left, so two first items on ``o_sym`` are at least 11 clocks apart.
-sd_trk and sd_map keep headers in two-entry FIFOs and need at least 3.
+sd_trk keeps headers in a two-entry FIFO and needs at least 3, and sd_map reads the header that sd_trk holds and needs at least 8.
 
 Assertions
 ----------

@@ -901,7 +901,7 @@ Where the area went:
 * ``sd_dma`` keeps its pack entry tables in macros and forms the LLR address at issue, so 12,000 flops left it for 12 more 2P 64x32 macros.
 * ``sd_btp`` keeps both banks' carrier settings in a 64x64 macro.
 * ``sd_mf`` takes its offset reciprocal from the symbol period and uses 14-bit taps.
-* ``sd_trk`` and ``sd_map`` carry a one-bit tag down their pipelines and keep the burst header in a two-entry FIFO.
+* ``sd_trk`` and ``sd_map`` carry a one-bit tag down their pipelines. ``sd_trk`` keeps the burst header in a two-entry FIFO, and ``sd_map`` passes on the header that ``sd_trk`` holds.
 
 Timing closure
 ^^^^^^^^^^^^^^

@@ -61,7 +61,8 @@ module sd_dma_pack
 
   // Stage registers load in every clock. An item is read only while its
   // valid is set, and the header fields only with the first item. The item
-  // and header registers in sd_map hold while the lane is idle.
+  // register of sd_map and the header register of sd_trk hold while the lane
+  // is idle.
   always_ff @(posedge i_clk) begin
     s1_item_r <= i_llr;
     s1_seq_r  <= i_hdr.desc.seq;

@@ -433,7 +433,7 @@ module sd_est_readout
       ticket_r[i_seam_carrier] == i_seam_ticket)
   else $error("seam of a later burst overwrites the seam of a burst in readout");
 
-  // sd_trk and sd_map rely on this spacing for their header FIFOs
+  // sd_trk relies on this spacing for its header FIFO, sd_map for the held header
   logic [9:0] recent_first_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) recent_first_r <= '0;
