@@ -55,12 +55,12 @@ A test named here that does not pass yet is listed in the README's known issues.
      - One threshold per carrier cannot serve UWs with two and four segments.
      - medium
      - Each UW table entry carries its own threshold.
-     - det_edges and det_random check every outcome against the model with a threshold per UW entry. det_pd_uw48, det_fa_uw48, det_pd_uw32 and det_fa_uw32 measure detections at Es/N0 2 dB and false detections in 2,000 noise-only apertures of the 48- and 32-symbol UW at the model's thresholds (1051 and 2056), unit level only. det_pd, det_fa, det_curve, top_detect and top_detect_d4_1 to top_detect_d4_3 measure the 64-symbol UW, and no top-level run measures the shorter UWs' rates
+     - det_edges and det_random check every outcome against the model with a threshold per UW entry. det_pd_uw48, det_fa_uw48, det_pd_uw32 and det_fa_uw32 measure detections at Es/N0 2 dB and false detections in 2,000 noise-only apertures of the 48- and 32-symbol UW at the model's thresholds (1051 and 2056). top_detect_uw48 and top_detect_uw32 measure the detection rates and false detections of the same UWs at the top, in both lanes. det_pd, det_fa, det_curve, top_detect and top_detect_d4_1 to top_detect_d4_3 measure the 64-symbol UW
    * - R9
      - Recursive state never initialized, so a run from unknown state stays unknown.
      - medium
      - Every recursive state is set at reset or at a cold opening. Only delay lines may start unwritten.
-     - Every test starts from random initial state (``+verilator+rand+reset+2``, one seed), so state that is used before it is set shows as wrong values. ``make gate-reset`` (reset from X in Icarus) has passed on the netlists of all eleven units and the second lane's sd_tune, and ``make gate-chip`` on a whole-chip netlist (the synthesis notes give the revisions), but both check the control outputs after reset with the inputs at zero, not the states set at an opening. No run from X opens a burst in the lane units that hold the recursive states of this finding (sd_tune, sd_mf, sd_det, sd_est, sd_trk)
+     - Not covered. Every test starts from random initial state (``+verilator+rand+reset+2``, one seed), but that state is two-state (random 0 and 1, never X), so state used before it is set shows only where its random value changes a result, and no test starts from unknown state. ``make gate-reset`` (reset from X in Icarus) has passed on the netlists of all eleven units and the second lane's sd_tune, and ``make gate-chip`` on a whole-chip netlist (the synthesis notes give the revisions), but both check the control outputs after reset with the inputs at zero, not the states set at an opening. No run from X opens a burst in the lane units that hold the recursive states of this finding (sd_tune, sd_mf, sd_det, sd_est, sd_trk), so its failing case is not covered (README, Known issues)
    * - R10
      - Enables above 35% on short bursts with a fixed 32-sample block and feeding to the latest end.
      - high
@@ -70,7 +70,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - A 27-clock tracker loop lets the ring overflow after about 950 payload symbols, and eight aligned bursts need an estimate every 160 clocks.
      - medium
      - Tracker loop latency at most 14 clocks. Estimator at most 160 clocks per detection on average.
-     - trk_latency (one carrier's symbols read every 14 clocks equal those read 40 to 90 clocks apart), est_catchup (99.3 clocks per detection), top_late_corr (85 clocks per detection with the 64-symbol UW)
+     - trk_latency (one carrier's symbols read every 14 clocks equal those read 40 to 90 clocks apart), est_catchup (133.5 clocks per detection, the worst of six groups, ``make test-est_catchup``), top_late_corr (85 clocks per detection with the 64-symbol UW)
    * - C1
      - A warm opening on a carrier still in use zeroed the tuner NCO phase and cleared the detector's power and history, turning the end of the earlier burst or its detection bad.
      - high
