@@ -71,7 +71,7 @@ Plans
   A chosen share of entries breaks the payload rule or overlaps its predecessor, and a chosen share carries no signal.
 * The first aperture of every carrier opens at least 1,024 clocks after the superframe start.
 * Loop gains are TIM_KP 4, TIM_KI 13, CAR_KP 5 and CAR_KI 10 on every carrier (see Loop gains below), and the window is 30 degrees, clamped by the block for 8PSK.
-  ``interface.rst`` has GAINS read 0 after reset, a gain of 1 in all four loops and no working value, and it names no value to write.
+  ``interface.rst`` has GAINS read 0 after reset, a gain of 1 in all four loops and no working value, and it recommends 0x0000A5D4, the gains above.
   WIN_TRACK and the LLR width are drawn where a test asks for it.
 
 The UW thresholds follow from the false-detection target.
@@ -230,7 +230,9 @@ The AXI slave memory also checks that WLAST falls on beat AWLEN + 1.
 Tests
 -----
 
-Every test runs from random initial state (``+verilator+rand+reset+2``, fixed seed), which covers R9 throughout.
+Every test runs from random initial state (``+verilator+rand+reset+2``, fixed seed).
+That state is two-state (random 0 and 1, never X), so it shows a state used before it is set only where the random value changes a result.
+It does not cover the failing case of R9, a run from unknown state, and no test opens a burst from X (``design_review.rst``, R9).
 The counts below are for the default plusargs and seed, and ``+frames=N`` scales most tests.
 Each test takes about a minute of wall time or less on one core (``top_detect`` is the longest).
 
@@ -598,7 +600,7 @@ Unit tests
 ^^^^^^^^^^
 
 The tests of each unit are listed with their stimulus and result in the Verification section of that unit's document.
-Three tests of sd_est are listed here instead.
+Six tests of sd_est are listed here instead.
 
 .. list-table::
    :header-rows: 1
@@ -647,7 +649,8 @@ Targets
 -------
 
 Each target prints one line ``FIGURE name value target``.
-The measured column gives the figure of the last run of the named make target on the current RTL.
+The measured figures are given once, in the README's results table, with the runs they come from.
+The last column gives only figures that the README does not carry.
 
 .. list-table::
    :header-rows: 1
@@ -659,47 +662,47 @@ The measured column gives the figure of the last run of the named make target on
    * - uncoded QPSK BER at Eb/N0 7 dB no worse than theory at 6.5 dB (1.40e-3)
      - ``top_ber_qpsk_ebn0_7db``, ``make test-top_ber``
      - 15 carriers at 2 Msym/s, 64-symbol UW and 512-symbol payloads, random phase, fractional timing and offset within 1% of Rs. The odd carriers are measured at Es/N0 10.01 dB while the even ones are 10 dB stronger. Two superframes of 131,072 clocks give about 100,000 measured bits
-     - 1.02e-3 at the model's gains (9.77e-4 at the previous gains 6, 12, 4 and 9)
+     - README (9.77e-4 at the previous gains 6, 12, 4 and 9)
    * - 99% detection at Es/N0 2 dB with a 64-symbol UW, at most 2 false detections in 2,000 noise-only apertures
      - ``top_detect_pd_esn0_2db`` and ``top_detect_false`` (per 2,000), ``make test-top_detect``
      - 96-symbol bursts back to back with A = 16 at 3.2 and 2 Msym/s on all carriers, 60% of the apertures without signal, nine superframes giving 1,584 bursts and 2,070 noise-only apertures on this revision. A run with fewer than 2,000 noise-only apertures fails
-     - 1.000, 0
+     - README
    * - residual phase error at most 3 degrees RMS on QPSK at Es/N0 10 dB
      - ``top_phase_uw_rms_deg_esn0_10db``, ``make test-top_phase``
      - phase of the UW estimate at the UW centre against the sent phase, after each carrier's constant, NCO 0 on every carrier. Cycle slips and bit errors are counted from the LLR signs
-     - 2.37
+     - README
    * - residual phase error at most 3 degrees RMS on QPSK at Es/N0 10 dB
      - ``top_trk_phase_rms_deg_esn0_10db``, ``make test-top_trk_phase``
      - the plan of ``top_phase`` (FE_CTRL at its reset value) with the carrier loop gains 2^-5 and 2^-11, chosen for this SNR (``+car_kp`` and ``+car_ki`` set others). Every payload symbol leaving sd_trk (lane tap) against the model's matched filter output at the true timing, frequency and phase from the same ADC samples, which is the sent symbol plus the same noise, so the angle between them is the chain's phase error without the noise's own angle (13.2 degrees RMS at this SNR). The UW figure of ``top_phase`` is printed beside it as ``top_trk_phase_uw_rms_deg_esn0_10db``
-     - 2.95, UW figure 2.36, peak 15.3 degrees, at the model's timing gains 4 and 13. At timing gains 6 and 12 it read 2.97 (peak 21.0), and 3.27 with carrier gains 2^-4 and 2^-9 as well (every carrier 2.9 to 3.7)
+     - README. At timing gains 6 and 12 it read 2.97 (peak 21.0), and 3.27 with carrier gains 2^-4 and 2^-9 as well (every carrier 2.9 to 3.7), before sd_est's slope fit
    * - residual phase error at most 3 degrees RMS on QPSK at Es/N0 10 dB, at the model's loop gains
      - ``top_loop_trk_rms_deg_esn0_10db``, ``make test-top_loop_trk_N`` for N = 2, 3, 5, 6, 8, 9
      - as ``top_trk_phase``, with the plan and the noise drawn from the seed. The peak, the share of symbols beyond 6 degrees and the largest phase over 16 symbols are reported (Loop gains)
-     - 2.83, 2.89, 2.65, 2.92, 2.97, 2.92; peak 14.0 to 18.1 degrees, no slip
+     - README
    * - uncoded QPSK BER over levels with a symbol clock offset, at the model's loop gains
      - ``top_loop_gardner_ber_qpsk_ebn0_7db``, ``top_loop_gardner_slips`` and ``top_loop_gardner_timing_rms_sym``, ``make test-top_loop_gardner_N`` for N = 2, 3, 5, 6
      - as ``top_gardner_level``, drawn from the seed, with the sampling instant fitted from the tap (Loop gains)
-     - 1.02e-3, 1.02e-3, 1.09e-3, 9.55e-4 over 80,640 bits each, no slip, sampling instant 0.017 to 0.018 symbols RMS
+     - README
    * - uncoded QPSK BER at Eb/N0 7 dB, at the model's loop gains
      - ``top_loop_ber_qpsk_ebn0_7db``, ``make test-top_loop_ber_N`` for N = 2, 3, 5, 6
      - as ``top_ber``, drawn from the seed
-     - 8.5e-4, 9.0e-4, 9.5e-4, 1.05e-3, no slip
+     - 8.5e-4, 9.0e-4, 9.5e-4, 1.05e-3, no slip, from the runs of the gain choice (Loop gains)
    * - uncoded QPSK BER at d = 2 and d = 4
      - ``top_ber_d2_qpsk_ebn0_7db``, ``make test-top_ber_d2``; ``top_ber_d4_qpsk_ebn0_7db``, ``make test-top_ber_d4``
      - as ``top_ber`` at 0.8 Msym/s (three superframes of 262,144 clocks) and at 0.2 Msym/s (five superframes of 524,288 clocks), through the halfband cascade. ``top_ber_dN_bits`` gives the measured bits
-     - 9.36e-4 over 122,880 bits; 1.00e-3 over 81,920 bits, at the model's gains (9.93e-4 and 1.09e-3 at the previous gains)
+     - README (9.93e-4 and 1.09e-3 at the previous gains)
    * - uncoded QPSK BER over levels with a symbol clock offset
      - ``top_gardner_level_ber_qpsk_ebn0_7db`` and ``top_gardner_level_slips``, ``make test-top_gardner_level``
      - see the test list. 80,640 measured bits, every burst checked for slips
-     - 7.56e-4, 0 slips in 10 bursts, at the model's gains (8.19e-4 at the previous gains)
+     - README (8.19e-4 at the previous gains)
    * - detection at d = 4
      - ``top_detect_d4_N_pd_esn0_2db`` and ``top_detect_d4_N_false``, ``make test-top_detect_d4_N`` for N = 1, 2, 3
      - as ``top_detect`` at 0.2 Msym/s on all carriers, 70% of the apertures without signal, three superframes of 2,097,152 clocks, one per test (below). ``top_detect_d4_N_bursts`` and ``top_detect_d4_N_noise_apertures`` give the counts of the part, and ``top_detect_d4_N_noise_apertures_all`` those of the three superframes, where fewer than 2,000 fail
-     - 1.000 (327 of 327) and 0 false in 693 in each part, so 981 of 981 and 0 in 2,079 over the three
+     - 327 of 327 and 0 false in 693 in each part, README for the three
    * - active bit on at most 35% of cycles at a 25% plan load
      - ``top_power_active_max``, ``make test-top_power``
      - seven carriers at 3.2 Msym/s with lengths drawn from 64 to 4,096 (one burst of each end included) and apertures from 0 to 16 (both ends included), each loading exactly 25% of one superframe of 524,288 clocks. The active cycles of that superframe's bursts, counted until the last active bit falls after the stop, over the superframe's length. Eight carriers at 2 Msym/s with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, reported without a target
-     - 0.262 (64 symbols only: 0.420)
+     - README
 
 The LLRs of a QPSK burst at 10 dB sit at or near saturation in both widths, so the tracker's own phase error cannot be read from them at the ports.
 ``top_phase`` therefore measures the estimator, which sets the tracker's starting point, and not the tracker's loop jitter.
@@ -726,7 +729,9 @@ The count of at least 2,000 noise-only apertures is judged over the three superf
 Loop gains
 ----------
 
-``interface.rst`` has GAINS read 0 after reset and names no working value, so we chose the model's gains by measurement at the top level.
+``interface.rst`` has GAINS read 0 after reset, which is no working value, so we chose the model's gains by measurement at the top level, and ``interface.rst`` now recommends them (0x0000A5D4).
+The figures of this section come from the runs of that choice, before sd_est's slope fit, seam interpolation and weighted cross products of 8-symbol blocks.
+Of them only the carrier loop at the model's gains was measured again (``top_loop_trk_N``), and the README's results table gives those figures.
 Each loop test row adds ``+seed=N +verilator+seed+N``, so the plan, the bursts and the noise all follow N.
 The same rows with ``+car_kp``, ``+car_ki``, ``+tim_kp`` and ``+tim_ki`` appended give the other settings below.
 Seeds 1 and 4 were left out while the port checker's ``in_reset`` flag started from the random initial state, which made ``a_reset_quiet`` fail in the first clock at those simulator seeds (and at 11 and 12).
@@ -817,7 +822,7 @@ Carrier loop, RMS phase error in degrees (``top_loop_trk_N``):
      -
      -
 
-* CAR_KP 5 with CAR_KI 10 is the only setting within 3 degrees on all six seeds, and its margin is small (2.65 to 2.97 at the model's gains).
+* CAR_KP 5 with CAR_KI 10 is the only setting within 3 degrees on all six seeds, and its margin is small.
   The previous default of 4 and 9 misses the target on every seed.
 * At the model's gains ``top_seam_8psk`` lost one bit with the earlier seam rule of sd_est, which took the mid sample before the seam or the seam item, whichever lay nearer the corrected instant.
   The seam symbol of its carrier 4 seq 2 left sd_est 18 degrees off the model, on the 8PSK decision boundary, and sd_trk left it there (-22.5 degrees against -4.5).
@@ -1161,7 +1166,9 @@ A point that a test checks once, such as a strobe sweep or an access after a res
      - ``top_axi_drop``, ``top_axi_stall_all``
      - ``top_axi_drop`` 2, ``top_axi_stall_all`` 1
 
-Every point of the plan is reached at the top.
+In these counts every point of the plan is reached at the top.
+They were taken before the estimator's slope fit and seam interpolation, and no count has been taken on the RTL of this revision.
+A test fails when a point that it requires is not reached, so a passing run of a test shows that its own points were reached, though not how often.
 ``status_2_reason_6`` is reached only past the SYM_INC consistency rule (below), and ``late_correction`` counts 1 because the test reads CNT_LATE_CORR once.
 
 Features at the top level
@@ -1368,6 +1375,7 @@ Formal
 
 ``make formal`` runs the SymbiYosys proofs of sd_btp and of the record sequencer, and the equivalence proof of every mutant that ``dv/mutants_proved.list`` gives a ``formal-equiv-<id>`` target.
 The frame and ordering harnesses first run their properties as concurrent assertions in Verilator, eight seeds of 50,000 clocks under random stimulus that meets their assumptions, and any failure stops the target.
+The ticket-bank harness (``formal/btp/btp_switch_fv.sv``) has no such run, so its assertions run only in SymbiYosys, while the unit testbench checks the bank of every ticket (Ticket banks, below).
 A result other than PASS (FAIL, UNKNOWN, ERROR or a time-out) fails the target too.
 Every proof below is unbounded, except the ticket-bank check itself, which ``make formal`` bounds to depth 24 (task ``bmc``).
 
