@@ -70,17 +70,29 @@ On the shared 8-core machine, with a layout run and a whole-chip gate-level buil
 
 ## Release status
 
-This revision is not release 1.0.
-Every feature of the requirements is built and reached from the ports, every target of the results table but the layout is met, and doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
-Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
-The layout is not complete: of the 21 runs of `syn/runs.txt`, two pass every check (sd_trk_gain, sd_mf_farrow), two more are routed and fail on hold buffers or hold slack (sd_fe, sd_det_hist_lc2_uw32), and the others are unfinished or not started (Known issues, Layout).
-The whole chip's netlist of `make synth` passes the top-level test gate_mix in Verilator (`make gate-chip-top`: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. The netlist predates two changes of sd_est's post-processing, the two-adder weighting and the narrower words of the rotation step, each proved equal to the RTL before it with Yosys `equiv_induct` (doc/units/syn.rst, Gate-level checks). On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
-top_reg_rules, top_switch_mid_101 and top_b2b_102 still have wrong 8PSK bits at Es/N0 18 to 19 dB, and top_est_acc_10 slips on 8PSK at 10 dB (Known issues).
+This revision is not release 1.0, and release 1.0 is not declared in it.
+
+Done:
+
+- Every feature of the requirements is built and reached from the ports. doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
+- The BER, detection, phase and power targets, coverage and mutants are met (Measured results).
+- Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
+- The whole chip's netlist of `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
+
+Not done:
+
+- The invariant of no cycle slip on a detected burst at the target SNR is not met. In top_est_acc_10 one QPSK burst at Es/N0 10 dB, the operating point of the phase target, slips (carrier 12 seq 78, UW 32, a UW frequency estimate 3.3 bound deviations off). The docs trace it to a pull-in failure of the carrier loop after that frequency error (Known issues).
+- The layout is not complete: of the 21 layout runs of `syn/runs.txt`, two pass every check (sd_trk_gain, sd_mf_farrow), two more are routed and fail on hold buffers or hold slack (sd_fe, sd_det_hist_lc2_uw32), and the others are unfinished or not started (Known issues, Layout).
+- The gate-level runs above used netlists from before this revision's changes to sd_fe, sd_regs, sd_map, sd_mf, sd_est and sd_dma_seq, and were not rerun on its final RTL.
+- Five tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips and the QPSK slip above at 10 dB) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
+- The ticket-bank property of sd_btp is checked to depth 24 only, and its harness has no run in Verilator.
+- The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
+
 The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In the `.ci/run` of this revision top_ber (101 errors in 100,352 bits, 1.01e-3) and top_detect (1,584 of 1,584 detected, 0 false in 2,070) gave the figures of the table, and the other rows were not compared with it. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In the `.ci/run` of this revision top_ber (101 errors in 100,352 bits, 1.01e-3) and top_detect (1,584 of 1,584 detected, 0 false in 2,070) gave the figures of the table, and the other rows were not compared with it. That run preceded this revision's last changes to sd_fe, sd_regs, sd_map, sd_mf and sd_est. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
@@ -96,7 +108,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | the same at the top, both lanes, with the testbench's plans | reported | 99.9% (1,315 of 1,316) and 92.3% (1,544 of 1,672), 0 false detections in 604 and 720 apertures | top_detect_uw48, top_detect_uw32 |
 | residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.69 to 2.91 | top_loop_trk_N |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
-| the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 | top_loop_trk_N +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12 |
+| the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 (previous revision, not rerun) | top_loop_trk_N's testbench run directly with four more plusargs (below the table) |
 | UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.12 degrees RMS | top_phase |
 | sd_est frequency error over the Cramer-Rao bound of L known symbols, UW 32 / 48 / 64, Es/N0 10 and 18 dB, 200 bursts each | reported | 1.00 / 0.99 / 1.07 at 10 dB, 1.02 / 1.02 / 1.05 at 18 dB (the periodogram maximum on the same samples 0.92 to 1.03) | est_freq_bound |
 | sd_est frequency error over sqrt(CRB) of L known symbols, UW 32 / 48 / 64, QPSK and 8PSK, Es/N0 10 dB, about 300 bursts each | reported, limit 2 x sqrt(CRB) | 1.10 / 1.05 / 1.03 (QPSK), 1.12 / 1.10 / 1.10 (8PSK) | top_est_acc_10 |
@@ -107,7 +119,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | the same with 64-symbol bursts only | reported | 42.0% | top_power |
 | detector word length: loss against 16-bit samples at 50% and 90% detection | at most 0.1 dB | 0.035 dB and 0.057 dB | det_curve |
 | channelizer SQNR against the floating-point model | at least 60 dB | 67.3 dB worst stimulus | chan_small |
-| channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | chan tests (check.py) |
+| channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | every test of `make test-unit/chan` (`dv/unit/chan/check.py` checks the committed prototype after each) |
 | matched filter and Farrow SQNR | at least 60 dB | 75.2 dB worst roll-off | mf_resp_r20/25/35 |
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
@@ -116,11 +128,24 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %) and sd_mf_farrow passes (all 17,452 routed, 0, setup 4.066 / 8.197 ns, hold 0.437 / 0.100 ns, 3.3 %); sd_fe and sd_det_hist_lc2_uw32 fail on hold buffers (8.4 %, 45 %) and sd_det_hist_lc2_uw32 on fast-corner hold (-0.046 ns); 17 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.098 ns worst unit (sd_det), 3.028 ns whole design | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
+| formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision, and sd_btp and sd_dma_seq have not changed since | make formal |
+| equivalence of the surviving mutants | proved | M22 (sd_mf_loop, k-induction) and M23 (sd_regs, register correspondence and PDR) proved equivalent, again on the final RTL of this revision | make formal-equiv-M22, make formal-equiv-M23 |
+| record sequencing protocol, Murphi models of the messages and of the sequencer pipeline (doc/units/dma.rst) | no error, each model within 300 s | seq_msgs and seq_pipe pass, seq_pipe with a third record ring slot reaches two writes outstanding, and the two variants without the sticky run and with busy a clock late give their counterexamples; 116 s for the target with rumur at two threads on the loaded machine. The model files have not changed since that run | make model (outside CI) |
+| whole chip's netlist in a top-level test | passes one top-level test | passes top_gate_mix: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error. The netlist is that of `make synth` after sd_est_post was split and the burst header was cut, and it predates this revision's changes to sd_fe, sd_regs, sd_map, sd_mf, sd_est and sd_dma_seq. Two later changes of sd_est_post (the two-adder weighting and the narrower words of the rotation step) were each proved equal to the RTL before them with Yosys `equiv_induct`, run outside make (doc/units/syn.rst, Gate-level checks). Not rerun on the final RTL of this revision | make gate-chip-top (outside CI) |
+| corner case: bursts back to back on one carrier with no guard time | every record and LLR sign as predicted, cover point detected_back_to_back required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_b2b |
+| corner case: a burst that starts at the edge of its aperture | the same, detected_aperture_edge required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_edge |
+| corner case: a phase walk that crosses pi/M | the same, no slip and no bit error, detected_walk_past_pi_over_m and detected_window_fixed required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_walk |
+| corner case: an AXI stall that forces a drop while other carriers continue | the same, axi_stall_drop_while_others_detect required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_axi_drop, top_axi_stall_all |
+| corner case: a plan switch in the middle of a burst | the same, detected_across_plan_switch required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_plan_switch, top_switch_mid |
+| cover points of the test plan (doc/verification.rst, Cover points) | every point reached | every point reached in the cover-point audit, counted from the `COVER` lines of `make test-<name>` runs before sd_est's slope fit and seam interpolation; not counted on this revision. A test fails when a point that it requires is not reached, so the tests that passed in the `.ci/run` reached their own points | the top-level tests, `make test` |
 
-`make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
-That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
-Mutants M22 and M23 are proved equivalent by `make formal-equiv-M22` and `make formal-equiv-M23`.
-The record sequencing protocol passes its two Murphi models and a run of seq_pipe with a third record ring slot (`make model`, 116 s with rumur at the script's default of two threads on the loaded build machine, each model within the script's 300 s).
+The row of top_loop_trk_N at carrier gains 2^-4 and 2^-9 comes from the testbench that `make test-top_loop_trk_N` builds, run with the runner's arguments and four more plusargs from a folder of its own, for N = 2, 3, 5, 6, 8 and 9:
+
+```
+make test-top_loop_trk_2
+mkdir -p build/out/loop_trk_gains_2 && cd build/out/loop_trk_gains_2
+../../bench/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=loop_trk +seed=2 +verilator+seed+2 +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12
+```
 
 Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.76 million cells and 37.5 mm2 with 61 SRAM macros (4.8 mm2) (`make synth` before the two-adder weighting of sd_est's frequency step), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane.
 
