@@ -155,19 +155,21 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
 - top_b2b_102: carrier 11's first burst (8PSK at Es/N0 19.0 dB, 2 Msym/s, UW 32, offset -0.94% of Rs) has 3 bit errors in 192 against none allowed, while the model's matched filter on the same ADC samples decides every bit right. sd_chan, sd_tune and sd_mf match their floating-point models on this burst (59.9 to 64.9 dB), the neighbours lie 39 dB below it and sd_det's scale is measured on noise. The UW metric of this burst peaks 0.070 symbols late at its frequency offset (0.010 without the offset), so sd_est's timing is 0.08 symbols late. The UW samples' ISI then takes the frequency estimate 1.0e-3 cycles per symbol off, and the payload symbols after the seam keep the timing error, so sd_trk sees a phase ramp past the 22.5-degree boundary. Over random 32-symbol UWs at 0.94% of Rs the metric's peak lies 0.025 symbols RMS off, and 1% of bursts reach 0.07 (doc/units/est.rst, Timing at a large frequency offset).
-- top_est_acc_10: 28 of 1,790 bursts at Es/N0 10 dB slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), and the scoreboard also counts one QPSK burst with the 32-symbol UW (carrier 12 seq 78, 3.3 bound deviations off in frequency) as a slip. They are pull-in failures of the carrier loop after UW estimates 1.5 to 3.5 bound deviations off in frequency, not a fault of sd_trk or sd_est: the loop model started from the same sd_est output slips on 27 of the same bursts, and on none when started from the true phase and frequency. From the same header errors in AWGN, 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`, doc/units/trk.rst, Slips after a short UW). The requirements set no operating point for 8PSK. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
+- top_est_acc_10: the invariant of no cycle slip on a detected burst at the target SNR is not met on one burst. Carrier 12 seq 78 (QPSK at Es/N0 10 dB, the phase target's operating point, UW 32, fixed window) leaves sd_est with a frequency error of 2.27e-3 cycles per symbol, 3.3 bound deviations, and sd_trk ends it 43.6 degrees off with 10 of the 32 payload symbols from symbol 30 wrong, which the scoreboard counts as a slip. The docs give the cause as a pull-in failure of the carrier loop after that UW frequency error, not a fault of sd_trk: the loop model started from the same header ends 43.6 degrees off as well, and from the true phase and frequency 2.6 degrees off (doc/units/trk.rst, Slips after a short UW). In the same test 28 of 1,790 bursts slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), after UW estimates 1.5 to 3.5 bound deviations off in frequency. The loop model started from the same sd_est output slips on 27 of the same bursts, and on none when started from the true phase and frequency, and from the same header errors in AWGN 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`). The requirements set no operating point for 8PSK. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
 - top_switch_mid_101 (a seed of the sweep): carrier 11's seventh burst (8PSK at Es/N0 18.4 dB, 1 Msym/s, UW 48) has 1 bit error in 1,056 against none allowed. The model's matched filter at the true timing, frequency and phase decides the same symbol wrong (26.4 degrees off), so the error is one the ideal receiver makes too. The scoreboard allows floor(5 n BER(Es/N0 - 2 dB)) errors, which is 0 here, and has no allowance for errors the ideal receiver shares. Carrier 11 of this plan shows more spread than its noise (4.9 degrees RMS against 4.4), whose source has not been found.
+- top_full_scale: bursts at the ADC's full scale (Es/N0 30 to 60 dB) can fail the frequency check above about 40 dB Es/N0, where every UW sample at the peak saturates sd_det's 9-bit word. The vertex of the clipped metrics puts sd_est's timing at its quarter-symbol clamp, and the UW's ISI takes the frequency estimate past its tolerance (carrier 3 seq 1 at 43.3 dB: -0.00262 cycles per symbol reported against -0.00211 sent, tolerance 0.00036, while the model's matched filter on the same samples gives -0.00212). At the test's seed it fails on that burst alone, with no bit wrong. It fails on 6 and 7 bursts at simulator seeds 101 and 102, and passes 6 dB below full scale or with 12 dB less Es/N0 at full scale. The requirements set no upper Es/N0, and a timing estimate from sd_est's own full-precision UW samples would remove the dependence on the detector word.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
-- The phase target is met with a small margin: 2.69 to 2.91 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
+- The phase target is met with a small margin at carrier gains 2^-5 and 2^-10 (top_loop_trk_N, Measured results). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip (doc/verification.rst, Loop gains). The GAINS word of a carrier reads 0 after reset, a gain of 2^0 in every loop and no working value, so software must write it. doc/interface.rst recommends 0x0000A5D4, the model's gains (SD_CFG_GAINS_RECOMMENDED in `sw/sd_bdm_regs.h`).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold repair stays above 5 % of the cells under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). At clock tree synthesis sd_fe took 839 hold buffers (8 % of 10,080 cells), sd_map 3,132 (14 %) and sd_regs 5,666 (36 %), so `syn/pnr_check.py` fails all three. Before repair no register-to-register or input-to-register path has negative hold slack at either corner. Every negative endpoint is an output port at the fast corner, captured against the late latency of the slow corner (sd_regs 2,515 of its outputs), and the rest have positive slack below the 0.2 ns margin (doc/units/syn.rst, Hold endpoints before repair). Nearly all of the rest are enable flops: SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin (2,570 of 2,574 such register pins in sd_regs, 1,898 of 2,018 in sd_map, 488 of 523 in sd_fe). A trial of clock gating in synthesis (Yosys `clockgate` with `sg13g2_lgcp_1`, outside `make`, up to clock tree synthesis) removed nearly every loop and 11 to 35 % of the cells of the three units, but left them at 7.9 %, 47 % and 6.5 % of hold buffers, because the deeper tree raised the insertion delay at the slow corner by 0.33 to 0.57 ns (sd_fe 1.080 ns) and so no longer matches the latency of `vclk`. The flow of this revision has no clock gating, and the constraints are left as decided.
-- Layout (`make pnr`, doc/units/syn.rst, Runs): of the 21 runs of `syn/runs.txt`, sd_trk_gain and sd_mf_farrow pass every check of `syn/pnr_check.py` (352 and 564 hold buffers, 4.5 % and 3.3 % of their cells). sd_fe (845 hold buffers, 8.4 %) routes every net with no router DRC violation and no negative slack, but fails the 5 % limit on hold buffers. sd_det_hist_lc2_uw32 routes with no DRC violation but has 4,853 hold buffers (45 %, a shift register of enable flops) and misses hold at the fast corner by 0.046 ns. sd_regs and sd_map did not finish detailed routing in two starts each, sd_tune_mix (911 hold buffers at clock tree synthesis, 4.5 %) was in detailed routing when this list was written, and the other 14 runs have not been started. The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
-- `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound.
-- sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). With pulse shaping at the top the timing moves much further: in top_full_scale (bursts at the ADC's full scale, Es/N0 30 to 60 dB) every UW sample at the peak saturates the 9-bit word at Es/N0 above about 40 dB, the vertex of the clipped metrics puts sd_est's timing at its quarter-symbol clamp, and the UW's ISI then takes the frequency estimate past its tolerance (carrier 3 seq 1 at 43.3 dB: -0.00262 cycles per symbol reported against -0.00211 sent, tolerance 0.00036, while the model's matched filter on the same samples gives -0.00212). It fails on 1 burst at the test's seed and on 6 and 7 at simulator seeds 101 and 102, and passes 6 dB below full scale or with 12 dB less Es/N0 at full scale. At the test's seed no bit is wrong. The requirements set no upper Es/N0, and a timing estimate from sd_est's own full-precision UW samples would remove the dependence on the detector word. A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
+- Layout (`make pnr`, doc/units/syn.rst, Runs): of the 21 layout runs of `syn/runs.txt`, sd_trk_gain and sd_mf_farrow pass every check of `syn/pnr_check.py` (352 and 564 hold buffers, 4.5 % and 3.3 % of their cells). sd_fe (845 hold buffers, 8.4 %) routes every net with no router DRC violation and no negative slack, but fails the 5 % limit on hold buffers. sd_det_hist_lc2_uw32 routes with no DRC violation but has 4,853 hold buffers (45 %, a shift register of enable flops) and misses hold at the fast corner by 0.046 ns. sd_regs and sd_map did not finish detailed routing in two starts each, sd_tune_mix (911 hold buffers at clock tree synthesis, 4.5 %) was in detailed routing when this list was written, and the other 14 runs have not been started. The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
+- `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. The plan switch and record ordering harnesses also run their properties as concurrent assertions in Verilator, but the ticket-bank harness (`formal/btp/btp_switch_fv.sv`) has no such run, although the requirements ask for one for every property. The unit testbench of sd_btp checks the bank of every ticket against its model.
+- sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, below). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
-- sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
+- sd_btp forms an opening's delay (the `late` field of the opening request, 6 bits, saturating at 63) from the low 8 bits of the two instants, so a request presented 256 clocks or more after its opening instant would carry a wrong delay. Concurrent assertions check in simulation that the delay is below 256 clocks and that `late` never saturates. No document argues that the bound holds for every legal plan, and no proof covers it. doc/units/btp.rst (Tickets and fates) works out only 15 carriers due in one clock, the last 14 clocks late, and states that the value never saturates in a legal plan. The same section says that an entry opening less than about 11 clocks after the previous entry of its carrier gets its ticket late and that plan errors in between cost about 11 clocks each, and no document bounds the delay that these add. The ticket-bank proof holds at most two entries per superframe on a carrier.
+- No run opens a burst from unknown state in the lane units that hold recursive state (sd_tune, sd_mf, sd_det, sd_est, sd_trk), so the failing case of design review finding R9 (recursive state never initialized, so a run from unknown state stays unknown) is not covered. The tests start from Verilator's random initial state, which is two-state (random 0 and 1, never X), and `make gate-reset` and `make gate-chip` check only the control outputs after reset with the inputs at zero (doc/design_review.rst, R9).
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
 - The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold in the unit test (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. At the top it detects 92.3% (1,544 of 1,672, 95% interval 91.0 to 93.5%, top_detect_uw32), about 3 points below the unit figure. The difference is the sampling phase of the UW. The unit bench samples on the symbol instants, while at the top the nearer of sd_mf's two samples per symbol lies up to a quarter symbol from them, as the specification's on-time grid allows. In a full-precision model of the matched-filter stream the rate falls from 95.7% at the symbol instant to 82.1% at a quarter symbol (`scripts/detect_phase_mc.py`). At the top, bursts at a random sampling phase (after a cold opening or on a new grid) detect 90.2% (564 of 625) as in the model, and bursts that continue the grid of a detected burst 93.6% (980 of 1,047) against 94.6% in the model with a timing error that matches their spread. Over all bursts the model expects 1,554 detections, about one standard deviation above the block's count. The detector run on the tapped sd_mf items gives the block's outcome at all 2,392 openings, and the chain ahead of it shows no SNR loss, with a standard error of 0.05 dB (`scripts/detect_split.py` on a run with `+detect_dump`, doc/verification.rst, Detection of the shorter UWs). The 48-symbol UW detects 99.9% at the top (1,315 of 1,316, top_detect_uw48).
 - The d = 4 detection target is judged in three parts of one superframe (top_detect_d4_1 to top_detect_d4_3), and each part allows no false detection in its 693 noise-only apertures, where the whole set of 2,079 allows 2. At the model's expected 0.25 false detections per 2,000 apertures a part fails with a probability of about 8% on a new noise draw, although the whole set would pass. The first opening of each carrier in parts 2 and 3 is cold, where the single run opened it warm.
