@@ -57,7 +57,7 @@ make synth-sd_det  # one unit's synthesis and timing (outside CI)
 make pnr       # layout of the units in PNR_UNITS with the stock OpenROAD flow (outside CI)
 make gate      # unit netlists from X in Icarus, one top-level test with netlists in Verilator (outside CI)
 make gate-chip # the whole chip's netlist from X in Icarus (outside CI)
-make gate-chip-top  # the top-level test gate_mix on the whole chip's netlist in Verilator, about 14 GB to build (outside CI)
+make gate-chip-top  # the top-level test top_gate_mix on the whole chip's netlist in Verilator, about 14 GB to build (outside CI)
 make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outside CI)
 ```
 
