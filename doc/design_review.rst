@@ -60,7 +60,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - Recursive state never initialized, so a run from unknown state stays unknown.
      - medium
      - Every recursive state is set at reset or at a cold opening. Only delay lines may start unwritten.
-     - Not covered. Every test starts from random initial state (``+verilator+rand+reset+2``, one seed), but that state is two-state (random 0 and 1, never X), so state used before it is set shows only where its random value changes a result, and no test starts from unknown state. ``make gate-reset`` (reset from X in Icarus) has passed on the netlists of all eleven units and the second lane's sd_tune, and ``make gate-chip`` on a whole-chip netlist (the synthesis notes give the revisions), but both check the control outputs after reset with the inputs at zero, not the states set at an opening. No run from X opens a burst in the lane units that hold the recursive states of this finding (sd_tune, sd_mf, sd_det, sd_est, sd_trk), so its failing case is not covered (README, Known issues)
+     - Not covered. No run from X opens a burst in the lane units that hold the recursive states of this finding (sd_tune, sd_mf, sd_det, sd_est, sd_trk), and the README lists this among its known issues. Every test starts from random initial state (``+verilator+rand+reset+2``, one seed), but that state is two-state (random 0 and 1, never X), so state used before it is set shows only where its random value changes a result. ``make gate-reset`` (reset from X in Icarus) has passed on the netlists of all eleven units and the second lane's sd_tune, and ``make gate-chip`` on a whole-chip netlist (the synthesis notes give the revisions), but both check the control outputs after reset with the inputs at zero, not the states set at an opening
    * - R10
      - Enables above 35% on short bursts with a fixed 32-sample block and feeding to the latest end.
      - high
