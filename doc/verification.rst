@@ -384,7 +384,7 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
      - the plan of ``top_detect`` with the 32- or 48-symbol UW and the shortest bursts (64 or 80 symbols) back to back at A = 16, 30% of the apertures without signal, four superframes of 65,536 clocks. Records checked as in ``top_detect``, and the detection rate reported with its 95% interval, by sampling phase and by the UW's place in the aperture, without a limit (Detection of the shorter UWs, below)
      - none
    * - ``top_full_scale``
-     - the top of the input range. ``interface.rst`` gives the 12-bit ADC word but no largest level, and the channelizer saturates only for channel content above full scale (``units/chan.rst``), so we take the ADC's full scale. Bursts sit in 36 slots that never overlap on air: carriers 5, 6 and 7 (lane 0) and 9, 10 and 14 (lane 1) alone, and carriers 2 and 12 between neighbours (1 and 3, 11 and 13) sent 10 dB stronger. Each slot is scaled so that its noise-free sum peaks at 1,954 LSB per rail (2,047 less 5.5 times the noise rms per rail, -0.41 dBFS), and every other burst of a carrier takes a gain step of 1 to 4 dB below that. Every modulation, UW length and LLR width at full scale in both lanes, d = 0 to 4, Es/N0 30 to 60 dB at the default noise. Every record, estimate and LLR sign, amplitude and phase after one gain and constant per carrier, no ADC sample clipped. The ADC peak and the largest sd_mf item of each lane (lane tap) are reported, and a burst whose frequency is out of tolerance is printed with the model's estimates at sampling offsets and the detector metrics' vertex recomputed from the tapped sd_mf items. ``+backoff_db`` and ``+noise_sigma`` move the level and the noise for comparison. In ``make test-top_full_scale`` the ADC peaked at 2,000 LSB (-0.21 dBFS) with no sample clipped, the largest sd_mf item was 32,768 in lane 0 (two items at a rail's limit) and 32,197 in lane 1, and the largest amplitude field 22,024. The test fails on one frequency at Es/N0 43 dB, where every UW sample at the peak saturates the detector word and sd_est's timing goes to its clamp (``dv/known_failing.list``). At 6 dB below full scale, or at full scale with the noise at 96 LSB rms, the same plan passes. Simulator seeds 101 and 102 give six and seven frequencies out of tolerance at Es/N0 43 to 60 dB, each with every UW sample at the peak clipped, and seed 102 one phase
+     - the top of the input range. ``interface.rst`` gives the 12-bit ADC word but no largest level, and the channelizer saturates only for channel content above full scale (``units/chan.rst``), so we take the ADC's full scale. Bursts sit in 36 slots that never overlap on air: carriers 5, 6 and 7 (lane 0) and 9, 10 and 14 (lane 1) alone, and carriers 2 and 12 between neighbours (1 and 3, 11 and 13) sent 10 dB stronger. Each slot is scaled so that its noise-free sum peaks at 1,954 LSB per rail (2,047 less 5.5 times the noise rms per rail, -0.41 dBFS), and every other burst of a carrier takes a gain step of 1 to 4 dB below that. Every modulation, UW length and LLR width at full scale in both lanes, d = 0 to 4, Es/N0 30 to 60 dB at the default noise. Every record, estimate and LLR sign, amplitude and phase after one gain and constant per carrier, no ADC sample clipped. The ADC peak and the largest sd_mf item of each lane (lane tap) are reported, and a burst whose frequency is out of tolerance is printed with the model's estimates at sampling offsets and the detector metrics' vertex recomputed from the tapped sd_mf items. ``+backoff_db`` and ``+noise_sigma`` move the level and the noise for comparison. In ``make test-top_full_scale`` the ADC peaked at 2,000 LSB (-0.21 dBFS) with no sample clipped, the largest sd_mf item was 32,768 in lane 0 (two items at a rail's limit) and 32,197 in lane 1, and the largest amplitude field 22,024. The test fails on one frequency at Es/N0 43 dB, where every UW sample at the peak saturates the detector word and sd_est's timing goes to its clamp (``dv/known_failing.list``). At 6 dB below full scale, or at full scale with the noise at 96 LSB rms, the same plan passes. Simulator seeds 101 and 102 give six and seven frequencies out of tolerance at Es/N0 43 to 60 dB, each with every UW sample at the peak clipped, and seed 102 one phase, with every record detected and no bit wrong at either seed (README, Known issues)
      - none
 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
