@@ -75,7 +75,7 @@ This revision is not release 1.0, and release 1.0 is not declared in it.
 Done:
 
 - Every feature of the requirements is built and reached from the ports. doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
-- The BER, detection, phase and power targets, coverage and mutants are met (Measured results).
+- The BER, detection, phase and power targets, the line and branch coverage and the mutant target are met (Measured results).
 - Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
 - The whole chip's netlist of `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
 
