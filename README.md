@@ -57,7 +57,7 @@ make synth-sd_det  # one unit's synthesis and timing (outside CI)
 make pnr       # layout of the units in PNR_UNITS with the stock OpenROAD flow (outside CI)
 make gate      # unit netlists from X in Icarus, one top-level test with netlists in Verilator (outside CI)
 make gate-chip # the whole chip's netlist from X in Icarus (outside CI)
-make gate-chip-top  # the top-level test gate_mix on the whole chip's netlist in Verilator, about 14 GB to build (outside CI)
+make gate-chip-top  # the top-level test top_gate_mix on the whole chip's netlist in Verilator, about 14 GB to build (outside CI)
 make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outside CI)
 ```
 
@@ -70,17 +70,29 @@ On the shared 8-core machine, with a layout run and a whole-chip gate-level buil
 
 ## Release status
 
-This revision is not release 1.0.
-Every feature of the requirements is built and reached from the ports, every target of the results table but the layout is met, and doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
-Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
-The layout is not complete: of the 21 runs of `syn/runs.txt`, two pass every check (sd_trk_gain, sd_mf_farrow), two more are routed and fail on hold buffers or hold slack (sd_fe, sd_det_hist_lc2_uw32), and the others are unfinished or not started (Known issues, Layout).
-The whole chip's netlist of `make synth` passes the top-level test gate_mix in Verilator (`make gate-chip-top`: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. The netlist predates two changes of sd_est's post-processing, the two-adder weighting and the narrower words of the rotation step, each proved equal to the RTL before it with Yosys `equiv_induct` (doc/units/syn.rst, Gate-level checks). On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
-top_reg_rules, top_switch_mid_101 and top_b2b_102 still have wrong 8PSK bits at Es/N0 18 to 19 dB, and top_est_acc_10 slips on 8PSK at 10 dB (Known issues).
+This revision is not release 1.0, and release 1.0 is not declared in it.
+
+Done:
+
+- Every feature of the requirements is built and reached from the ports. doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
+- The BER, detection, phase and power targets, the line and branch coverage and the mutant target are met (Measured results).
+- Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth`).
+- The whole chip's netlist of `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
+
+Not done:
+
+- The invariant of no cycle slip on a detected burst at the target SNR is not met. In top_est_acc_10 one QPSK burst at Es/N0 10 dB, the operating point of the phase target, slips (carrier 12 seq 78, UW 32, a UW frequency estimate 3.3 bound deviations off). The docs trace it to a pull-in failure of the carrier loop after that frequency error (Known issues).
+- The layout is not complete: of the 21 layout runs of `syn/runs.txt`, two pass every check (sd_trk_gain, sd_mf_farrow), two more are routed and fail on hold buffers or hold slack (sd_fe, sd_det_hist_lc2_uw32), and the others are unfinished or not started (Known issues, Layout).
+- The gate-level runs above used netlists from before this revision's changes to sd_fe, sd_regs, sd_map, sd_det, sd_mf, sd_est and sd_dma, and were not rerun on its final RTL.
+- Five tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips and the QPSK slip above at 10 dB) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
+- The ticket-bank property of sd_btp is checked to depth 24 only, and its harness has no run in Verilator.
+- The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
+
 The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In the `.ci/run` of this revision top_ber (101 errors in 100,352 bits, 1.01e-3) and top_detect (1,584 of 1,584 detected, 0 false in 2,070) gave the figures of the table, and the other rows were not compared with it. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In the `.ci/run` of this revision top_ber (101 errors in 100,352 bits, 1.01e-3) and top_detect (1,584 of 1,584 detected, 0 false in 2,070) gave the figures of the table, and the other rows were not compared with it. That run preceded this revision's last changes to sd_fe, sd_regs, sd_map, sd_det, sd_mf, sd_est and sd_dma. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
@@ -96,7 +108,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | the same at the top, both lanes, with the testbench's plans | reported | 99.9% (1,315 of 1,316) and 92.3% (1,544 of 1,672), 0 false detections in 604 and 720 apertures | top_detect_uw48, top_detect_uw32 |
 | residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.69 to 2.91 | top_loop_trk_N |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
-| the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 | top_loop_trk_N +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12 |
+| the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 (previous revision, not rerun) | top_loop_trk_N's testbench run directly with four more plusargs (below the table) |
 | UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.12 degrees RMS | top_phase |
 | sd_est frequency error over the Cramer-Rao bound of L known symbols, UW 32 / 48 / 64, Es/N0 10 and 18 dB, 200 bursts each | reported | 1.00 / 0.99 / 1.07 at 10 dB, 1.02 / 1.02 / 1.05 at 18 dB (the periodogram maximum on the same samples 0.92 to 1.03) | est_freq_bound |
 | sd_est frequency error over sqrt(CRB) of L known symbols, UW 32 / 48 / 64, QPSK and 8PSK, Es/N0 10 dB, about 300 bursts each | reported, limit 2 x sqrt(CRB) | 1.10 / 1.05 / 1.03 (QPSK), 1.12 / 1.10 / 1.10 (8PSK) | top_est_acc_10 |
@@ -107,7 +119,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | the same with 64-symbol bursts only | reported | 42.0% | top_power |
 | detector word length: loss against 16-bit samples at 50% and 90% detection | at most 0.1 dB | 0.035 dB and 0.057 dB | det_curve |
 | channelizer SQNR against the floating-point model | at least 60 dB | 67.3 dB worst stimulus | chan_small |
-| channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | chan tests (check.py) |
+| channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | every test of `make test-unit/chan` (`dv/unit/chan/check.py` checks the committed prototype after each) |
 | matched filter and Farrow SQNR | at least 60 dB | 75.2 dB worst roll-off | mf_resp_r20/25/35 |
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
@@ -116,11 +128,24 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %) and sd_mf_farrow passes (all 17,452 routed, 0, setup 4.066 / 8.197 ns, hold 0.437 / 0.100 ns, 3.3 %); sd_fe and sd_det_hist_lc2_uw32 fail on hold buffers (8.4 %, 45 %) and sd_det_hist_lc2_uw32 on fast-corner hold (-0.046 ns); 17 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.098 ns worst unit (sd_det), 3.028 ns whole design | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
+| formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision. sd_btp has not changed since, and after the last change of sd_dma_seq `make formal-dma` passed again (its Verilator runs and the proof) | make formal |
+| equivalence of the surviving mutants | proved | M22 (sd_mf_loop, k-induction) and M23 (sd_regs, register correspondence and PDR) proved equivalent, again on the final RTL of this revision | make formal-equiv-M22, make formal-equiv-M23 |
+| record sequencing protocol, Murphi models of the messages and of the sequencer pipeline (doc/units/dma.rst) | no error, each model within 300 s | seq_msgs and seq_pipe pass, seq_pipe with a third record ring slot reaches two writes outstanding, and the two variants without the sticky run and with busy a clock late give their counterexamples; 116 s for the target with rumur at two threads on the loaded machine. The model files have not changed since that run | make model (outside CI) |
+| whole chip's netlist in a top-level test | passes one top-level test | passes top_gate_mix: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error. The netlist is that of `make synth` after sd_est_post was split and the burst header was cut, and it predates this revision's changes to sd_fe, sd_regs, sd_map, sd_det, sd_mf, sd_est and sd_dma. Two later changes of sd_est_post (the two-adder weighting and the narrower words of the rotation step) were each proved equal to the RTL before them with Yosys `equiv_induct`, run outside make (doc/units/syn.rst, Gate-level checks). Not rerun on the final RTL of this revision | make gate-chip-top (outside CI) |
+| corner case: bursts back to back on one carrier with no guard time | every record and LLR sign as predicted, cover point detected_back_to_back required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_b2b |
+| corner case: a burst that starts at the edge of its aperture | the same, detected_aperture_edge required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_edge |
+| corner case: a phase walk that crosses pi/M | the same, no slip and no bit error, detected_walk_past_pi_over_m and detected_window_fixed required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_walk |
+| corner case: an AXI stall that forces a drop while other carriers continue | the same, axi_stall_drop_while_others_detect required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_axi_drop, top_axi_stall_all |
+| corner case: a plan switch in the middle of a burst | the same, detected_across_plan_switch required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_plan_switch, top_switch_mid |
+| cover points of the test plan (doc/verification.rst, Cover points) | every point reached | every point reached in the cover-point audit, counted from the `COVER` lines of `make test-<name>` runs before sd_est's slope fit and seam interpolation; not counted on this revision. A test fails when a point that it requires is not reached, so the tests that passed in the `.ci/run` reached their own points | the top-level tests, `make test` |
 
-`make formal` proves the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction) and the superframe timer and bank switch of the plan (both superframe modes, PDR) without a bound.
-That every ticket carries the bank decided for its superframe is checked on the whole sd_btp in both modes to depth 24, with the invariants of the superframe timer and the pointers proved without a bound (k-induction at a bank lead of 64 clocks and two enabled carriers).
-Mutants M22 and M23 are proved equivalent by `make formal-equiv-M22` and `make formal-equiv-M23`.
-The record sequencing protocol passes its two Murphi models and a run of seq_pipe with a third record ring slot (`make model`, 116 s with rumur at the script's default of two threads on the loaded build machine, each model within the script's 300 s).
+The row of top_loop_trk_N at carrier gains 2^-4 and 2^-9 comes from the testbench that `make test-top_loop_trk_N` builds, run with the runner's arguments and four more plusargs from a folder of its own, for N = 2, 3, 5, 6, 8 and 9:
+
+```
+make test-top_loop_trk_2
+mkdir -p build/out/loop_trk_gains_2 && cd build/out/loop_trk_gains_2
+../../bench/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=loop_trk +seed=2 +verilator+seed+2 +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12
+```
 
 Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.76 million cells and 37.5 mm2 with 61 SRAM macros (4.8 mm2) (`make synth` before the two-adder weighting of sd_est's frequency step), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane.
 
@@ -130,19 +155,21 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
 - top_b2b_102: carrier 11's first burst (8PSK at Es/N0 19.0 dB, 2 Msym/s, UW 32, offset -0.94% of Rs) has 3 bit errors in 192 against none allowed, while the model's matched filter on the same ADC samples decides every bit right. sd_chan, sd_tune and sd_mf match their floating-point models on this burst (59.9 to 64.9 dB), the neighbours lie 39 dB below it and sd_det's scale is measured on noise. The UW metric of this burst peaks 0.070 symbols late at its frequency offset (0.010 without the offset), so sd_est's timing is 0.08 symbols late. The UW samples' ISI then takes the frequency estimate 1.0e-3 cycles per symbol off, and the payload symbols after the seam keep the timing error, so sd_trk sees a phase ramp past the 22.5-degree boundary. Over random 32-symbol UWs at 0.94% of Rs the metric's peak lies 0.025 symbols RMS off, and 1% of bursts reach 0.07 (doc/units/est.rst, Timing at a large frequency offset).
-- top_est_acc_10: 28 of 1,790 bursts at Es/N0 10 dB slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), and the scoreboard also counts one QPSK burst with the 32-symbol UW (carrier 12 seq 78, 3.3 bound deviations off in frequency) as a slip. They are pull-in failures of the carrier loop after UW estimates 1.5 to 3.5 bound deviations off in frequency, not a fault of sd_trk or sd_est: the loop model started from the same sd_est output slips on 27 of the same bursts, and on none when started from the true phase and frequency. From the same header errors in AWGN, 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`, doc/units/trk.rst, Slips after a short UW). The requirements set no operating point for 8PSK. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
+- top_est_acc_10: the invariant of no cycle slip on a detected burst at the target SNR is not met on one burst. Carrier 12 seq 78 (QPSK at Es/N0 10 dB, the phase target's operating point, UW 32, fixed window) leaves sd_est with a frequency error of 2.27e-3 cycles per symbol, 3.3 bound deviations, and sd_trk ends it 43.6 degrees off with 10 of the 32 payload symbols from symbol 30 wrong, which the scoreboard counts as a slip. The docs give the cause as a pull-in failure of the carrier loop after that UW frequency error, not a fault of sd_trk: the loop model started from the same header ends 43.6 degrees off as well, and from the true phase and frequency 2.6 degrees off (doc/units/trk.rst, Slips after a short UW). In the same test 28 of 1,790 bursts slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), after UW estimates 1.5 to 3.5 bound deviations off in frequency. The loop model started from the same sd_est output slips on 27 of the same bursts, and on none when started from the true phase and frequency, and from the same header errors in AWGN 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`). The requirements set no operating point for 8PSK. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
 - top_switch_mid_101 (a seed of the sweep): carrier 11's seventh burst (8PSK at Es/N0 18.4 dB, 1 Msym/s, UW 48) has 1 bit error in 1,056 against none allowed. The model's matched filter at the true timing, frequency and phase decides the same symbol wrong (26.4 degrees off), so the error is one the ideal receiver makes too. The scoreboard allows floor(5 n BER(Es/N0 - 2 dB)) errors, which is 0 here, and has no allowance for errors the ideal receiver shares. Carrier 11 of this plan shows more spread than its noise (4.9 degrees RMS against 4.4), whose source has not been found.
+- top_full_scale: bursts at the ADC's full scale (Es/N0 30 to 60 dB) can fail the frequency check above about 40 dB Es/N0, where every UW sample at the peak saturates sd_det's 9-bit word. The vertex of the clipped metrics puts sd_est's timing at its quarter-symbol clamp, and the UW's ISI takes the frequency estimate past its tolerance (carrier 3 seq 1 at 43.3 dB: -0.00262 cycles per symbol reported against -0.00211 sent, tolerance 0.00036, while the model's matched filter on the same samples gives -0.00212). At the test's seed it fails on that burst alone, with no bit wrong. Run directly from the testbench of `make test-top_full_scale` with `+verilator+seed+101` and `+verilator+seed+102` in place of seed 7, it fails on 6 and 7 frequencies (Es/N0 43.2 to 60.3 dB, every UW sample at the peak clipped in each) and at seed 102 on one phase (carrier 10 seq 2, 8PSK at 56.6 dB, 3.5 degrees from the carrier's common phase against 3.1 allowed). At both seeds all 48 records are detected and no bit is wrong (5,389 and 5,352 bits). The clipped vertex does not explain every failure: at seed 102 carrier 11 seq 2 (8PSK, UW 32, 43.7 dB) reports 0.00722 against 0.00794 sent, which the model gives when sampled about 0.07 symbols early, while the 9-bit vertex lies only 0.011 symbols from the full-precision one, and this burst was not traced further. The test passes 6 dB below full scale or with 12 dB less Es/N0 at full scale. The requirements set no upper Es/N0, and a timing estimate from sd_est's own full-precision UW samples would remove the dependence on the detector word.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
-- The phase target is met with a small margin: 2.69 to 2.91 degrees RMS on six seeds at carrier gains 2^-5 and 2^-10 (top_loop_trk_N). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip. The GAINS word of a carrier has no reset value and must be written by software (doc/interface.rst).
+- The phase target is met with a small margin at carrier gains 2^-5 and 2^-10 (top_loop_trk_N, Measured results). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip (doc/verification.rst, Loop gains). The GAINS word of a carrier reads 0 after reset, a gain of 2^0 in every loop and no working value, so software must write it. doc/interface.rst recommends 0x0000A5D4, the model's gains (SD_CFG_GAINS_RECOMMENDED in `sw/sd_bdm_regs.h`).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold repair stays above 5 % of the cells under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). At clock tree synthesis sd_fe took 839 hold buffers (8 % of 10,080 cells), sd_map 3,132 (14 %) and sd_regs 5,666 (36 %), so `syn/pnr_check.py` fails all three. Before repair no register-to-register or input-to-register path has negative hold slack at either corner. Every negative endpoint is an output port at the fast corner, captured against the late latency of the slow corner (sd_regs 2,515 of its outputs), and the rest have positive slack below the 0.2 ns margin (doc/units/syn.rst, Hold endpoints before repair). Nearly all of the rest are enable flops: SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin (2,570 of 2,574 such register pins in sd_regs, 1,898 of 2,018 in sd_map, 488 of 523 in sd_fe). A trial of clock gating in synthesis (Yosys `clockgate` with `sg13g2_lgcp_1`, outside `make`, up to clock tree synthesis) removed nearly every loop and 11 to 35 % of the cells of the three units, but left them at 7.9 %, 47 % and 6.5 % of hold buffers, because the deeper tree raised the insertion delay at the slow corner by 0.33 to 0.57 ns (sd_fe 1.080 ns) and so no longer matches the latency of `vclk`. The flow of this revision has no clock gating, and the constraints are left as decided.
-- Layout (`make pnr`, doc/units/syn.rst, Runs): of the 21 runs of `syn/runs.txt`, sd_trk_gain and sd_mf_farrow pass every check of `syn/pnr_check.py` (352 and 564 hold buffers, 4.5 % and 3.3 % of their cells). sd_fe (845 hold buffers, 8.4 %) routes every net with no router DRC violation and no negative slack, but fails the 5 % limit on hold buffers. sd_det_hist_lc2_uw32 routes with no DRC violation but has 4,853 hold buffers (45 %, a shift register of enable flops) and misses hold at the fast corner by 0.046 ns. sd_regs and sd_map did not finish detailed routing in two starts each, sd_tune_mix (911 hold buffers at clock tree synthesis, 4.5 %) was in detailed routing when this list was written, and the other 14 runs have not been started. The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
-- `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound.
-- sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols (det_strong, unshaped stream). With pulse shaping at the top the timing moves much further: in top_full_scale (bursts at the ADC's full scale, Es/N0 30 to 60 dB) every UW sample at the peak saturates the 9-bit word at Es/N0 above about 40 dB, the vertex of the clipped metrics puts sd_est's timing at its quarter-symbol clamp, and the UW's ISI then takes the frequency estimate past its tolerance (carrier 3 seq 1 at 43.3 dB: -0.00262 cycles per symbol reported against -0.00211 sent, tolerance 0.00036, while the model's matched filter on the same samples gives -0.00212). It fails on 1 burst at the test's seed and on 6 and 7 at simulator seeds 101 and 102, and passes 6 dB below full scale or with 12 dB less Es/N0 at full scale. At the test's seed no bit is wrong. The requirements set no upper Es/N0, and a timing estimate from sd_est's own full-precision UW samples would remove the dependence on the detector word. A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
+- Layout (`make pnr`, doc/units/syn.rst, Runs): of the 21 layout runs of `syn/runs.txt`, sd_trk_gain and sd_mf_farrow pass every check of `syn/pnr_check.py` (352 and 564 hold buffers, 4.5 % and 3.3 % of their cells). sd_fe (845 hold buffers, 8.4 %) routes every net with no router DRC violation and no negative slack, but fails the 5 % limit on hold buffers. sd_det_hist_lc2_uw32 routes with no DRC violation but has 4,853 hold buffers (45 %, a shift register of enable flops) and misses hold at the fast corner by 0.046 ns. sd_regs and sd_map did not finish detailed routing in two starts each, sd_tune_mix (911 hold buffers at clock tree synthesis, 4.5 %) was in detailed routing when this list was written, and the other 14 runs have not been started. The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
+- `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. The plan switch and record ordering harnesses also run their properties as concurrent assertions in Verilator, but the ticket-bank harness (`formal/btp/btp_switch_fv.sv`) has no such run, although the requirements ask for one for every property. The unit testbench of sd_btp checks the bank of every ticket against its model.
+- sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, above). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
-- sd_btp forms an opening's delay from the low 8 bits of the two instants, with an assertion that the delay is below 256 clocks.
+- sd_btp forms an opening's delay (the `late` field of the opening request, 6 bits, saturating at 63) from the low 8 bits of the two instants, so a request presented 256 clocks or more after its opening instant would carry a wrong delay. Concurrent assertions check in simulation that the delay is below 256 clocks and that `late` never saturates. No document argues that the bound holds for every legal plan, and no proof covers it. doc/units/btp.rst (Tickets and fates) works out only 15 carriers due in one clock, the last 14 clocks late, and states that the value never saturates in a legal plan. The same section says that an entry opening less than about 11 clocks after the previous entry of its carrier gets its ticket late and that plan errors in between cost about 11 clocks each, and no document bounds the delay that these add. The ticket-bank proof holds at most two entries per superframe on a carrier.
+- No run opens a burst from unknown state in the lane units that hold recursive state (sd_tune, sd_mf, sd_det, sd_est, sd_trk), so the failing case of design review finding R9 (recursive state never initialized, so a run from unknown state stays unknown) is not covered. The tests start from Verilator's random initial state, which is two-state (random 0 and 1, never X), and `make gate-reset` and `make gate-chip` check only the control outputs after reset with the inputs at zero (doc/design_review.rst, R9).
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
 - The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold in the unit test (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. At the top it detects 92.3% (1,544 of 1,672, 95% interval 91.0 to 93.5%, top_detect_uw32), about 3 points below the unit figure. The difference is the sampling phase of the UW. The unit bench samples on the symbol instants, while at the top the nearer of sd_mf's two samples per symbol lies up to a quarter symbol from them, as the specification's on-time grid allows. In a full-precision model of the matched-filter stream the rate falls from 95.7% at the symbol instant to 82.1% at a quarter symbol (`scripts/detect_phase_mc.py`). At the top, bursts at a random sampling phase (after a cold opening or on a new grid) detect 90.2% (564 of 625) as in the model, and bursts that continue the grid of a detected burst 93.6% (980 of 1,047) against 94.6% in the model with a timing error that matches their spread. Over all bursts the model expects 1,554 detections, about one standard deviation above the block's count. The detector run on the tapped sd_mf items gives the block's outcome at all 2,392 openings, and the chain ahead of it shows no SNR loss, with a standard error of 0.05 dB (`scripts/detect_split.py` on a run with `+detect_dump`, doc/verification.rst, Detection of the shorter UWs). The 48-symbol UW detects 99.9% at the top (1,315 of 1,316, top_detect_uw48).
 - The d = 4 detection target is judged in three parts of one superframe (top_detect_d4_1 to top_detect_d4_3), and each part allows no false detection in its 693 noise-only apertures, where the whole set of 2,079 allows 2. At the model's expected 0.25 false detections per 2,000 apertures a part fails with a probability of about 8% on a new noise draw, although the whole set would pass. The first opening of each carrier in parts 2 and 3 is cold, where the single run opened it warm.
