@@ -9,8 +9,8 @@ JOBS ?= $(shell nproc)
 LINT_WAIVERS := dv/lint_waivers.vlt
 
 .PHONY: all lint elab test test-% coverage model formal formal-btp formal-btp-frame formal-btp-frame-sim \
-  formal-btp-frame-prove formal-btp-timer formal-btp-adv formal-btp-switch formal-dma formal-dma-sim formal-dma-prove \
-  formal-equiv mutants clean
+  formal-btp-frame-prove formal-btp-switch-sim formal-btp-timer formal-btp-adv formal-btp-switch formal-dma \
+  formal-dma-sim formal-dma-prove formal-equiv mutants clean
 
 all: lint elab test
 
@@ -61,11 +61,15 @@ BTP_FRAME_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/common/sd_ram_mo
   rtl/btp/sd_btp_pkg.sv \
   rtl/btp/sd_btp_time_add.sv rtl/btp/sd_btp_frame.sv rtl/btp/sd_btp_bank.sv \
   formal/btp/btp_frame_fv.sv formal/btp/btp_frame_sim.sv
+BTP_SWITCH_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/common/sd_ram_model.sv \
+  rtl/btp/sd_btp_pkg.sv rtl/btp/sd_btp_time_add.sv rtl/btp/sd_btp_frame.sv rtl/btp/sd_btp_bank.sv \
+  rtl/btp/sd_btp_fetch.sv rtl/btp/sd_btp_issue.sv rtl/btp/sd_btp.sv \
+  formal/btp/btp_switch_sim.sv
 SEQ_FILES = rtl/pkg/sd_pkg.sv rtl/dma/sd_dma_pkg.sv rtl/common/sd_ram_tp.sv rtl/common/sd_ram_model.sv \
   rtl/dma/sd_dma_seq.sv \
   formal/dma/seq_harness.sv formal/dma/seq_sim.sv
 
-formal-btp: formal-btp-frame formal-btp-timer formal-btp-adv formal-btp-switch
+formal-btp: formal-btp-frame formal-btp-switch-sim formal-btp-timer formal-btp-adv formal-btp-switch
 
 # The simulation and the proof of a harness are independent runs
 formal-btp-frame: formal-btp-frame-sim formal-btp-frame-prove
@@ -79,6 +83,12 @@ formal-btp-frame-sim:
 formal-btp-frame-prove:
 	mkdir -p $(BUILD)/formal
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_frame btp_frame.sby prove
+
+formal-btp-switch-sim:
+	mkdir -p $(BUILD)/formal
+	$(FORMAL_SIM) --top-module btp_switch_sim -Mdir $(BUILD)/formal/btp_switch_sim -o Vsim $(BTP_SWITCH_FILES) \
+	  > $(BUILD)/formal/btp_switch_sim.log 2>&1
+	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/btp_switch_sim/Vsim +seed=$$seed || exit 1; done
 
 # The three tasks of the ticket bank proof are independent runs
 formal-btp-timer:
