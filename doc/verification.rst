@@ -1468,6 +1468,16 @@ An invariant that keeps every waiting slot less than 2^46 clocks overdue was tri
 Tickets first appear at steps 22 and 23, so the bounded check sees only the first tickets of each mode.
 The proofs also leave out the conversion of entry times, which the unit tests check, and any plan with more than two entries per superframe on a carrier.
 
+``make formal-btp-switch-sim`` (part of ``make formal-btp``) runs every assertion of this harness as a concurrent assertion in Verilator (``formal/btp/btp_switch_sim.sv``), on the same ``sd_btp`` at a lead of 64 clocks with the RAM models, and checks the five assumptions above on its own random stimulus.
+Instead of one superframe K it keeps 16 at a time, each moving on by 16 superframes once the decisions are 8 past it, so the bank of every superframe of the run is checked.
+Each of eight seeds runs 200,000 clocks, odd seeds in external mode and even seeds in internal mode, with SF_LEN and SF_DELAY below, at and above the lead or free, symbol periods of 1/32 to 1 clock, entries that start at least 51 symbols into their superframe (so none opens before its superframe's start), random plan writes through the window, and a switch request about every 2,000 clocks.
+Notes and burst ends come only for opened bursts, because the assertions of ``sd_btp_issue``, which the proof leaves out, require it.
+In one run each seed passed through 767 to 3,118 superframes and 152 to 173 switches with RUN set and issued tickets of both carriers in both banks.
+Pointers trailed by two superframes and were overdue only in internal mode, and no pointer waited more than 5 clocks in ``PTR_ADV``.
+The 24-bit superframe number and the time base do not wrap within the run, and the superframe table's two-bit tag wraps every four superframes.
+On a copy of the RTL, two one-line faults failed every seed and the task ``bmc``: a pointer that takes the bank of its own superframe's table entry instead of the next one's, and a decision that writes the previous decision's bank into the table.
+The target took 78 s, build included, under a load average near 15.
+
 The mutant equivalence flow was checked against a mutant that is not equivalent (reset value of ``running_r``), for which PDR finds a counterexample in two clocks.
 
 Mutants
