@@ -53,9 +53,9 @@ formal: formal-btp formal-dma formal-equiv
 # their invariants by k-induction, and the bank check itself is bounded to
 # depth 24 (task bmc), because with wrap-safe instant compares the induction of
 # task prove does not close (nothing bounds how long a due slot is overdue).
-# Record ordering: unbounded (k-induction). The frame and ordering harnesses
-# first run their properties as concurrent assertions in Verilator under
-# random stimulus.
+# Record ordering: unbounded (k-induction). The frame, ticket-bank and
+# ordering harnesses first run their properties as concurrent assertions in
+# Verilator under random stimulus.
 FORMAL_SIM = verilator --binary --timing --assert -O1 -Wno-fatal
 BTP_FRAME_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/common/sd_ram_model.sv \
   rtl/btp/sd_btp_pkg.sv \

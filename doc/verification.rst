@@ -1374,8 +1374,7 @@ Formal
 ------
 
 ``make formal`` runs the SymbiYosys proofs of sd_btp and of the record sequencer, and the equivalence proof of every mutant that ``dv/mutants_proved.list`` gives a ``formal-equiv-<id>`` target.
-The frame and ordering harnesses first run their properties as concurrent assertions in Verilator, eight seeds of 50,000 clocks under random stimulus that meets their assumptions, and any failure stops the target.
-The ticket-bank harness (``formal/btp/btp_switch_fv.sv``) has no such run, so its assertions run only in SymbiYosys, while the unit testbench checks the bank of every ticket (Ticket banks, below).
+The frame, ticket-bank and ordering harnesses first run their properties as concurrent assertions in Verilator, eight seeds under random stimulus that meets their assumptions (50,000 clocks per seed for the frame and ordering harnesses, 200,000 for the ticket banks in ``formal/btp/btp_switch_sim.sv``), and any failure stops the target.
 A result other than PASS (FAIL, UNKNOWN, ERROR or a time-out) fails the target too.
 Every proof below is unbounded, except the ticket-bank check itself, which ``make formal`` bounds to depth 24 (task ``bmc``).
 

@@ -330,4 +330,4 @@ With the modulo compare, a slot whose opening lies just under 2^47 clocks behind
 An invariant that keeps every waiting slot less than 2^46 clocks overdue was tried in the task ``adv`` and was not proved by induction at depth 11, so it is not in the harness.
 The tasks ``prove`` of ``btp_frame.sby``, ``timer`` and ``adv`` pass, and ``make formal`` runs the property as the bounded task ``bmc`` (depth 24) instead of ``prove``.
 
-Before the proofs, the frame harness runs its properties as concurrent assertions in Verilator under random stimulus (``formal/btp/btp_frame_sim.sv``, eight seeds of 50,000 clocks).
+Before the proofs, the frame and ticket-bank harnesses run their properties as concurrent assertions in Verilator under random stimulus (``formal/btp/btp_frame_sim.sv``, eight seeds of 50,000 clocks, and ``formal/btp/btp_switch_sim.sv``, eight seeds of 200,000 clocks).

@@ -165,7 +165,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold repair stays above 5 % of the cells under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). At clock tree synthesis sd_fe took 839 hold buffers (8 % of 10,080 cells), sd_map 3,132 (14 %) and sd_regs 5,666 (36 %), so `syn/pnr_check.py` fails all three. Before repair no register-to-register or input-to-register path has negative hold slack at either corner. Every negative endpoint is an output port at the fast corner, captured against the late latency of the slow corner (sd_regs 2,515 of its outputs), and the rest have positive slack below the 0.2 ns margin (doc/units/syn.rst, Hold endpoints before repair). Nearly all of the rest are enable flops: SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin (2,570 of 2,574 such register pins in sd_regs, 1,898 of 2,018 in sd_map, 488 of 523 in sd_fe). A trial of clock gating in synthesis (Yosys `clockgate` with `sg13g2_lgcp_1`, outside `make`, up to clock tree synthesis) removed nearly every loop and 11 to 35 % of the cells of the three units, but left them at 7.9 %, 47 % and 6.5 % of hold buffers, because the deeper tree raised the insertion delay at the slow corner by 0.33 to 0.57 ns (sd_fe 1.080 ns) and so no longer matches the latency of `vclk`. The flow of this revision has no clock gating, and the constraints are left as decided.
 - Layout (`make pnr`, doc/units/syn.rst, Runs): of the 21 layout runs of `syn/runs.txt`, sd_trk_gain and sd_mf_farrow pass every check of `syn/pnr_check.py` (352 and 564 hold buffers, 4.5 % and 3.3 % of their cells). sd_fe (845 hold buffers, 8.4 %) routes every net with no router DRC violation and no negative slack, but fails the 5 % limit on hold buffers. sd_det_hist_lc2_uw32 routes with no DRC violation but has 4,853 hold buffers (45 %, a shift register of enable flops) and misses hold at the fast corner by 0.046 ns. sd_regs and sd_map did not finish detailed routing in two starts each, sd_tune_mix (911 hold buffers at clock tree synthesis, 4.5 %) was in detailed routing when this list was written, and the other 14 runs have not been started. The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
-- `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. The plan switch and record ordering harnesses also run their properties as concurrent assertions in Verilator, but the ticket-bank harness (`formal/btp/btp_switch_fv.sv`) has no such run, although the requirements ask for one for every property. The unit testbench of sd_btp checks the bank of every ticket against its model.
+- `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. Every harness, the ticket banks included (`make formal-btp-switch-sim`), also runs its properties as concurrent assertions in Verilator under random stimulus, where the 24-bit superframe number and the 48-bit time base never wrap. The unit testbench of sd_btp checks the bank of every ticket against its model.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, above). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
 - sd_btp forms an opening's delay (the `late` field of the opening request, 6 bits, saturating at 63) from the low 8 bits of the two instants, so a request presented 256 clocks or more after its opening instant would carry a wrong delay. Concurrent assertions check in simulation that the delay is below 256 clocks and that `late` never saturates. No document argues that the bound holds for every legal plan, and no proof covers it. doc/units/btp.rst (Tickets and fates) works out only 15 carriers due in one clock, the last 14 clocks late, and states that the value never saturates in a legal plan. The same section says that an entry opening less than about 11 clocks after the previous entry of its carrier gets its ticket late and that plan errors in between cost about 11 clocks each, and no document bounds the delay that these add. The ticket-bank proof holds at most two entries per superframe on a carrier.
