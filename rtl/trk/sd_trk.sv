@@ -105,7 +105,6 @@ module sd_trk
   phase_t hdr_phase;
   freq_t hdr_freq;
   phase_t in_theta;
-  phase_t in_offset;
   idx_t in_quarter;
   logic [WIN_TAN_W-1:0] hdr_tan;
 
@@ -116,7 +115,6 @@ module sd_trk
   assign hdr_phase = {i_hdr.phase_payload, 16'b0};
   assign hdr_freq = {i_hdr.freq, 16'b0};
   assign in_theta = i_sym.first ? hdr_phase : theta_r[in_channel];
-  assign in_offset = i_sym.first ? '0 : offset_r[in_channel];
 
   // pi/2-BPSK symbol n is turned back by n quarter cycles with the carrier
   assign in_quarter = (in_mod == MOD_BPSK) ? {i_sym.index[1:0], {(IDX_W - 2) {1'b0}}} : '0;
@@ -140,13 +138,14 @@ module sd_trk
   tag_t s1_tag_r;
   cplx_t s1_data_r;
   idx_t s1_theta_idx_r;
-  idx_t s1_offset_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
     else s1_valid_r <= in_take;
   end
 
+  // S1 keeps its enable, because theta and the open flag of the carrier change
+  // after its item has passed. The stages behind it load in every clock.
   always_ff @(posedge i_clk) begin
     if (in_take) begin
       s1_tag_r.carrier <= i_sym.carrier;
@@ -159,7 +158,6 @@ module sd_trk
       s1_tag_r.hdr_slot <= hdr_wr;
       s1_data_r <= i_sym.data;
       s1_theta_idx_r <= phase_index(in_theta) + in_quarter;
-      s1_offset_idx_r <= phase_index(in_offset);
     end
   end
 
@@ -168,26 +166,16 @@ module sd_trk
   // ---------------------------------------------------------------------------
   trig_t theta_cos;
   trig_t theta_sin;
-  trig_t offset_cos;
-  trig_t offset_sin;
   logic  s2_valid_r;
   tag_t  s2_tag_r;
   cplx_t s2_data_r;
   trig_t s2_cos_r;
   trig_t s2_sin_r;
-  trig_t s2_offset_cos_r;
-  trig_t s2_offset_sin_r;
 
   sd_trk_sincos u_theta_sincos (
       .i_phase(s1_theta_idx_r),
       .o_cos  (theta_cos),
       .o_sin  (theta_sin)
-  );
-
-  sd_trk_sincos u_offset_sincos (
-      .i_phase(s1_offset_idx_r),
-      .o_cos  (offset_cos),
-      .o_sin  (offset_sin)
   );
 
   always_ff @(posedge i_clk) begin
@@ -196,14 +184,10 @@ module sd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      s2_tag_r <= s1_tag_r;
-      s2_data_r <= s1_data_r;
-      s2_cos_r <= theta_cos;
-      s2_sin_r <= theta_sin;
-      s2_offset_cos_r <= offset_cos;
-      s2_offset_sin_r <= offset_sin;
-    end
+    s2_tag_r  <= s1_tag_r;
+    s2_data_r <= s1_data_r;
+    s2_cos_r  <= theta_cos;
+    s2_sin_r  <= theta_sin;
   end
 
   // ---------------------------------------------------------------------------
@@ -216,8 +200,6 @@ module sd_trk
   rot_prod_t s3_im_sin_r;
   rot_prod_t s3_im_cos_r;
   rot_prod_t s3_re_sin_r;
-  trig_t s3_offset_cos_r;
-  trig_t s3_offset_sin_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s3_valid_r <= 1'b0;
@@ -225,15 +207,11 @@ module sd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      s3_tag_r <= s2_tag_r;
-      s3_re_cos_r <= s2_data_r.re * s2_cos_r;
-      s3_im_sin_r <= s2_data_r.im * s2_sin_r;
-      s3_im_cos_r <= s2_data_r.im * s2_cos_r;
-      s3_re_sin_r <= s2_data_r.re * s2_sin_r;
-      s3_offset_cos_r <= s2_offset_cos_r;
-      s3_offset_sin_r <= s2_offset_sin_r;
-    end
+    s3_tag_r <= s2_tag_r;
+    s3_re_cos_r <= s2_data_r.re * s2_cos_r;
+    s3_im_sin_r <= s2_data_r.im * s2_sin_r;
+    s3_im_cos_r <= s2_data_r.im * s2_cos_r;
+    s3_re_sin_r <= s2_data_r.re * s2_sin_r;
   end
 
   // S4 keeps one extra LSB and S5 rounds it, so that each stage has a single
@@ -248,8 +226,6 @@ module sd_trk
   half_t s4_im_half_r;
   rot_t s4_re;
   rot_t s4_im;
-  trig_t s4_offset_cos_r;
-  trig_t s4_offset_sin_r;
 
   assign rot_re_sum = s3_re_cos_r + s3_im_sin_r;
   assign rot_im_sum = s3_im_cos_r - s3_re_sin_r;
@@ -262,13 +238,9 @@ module sd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r) begin
-      s4_tag_r <= s3_tag_r;
-      s4_re_half_r <= half_t'(rot_re_sum >>> (TRIG_FRAC - 1));
-      s4_im_half_r <= half_t'(rot_im_sum >>> (TRIG_FRAC - 1));
-      s4_offset_cos_r <= s3_offset_cos_r;
-      s4_offset_sin_r <= s3_offset_sin_r;
-    end
+    s4_tag_r <= s3_tag_r;
+    s4_re_half_r <= half_t'(rot_re_sum >>> (TRIG_FRAC - 1));
+    s4_im_half_r <= half_t'(rot_im_sum >>> (TRIG_FRAC - 1));
   end
 
   // ---------------------------------------------------------------------------
@@ -303,15 +275,13 @@ module sd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (s4_valid_r) begin
-      sym_r.carrier <= s4_tag_r.carrier;
-      sym_r.first <= s4_tag_r.first;
-      sym_r.last <= s4_tag_r.last;
-      sym_r.dropped <= s4_tag_r.dropped;
-      sym_r.index <= s4_tag_r.index;
-      sym_r.data.re <= saturate_sample(s4_re);
-      sym_r.data.im <= saturate_sample(s4_im);
-    end
+    sym_r.carrier <= s4_tag_r.carrier;
+    sym_r.first <= s4_tag_r.first;
+    sym_r.last <= s4_tag_r.last;
+    sym_r.dropped <= s4_tag_r.dropped;
+    sym_r.index <= s4_tag_r.index;
+    sym_r.data.re <= saturate_sample(s4_re);
+    sym_r.data.im <= saturate_sample(s4_im);
   end
 
   assign o_sym = sym_r;
@@ -332,8 +302,6 @@ module sd_trk
   slice_prod_t s5_tan_re_r;
   slice_prod_t s5_tan_im_r;
   logic s5_diag_neg_r;  // re + im < 0
-  trig_t s5_offset_cos_r;
-  trig_t s5_offset_sin_r;
 
   logic signed [ROT_W:0] diag_sum;
 
@@ -348,19 +316,15 @@ module sd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (loop_in) begin
-      s5_channel_r <= s4_tag_r.carrier[LANE_CH_W-1:0];
-      s5_mod_r <= s4_tag_r.modulation;
-      s5_re_r <= s4_re;
-      s5_im_r <= s4_im;
-      s5_abs_re_r <= abs_re;
-      s5_abs_im_r <= abs_im;
-      s5_tan_re_r <= abs_re * TAN_SLICE;
-      s5_tan_im_r <= abs_im * TAN_SLICE;
-      s5_diag_neg_r <= diag_sum[ROT_W];
-      s5_offset_cos_r <= s4_offset_cos_r;
-      s5_offset_sin_r <= s4_offset_sin_r;
-    end
+    s5_channel_r <= s4_tag_r.carrier[LANE_CH_W-1:0];
+    s5_mod_r <= s4_tag_r.modulation;
+    s5_re_r <= s4_re;
+    s5_im_r <= s4_im;
+    s5_abs_re_r <= abs_re;
+    s5_abs_im_r <= abs_im;
+    s5_tan_re_r <= abs_re * TAN_SLICE;
+    s5_tan_im_r <= abs_im * TAN_SLICE;
+    s5_diag_neg_r <= diag_sum[ROT_W];
   end
 
   // ---------------------------------------------------------------------------
@@ -374,8 +338,7 @@ module sd_trk
   rot_t s6_re_r;
   rot_t s6_im_r;
   logic [2:0] s6_decision_r;
-  trig_t s6_offset_cos_r;
-  trig_t s6_offset_sin_r;
+  idx_t s6_offset_idx_r;
 
   always_comb begin
     case ({
@@ -407,23 +370,28 @@ module sd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (s5_valid_r) begin
-      s6_channel_r <= s5_channel_r;
-      s6_re_r <= s5_re_r;
-      s6_im_r <= s5_im_r;
-      s6_decision_r <= decision;
-      s6_offset_cos_r <= s5_offset_cos_r;
-      s6_offset_sin_r <= s5_offset_sin_r;
-    end
+    s6_channel_r  <= s5_channel_r;
+    s6_re_r       <= s5_re_r;
+    s6_im_r       <= s5_im_r;
+    s6_decision_r <= decision;
+  end
+
+  // delta is read here rather than on arrival, because no update of the
+  // carrier lands while its symbol is in the loop. The index keeps its enable,
+  // because the symbol's own update changes delta afterwards.
+  always_ff @(posedge i_clk) begin
+    if (s5_valid_r) s6_offset_idx_r <= phase_index(offset_r[s5_channel_r]);
   end
 
   // ---------------------------------------------------------------------------
-  // S7: SYMBOL TIMES CONJ(DECISION)
+  // S7: SYMBOL TIMES CONJ(DECISION), COS AND SIN OF DELTA
   // ---------------------------------------------------------------------------
   // Quarter turns are exact. An odd decision leaves a 45 degree turn, done as
   // (1 - j) here with its sqrt(2) gain taken out by the odd error gain.
   v_t turn_re;
   v_t turn_im;
+  trig_t offset_cos;
+  trig_t offset_sin;
   logic s7_valid_r;
   channel_t s7_channel_r;
   logic s7_odd_r;
@@ -458,15 +426,19 @@ module sd_trk
     else s7_valid_r <= s6_valid_r;
   end
 
+  sd_trk_sincos u_offset_sincos (
+      .i_phase(s6_offset_idx_r),
+      .o_cos  (offset_cos),
+      .o_sin  (offset_sin)
+  );
+
   always_ff @(posedge i_clk) begin
-    if (s6_valid_r) begin
-      s7_channel_r <= s6_channel_r;
-      s7_odd_r <= s6_decision_r[0];
-      s7_re_r <= s6_decision_r[0] ? turn_re + turn_im : turn_re;
-      s7_im_r <= s6_decision_r[0] ? turn_im - turn_re : turn_im;
-      s7_offset_cos_r <= s6_offset_cos_r;
-      s7_offset_sin_r <= s6_offset_sin_r;
-    end
+    s7_channel_r <= s6_channel_r;
+    s7_odd_r <= s6_decision_r[0];
+    s7_re_r <= s6_decision_r[0] ? turn_re + turn_im : turn_re;
+    s7_im_r <= s6_decision_r[0] ? turn_im - turn_re : turn_im;
+    s7_offset_cos_r <= offset_cos;
+    s7_offset_sin_r <= offset_sin;
   end
 
   // ---------------------------------------------------------------------------
@@ -489,14 +461,12 @@ module sd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (s7_valid_r) begin
-      s8_channel_r <= s7_channel_r;
-      s8_re_cos_r  <= s7_re_r * s7_offset_cos_r;
-      s8_im_sin_r  <= s7_im_r * s7_offset_sin_r;
-      s8_re_sin_r  <= s7_re_r * s7_offset_sin_r;
-      s8_im_cos_r  <= s7_im_r * s7_offset_cos_r;
-      s8_error_r   <= s7_im_r * $signed({1'b0, error_gain});
-    end
+    s8_channel_r <= s7_channel_r;
+    s8_re_cos_r  <= s7_re_r * s7_offset_cos_r;
+    s8_im_sin_r  <= s7_im_r * s7_offset_sin_r;
+    s8_re_sin_r  <= s7_re_r * s7_offset_sin_r;
+    s8_im_cos_r  <= s7_im_r * s7_offset_cos_r;
+    s8_error_r   <= s7_im_r * $signed({1'b0, error_gain});
   end
 
   // ---------------------------------------------------------------------------
@@ -523,13 +493,11 @@ module sd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (s8_valid_r) begin
-      s9_channel_r <= s8_channel_r;
-      s9_w_re_r <= w_t'(w_re_sum >>> TRIG_FRAC);
-      s9_w_im_r <= w_t'(w_im_sum >>> TRIG_FRAC);
-      s9_kp_error_r <= saturate_error(error_wide >>> shift_p_r[s8_channel_r]);
-      s9_ki_error_r <= saturate_error(error_wide >>> shift_i_r[s8_channel_r]);
-    end
+    s9_channel_r <= s8_channel_r;
+    s9_w_re_r <= w_t'(w_re_sum >>> TRIG_FRAC);
+    s9_w_im_r <= w_t'(w_im_sum >>> TRIG_FRAC);
+    s9_kp_error_r <= saturate_error(error_wide >>> shift_p_r[s8_channel_r]);
+    s9_ki_error_r <= saturate_error(error_wide >>> shift_i_r[s8_channel_r]);
   end
 
   // ---------------------------------------------------------------------------
@@ -549,14 +517,12 @@ module sd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (s9_valid_r) begin
-      s10_channel_r <= s9_channel_r;
-      s10_tan_re_r <= $signed({1'b0, tan_r[s9_channel_r]}) * s9_w_re_r;
-      s10_abs_im_r <= s9_w_im_r[W_W-1] ? W_W'(-s9_w_im_r) : W_W'(s9_w_im_r);
-      s10_kp_error_r <= s9_kp_error_r;
-      s10_ki_error_r <= s9_ki_error_r;
-      s10_sum_error_r <= s9_kp_error_r + s9_ki_error_r;
-    end
+    s10_channel_r <= s9_channel_r;
+    s10_tan_re_r <= $signed({1'b0, tan_r[s9_channel_r]}) * s9_w_re_r;
+    s10_abs_im_r <= s9_w_im_r[W_W-1] ? W_W'(-s9_w_im_r) : W_W'(s9_w_im_r);
+    s10_kp_error_r <= s9_kp_error_r;
+    s10_ki_error_r <= s9_ki_error_r;
+    s10_sum_error_r <= s9_kp_error_r + s9_ki_error_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -584,13 +550,16 @@ module sd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (s10_valid_r) begin
-      s11_channel_r <= s10_channel_r;
-      s11_accept_r <= in_window;
-      s11_kp_error_r <= in_window ? s10_kp_error_r : '0;
-      s11_ki_error_r <= in_window ? s10_ki_error_r : '0;
-      s11_step_r <= in_window ? step_accept : freq_r[s10_channel_r];
-    end
+    s11_channel_r  <= s10_channel_r;
+    s11_accept_r   <= in_window;
+    s11_kp_error_r <= in_window ? s10_kp_error_r : '0;
+    s11_ki_error_r <= in_window ? s10_ki_error_r : '0;
+  end
+
+  // The step keeps its enable, because the update of its own symbol changes
+  // nu one clock later.
+  always_ff @(posedge i_clk) begin
+    if (s10_valid_r) s11_step_r <= in_window ? step_accept : freq_r[s10_channel_r];
   end
 
   // ---------------------------------------------------------------------------
@@ -724,6 +693,17 @@ module sd_trk
     expect_channel[0] <= in_channel;
     for (int s = 1; s < LOOP_LATENCY - 1; s++) expect_channel[s] <= expect_channel[s-1];
   end
+
+  // delta read at S5 equals delta on arrival
+  idx_t check_offset_idx[5];
+  always_ff @(posedge i_clk) begin
+    check_offset_idx[0] <= phase_index(i_sym.first ? '0 : offset_r[in_channel]);
+    for (int s = 1; s < 5; s++) check_offset_idx[s] <= check_offset_idx[s-1];
+  end
+
+  a_offset_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_valid_r |-> phase_index(offset_r[s5_channel_r]) == check_offset_idx[4]);
 
   a_loop_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
