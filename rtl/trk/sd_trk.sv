@@ -376,9 +376,9 @@ module sd_trk
     s6_decision_r <= decision;
   end
 
-  // delta is read here rather than on arrival, because no update of the
-  // carrier lands while its symbol is in the loop. The index keeps its enable,
-  // because the symbol's own update changes delta afterwards.
+  // delta is read here rather than on arrival, which is safe because nothing
+  // writes the carrier's delta while its symbol is in the loop. The index keeps
+  // its enable, because the symbol's own update changes delta afterwards.
   always_ff @(posedge i_clk) begin
     if (s5_valid_r) s6_offset_idx_r <= phase_index(offset_r[s5_channel_r]);
   end
@@ -694,7 +694,7 @@ module sd_trk
     for (int s = 1; s < LOOP_LATENCY - 1; s++) expect_channel[s] <= expect_channel[s-1];
   end
 
-  // delta read at S5 equals delta on arrival
+  // delta read for S6 equals delta on arrival
   idx_t check_offset_idx[5];
   always_ff @(posedge i_clk) begin
     check_offset_idx[0] <= phase_index(i_sym.first ? '0 : offset_r[in_channel]);
