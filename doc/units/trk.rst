@@ -39,7 +39,7 @@ Stages are numbered by the clock edge after arrival.
    * - stage
      - work
    * - S1
-     - NCO read, table indices of theta (plus the BPSK quarter turns) and delta, rounded to 10 bits
+     - NCO read, table index of theta (plus the BPSK quarter turns), rounded to 10 bits
    * - S2
      - quarter-wave table (257 entries, 32767 full scale, ``gen_trk_sine.py``)
    * - S3
@@ -49,9 +49,9 @@ Stages are numbered by the clock edge after arrival.
    * - S5
      - rounding to 18 bits; output register, saturated to 16 bits; slicer products
    * - S6
-     - decision k (point at k pi/4)
+     - decision k (point at k pi/4), delta read from the carrier's state and rounded to a 10-bit table index
    * - S7
-     - v = z conj(d), exact quarter turns and (1 - j) for odd k
+     - v = z conj(d), exact quarter turns and (1 - j) for odd k, cos and sin of delta from the table
    * - S8
      - products v exp(j delta) and Im v times the gain
    * - S9
@@ -66,6 +66,48 @@ Stages are numbered by the clock edge after arrival.
 The output latency is 5 clocks and the loop latency is 12 clocks, within the 14 clocks that separate two symbols of one carrier.
 Rounding at S5 rather than at S4 gives the same values, because (floor(x / 2^14) + 1) / 2 rounded down equals (x + 2^14) / 2^15 rounded down.
 The phase step reads nu of the carrier at S10, which is safe because the carrier's previous symbol wrote it at least two clocks earlier.
+The carrier's delta is read for S6 rather than on arrival for the same reason, and no first item of the carrier can clear it in between, because no item of a carrier arrives while its previous one is in the loop.
+Reading it late saves carrying its cosine and sine (32 bits) from S2 to S7 and gives the same values, and every test of the unit's list printed the same log with delta read on arrival.
+
+Registers
+---------
+
+SG13G2 has no flop with an enable, so a flop that holds its value loops through a mux from its own output, and the flow adds a hold buffer to nearly every such loop.
+The stage registers behind S1 therefore load in every clock, and only their valid bits follow the items.
+S1 loads with each item taken and holds between items, so every stage behind it keeps the values of its last item and does not toggle while the lane is idle.
+A register keeps its enable where a source changes after its item has passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - loads
+   * - valid bits of S1 to S11 and of ``o_sym``
+     - every clock, reset
+   * - S1 tag, symbol and theta index
+     - with an item of an active carrier, because theta and the open flag change after the item has passed
+   * - S2 to S5, ``o_sym`` except ``valid``
+     - every clock
+   * - S6 channel, symbol and decision, S7 to S10
+     - every clock
+   * - S6 delta index
+     - with a symbol at S5 that updates the loop, because its own update changes delta afterwards
+   * - S11 channel, accept flag and errors
+     - every clock
+   * - S11 phase step
+     - with a symbol at S10, because its own update changes nu one clock later
+   * - theta, nu, delta, modulation, mode, tan(m)
+     - with the carrier's first item, and theta, nu and delta with its update
+   * - gains and shifts
+     - from ``sd_trk_gain``, with its result for the carrier's first item
+   * - open flag
+     - with the carrier's item, reset
+   * - header FIFO entries and ``o_hdr``
+     - with a first item arriving and leaving (``sd_hdr_fifo``)
+
+S8, S9 and S10 read the gains, the shifts and tan(m) of the carrier whose symbol their stage holds.
+These change only when a first item of that carrier arrives, so an idle stage can load once more at the start of a burst of the carrier that passed it last, while that carrier is active.
+S5 to S11 also load items that the loop does not take (dropped items and items outside a burst), with their valid bits low.
 
 Headers
 -------
@@ -102,9 +144,82 @@ Formats
      - unsigned 2.14
 
 Per-carrier state (theta, nu, delta, modulation, mode, tan(m), gains and shifts) sits in flops indexed by the carrier's low three bits.
+Each word is read for one carrier at a time, but the state of a lane is eight words of 157 bits, far below the smallest SRAM macro of the PDK (64 words), and theta, nu and delta can be written in one clock by a first item and by the update of another carrier.
+A registered RAM read of theta would also add a clock to the output and the loop.
+The state therefore stays in flops.
 Its depth is ``LANE_CHANNELS`` of ``sd_pkg``, so the reduced layout run ``sd_trk_lc2`` (two channels per lane) holds two carriers indexed by the low bit and leaves the pipeline as it is.
 The open flag of each carrier is reset, and the rest is written by the burst's first symbol before any use.
 A non-first item of a carrier without an open burst still passes, with undefined data.
+
+Area and hold repair
+--------------------
+
+The layout run ``sd_trk_lc2_rest`` is sd_trk with two channels per lane, without ``sd_trk_gain``.
+We synthesized it with ``make synth-sd_trk_lc2_rest`` before and after the stage registers lost their enables and delta moved to S6 (Registers), and ran the flow up to clock tree synthesis once on the later RTL, outside ``make``, with the run's defines and left-out module from ``syn/runs.txt``.
+The hold buffers are those of ``Inserted N hold buffers`` in the flow's ``4_1_cts.log``, as a share of the cells of the same synthesis.
+
+.. list-table:: ``sd_trk_lc2_rest``
+   :header-rows: 1
+
+   * - figure
+     - with enables
+     - without
+     - measured by
+   * - cells
+     - 49,827
+     - 47,791
+     - ``make synth-sd_trk_lc2_rest``
+   * - flops
+     - 2,197
+     - 2,046
+     - ``make synth-sd_trk_lc2_rest``
+   * - muxes
+     - 1,965
+     - 1,369
+     - ``make synth-sd_trk_lc2_rest`` (``sg13g2_mux*`` cells)
+   * - cell area (um2)
+     - 604,265
+     - 570,131
+     - ``make synth-sd_trk_lc2_rest``
+   * - worst setup slack, slow corner, before buffering (ns)
+     - 5.211
+     - 6.072
+     - ``make synth-sd_trk_lc2_rest``
+   * - hold buffers at clock tree synthesis
+     - not run
+     - 1,908 (4.0 %)
+     - flow up to clock tree synthesis, outside ``make``
+
+The repair found 1,506 endpoints below the 0.2 ns hold margin, the worst (-0.278 ns in the repair log) on an entry of the header FIFO.
+After repair the flow reports no setup violation and a worst setup slack of 4.46 ns.
+To see where the buffers sit, we followed the worst fast-corner hold path through each buffer in the repaired database (OpenSTA in the flow's ``run`` target, outside ``make``) and sorted it by its start and end.
+
+.. list-table:: Hold buffers of ``sd_trk_lc2_rest`` by the worst hold path through them
+   :header-rows: 1
+
+   * - path
+     - buffers
+     - registers
+   * - self loop of a held flop
+     - 910
+     - header FIFO entries 338 and ``o_hdr`` 170, per-carrier state 313, S1 55, S11 phase step 29, S6 delta index 5
+   * - input port to register
+     - 299
+     - header FIFO 160, per-carrier state 91, S1 48
+   * - register to register through logic
+     - 307
+     - header FIFO to ``o_hdr`` 140, S9 and S10 window and error words 73, S11 errors and phase step 70, per-carrier state 11, valid bits and others 13
+   * - direct register to register
+     - 219
+     - S2 to S4 tags 66, S2 symbol 32, S10 errors 61, S6 symbol 36, ``o_sym`` 19, others 5
+   * - output port
+     - 173
+     - ``o_sym`` 99, ``o_hdr`` 74
+
+The header FIFO and ``o_hdr`` take 882 of the buffers, 46 %, because all 510 of their flops hold and ``o_hdr`` drives 170 ports.
+The per-carrier state takes 415, the pipeline registers that keep an enable (S1, the delta index and the phase step) 144, and the output ports of ``o_sym`` 99.
+The stage registers without enables take the other 368, on the tag, symbol and error words that pass from stage to stage with no logic to delay them (219) and on the low bits of the adders and of the zeroing of rejected errors.
+The run is below the 5 % share of the layout checks, which apply to the full flow and have not been run on it.
 
 Assertions
 ----------
@@ -112,6 +227,7 @@ Assertions
 * no update is applied outside the window, and a rejected symbol applies no correction,
 * tan(m) is within the clamp of the burst's modulation,
 * every data symbol reaches S11 exactly 11 clocks after its arrival and nothing else does, and no item of a carrier arrives while its previous one is still in the loop,
+* the delta read for S6 equals the carrier's delta when the symbol arrived (0 for a first item),
 * stream rules: items only for active carriers, first only outside a burst, dropped only with last, the header's carrier equals the item's, first items at least 3 clocks apart,
 * header FIFO: no overflow, no underflow, the tag of the leaving first item equals the read pointer.
 
