@@ -85,7 +85,7 @@ Not done:
 - The layout is not complete: of the 21 layout runs of `syn/runs.txt`, two pass every check (sd_trk_gain, sd_mf_farrow), two more are routed and fail on hold buffers or hold slack (sd_fe, sd_det_hist_lc2_uw32), and the others are unfinished or not started (Known issues, Layout).
 - The gate-level runs above used netlists from before this revision's changes to sd_fe, sd_regs, sd_map, sd_det, sd_mf, sd_est and sd_dma, and were not rerun on its final RTL.
 - Five tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips and the QPSK slip above at 10 dB) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
-- The ticket-bank property of sd_btp is checked to depth 24 only, and its harness has no run in Verilator.
+- The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
 - The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
 
 The known issues below list everything that is open.
