@@ -7,8 +7,8 @@ module sd_top_lane_tap
     input logic        lane,
     input chan_item_t  chan,
     input tune_item_t  tune,
+    input burst_desc_t tune_desc,
     input mf_item_t    mf_item,
-    input burst_desc_t mf_desc,
     input detection_t  det,
     input sym_item_t   est_sym,
     input burst_hdr_t  est_hdr,
@@ -20,6 +20,7 @@ module sd_top_lane_tap
   import sd_tb_env_pkg::lane_tap;
 
   longint now;  // time base, counted as the block counts it
+  seq_t open_seq[LANE_CHANNELS];  // ticket of the carrier's latest tuner opening
 
   always @(posedge clk) begin
     if (!rst_n) now <= 0;
@@ -30,9 +31,11 @@ module sd_top_lane_tap
     if (lane_tap::enabled) begin
       if (chan.valid) lane_tap::chan_sample(lane, chan, now);
       if (tune.valid) lane_tap::tune_sample(tune, now);
+      if (tune.valid && tune.open) open_seq[tune.carrier[LANE_CH_W-1:0]] <= tune_desc.seq;
       if (mf_item.valid) lane_tap::mf_sample(mf_item, now);
       if (mf_item.valid && mf_item.open)
-        lane_tap::opening(mf_item.carrier, mf_desc.seq, mf_item.sym, mf_item.cold);
+        lane_tap::opening(mf_item.carrier, open_seq[mf_item.carrier[LANE_CH_W-1:0]], mf_item.sym,
+                          mf_item.cold);
       if (det.valid) lane_tap::detection(det.desc.carrier, det.desc.seq, det.peak_sym, det.peak_mid, now);
       if (est_sym.valid) lane_tap::est_symbol(est_sym, est_hdr);
       if (trk_sym.valid) lane_tap::trk_symbol(trk_sym, trk_hdr);
@@ -46,9 +49,9 @@ bind sd_lane sd_top_lane_tap u_lane_tap (
     .rst_n  (i_rst_n),
     .lane   (1'(LANE)),
     .chan   (i_chan),
-    .tune   (tune_item),
-    .mf_item(mf_item),
-    .mf_desc(mf_desc),
+    .tune     (tune_item),
+    .tune_desc(tune_desc),
+    .mf_item  (mf_item),
     .det    (det),
     .est_sym(est_sym),
     .est_hdr(est_hdr),

@@ -6,6 +6,7 @@ module sd_det
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  mf_item_t                        i_item,
+    input  logic                            i_open,
     input  burst_desc_t                     i_desc,
     input  uw_entry_t   [   UW_ENTRIES-1:0] i_uw_table,
     input  logic        [LANE_CHANNELS-1:0] i_active,
@@ -23,14 +24,17 @@ module sd_det
   // ---------------------------------------------------------------------------
   logic [LANE_CH_W-1:0] in_channel;
   logic in_accept;
-  logic in_push;
+  logic in_arm;
+  logic [LANE_CH_W-1:0] open_channel;
+  logic open_push;
   logic [POSITION_W-1:0] in_position;
   logic [POSITION_W-1:0] in_offset[SLOTS];
   logic [SLOTS-1:0] in_hit;
   det_ctrl_t in_ctrl;
   det_slot_t in_slot;
 
-  logic [COUNT_W-1:0] count_r[LANE_CHANNELS];
+  logic [COUNT_W-1:0] count_r[LANE_CHANNELS];  // slots with their opening symbol
+  logic [LANE_CHANNELS-1:0] wait_r;  // next slot waits for its flagged item
   det_slot_t slot_r[LANE_CHANNELS][SLOTS];
 
   logic t_pop;
@@ -42,7 +46,12 @@ module sd_det
 
   assign in_channel = i_item.carrier[LANE_CH_W-1:0];
   assign in_accept = i_item.valid && i_active[in_channel];
-  assign in_push = in_accept && i_item.open;
+  assign in_arm = in_accept && i_item.open;
+
+  // The descriptor enters at the tuner's opening, ahead of the flagged item
+  // that gives the burst its opening symbol.
+  assign open_channel = i_desc.carrier[LANE_CH_W-1:0];
+  assign open_push = i_open && i_active[open_channel];
   assign in_position = {i_item.sym, i_item.mid};
 
   // Correlate from the position before the window to the last one a search
@@ -69,7 +78,7 @@ module sd_det
     end
 
     in_slot.desc = i_desc;
-    in_slot.s0 = i_item.sym;
+    in_slot.s0 = '0;
     in_slot.first = window_first(i_desc.uw_length);
     in_slot.last = window_last(i_desc.uw_length, i_desc.aperture);
   end
@@ -77,42 +86,63 @@ module sd_det
   // ---------------------------------------------------------------------------
   // DESCRIPTOR QUEUES
   // ---------------------------------------------------------------------------
+  // A push from the tuner waits in the slot after the counted ones until the
+  // flagged item arms it with its opening symbol. A pop moves slot 1 to the
+  // head, and a push into a full queue is lost (asserted).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      wait_r <= '0;
       for (int c = 0; c < LANE_CHANNELS; c++) begin
         count_r[c] <= '0;
       end
     end else begin
       for (int c = 0; c < LANE_CHANNELS; c++) begin
         logic push;
+        logic arm;
         logic pop;
-        push = in_push && in_channel == LANE_CH_W'(c);
+        push = open_push && open_channel == LANE_CH_W'(c) && !wait_r[c] &&
+            (count_r[c] != COUNT_W'(SLOTS) || (t_pop && write_select[c]));
+        arm  = in_arm && in_channel == LANE_CH_W'(c) && wait_r[c];
         pop  = t_pop && write_select[c];
-        if (push && !pop && count_r[c] != COUNT_W'(SLOTS)) begin
+        if (arm && !pop) begin
           count_r[c] <= count_r[c] + 1'b1;
-        end else if (pop && !push) begin
+        end else if (pop && !arm) begin
           count_r[c] <= count_r[c] - 1'b1;
+        end
+        if (push) begin
+          wait_r[c] <= 1'b1;
+        end else if (arm) begin
+          wait_r[c] <= 1'b0;
         end
       end
     end
   end
 
-  // A pop moves the waiting burst to the head. A push fills the first free
-  // slot after that move, and a push into a full queue is lost (asserted).
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < LANE_CHANNELS; c++) begin
       logic push;
+      logic arm;
       logic pop;
-      push = in_push && in_channel == LANE_CH_W'(c);
-      pop  = t_pop && write_select[c];
+      logic to_head;
+      push = open_push && open_channel == LANE_CH_W'(c) && !wait_r[c];
+      arm = in_arm && in_channel == LANE_CH_W'(c) && wait_r[c];
+      pop = t_pop && write_select[c];
+      to_head = count_r[c] == 2'd0 || (count_r[c] == 2'd1 && pop);
       if (pop) begin
         slot_r[c][0] <= slot_r[c][1];
       end
       if (push) begin
-        if (count_r[c] == 2'd0 || (count_r[c] == 2'd1 && pop)) begin
+        if (to_head) begin
           slot_r[c][0] <= in_slot;
         end else if (count_r[c] == 2'd1 || pop) begin
           slot_r[c][1] <= in_slot;
+        end
+      end
+      if (arm) begin
+        if (to_head) begin
+          slot_r[c][0].s0 <= i_item.sym;
+        end else begin
+          slot_r[c][1].s0 <= i_item.sym;
         end
       end
     end
@@ -671,7 +701,7 @@ module sd_det
         closed_r[c] <= '0;
       end
     end else begin
-      if (in_push) begin
+      if (in_arm) begin
         opened_r[in_channel] <= opened_r[in_channel] + 1'b1;
       end
       if (t_pop) begin
@@ -688,13 +718,20 @@ module sd_det
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_push |-> count_r[in_channel] != COUNT_W'(SLOTS) || (t_pop && t_channel == in_channel));
+      open_push |-> count_r[open_channel] != COUNT_W'(SLOTS) || (t_pop && t_channel == open_channel));
+  a_flag_before_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_push |-> !wait_r[open_channel]);
+  a_open_before_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_arm |-> wait_r[in_channel]);
   a_cold_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_push && in_ctrl.cold |-> count_r[in_channel] == '0 && !search_r[in_channel]);
+      in_arm && in_ctrl.cold |-> count_r[in_channel] == '0 && !search_r[in_channel]);
   a_desc_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_push |-> i_desc.carrier == i_item.carrier);
+      in_arm && count_r[in_channel] != COUNT_W'(SLOTS) |->
+      slot_r[in_channel][count_r[in_channel][0]].desc.carrier == i_item.carrier);
   a_pass_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       t_start |-> t_in_window && compute[STAGES]);

@@ -10,7 +10,6 @@ module sd_mf
     input  logic        [LANE_CHANNELS-1:0] i_active,
     input  tcorr_t                          i_tcorr,
     output mf_item_t                        o_item,
-    output burst_desc_t                     o_desc,
     output logic                            o_late_corr
 );
 
@@ -34,27 +33,62 @@ module sd_mf
   // ---------------------------------------------------------------------------
   // CARRIER SETTINGS
   // ---------------------------------------------------------------------------
-  // The descriptor of the carrier's latest opening also holds its settings.
-  burst_desc_t desc_r[LANE_CHANNELS];
+  // Only the filter and loop settings of the carrier's latest opening are kept.
+  // sd_det takes the whole descriptor from sd_tune.
+  typedef struct packed {
+    logic [PERIOD_W-1:0] sym_period;
+    logic [SYM_INC_W-1:0] sym_inc;
+    rolloff_t rolloff;
+    shift_t kp_shift;
+    shift_t ki_shift;
+  } mf_cfg_t;
+
+  mf_cfg_t cfg_r[LANE_CHANNELS];
   logic [LANE_CHANNELS-1:0][SYM_INC_W-1:0] sym_inc;
   logic [LANE_CHANNELS-1:0][PERIOD_W-1:0] sym_period;
   shift_t [LANE_CHANNELS-1:0] kp_shift;
   shift_t [LANE_CHANNELS-1:0] ki_shift;
+  logic unused_desc_fields;  // read by sd_tune and sd_det
+
+  assign unused_desc_fields = ^{
+    i_desc.seq,
+    i_desc.superframe,
+    i_desc.entry,
+    i_desc.bank,
+    i_desc.modulation,
+    i_desc.length_m1,
+    i_desc.uw_index,
+    i_desc.uw_length,
+    i_desc.aperture,
+    i_desc.cfg.enable,
+    i_desc.cfg.nco_freq,
+    i_desc.cfg.car_kp_shift,
+    i_desc.cfg.car_ki_shift,
+    i_desc.cfg.win_tan,
+    i_desc.cfg.win_track,
+    i_desc.cfg.llr6
+  };
 
   always_ff @(posedge i_clk) begin
-    if (open_take) desc_r[in_ch] <= i_desc;
+    if (open_take) begin
+      cfg_r[in_ch].sym_period <= i_desc.cfg.sym_period;
+      cfg_r[in_ch].sym_inc <= i_desc.cfg.sym_inc;
+      cfg_r[in_ch].rolloff <= i_desc.cfg.rolloff;
+      cfg_r[in_ch].kp_shift <= i_desc.cfg.tim_kp_shift;
+      cfg_r[in_ch].ki_shift <= i_desc.cfg.tim_ki_shift;
+    end
   end
 
   assign carrier_sel = coef_select(
-      desc_r[in_ch].cfg.rolloff, desc_r[in_ch].cfg.sym_inc[SYM_INC_W-1:BIN_SHIFT]
+      cfg_r[in_ch].rolloff, cfg_r[in_ch].sym_inc[SYM_INC_W-1:BIN_SHIFT]
   );
 
   always_comb begin
     for (int c = 0; c < LANE_CHANNELS; c++) begin
-      sym_inc[c] = desc_r[c].cfg.sym_inc;
-      sym_period[c] = desc_r[c].cfg.sym_period;
-      kp_shift[c] = desc_r[c].cfg.tim_kp_shift;
-      ki_shift[c] = desc_r[c].cfg.tim_ki_shift;
+      sym_inc[c] = cfg_r[c].sym_inc;
+      sym_period[c] = cfg_r[c].sym_period;
+      kp_shift[c] = cfg_r[c].kp_shift;
+      ki_shift[c] = cfg_r[c].ki_shift;
     end
   end
 
@@ -245,14 +279,8 @@ module sd_mf
   // OUTPUT
   // ---------------------------------------------------------------------------
   strobe_meta_t out_meta;
-  logic out_open;
 
   assign out_meta = out_meta_r[FARROW_LATENCY-1];
-  assign out_open = out_valid_r[FARROW_LATENCY-1] && out_meta.open;
-
-  // The descriptor is read from the carrier's register with the opening item
-  // and is zero otherwise, so that the bus does not follow the carrier order.
-  assign o_desc = out_open ? desc_r[out_meta.carrier[LANE_CH_W-1:0]] : '0;
 
   assign o_item.valid = out_valid_r[FARROW_LATENCY-1];
   assign o_item.carrier = out_meta.carrier;
@@ -296,9 +324,14 @@ module sd_mf
     end
   end
 
-  // the descriptor travels with the opening and names the carrier
+  // the descriptor comes with the opening and names the carrier
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_item.valid && i_item.open |-> i_desc.carrier == i_item.carrier);
+
+  // the marker is placed before the carrier's next opening
+  a_mark_before_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_take |-> !mark_pend_r[in_ch]);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_item.valid && i_item.cold |-> i_item.open);

@@ -21,8 +21,8 @@ module sd_lane
 
   tune_item_t tune_item;
   burst_desc_t tune_desc;
+  logic tune_open;
   mf_item_t mf_item;
-  burst_desc_t mf_desc;
   tcorr_t tcorr;
   detection_t det;
   sym_item_t est_sym;
@@ -52,16 +52,18 @@ module sd_lane
       .i_active   (i_active),
       .i_tcorr    (tcorr),
       .o_item     (mf_item),
-      .o_desc     (mf_desc),
       .o_late_corr(o_late_corr)
   );
 
   // DETECTION AND ESTIMATION
+  assign tune_open = tune_item.valid && tune_item.open;
+
   sd_det u_det (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_item    (mf_item),
-      .i_desc    (mf_desc),
+      .i_open    (tune_open),
+      .i_desc    (tune_desc),
       .i_uw_table(i_uw_table),
       .i_active  (i_active),
       .o_det     (det),

@@ -3,6 +3,7 @@ class det_env;
   localparam int RUN = 0;
   localparam int WAIT = 1;
   localparam int GAP = 2;
+  localparam int OPEN = 3;  // active, tuner opening not yet given
   localparam int RESET_CLOCKS = 4;
   localparam int LATENCY_LIMIT = 16;
   localparam int TIE_UW = 7;  // zero threshold in the edges scenario
@@ -35,6 +36,7 @@ class det_env;
   logic [LANE_CHANNELS-1:0] active;
   int last_pick;
   int round_robin;
+  burst_desc_t open_desc[LANE_CHANNELS];  // descriptor of the latest tuner opening
 
   // scoreboard and figures
   int errors;
@@ -428,9 +430,10 @@ class det_env;
       runs[r].push_back(b);
       if (r == 2) runs[r].push_back(b);
     end
-    // A third opening lands in the clock where the first burst's miss leaves
-    // its queue: each carrier gets every eighth clock, the miss leaves 8
-    // clocks after its last armed position.
+    // A third tuner opening lands in the clock where the first burst's miss
+    // leaves its queue: each carrier gets every eighth clock, the miss leaves
+    // 8 clocks after its last armed position, and the tuner opening comes
+    // with the item before the flagged one.
     begin
       burst_spec_t b = spec();
       int first = det_model::window_first(32);
@@ -449,7 +452,7 @@ class det_env;
       b.uw_index = 0;
       b.aperture = 16;
       b.offset   = urange(-16, 16);
-      b.open_at  = last + 1;
+      b.open_at  = last + 2;
       runs[4].push_back(b);
     end
     for (int c = 0; c < LANE_CHANNELS; c++) begin
@@ -727,6 +730,9 @@ class det_env;
       return;
     end
 
+    if (vif.open && vif.active[vif.desc.carrier[LANE_CH_W-1:0]])
+      open_desc[int'(vif.desc.carrier[LANE_CH_W-1:0])] = vif.desc;
+
     if (vif.item.valid && vif.active[vif.item.carrier[LANE_CH_W-1:0]]) begin
       c = int'(vif.item.carrier[LANE_CH_W-1:0]);
       if (vif.item.open) begin
@@ -734,9 +740,9 @@ class det_env;
         if (outstanding[c] > 0) warm_in_window++;
         outstanding[c]++;
       end
-      model.push(vif.item, vif.desc, cycle);
+      model.push(vif.item, open_desc[c], cycle);
       foreach (compare[i]) begin
-        compare[i].push(vif.item, vif.desc, cycle);
+        compare[i].push(vif.item, open_desc[c], cycle);
         while (compare[i].expected.size() > 0) score_compare(i, compare[i].expected.pop_front());
       end
     end
@@ -767,10 +773,16 @@ class det_env;
   // ---------------------------------------------------------------------------
   // DRIVER
   // ---------------------------------------------------------------------------
+  // The tuner's opening of a burst comes before its flagged item: a warm one
+  // with the carrier's previous item, a cold one in the carrier's first turn
+  // after it becomes active.
   function void drive();
     int candidates[$];
+    int opening[$];
     int pick = -1;
+    int turn = round_robin;
     bit start_gap = !lockstep || all_idle();
+    bit announce = 0;
 
     for (int c = 0; c < LANE_CHANNELS; c++) begin
       if (state[c] == RUN && script[c].size() > 0 && script[c][0].wait_outcome) begin
@@ -784,8 +796,10 @@ class det_env;
       end else if (state[c] == GAP && script[c].size() > 0 && start_gap) begin
         if (--gap[c] <= 0) begin
           active[c] = 1'b1;
-          state[c]  = RUN;
+          state[c]  = OPEN;
         end
+      end else if (state[c] == OPEN && (!lockstep || c == turn)) begin
+        opening.push_back(c);
       end else if (state[c] == RUN && script[c].size() > 0 && active[c]) begin
         candidates.push_back(c);
       end
@@ -803,8 +817,11 @@ class det_env;
     if (pick >= 0) begin
       step_t st = script[pick].pop_front();
       vif.item  = st.item;
-      vif.desc  = st.desc;
       last_pick = pick;
+      if (script[pick].size() > 0 && !script[pick][0].wait_outcome && script[pick][0].item.open) begin
+        vif.desc = script[pick][0].desc;
+        announce = 1;
+      end
     end else begin
       // idle, or an item of an inactive carrier that must be ignored
       mf_item_t junk;
@@ -813,8 +830,16 @@ class det_env;
       junk.valid = !active[c] && urange(0, 3) == 0;
       junk.carrier = carrier_t'(8 * lane + c);
       vif.item = junk;
-      for (int w = 0; w < 4; w++) vif.desc[32*w+:32] = $urandom;
     end
+    if (!announce && opening.size() > 0) begin
+      int c = opening[0];
+      if (!script[c][0].item.open) error("run does not begin with an opening");
+      vif.desc = script[c][0].desc;
+      state[c] = RUN;
+      announce = 1;
+    end
+    vif.open = announce;
+    if (!announce) for (int w = 0; w < 4; w++) vif.desc[32*w+:32] = $urandom;
   endfunction
 
   // Lockstep runs start together, so every carrier sees the same symbol in
@@ -848,12 +873,10 @@ class det_env;
           gap[c]   = urange(1, 8);
         end
         last_pick = 1;
-        begin
-          step_t st = script[1].pop_front();
-          vif.active = active;
-          vif.item   = st.item;
-          vif.desc   = st.desc;
-        end
+        vif.active = active;
+        vif.item = '0;
+        vif.open = 1'b1;
+        vif.desc = script[1][0].desc;
       end
       return;
     end
@@ -870,12 +893,14 @@ class det_env;
     active = '0;
     vif.active = active;
     vif.item = '0;
+    vif.open = 1'b0;
     $display("reset at cycle %0d", cycle);
   endfunction
 
   task run();
     vif.rst_n = 1'b0;
     vif.item = '0;
+    vif.open = 1'b0;
     vif.desc = '0;
     vif.active = '0;
     active = '0;

@@ -5,6 +5,7 @@ interface det_if (
 
   logic rst_n;
   mf_item_t item;
+  logic open;
   burst_desc_t desc;
   uw_entry_t [UW_ENTRIES-1:0] uw_table;
   logic [LANE_CHANNELS-1:0] active;

@@ -15,6 +15,7 @@ module tb;
       .i_clk     (clk),
       .i_rst_n   (vif.rst_n),
       .i_item    (vif.item),
+      .i_open    (vif.open),
       .i_desc    (vif.desc),
       .i_uw_table(vif.uw_table),
       .i_active  (vif.active),
@@ -41,8 +42,8 @@ module tb;
       if (u_dut.t_better && u_dut.forward_r) forward_better++;
       if (u_dut.t_better) better_steps++;
       if (u_dut.t_done && u_dut.t_count == 3'd5) late_from_fifth++;
-      if (u_dut.in_push && u_dut.count_r[u_dut.in_channel] == 2'd2 && u_dut.t_pop &&
-          u_dut.t_channel == u_dut.in_channel)
+      if (u_dut.open_push && u_dut.count_r[u_dut.open_channel] == 2'd2 && u_dut.t_pop &&
+          u_dut.t_channel == u_dut.open_channel)
         full_push_pop++;
     end
   end

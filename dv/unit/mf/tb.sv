@@ -14,7 +14,6 @@ module tb;
   logic [LANE_CHANNELS-1:0] active;
   tcorr_t tcorr;
   mf_item_t out_item;
-  burst_desc_t out_desc;
   logic late_corr;
 
   sd_mf u_dut (
@@ -25,7 +24,6 @@ module tb;
       .i_active   (active),
       .i_tcorr    (tcorr),
       .o_item     (out_item),
-      .o_desc     (out_desc),
       .o_late_corr(late_corr)
   );
 
@@ -405,7 +403,7 @@ module tb;
       out_last_mid[c] = out_item.mid;
       out_last_sym[c] = out_item.sym;
 
-      // opening marker and descriptor
+      // opening marker
       if (cold_wait[c] && !out_item.open)
         fail($sformatf("carrier %0d: output ahead of its cold opening", c));
       if (out_item.open) begin
@@ -413,7 +411,6 @@ module tb;
         else begin
           int b;
           b = open_queue[c].pop_front();
-          if (out_desc !== p.bursts[b].desc) fail($sformatf("carrier %0d: descriptor mismatch", c));
           if (out_item.cold != p.bursts[b].cold) fail($sformatf("carrier %0d: cold flag wrong", c));
           if (out_item.cold && out_item.mid)
             fail($sformatf("carrier %0d: cold opening on a mid item", c));
