@@ -19,9 +19,12 @@ Ports
    * - i_item
      - ``mf_item_t``
      - lane stream, at most one item per clock, ``seam`` and ``ticket`` unused
+   * - i_open
+     - 1 bit
+     - an opening item leaves sd_tune (its ``valid`` and ``open``)
    * - i_desc
      - ``burst_desc_t``
-     - descriptor, valid with ``i_item.open``
+     - sd_tune's descriptor, valid with ``i_open``, carrier taken from ``carrier``
    * - i_uw_table
      - ``uw_entry_t`` x 8
      - UW symbols and threshold T, read live during the burst
@@ -46,7 +49,9 @@ Every accepted item is reduced to the detector word, shifts into its carrier's h
 Only items that lie in the correlation range of a queued burst go through the correlator, so a carrier outside its window spends power on the history and the power sums only.
 
 * **Opening.**
-  An item with ``open`` pushes its descriptor, with s0 = the item's symbol number, into the carrier's queue of two slots.
+  The descriptor enters at sd_tune's opening item, when ``i_open`` is set and the descriptor's carrier is active, and waits in the carrier's queue of two slots behind the slots already counted.
+  The carrier's next item with ``open`` from sd_mf is the flagged item of that opening, and it sets s0 = its symbol number and counts the slot.
+  Until then the slot takes part in nothing, so the detector behaves as if the descriptor had come with the flagged item.
   The head slot is the burst whose window is being searched, the second is the burst waiting behind it.
   A third opening is taken only in the clock where the head leaves, and an assertion flags any other.
   A cold opening also clears both phase histories and all power sums of the carrier before its own sample enters.
@@ -197,8 +202,8 @@ Storage and power
      - 1,104
    * - carrier scale (item count, level, shift), 8 carriers
      - 248
-   * - descriptor queues, 8 x 2 slots
-     - 3,776
+   * - descriptor queues, 8 x 2 slots, and a waiting bit per carrier
+     - 3,784
    * - search state, 8 carriers
      - about 2,200
    * - history enables, carrier selects, window and pipeline registers
@@ -246,8 +251,9 @@ Assertions
 The module ends with concurrent assertions on these rules:
 
 * a descriptor is never pushed into a full queue, except in the clock of a pop;
+* a carrier's tuner opening and its flagged item alternate, starting with the tuner opening;
 * a cold opening finds the carrier's queue empty and no search running;
-* the descriptor's carrier equals the flagged item's carrier;
+* the waiting descriptor's carrier equals the flagged item's carrier;
 * a search starts only on a pass inside the head burst's window, and every search step is a correlated position within five of the window end;
 * the reported peak lies between the first armed position and four past the last one;
 * the bursts opened minus the outcomes of each carrier equal its queue fill and never exceed two, so each opened burst gets exactly one outcome;
@@ -260,7 +266,8 @@ Verification
 
 The testbench in ``dv/unit/det`` drives synthetic 2-sample-per-symbol streams of eight interleaved carriers.
 A burst is its UW followed by random QPSK symbols on one sample phase, with the mid samples halfway between neighbouring symbols, a random carrier phase, a frequency offset within plus or minus 1% of the symbol rate and white Gaussian noise.
-The reference model reduces the samples by the carrier scale rule above, recomputes every window from its own histories in exact integers and predicts every outcome.
+The driver gives each descriptor on ``i_open`` before the burst's flagged item, as sd_tune does: a warm opening with the carrier's previous item, a cold one in the carrier's first turn after it has become active.
+The reference model takes the descriptor with the flagged item, reduces the samples by the carrier scale rule above, recomputes every window from its own histories in exact integers and predicts every outcome.
 The scoreboard compares each detection field and each miss with it, in order.
 Further checks are on exactly one outcome per burst, the note, the event latency (at most 16 clocks) and the intended result of the directed cases.
 The UW table of the tests uses T = 608, 960 and 1861 for 64, 48 and 32 symbols, which is 4.75, 5.63 and 7.27 times the noise mean 2P and gives about one false pass in 2,000 apertures.
@@ -276,7 +283,7 @@ The rate runs of the 48- and 32-symbol UW (``+uw=48`` and ``+uw=32``) program th
    * - test-det_warm
      - chains of back-to-back bursts with warm openings inside the previous window (on-time and mid flagged items), one burst missed inside a chain
    * - test-det_aligned
-     - eight carriers with identical timing at one item per clock, detections, misses and warm chains, and a third opening that meets the pop of a full queue in the same clock
+     - eight carriers with identical timing at one item per clock, detections, misses and warm chains, and a third tuner opening that meets the pop of a full queue in the same clock
    * - test-det_random, test-det_lane1
      - random apertures, lengths, offsets, levels and Es/N0 (0 to 15 dB), lane 0 and lane 1
    * - test-det_reset

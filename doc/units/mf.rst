@@ -80,13 +80,11 @@ A register keeps its enable where it must hold, or where a source changes in clo
      - with a strobe, because the carrier's samples and phase change with every filter output
    * - ``o_strobe`` except ``valid``, ``out_meta_r``
      - every clock
-   * - per-carrier state (NCO, history, Gardner samples, loop, descriptors)
+   * - per-carrier state (NCO, history, Gardner samples, loop, settings)
      - for its carrier's item, strobe, correction, update or opening
    * - ``sd_mf_farrow`` stages
      - with their item
 
-``o_desc`` is not a register.
-It is the carrier's descriptor register, selected with the opening item and zero otherwise, so that it does not follow the carrier of every item.
 The input and correction registers rely on sd_tune and sd_est holding their outputs between items, as both do.
 
 Formats
@@ -171,8 +169,9 @@ Openings
 The opening flag is counted through the filter and marks the output whose centre tap holds the opening sample.
 At a cold opening that output sets the carrier's NCO so that the flagged sample itself is the next strobe, on time, at offset zero, and clears the loop (phase, integrator, kick, hold mode, pending correction).
 At a warm opening nothing in the loop changes.
-In both cases ``open``, ``cold`` and ``o_desc`` go with the first strobe at or after the flagged sample.
-The descriptor is captured per carrier when the opening enters, and the carrier settings (sym_inc, sym_period, roll-off, timing gains) are read from it.
+In both cases ``open`` and ``cold`` go with the first strobe at or after the flagged sample.
+The carrier settings (sym_inc, sym_period, roll-off, timing gains, 66 bits) are captured from the descriptor per carrier when the opening enters.
+The rest of the descriptor is not kept, because sd_det takes it from sd_tune (Shelduck-BDM design, Carrier lanes, opening marker).
 
 Timing correction
 -----------------
@@ -312,17 +311,18 @@ Most of the pipeline buffers sit on paths from one flop straight into the next.
 Such a path is shorter than the 0.2 ns hold margin of the flow with or without an enable, so a pure delay line still takes one buffer per bit, while its feedback mux is gone.
 With three taps the levels of the adder tree after the first add only zero pads, so they are delay lines in this run, while in the 33-tap filter they hold real adders.
 The Farrow pins are ports only because ``sd_mf_farrow`` is left out, and they are not in the whole unit.
-The descriptor is held per carrier only to be handed on with the opening item, so the largest cut left is to give ``sd_det`` the descriptor by another route, which changes the lane and is not done here.
+That table was taken while sd_mf held the whole descriptor per carrier only to hand it on with the opening item.
+sd_det now takes the descriptor from sd_tune (Openings), so sd_mf keeps 66 bits of settings per carrier and has no descriptor output.
 
 Assertions
 ----------
 
-sd_mf checks descriptor and cold flags on the input, on-time and mid alternation and numbering per carrier, cold openings on on-time items, seams only on on-time items with a ticket, no seam or update after the payload end, one seam per ticket, no correction while one is pending, and step magnitude at most 0.5.
+sd_mf checks descriptor and cold flags on the input, that the opening marker is placed before the carrier's next opening, on-time and mid alternation and numbering per carrier, cold openings on on-time items, seams only on on-time items with a ticket, no seam or update after the payload end, one seam per ticket, no correction while one is pending, and step magnitude at most 0.5.
 
 Verification
 ------------
 
-The testbench (``dv/unit/mf``) drives carriers with RRC-shaped QPSK generated in real arithmetic, in random or tuner-like block order, and checks the stream rules, descriptors, seams, tickets and late pulses itself.
+The testbench (``dv/unit/mf``) drives carriers with RRC-shaped QPSK generated in real arithmetic, in random or tuner-like block order, and checks the stream rules, opening flags, seams, tickets and late pulses itself.
 ``check.py`` rebuilds the filter (same structure, unquantized taps of the bin) and the Farrow at the instants the hardware reports, compares every output item, checks held instants against an exact NCO model to 2^-15 samples, checks flag placement and seam instants, and judges tracking on the last 200 payload symbols (at least 100 after the seam) against the true symbol instants.
 The limits for tracking are bench criteria for noise-free input (RMS 0.02, mean 0.02 and peak 0.06 symbols), as the specification gives no jitter figure.
 The testbench sets tim_kp_shift 2 and tim_ki_shift 12, except in ``mf_level``.
