@@ -81,7 +81,7 @@ A carrier's state and every register at the head of a unit's pipeline load only 
   sd_tune's descriptor bus is valid in the clock of its flagged item, together with ``cold``.
   sd_mf keeps only its own settings from it, and sd_det takes the descriptor there and pairs it with the carrier's next flagged item from sd_mf.
   This needs a carrier's flagged item to leave sd_mf before the carrier's next opening leaves sd_tune.
-  sd_mf delays the flag by 16 of its input samples, up to half a symbol to the next strobe and its 18-clock pipeline, less than 8 symbols at the highest rate, while the plan conflict rule puts two openings of a carrier at least length - 16 >= L + 16 symbols apart.
+  sd_mf delays the flag by 16 of its input samples, up to half a symbol to the next strobe and its 18-clock pipeline, less than 8 symbols at the highest rate, while the plan conflict and payload rules put two openings of a carrier at least length - 16 >= L + 16 symbols apart (length and L of the earlier burst).
 * **Tuner (sd_tune).**
   The NCO mixes by -nco_freq cycles per channel sample (signed 0.32), so a carrier at +f is moved to zero.
   The halfband cascade decimates by 2^d, where d follows from the symbol period (``decim_of``) so that the sd_mf input has 2.5 to 5 samples per symbol.
