@@ -313,6 +313,32 @@ With three taps the levels of the adder tree after the first add only zero pads,
 The Farrow pins are ports only because ``sd_mf_farrow`` is left out, and they are not in the whole unit.
 That table was taken while sd_mf held the whole descriptor per carrier only to hand it on with the opening item.
 sd_det now takes the descriptor from sd_tune (Openings), so sd_mf keeps 66 bits of settings per carrier and has no descriptor output.
+We synthesized the run again with ``make synth-sd_mf_lc2t3_rest`` on the RTL before and after that change.
+The flow has not been run on the later RTL, so its hold-buffer figure is not known.
+
+.. list-table:: ``sd_mf_lc2t3_rest`` without the descriptor, by ``make synth-sd_mf_lc2t3_rest``
+   :header-rows: 1
+
+   * - figure
+     - whole descriptor
+     - settings only
+   * - cells
+     - 33,194
+     - 31,423
+   * - flops
+     - 3,074
+     - 2,798
+   * - two-input muxes
+     - 1,748
+     - 1,467
+   * - area (um^2)
+     - 465,011
+     - 431,456
+   * - worst setup slack, slow corner
+     - 6.266 ns
+     - 6.478 ns
+
+The 276 flops are the 138 descriptor bits per carrier that sd_mf no longer keeps, at two carriers.
 
 Assertions
 ----------
