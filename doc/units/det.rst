@@ -245,6 +245,31 @@ Such a build is for layout only, and the unit tests run at the chip's size.
 The reduced detector is laid out as two runs, ``sd_det_corr_lc2_uw32`` (the correlator with the history) and ``sd_det_lc2_uw32_rest``.
 Up to clock tree synthesis the first took 3,955 hold buffers, 10.5 % of its cells, and 3,199 of them sit on the history's enable flops (``syn.rst``, Detector history).
 
+Taking the descriptor from sd_tune instead of sd_mf adds one waiting bit per carrier.
+We synthesized ``sd_det_lc2_uw32_rest`` with ``make synth-sd_det_lc2_uw32_rest`` before and after that change, and the flow has not been run on it.
+
+.. list-table:: ``sd_det_lc2_uw32_rest``, by ``make synth-sd_det_lc2_uw32_rest``
+   :header-rows: 1
+
+   * - figure
+     - descriptor from sd_mf
+     - descriptor from sd_tune
+   * - cells
+     - 47,814
+     - 46,934
+   * - flops
+     - 3,342
+     - 3,344
+   * - two-input muxes
+     - 3,065
+     - 2,927
+   * - area (um^2)
+     - 631,830
+     - 620,174
+   * - worst setup slack, slow corner
+     - 3.591 ns
+     - 3.512 ns
+
 Assertions
 ----------
 
