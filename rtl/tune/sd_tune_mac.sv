@@ -51,11 +51,11 @@ module sd_tune_mac
     end
   end
 
+  // Each stage after the first changes only in the clock after its
+  // predecessor loaded, so the later stages load in every clock.
   always_ff @(posedge i_clk) begin
     if (i_issue) tag_r[0] <= issue_tag;
-    for (int i = 1; i < 5; i++) begin
-      if (valid_r[i-1]) tag_r[i] <= tag_r[i-1];
-    end
+    for (int i = 1; i < 5; i++) tag_r[i] <= tag_r[i-1];
   end
 
   // Both rails share the pipeline; rail 0 is re, rail 1 is im
@@ -72,7 +72,9 @@ module sd_tune_mac
     logic signed [HB_W-1:0] result_hb_r;
     logic signed [SAMPLE_W-1:0] result_out_r;
 
-    // Pre-add
+    // Pre-add. Only this stage keeps an enable, because the window of stage 1
+    // follows the mixer while the engine is idle. The stages behind it change
+    // only in the clock after an issue, like the tag pipeline.
     always_ff @(posedge i_clk) begin
       if (i_issue) begin
         for (int i = 0; i < 4; i++) begin
@@ -96,27 +98,21 @@ module sd_tune_mac
     end
 
     always_ff @(posedge i_clk) begin
-      if (valid_r[0]) begin
-        for (int i = 0; i < 4; i++) prod_r[i] <= pre_wide[i] * coef_wide[i];
-        centre_b_r <= centre_a_r;
-      end
+      for (int i = 0; i < 4; i++) prod_r[i] <= pre_wide[i] * coef_wide[i];
+      centre_b_r <= centre_a_r;
     end
 
     // Pair sums, and the rounding constant folded into the centre tap: half
     // an LSB is 1 << 17 for the internal format and 1 << 18 for the output.
     always_ff @(posedge i_clk) begin
-      if (valid_r[1]) begin
-        pair_sum_r[0] <= {prod_r[0][PROD_W-1], prod_r[0]} + {prod_r[1][PROD_W-1], prod_r[1]};
-        pair_sum_r[1] <= {prod_r[2][PROD_W-1], prod_r[2]} + {prod_r[3][PROD_W-1], prod_r[3]};
-        centre_c_r <= {{2{centre_b_r[HB_W-1]}}, centre_b_r} + (tag_r[1].final_out ? (HB_W + 2)'(2) : (HB_W + 2)'(1));
-      end
+      pair_sum_r[0] <= {prod_r[0][PROD_W-1], prod_r[0]} + {prod_r[1][PROD_W-1], prod_r[1]};
+      pair_sum_r[1] <= {prod_r[2][PROD_W-1], prod_r[2]} + {prod_r[3][PROD_W-1], prod_r[3]};
+      centre_c_r <= {{2{centre_b_r[HB_W-1]}}, centre_b_r} + (tag_r[1].final_out ? (HB_W + 2)'(2) : (HB_W + 2)'(1));
     end
 
     always_ff @(posedge i_clk) begin
-      if (valid_r[2]) begin
-        sum_r <= {pair_sum_r[0][PROD_W], pair_sum_r[0]} + {pair_sum_r[1][PROD_W], pair_sum_r[1]};
-        centre_d_r <= centre_c_r;
-      end
+      sum_r <= {pair_sum_r[0][PROD_W], pair_sum_r[0]} + {pair_sum_r[1][PROD_W], pair_sum_r[1]};
+      centre_d_r <= centre_c_r;
     end
 
     // Centre and rounding touch only the bits above 2^17
@@ -124,10 +120,8 @@ module sd_tune_mac
         + {{(HIGH_W - HB_W - 2) {centre_d_r[HB_W+1]}}, centre_d_r};
 
     always_ff @(posedge i_clk) begin
-      if (valid_r[3]) begin
-        result_hb_r  <= sat_hb(high >>> 1);
-        result_out_r <= sat_out(high >>> 2);
-      end
+      result_hb_r  <= sat_hb(high >>> 1);
+      result_out_r <= sat_out(high >>> 2);
     end
 
     if (rail == 0) begin : g_re
