@@ -279,14 +279,13 @@ module sd_tune_collect
       rd_ch_r   <= i_read_channel;
       rd_half_r <= i_read_half;
     end
-    if (rd_active_r) begin
-      rd_pipe_index_r[0] <= rd_index_r;
-      rd_pipe_half_r[0]  <= rd_half_r;
-    end
-    if (rd_valid_r[0]) begin
-      rd_pipe_index_r[1] <= rd_pipe_index_r[0];
-      rd_pipe_half_r[1]  <= rd_pipe_half_r[0];
-    end
+  end
+
+  // The read index and half stand still between reads, so the pipeline
+  // loads in every clock.
+  always_ff @(posedge i_clk) begin
+    rd_pipe_index_r <= {rd_pipe_index_r[0], rd_index_r};
+    rd_pipe_half_r  <= {rd_pipe_half_r[0], rd_half_r};
   end
 
   assign o_sample_valid = rd_valid_r[1];
