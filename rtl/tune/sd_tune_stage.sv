@@ -179,11 +179,12 @@ module sd_tune_stage
   logic [BLOCK_W-1:0] read_word;
   logic [BLOCK_W-1:0] store_word;
   logic [1:0] land_valid_r;
-  logic [1:0][BLOCK_W-1:0] land_word_r;
+  logic [BLOCK_W-1:0] land_word;
 
   // Reads in clocks 1..6 land in clocks 3..7 and 0, after the store of the
   // same word in clocks 2..7, and before the next swap.
   assign read_word = rp - 3'd1;
+  assign land_word = rp - 3'd3;
   assign ram_ren = (rp == 3'd1) ? read_new : (load_read_r && rp >= 3'd2 && rp <= 3'd6);
   assign ram_raddr = {load_r.channel, read_word};
 
@@ -214,18 +215,13 @@ module sd_tune_stage
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ram_ren) land_word_r[0] <= read_word;
-    if (land_valid_r[0]) land_word_r[1] <= land_word_r[0];
-  end
-
   // Swap buffer: takes the working set at the swap, RAM words as they land
   always_ff @(posedge i_clk) begin
     if (swap) begin
       swap_r <= work_state;
     end else if (land_valid_r[1]) begin
-      swap_r[2*land_word_r[1]]   <= ram_rdata[HB_ENTRY_W-1:0];
-      swap_r[2*land_word_r[1]+1] <= ram_rdata[STATE_WORD_W-1:HB_ENTRY_W];
+      swap_r[2*land_word]   <= ram_rdata[HB_ENTRY_W-1:0];
+      swap_r[2*land_word+1] <= ram_rdata[STATE_WORD_W-1:HB_ENTRY_W];
     end
   end
 
