@@ -115,6 +115,45 @@ O[7] is not stored, because it is dead after an output.
 The NCO phases sit in a two-port macro of 8 x 32.
 Together with the two block buffer halves the lane uses seven macros, all behind ``sd_ram_tp``.
 
+Registers and enables
+---------------------
+
+SG13G2 has no flop with an enable, so a register that holds its value loops through a mux from its own output, and that short path takes a hold buffer in layout.
+A register of the tuner loads in every clock only where its inputs stand still while its stage is idle, so it changes in exactly the clocks it changed with an enable.
+Every other register keeps its enable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - kind
+     - enable
+   * - engine stages after the pre-add (``prod_r``, ``pair_sum_r``, ``sum_r``, the centre tap copies, ``result_*``), engine tag stages 2 to 5
+     - pipeline fed by the stage before, which changes only in the clock after it loads
+     - none
+   * - block read index and half, two stages (``rd_pipe_*``)
+     - pipeline fed by the read index and half, which stand still between reads
+     - none
+   * - engine pre-add, centre tap and first tag stage
+     - engine input
+     - issue, because stage 1's window follows the mixer and the lines while the engine is idle
+   * - slot history ``block_r``, stage plans and owners, ``rd_ch_r``, ``rd_half_r``, pending tags of stages 3 and 4
+     - control that is read over a whole slot or read
+     - slot clock, read start or input
+   * - working lines, swap buffers, ready and output queues, output item and output descriptor
+     - data that waits
+     - its own load
+   * - descriptor, ``cold``, rate, frequency, block count and flags per carrier
+     - per-carrier state in flops, read by the dispatch, the output or both in one clock
+     - opening or dispatch of the carrier
+   * - NCO phase, halfband lines
+     - per-carrier state
+     - in SRAM behind ``sd_ram_tp``
+
+The output item keeps its enable although it is fed by the output queue, because after the last pop the read pointer moves on to an older entry, and the item would take it.
+The landing word of a state RAM read is the slot clock minus three, so the stage keeps no copy of the read word.
+The mixer (``sd_tune_mix``) is not part of this table.
+
 Opening marker and descriptor
 -----------------------------
 
@@ -224,15 +263,48 @@ Results
      - 60 dB
      - make test (tune_* tests)
    * - largest error against the model
-     - 1.14 LSB
+     - 1.71 LSB (tune_nco)
      - 3 LSB
      - make test (tune_* tests)
    * - marked sample to its output, d = 0, 1, 2, 3, 4
-     - 121, 131, 261, 453, 901 clocks
+     - 118, 131, 240, 435, 893 clocks
      - under 8 symbols
      - make test-tune_full_mixed, tune_full_d0, tune_open_mid, tune_rate_d*
 
 The latencies include the group delay of the halfbands and exclude feed gaps.
-At the fastest rate of each setting they are 6.1, 3.3, 3.3, 2.8 and 2.8 symbols.
+At the fastest rate of each setting they are 5.9, 3.3, 3.0, 2.7 and 2.8 symbols.
 The output queue held at most 6 items in the tests, against an 8-entry queue.
-Synthesis and timing of the unit have not been run.
+
+Synthesis
+^^^^^^^^^
+
+The tuner is laid out in two runs: ``sd_tune_mix`` and ``sd_tune_rest`` (``sd_tune`` with ``sd_tune_mix`` left out, its connections as pins).
+The figures below are from ``make synth-sd_tune_rest``, before and after the engine and read pipelines lost their enables and the landing word copies were removed.
+Cells and area are standard cells only (the 16 SRAM macros are not counted), and the slack is the worst setup slack at the slow corner after the target's buffering.
+The holding loops are flops whose D input is driven by a cell that has the flop's own output as an input, counted in the target's buffered netlist with a short script outside make.
+They stand for the hold buffers of enable loops, which we have not measured, because the flow up to clock tree synthesis of a 54,000-cell run did not fit in the time we had.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - with enables
+     - without
+   * - cells
+     - 53,923
+     - 52,217
+   * - flops
+     - 7,789
+     - 7,761
+   * - area
+     - 879,256 um2
+     - 865,647 um2
+   * - worst setup slack
+     - 5.794 ns
+     - 6.130 ns
+   * - holding loops
+     - 2,059
+     - 1,886
+
+The logs of all 19 unit tests (every sample taken, request and item) are identical with and without the enables, compared file by file outside make.
+Of the 1,886 holding loops that remain, 1,631 are the descriptor store (eight descriptors of 204 bits), 80 the ready queue and 34 the pending tags.
