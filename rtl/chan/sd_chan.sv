@@ -18,7 +18,7 @@ module sd_chan
   localparam logic signed [ROUNDED_W-1:0] SAMPLE_MIN = -ROUNDED_W'(1 << (SAMPLE_W - 1));
 
   // POLYPHASE FILTER
-  logic [CHAIN_TAPS-1:0] tap_valid;
+  logic tap_valid;
   tag_t tap_tag;
   cplx_t [CHAIN_TAPS-1:0] tap_data;
   coef_t [CHAIN_TAPS-1:0] tap_coef;
@@ -151,17 +151,14 @@ module sd_chan
     end
   end
 
+  // Channel and data load every clock, so they change while valid is low.
   always_ff @(posedge i_clk) begin
-    if (fft_valid) begin
-      o_lane[0].channel <= fft_channel;
-      o_lane[0].data.re <= round_saturate(stage_upper_re[STAGES]);
-      o_lane[0].data.im <= round_saturate(stage_upper_im[STAGES]);
-      o_lane[1].channel <= fft_channel;
-    end
-    if (fft_valid && fft_channel != '0) begin
-      o_lane[1].data.re <= round_saturate(stage_lower_re[STAGES]);
-      o_lane[1].data.im <= round_saturate(stage_lower_im[STAGES]);
-    end
+    o_lane[0].channel <= fft_channel;
+    o_lane[0].data.re <= round_saturate(stage_upper_re[STAGES]);
+    o_lane[0].data.im <= round_saturate(stage_upper_im[STAGES]);
+    o_lane[1].channel <= fft_channel;
+    o_lane[1].data.re <= round_saturate(stage_lower_re[STAGES]);
+    o_lane[1].data.im <= round_saturate(stage_lower_im[STAGES]);
   end
 
 `ifndef SYNTHESIS

@@ -29,8 +29,9 @@ module sd_chan_fft_stage
   localparam int unsigned ROTATION_W = OUT_W + TWIDDLE_W + 1;
   localparam int unsigned HALVES_W = ROTATION_W - TWIDDLE_FRAC + 1;
 
-  // Valid copy c loads the registers of one rail and path, so each copy
-  // drives about a quarter of the stage.
+  // Valid copy c loads the commutator line of one rail and path. The
+  // butterfly and twiddle registers load every clock and are read only in
+  // the clock their valid marks.
   localparam int unsigned LOWER_RE = 0;
   localparam int unsigned LOWER_IM = 1;
   localparam int unsigned UPPER_RE = 2;
@@ -129,29 +130,17 @@ module sd_chan_fft_stage
   assign rotate = (TWIDDLE == TWIDDLE_MINUS_J) && pair_tag.phase[0];
 
   always_ff @(posedge i_clk) begin
-    if (i_valid[UPPER_RE]) begin
-      sum_re_r <= OUT_W'(upper_re) + OUT_W'(lower_re);
-    end
-    if (i_valid[UPPER_IM]) begin
-      sum_im_r <= OUT_W'(upper_im) + OUT_W'(lower_im);
-    end
-    if (i_valid[LOWER_RE]) begin
-      if (rotate) begin
-        diff_re_r <= OUT_W'(upper_im) - OUT_W'(lower_im);
-      end else if (negate) begin
-        diff_re_r <= OUT_W'(lower_re) - OUT_W'(upper_re);
-      end else begin
-        diff_re_r <= OUT_W'(upper_re) - OUT_W'(lower_re);
-      end
-    end
-    if (i_valid[LOWER_IM]) begin
-      if (rotate) begin
-        diff_im_r <= OUT_W'(lower_re) - OUT_W'(upper_re);
-      end else if (negate) begin
-        diff_im_r <= OUT_W'(lower_im) - OUT_W'(upper_im);
-      end else begin
-        diff_im_r <= OUT_W'(upper_im) - OUT_W'(lower_im);
-      end
+    sum_re_r <= OUT_W'(upper_re) + OUT_W'(lower_re);
+    sum_im_r <= OUT_W'(upper_im) + OUT_W'(lower_im);
+    if (rotate) begin
+      diff_re_r <= OUT_W'(upper_im) - OUT_W'(lower_im);
+      diff_im_r <= OUT_W'(lower_re) - OUT_W'(upper_re);
+    end else if (negate) begin
+      diff_re_r <= OUT_W'(lower_re) - OUT_W'(upper_re);
+      diff_im_r <= OUT_W'(lower_im) - OUT_W'(upper_im);
+    end else begin
+      diff_re_r <= OUT_W'(upper_re) - OUT_W'(lower_re);
+      diff_im_r <= OUT_W'(upper_im) - OUT_W'(lower_im);
     end
   end
 
@@ -161,9 +150,7 @@ module sd_chan_fft_stage
       butterfly_tag_r   <= '0;
     end else begin
       butterfly_valid_r <= i_valid;
-      if (i_valid[LOWER_RE]) begin
-        butterfly_tag_r <= pair_tag;
-      end
+      butterfly_tag_r   <= pair_tag;
     end
   end
 
@@ -189,30 +176,18 @@ module sd_chan_fft_stage
     assign twiddle_index = TWIDDLE_INDEX_W'(int'(pair_tag.phase) * STEP);
 
     always_ff @(posedge i_clk) begin
-      if (i_valid[UPPER_RE]) begin
-        twiddle_re_r <= TWIDDLE_RE[twiddle_index];
-      end
-      if (i_valid[UPPER_IM]) begin
-        twiddle_im_r <= TWIDDLE_IM[twiddle_index];
-      end
+      twiddle_re_r <= TWIDDLE_RE[twiddle_index];
+      twiddle_im_r <= TWIDDLE_IM[twiddle_index];
     end
 
     // PRODUCTS
     always_ff @(posedge i_clk) begin
-      if (butterfly_valid_r[LOWER_RE]) begin
-        product_rr_r <= ROTATION_W'(diff_re_r * twiddle_re_r);
-        product_ri_r <= ROTATION_W'(diff_re_r * twiddle_im_r);
-      end
-      if (butterfly_valid_r[LOWER_IM]) begin
-        product_ii_r <= ROTATION_W'(diff_im_r * twiddle_im_r);
-        product_ir_r <= ROTATION_W'(diff_im_r * twiddle_re_r);
-      end
-      if (butterfly_valid_r[UPPER_RE]) begin
-        sum_re_d_r <= sum_re_r;
-      end
-      if (butterfly_valid_r[UPPER_IM]) begin
-        sum_im_d_r <= sum_im_r;
-      end
+      product_rr_r <= ROTATION_W'(diff_re_r * twiddle_re_r);
+      product_ri_r <= ROTATION_W'(diff_re_r * twiddle_im_r);
+      product_ii_r <= ROTATION_W'(diff_im_r * twiddle_im_r);
+      product_ir_r <= ROTATION_W'(diff_im_r * twiddle_re_r);
+      sum_re_d_r   <= sum_re_r;
+      sum_im_d_r   <= sum_im_r;
     end
 
     // SUMS
@@ -224,18 +199,10 @@ module sd_chan_fft_stage
     assign rounded_im = rotated_im + HALVES_W'(1);
 
     always_ff @(posedge i_clk) begin
-      if (product_valid_r[UPPER_RE]) begin
-        o_upper_re <= sum_re_d_r;
-      end
-      if (product_valid_r[UPPER_IM]) begin
-        o_upper_im <= sum_im_d_r;
-      end
-      if (product_valid_r[LOWER_RE]) begin
-        o_lower_re <= rounded_re[1+:OUT_W];
-      end
-      if (product_valid_r[LOWER_IM]) begin
-        o_lower_im <= rounded_im[1+:OUT_W];
-      end
+      o_upper_re <= sum_re_d_r;
+      o_upper_im <= sum_im_d_r;
+      o_lower_re <= rounded_re[1+:OUT_W];
+      o_lower_im <= rounded_im[1+:OUT_W];
     end
 
     always_ff @(posedge i_clk) begin
@@ -247,12 +214,8 @@ module sd_chan_fft_stage
       end else begin
         product_valid_r <= butterfly_valid_r;
         sum_valid_r <= product_valid_r;
-        if (butterfly_valid_r[LOWER_RE]) begin
-          tag_r[0] <= butterfly_tag_r;
-        end
-        if (product_valid_r[LOWER_RE]) begin
-          tag_r[1] <= tag_r[0];
-        end
+        tag_r[0] <= butterfly_tag_r;
+        tag_r[1] <= tag_r[0];
       end
     end
 

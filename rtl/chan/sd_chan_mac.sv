@@ -6,7 +6,7 @@ module sd_chan_mac
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
-    input  logic    [  CHAIN_TAPS-1:0] i_valid,  // one copy per tap
+    input  logic                       i_valid,
     input  tag_t                       i_tag,
     input  cplx_t   [  CHAIN_TAPS-1:0] i_data,
     input  coef_t   [  CHAIN_TAPS-1:0] i_coef,
@@ -30,14 +30,6 @@ module sd_chan_mac
   logic [STAGES-1:0] valid_r;
   tag_t tag_r[STAGES];
 
-  // Each register group below loads with its own copy of the valid, passed
-  // down the tree one copy per group, so no valid reaches more than two
-  // products.
-  logic [GROUPS-1:0][LEVEL1-1:0] level1_load_r;
-  logic [GROUPS-1:0][LEVEL2-1:0] level2_load_r;
-  logic [GROUPS-1:0] level3_load_r;
-  logic [GROUPS-1:0] output_load_r;
-
   sum_t product_r[GROUPS][RAILS][TERMS];
   sum_t level1_r[GROUPS][RAILS][LEVEL1];
   sum_t level2_r[GROUPS][RAILS][LEVEL2];
@@ -59,46 +51,22 @@ module sd_chan_mac
         tag_r[s] <= '0;
       end
     end else begin
-      valid_r <= {valid_r[STAGES-2:0], i_valid[0]};
-      if (i_valid[0]) begin
-        tag_r[0] <= i_tag;
-      end
+      valid_r <= {valid_r[STAGES-2:0], i_valid};
+      tag_r[0] <= i_tag;
       for (int s = 1; s < STAGES; s++) begin
-        if (valid_r[s-1]) begin
-          tag_r[s] <= tag_r[s-1];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      level1_load_r <= '0;
-      level2_load_r <= '0;
-      level3_load_r <= '0;
-      output_load_r <= '0;
-    end else begin
-      for (int g = 0; g < GROUPS; g++) begin
-        for (int k = 0; k < LEVEL1; k++) begin
-          level1_load_r[g][k] <= i_valid[GROUPS*2*k+g];
-        end
-        for (int k = 0; k < LEVEL2; k++) begin
-          level2_load_r[g][k] <= level1_load_r[g][2*k];
-        end
-        level3_load_r[g] <= level2_load_r[g][0];
-        output_load_r[g] <= level3_load_r[g];
+        tag_r[s] <= tag_r[s-1];
       end
     end
   end
 
   // PRODUCTS
+  // The products, the adder tree and the branch outputs load every clock and
+  // are read only in the clock their valid marks.
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int k = 0; k < TERMS; k++) begin
-        if (i_valid[GROUPS*k+g]) begin
-          product_r[g][0][k] <= BRANCH_SUM_W'(i_data[GROUPS*k+g].re * i_coef[GROUPS*k+g]);
-          product_r[g][1][k] <= BRANCH_SUM_W'(i_data[GROUPS*k+g].im * i_coef[GROUPS*k+g]);
-        end
+        product_r[g][0][k] <= BRANCH_SUM_W'(i_data[GROUPS*k+g].re * i_coef[GROUPS*k+g]);
+        product_r[g][1][k] <= BRANCH_SUM_W'(i_data[GROUPS*k+g].im * i_coef[GROUPS*k+g]);
       end
     end
   end
@@ -138,19 +106,13 @@ module sd_chan_mac
     for (int g = 0; g < GROUPS; g++) begin
       for (int r = 0; r < RAILS; r++) begin
         for (int k = 0; k < LEVEL1; k++) begin
-          if (level1_load_r[g][k]) begin
-            level1_r[g][r][k] <= product_pad[g][r][2*k] + product_pad[g][r][2*k+1];
-          end
+          level1_r[g][r][k] <= product_pad[g][r][2*k] + product_pad[g][r][2*k+1];
         end
         for (int k = 0; k < LEVEL2; k++) begin
-          if (level2_load_r[g][k]) begin
-            level2_r[g][r][k] <= level1_pad[g][r][2*k] + level1_pad[g][r][2*k+1];
-          end
+          level2_r[g][r][k] <= level1_pad[g][r][2*k] + level1_pad[g][r][2*k+1];
         end
-        if (level3_load_r[g]) begin
-          level3_r[g][r][0] <= level2_pad[g][r][0] + level2_pad[g][r][1];
-          level3_r[g][r][1] <= level2_pad[g][r][2] + ROUND;
-        end
+        level3_r[g][r][0] <= level2_pad[g][r][0] + level2_pad[g][r][1];
+        level3_r[g][r][1] <= level2_pad[g][r][2] + ROUND;
       end
     end
   end
@@ -165,14 +127,10 @@ module sd_chan_mac
 
   // BRANCH OUTPUTS
   always_ff @(posedge i_clk) begin
-    if (output_load_r[0]) begin
-      o_low.re <= total[0][0][BRANCH_SHIFT+:BRANCH_W];
-      o_low.im <= total[0][1][BRANCH_SHIFT+:BRANCH_W];
-    end
-    if (output_load_r[1]) begin
-      o_high.re <= total[1][0][BRANCH_SHIFT+:BRANCH_W];
-      o_high.im <= total[1][1][BRANCH_SHIFT+:BRANCH_W];
-    end
+    o_low.re  <= total[0][0][BRANCH_SHIFT+:BRANCH_W];
+    o_low.im  <= total[0][1][BRANCH_SHIFT+:BRANCH_W];
+    o_high.re <= total[1][0][BRANCH_SHIFT+:BRANCH_W];
+    o_high.im <= total[1][1][BRANCH_SHIFT+:BRANCH_W];
   end
 
   for (genvar c = 0; c < VALID_COPIES; c++) begin : g_out_valid
@@ -189,10 +147,7 @@ module sd_chan_mac
 `ifndef SYNTHESIS
   // ASSERTIONS
   a_copies_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid == {CHAIN_TAPS{i_valid[0]}} && level1_load_r == {(GROUPS * LEVEL1) {valid_r[0]}}
-      && level2_load_r == {(GROUPS * LEVEL2) {valid_r[1]}} && level3_load_r == {GROUPS{valid_r[2]}}
-      && output_load_r == {GROUPS{valid_r[3]}} && o_valid == {VALID_COPIES{valid_r[4]}});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == {VALID_COPIES{valid_r[4]}});
   // The generator bounds every branch gain, so the dropped top bits are copies of the sign.
   for (genvar g = 0; g < GROUPS; g++) begin : g_range
     for (genvar r = 0; r < RAILS; r++) begin : g_rail

@@ -8,7 +8,7 @@ module sd_chan_poly
     input  logic                   i_rst_n,
     input  logic                   i_valid,
     input  cplx_t                  i_data,
-    output logic  [CHAIN_TAPS-1:0] o_valid,  // one copy per tap
+    output logic                   o_valid,
     output tag_t                   o_tag,
     output cplx_t [CHAIN_TAPS-1:0] o_data,
     output coef_t [CHAIN_TAPS-1:0] o_coef
@@ -28,6 +28,10 @@ module sd_chan_poly
   logic odd_r;
 
   // INPUT REGISTER
+  // The input register and everything after it up to the FFT commutators
+  // load every clock. Each is read only in the clock its valid marks, and the
+  // registers that hold across clocks (counters, chains, commutator lines)
+  // keep their enables, so a gap in i_valid still holds the items in place.
   logic in_valid_r;
   cplx_t in_data_r;
   logic [PHASE_W-1:0] in_phase_r;
@@ -45,11 +49,11 @@ module sd_chan_poly
       in_ok_r <= 1'b0;
     end else begin
       in_valid_r <= i_valid;
+      in_phase_r <= phase_r;
+      in_odd_r <= odd_r;
+      in_ok_r <= frames_r == FRAMES_W'(FILL_FRAMES);
       if (i_valid) begin
         phase_r <= phase_r + 1'b1;
-        in_phase_r <= phase_r;
-        in_odd_r <= odd_r;
-        in_ok_r <= frames_r == FRAMES_W'(FILL_FRAMES);
         if (phase_r == PHASE_W'(DECIMATION - 1)) begin
           odd_r <= !odd_r;
           if (frames_r != FRAMES_W'(FILL_FRAMES)) begin
@@ -61,20 +65,16 @@ module sd_chan_poly
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      in_data_r <= i_data;
-    end
+    in_data_r <= i_data;
   end
 
   // ENABLE AND SELECT COPIES
-  // Every chain load enable, tap select and output enable would otherwise
-  // reach hundreds of flops, so each is registered in copies that drive one
-  // group of taps.
+  // Every chain load enable and tap select would otherwise reach hundreds of
+  // flops, so each is registered in copies that drive one group of taps.
   logic [PHASE_W-1:0] chain_sel;
   logic [PHASE_W-1:0] next_sel;
   logic [DECIMATION-1:0][GROUPS-1:0] chain_load;
   logic [CHAIN_TAPS-1:0][PHASE_W-1:0] tap_sel;
-  logic [CHAIN_TAPS-1:0] tap_load;
 
   assign chain_sel = PHASE_W'(0) - in_phase_r;
   assign next_sel  = PHASE_W'(0) - phase_r;
@@ -98,13 +98,6 @@ module sd_chan_poly
         .i_rst_n(i_rst_n),
         .i_data (next_sel),
         .o_data (tap_sel[j])
-    );
-
-    sd_chan_copy u_load (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_data (i_valid),
-        .o_data (tap_load[j])
     );
   end
 
@@ -146,21 +139,17 @@ module sd_chan_poly
       o_valid <= '0;
       o_tag   <= '0;
     end else begin
-      o_valid <= tap_load;
-      if (in_valid_r) begin
-        o_tag.phase <= in_phase_r;
-        o_tag.ok <= in_ok_r;
-        o_tag.swap <= (in_phase_r != '0) ^ in_odd_r;
-      end
+      o_valid <= in_valid_r;
+      o_tag.phase <= in_phase_r;
+      o_tag.ok <= in_ok_r;
+      o_tag.swap <= (in_phase_r != '0) ^ in_odd_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < CHAIN_TAPS; j++) begin
-      if (tap_load[j]) begin
-        o_data[j] <= tap_view[tap_sel[j]][j];
-        o_coef[j] <= COEF[PROTOTYPE_START+DECIMATION*j+int'(tap_sel[j])];
-      end
+      o_data[j] <= tap_view[tap_sel[j]][j];
+      o_coef[j] <= COEF[PROTOTYPE_START+DECIMATION*j+int'(tap_sel[j])];
     end
   end
 
@@ -172,11 +161,10 @@ module sd_chan_poly
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_valid_r && in_ok_r |-> frames_r == FRAMES_W'(FILL_FRAMES));
   a_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |=> o_valid == '0);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
   a_copies_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tap_load == {CHAIN_TAPS{in_valid_r}} && o_valid == {CHAIN_TAPS{o_valid[0]}}
-      && (!in_valid_r || tap_sel == {CHAIN_TAPS{chain_sel}}));
+      !in_valid_r || tap_sel == {CHAIN_TAPS{chain_sel}});
   for (genvar p = 0; p < DECIMATION; p++) begin : g_load_check
     a_load_copies :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
