@@ -37,21 +37,65 @@ Stage s pairs items 8 / 2^s apart through a commutator with delay lines of 4, 2 
 Stages 1 and 2 multiply the difference path by W16^t and W16^(2t), stage 3 rotates by -j inside its butterfly and stage 4 has no twiddle.
 The pairs leave in bit-reversed order with channel k on the upper path and k + 8 on the lower path, which matches the lane split.
 
-Every register of the datapath loads only with a valid item, and the delay lines of the chains and the commutators advance per item, not per clock.
-A gap in i_valid therefore holds items in place and the output follows in item time.
-The only state that is reset is the frame phase, the frame parity, a fill count and the valid, enable and tag bits, because the rest are pure delay lines.
+The twiddle sums are rounded by adding one to the sum in units of half an LSB and dropping that bit, which keeps one add per stage and gives the same result as adding the rounding constant.
 
-The enables are registered in copies, each driving a bounded group of at most 144 flops.
-Each chain has six copies of its load enable (four taps each), every tap has its own copy of the select and of the output enable, and the MAC passes one valid copy per tap down its adder tree, halving the copies at each level.
-The MAC hands four valid copies to the FFT, and each FFT stage passes them on with one copy per rail and path (lower and upper, real and imaginary).
+Registers
+---------
+
+Only the registers that must hold a value across clocks have a load enable.
+The delay chains and the commutator lines advance per item, not per clock, and the frame counters count items, so a gap in i_valid holds every item in place.
+Every other register loads every clock.
+Each of them is read only in the clock that its valid marks, and in that clock it holds the item loaded from its sources one clock before, whatever it holds in between.
+The output therefore still follows in item time.
+SG13G2 has no enable flop, and every enable costs a multiplexer and, in layout, about one hold buffer per flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - class
+     - load
+   * - frame phase, frame parity, fill count
+     - control state, reset
+     - per item
+   * - branch chains (``chain_r``)
+     - delay line, must hold between the loads of its chain
+     - once per frame, per chain
+   * - commutator lines of FFT stages 2 to 4, with their tags
+     - delay line in item time
+     - per item
+   * - valid bits and their copies, chain load, tap select
+     - control, valid bits reset
+     - every clock
+   * - input register, tag copies, tap and coefficient selects
+     - pipeline
+     - every clock
+   * - products, adder tree, branch outputs
+     - pipeline
+     - every clock
+   * - butterflies, twiddle selects, twiddle products and sums
+     - pipeline
+     - every clock
+   * - ``o_lane`` channel and data
+     - pipeline
+     - every clock
+   * - ``o_lane`` valid
+     - control, reset
+     - every clock
+
+The lane's channel and data fields change while its valid is low, which sd_tune ignores.
+The only state that is reset is the frame phase, the frame parity, a fill count and the valid and tag bits, because the rest are pipeline registers and delay lines.
+
+The remaining enables and selects are registered in copies, each driving a bounded group of flops.
+Each chain has six copies of its load enable (four taps each), and every tap has its own copy of the select.
+The MAC hands four valid copies to the FFT, and each FFT stage passes them on, so that each copy loads the commutator line of one rail and path (lower and upper, real and imaginary).
 All copies of a signal load in the same clock, so the latency is the same for every consumer.
 Every copy is its own instance of ``sd_chan_copy``, because Yosys merges identical flops inside a module.
 ``make synth`` keeps the hierarchy, so the copies stay apart.
 
 The chains stay in flops.
 All 24 taps of a chain are read in the same clock, so a RAM would need one read port per tap: 24 two-port 64 x 32 macros, 1.26 mm2 by their Liberty area, against about 0.41 mm2 for the 6,144 chain flops and their enable multiplexers.
-
-The twiddle sums are rounded by adding one to the sum in units of half an LSB and dropping that bit, which keeps one add per stage and gives the same result as adding the rounding constant.
+The commutator lines are read one word per clock, but they are only 4, 2 and 1 items deep, far below the 64 words of the smallest macro, so they stay in flops too.
 
 Pipeline
 --------
@@ -141,6 +185,36 @@ It is synthesized and laid out only, never checked against the model.
 A lane of fewer than 4 channels is rejected at elaboration, because a 4-point FFT would need the swap and the -j rotation in one butterfly.
 The layout run ``sd_chan_lc4t2`` and its figures are given in ``syn.rst`` (Layout).
 
+The reduced form was synthesized with ``make synth-sd_chan_lc4t2`` before and after the enables were taken off the pipeline registers.
+Slack is the worst setup slack at the slow corner against 15.625 ns, and multiplexers are the ``sg13g2_mux*`` cells in the run's ``stat.json``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - with enables
+     - pipeline without enables
+   * - cells
+     - 38,675
+     - 35,740
+   * - flops
+     - 2,145
+     - 2,131
+   * - multiplexers
+     - 1,664
+     - 994
+   * - cell area (um2)
+     - 482,392
+     - 452,927
+   * - setup slack, unbuffered netlist (ns)
+     - 8.306
+     - 8.375
+   * - setup slack, buffered netlist (ns)
+     - 7.627
+     - 7.278
+
+The flops removed are enable copies that no longer drive anything: the output enables of the taps, the valid copies per tap and the load enables of the adder trees.
+
 Verification
 ------------
 
@@ -151,7 +225,7 @@ A weaker channel cannot show 60 dB through a 16-bit output, so it is held to an 
 For the stopband stimulus it also measures, from the hardware output, the rejection of the tone in every channel whose centre is at least 5.6 MHz away.
 For the bias stimulus (Gaussian noise, chan_bias) it checks the mean error of every channel and rail, which must stay within 1/32 LSB plus five standard errors, because a rounding fault inside the FFT leaves a steady offset that the SQNR check lets through.
 
-The figures below were measured by ``make test`` (tests chan_*).
+The figures below were measured by ``make test`` (tests chan_*), and a rerun after the enables were taken off the pipeline registers gave the same figures.
 
 .. list-table::
    :header-rows: 1
