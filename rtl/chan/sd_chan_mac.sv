@@ -148,13 +148,31 @@ module sd_chan_mac
   // ASSERTIONS
   a_copies_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == {VALID_COPIES{valid_r[4]}});
-  // The generator bounds every branch gain, so the dropped top bits are copies of the sign.
+  // The exact sum of the products, checked against the range that the
+  // wrapped adder tree can hold.
+  localparam int unsigned EXACT_W = PRODUCT_W + $clog2(TERMS + 1) + 1;
+
+  typedef logic signed [EXACT_W-1:0] exact_t;
+
+  exact_t exact_total[GROUPS][RAILS];
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int r = 0; r < RAILS; r++) begin
+        exact_total[g][r] = EXACT_W'(ROUND);
+        for (int k = 0; k < TERMS; k++) begin
+          exact_total[g][r] += EXACT_W'(product_r[g][r][k]);
+        end
+      end
+    end
+  end
+
   for (genvar g = 0; g < GROUPS; g++) begin : g_range
     for (genvar r = 0; r < RAILS; r++) begin : g_rail
       a_branch_fits :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          valid_r[3] |-> (total[g][r] >>> (BRANCH_SHIFT + BRANCH_W - 1)) == 0
-          || (total[g][r] >>> (BRANCH_SHIFT + BRANCH_W - 1)) == -1);
+          valid_r[0] |-> (exact_total[g][r] >>> (BRANCH_SUM_W - 1)) == 0
+          || (exact_total[g][r] >>> (BRANCH_SUM_W - 1)) == -1);
     end
   end
 `endif

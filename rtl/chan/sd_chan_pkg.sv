@@ -30,10 +30,14 @@ package sd_chan_pkg;
 
   // FORMATS
   localparam int unsigned PRODUCT_W = SAMPLE_W + COEF_W;
-  localparam int unsigned BRANCH_SUM_W = PRODUCT_W + 4;
   localparam int unsigned BRANCH_FRAC = 4;  // fraction bits kept through the FFT
   localparam int unsigned BRANCH_SHIFT = COEF_FRAC - BRANCH_FRAC;
   localparam int unsigned BRANCH_W = 18;
+
+  // The adder trees add modulo 2^BRANCH_SUM_W, with no bit above the branch
+  // output. The generator bounds every branch gain, so the exact sum fits and
+  // the wrapped sum has the same bits.
+  localparam int unsigned BRANCH_SUM_W = BRANCH_SHIFT + BRANCH_W;
   localparam int unsigned FFT_OUT_W = BRANCH_W + FFT_STAGES;  // one bit of growth per radix-2 stage
 
   // Tag travelling with every item. The phase is the item's position in its
