@@ -145,7 +145,7 @@ Fixed-point formats
    * - prototype h
      - signed 16 bits, 18 fraction bits, sum exactly 2^18
    * - product and branch sum
-     - 32 and 36 bits, 18 fraction bits, never rounded
+     - 32 bits, 18 fraction bits, never rounded, added modulo 2^32
    * - branch output v
      - signed 18 bits, 4 fraction bits, round half up
    * - twiddles
@@ -156,6 +156,8 @@ Fixed-point formats
      - signed 16 bits per rail, round half up then saturate to -32768..32767
 
 The generator checks that no branch can overflow its 18 bits: the largest sum of absolute coefficients of one branch is 0.140, so a branch output stays below 0.140 x 32768 x sqrt(2) = 6490 in magnitude, under the 8192 that the format holds.
+The same bound lets the adder trees add modulo 2^32, because the exact sum then fits in the 32 bits up to the top of the branch output and the wrapped sum has the same bits.
+Simulation checks the exact sum of every tree against that range (``a_branch_fits``).
 Each FFT stage adds one bit, which covers the growth of its butterfly.
 The output saturates only for inputs whose channel content exceeds full scale (the sum of absolute coefficients is 1.65).
 
@@ -185,7 +187,7 @@ It is synthesized and laid out only, never checked against the model.
 A lane of fewer than 4 channels is rejected at elaboration, because a 4-point FFT would need the swap and the -j rotation in one butterfly.
 The layout run ``sd_chan_lc4t2`` and its figures are given in ``syn.rst`` (Layout).
 
-The reduced form was synthesized with ``make synth-sd_chan_lc4t2`` before and after the enables were taken off the pipeline registers.
+The reduced form was synthesized with ``make synth-sd_chan_lc4t2`` before and after the enables were taken off the pipeline registers, and again after the adder trees were narrowed from 36 to 32 bits.
 Slack is the worst setup slack at the slow corner against 15.625 ns, and multiplexers are the ``sg13g2_mux*`` cells in the run's ``stat.json``.
 
 .. list-table::
@@ -194,26 +196,40 @@ Slack is the worst setup slack at the slow corner against 15.625 ns, and multipl
    * - figure
      - with enables
      - pipeline without enables
+     - and 32-bit adder trees
    * - cells
      - 38,675
      - 35,740
+     - 35,652
    * - flops
      - 2,145
+     - 2,131
      - 2,131
    * - multiplexers
      - 1,664
      - 994
+     - 979
    * - cell area (um2)
      - 482,392
      - 452,927
+     - 452,205
    * - setup slack, unbuffered netlist (ns)
      - 8.306
      - 8.375
+     - 8.336
    * - setup slack, buffered netlist (ns)
      - 7.627
      - 7.278
+     - 7.278
 
 The flops removed are enable copies that no longer drive anything: the output enables of the taps, the valid copies per tap and the load enables of the adder trees.
+
+We ran the flow up to clock tree synthesis once, outside ``make``, on the RTL without the pipeline enables but still with 36-bit adder trees (the second column above).
+It inserted 1,922 hold buffers, 5.4 % of the 35,740 cells after flow synthesis, so the run is still above the 5 % limit of the layout check.
+Counted by the hierarchy in each buffer's instance name in the database after clock tree synthesis, 734 are in ``sd_chan_poly`` (on the branch chains, whose flops hold between their loads, and on the tap selection that reads them), 384 in ``sd_chan_mac``, 560 in the FFT stages and 244 at the top (ports and ``o_lane``).
+In the reduced form the second and third levels of each adder tree add zeros, so they are plain copies and need a hold buffer per bit.
+The adder trees were narrowed to 32 bits after that run, and the hold buffers of that RTL have not been counted.
+Synthesis had already removed their four top bits, which drove nothing, so the narrowing removes only 88 cells and no flop.
 
 Verification
 ------------
