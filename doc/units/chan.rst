@@ -230,6 +230,7 @@ Counted by the hierarchy in each buffer's instance name in the database after cl
 In the reduced form the second and third levels of each adder tree add zeros, so they are plain copies and need a hold buffer per bit.
 The adder trees were narrowed to 32 bits after that run, and the hold buffers of that RTL have not been counted.
 Synthesis had already removed their four top bits, which drove nothing, so the narrowing removes only 88 cells and no flop.
+Every chan test gave output files bit for bit equal to those of the 36-bit trees.
 
 Verification
 ------------
