@@ -37,6 +37,10 @@ test:
 test-%:
 	bash dv/bin/run_tests $(BUILD) dv/tests.d 1 $*
 
+# every test of one unit bench, for example make test-unit/chan
+test-unit/%:
+	bash dv/bin/run_tests $(BUILD) dv/tests.d 1 unit/$*
+
 $(COV_BUILD)/results.txt: $(TEST_SOURCES)
 	-SD_COVERAGE=1 bash dv/bin/run_tests $(COV_BUILD) dv/tests.d $(JOBS)
 
