@@ -489,13 +489,11 @@ module sd_btp_fetch
   );
 
   // lateness in the clock the candidate is presented
-  // A due slot is presented within the few clocks that the carriers ahead of
-  // it take, so the low bits of the two instants hold the difference and the
-  // 48-bit subtract is avoided.
-  localparam int unsigned LATE_LOW_W = 8;
-
+  // A pile of due entries can hold a slot back by hundreds of clocks, so the
+  // whole difference is taken. From 63 clocks on, late saturates and
+  // sd_btp_issue drops the entry, because the lane cannot place its mark.
   time_t open_sel;
-  logic [LATE_LOW_W-1:0] late_low;
+  time_t late_full;
   logic [OPEN_LATE_W-1:0] late_sel;
 
   always_comb begin
@@ -505,8 +503,8 @@ module sd_btp_fetch
     end
   end
 
-  assign late_low = i_time_ahead[LATE_LOW_W-1:0] - LATE_LOW_W'(1) - open_sel[LATE_LOW_W-1:0];
-  assign late_sel = (late_low > LATE_LOW_W'({OPEN_LATE_W{1'b1}})) ? '1 : late_low[OPEN_LATE_W-1:0];
+  assign late_full = i_time_ahead + ~open_sel;  // time base + 1 - t_open in one adder
+  assign late_sel = (|late_full[TIME_W-1:OPEN_LATE_W]) ? '1 : late_full[OPEN_LATE_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -762,9 +760,9 @@ module sd_btp_fetch
       job_carrier
   )]);
 
-  // the presented candidate is late by less than the low bits can hold
+  // the presented candidate is due
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sel_valid_r |-> i_time_ahead - TIME_W'(1) - open_sel < TIME_W'(2 ** LATE_LOW_W));
+      sel_valid_r |-> !time_before(i_time_ahead - TIME_W'(1), open_sel));
 `endif
 
 endmodule

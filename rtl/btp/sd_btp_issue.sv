@@ -63,7 +63,8 @@ module sd_btp_issue
 
   assign carrier = i_cand.carrier;
   assign issue = i_cand.valid && i_run;
-  assign conflict = i_cand.slot.overlap || (active_r[plan_slot(carrier)] && i_cand.slot.differ);
+  assign conflict = i_cand.slot.overlap || (active_r[plan_slot(carrier)] && i_cand.slot.differ) ||
+      i_cand.late == '1;
   assign full = i_seq_busy[carrier];
 
   always_comb begin
@@ -278,7 +279,7 @@ module sd_btp_issue
       o_ticket.valid |-> (o_open[0].valid || o_open[1].valid) == !o_ticket.dropped);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_open[0].valid && o_open[1].valid));
 
-  // an opening request never comes so late that its delay saturates
+  // a saturated delay never reaches the lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) opening |-> i_cand.late != '1);
 
   for (genvar c = 0; c < PLAN_CARRIERS; c++) begin : g_carrier

@@ -306,48 +306,57 @@ class btp_model;
     end
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       if (queue[c].size() > 0 && queue[c][0].t_open <= t) begin
-        model_entry_t h;
-        reason_t reason;
-        h = queue[c][0];
-        if (h.t_start < last_end[c] || (active[c] && chain_differs(h.cfg, chain[c]))) begin
-          reason = REASON_PLAN_CONFLICT;
-        end else if (h.payload_bad) begin
-          reason = REASON_PAYLOAD_RULE;
-        end else if (busy[c]) begin
-          reason = REASON_QUEUE_FULL;
-        end else begin
-          reason = REASON_NONE;
-        end
-        ticket.valid = 1;
-        ticket.carrier = carrier_t'(c);
-        ticket.seq = seq_t'(seq[c]);
-        ticket.superframe = SF_W'(h.sf);
-        ticket.entry = ENTRY_W'(h.entry);
-        ticket.bank = h.bank;
-        ticket.dropped = reason != REASON_NONE;
-        ticket.reason = reason;
-        if (reason == REASON_NONE) begin
-          open_req_t o;
-          o.valid = 1;
-          o.cold = !active[c];
-          o.late = (t - h.t_open >= longint'(2 ** OPEN_LATE_W - 1)) ? '1 :
-              OPEN_LATE_W'(t - h.t_open);
-          o.desc.seq = seq_t'(seq[c]);
-          o.desc.carrier = carrier_t'(c);
-          o.desc.superframe = SF_W'(h.sf);
-          o.desc.entry = ENTRY_W'(h.entry);
-          o.desc.bank = h.bank;
-          o.desc.modulation = h.modulation;
-          o.desc.length_m1 = LEN_M1_W'(h.length - 1);
-          o.desc.uw_index = UW_IDX_W'(h.uw_index);
-          o.desc.uw_length = h.uw_length;
-          o.desc.aperture = APERTURE_W'(h.aperture);
-          o.desc.cfg = h.cfg;
-          open_req[c/8] = o;
-        end
+        ticket_of(c, t, busy, ticket, open_req);
         issued = c;
         return;
       end
+    end
+  endfunction
+
+  // Ticket and opening of carrier c's head entry presented in clock t. An
+  // entry presented 63 clocks or more after its opening is a plan conflict.
+  function void ticket_of(int c, longint t, logic [NUM_CARRIERS-1:0] busy, output ticket_t ticket,
+                          output open_req_t open_req[NUM_LANES]);
+    model_entry_t h;
+    reason_t reason;
+    ticket = '0;
+    for (int l = 0; l < NUM_LANES; l++) open_req[l] = '0;
+    h = queue[c][0];
+    if (h.t_start < last_end[c] || (active[c] && chain_differs(h.cfg, chain[c])) ||
+        t - h.t_open >= longint'(2 ** OPEN_LATE_W - 1)) begin
+      reason = REASON_PLAN_CONFLICT;
+    end else if (h.payload_bad) begin
+      reason = REASON_PAYLOAD_RULE;
+    end else if (busy[c]) begin
+      reason = REASON_QUEUE_FULL;
+    end else begin
+      reason = REASON_NONE;
+    end
+    ticket.valid = 1;
+    ticket.carrier = carrier_t'(c);
+    ticket.seq = seq_t'(seq[c]);
+    ticket.superframe = SF_W'(h.sf);
+    ticket.entry = ENTRY_W'(h.entry);
+    ticket.bank = h.bank;
+    ticket.dropped = reason != REASON_NONE;
+    ticket.reason = reason;
+    if (reason == REASON_NONE) begin
+      open_req_t o;
+      o.valid = 1;
+      o.cold = !active[c];
+      o.late = OPEN_LATE_W'(t - h.t_open);
+      o.desc.seq = seq_t'(seq[c]);
+      o.desc.carrier = carrier_t'(c);
+      o.desc.superframe = SF_W'(h.sf);
+      o.desc.entry = ENTRY_W'(h.entry);
+      o.desc.bank = h.bank;
+      o.desc.modulation = h.modulation;
+      o.desc.length_m1 = LEN_M1_W'(h.length - 1);
+      o.desc.uw_index = UW_IDX_W'(h.uw_index);
+      o.desc.uw_length = h.uw_length;
+      o.desc.aperture = APERTURE_W'(h.aperture);
+      o.desc.cfg = h.cfg;
+      open_req[c/8] = o;
     end
   endfunction
 
