@@ -89,6 +89,10 @@ module tb;
   int switch_tickets_old = 0;
   int late_seen[NUM_CARRIERS][$];  // opening delays presented, per carrier
   int switch_tickets_new = 0;
+  bit follow_dut = 1'b0;  // presentation clocks from the unit, fates from the model
+  longint delay_max = 0;  // largest presentation delay after the opening instant
+  int late_drops = 0;  // entries dropped for a delay of 63 clocks or more
+  int follow_tickets[NUM_CARRIERS];
 
   function void fail(string msg);
     errors++;
@@ -158,6 +162,33 @@ module tb;
   // ---------------------------------------------------------------------------
   // PER-CLOCK MODEL AND COMPARISON
   // ---------------------------------------------------------------------------
+  // Under a pile of due entries the unit presents them as its conversions
+  // finish, which the model does not time. The unit's ticket then picks the
+  // carrier and clock, and the model gives everything else.
+  function automatic void follow_ticket(output ticket_t exp_ticket,
+                                        output open_req_t exp_open[NUM_LANES], output int issued);
+    int c;
+    longint delay;
+    exp_ticket = '0;
+    issued = -1;
+    for (int l = 0; l < NUM_LANES; l++) exp_open[l] = '0;
+    if (!run) return;
+    for (int k = 0; k < NUM_CARRIERS; k++) model.settle_head(k);
+    if (ticket.valid !== 1'b1) return;
+    c = int'(ticket.carrier);
+    if (model.queue[c].size() == 0 || model.queue[c][0].t_open > tb_time) begin
+      fail($sformatf("carrier %0d ticket before its entry is due", c));
+      return;
+    end
+    delay = tb_time - model.queue[c][0].t_open;
+    if (delay > delay_max) delay_max = delay;
+    model.ticket_of(c, tb_time, seq_busy, exp_ticket, exp_open);
+    if (exp_ticket.reason == REASON_PLAN_CONFLICT && delay >= longint'(2 ** OPEN_LATE_W - 1))
+      late_drops++;
+    follow_tickets[c]++;
+    issued = c;
+  endfunction
+
   always @(negedge clk) begin
     bit [NUM_CARRIERS-1:0] note_valid;
     bit [NUM_CARRIERS-1:0] note_detected;
@@ -207,7 +238,11 @@ module tb;
       if (now != time_t'(tb_time)) fail($sformatf("time %0d", now));
 
       // tickets and openings
-      model.expect_ticket(tb_time, run, seq_busy, exp_ticket, exp_open, issued);
+      if (follow_dut) begin
+        follow_ticket(exp_ticket, exp_open, issued);
+      end else begin
+        model.expect_ticket(tb_time, run, seq_busy, exp_ticket, exp_open, issued);
+      end
       if (ticket.valid !== exp_ticket.valid || (exp_ticket.valid && ticket !== exp_ticket)) begin
         fail($sformatf("ticket %p expected %p", ticket, exp_ticket));
       end
@@ -974,6 +1009,68 @@ module tb;
     end
   endtask
 
+  // Worst case for the opening delay: at the fastest rate every used carrier
+  // has four groups of 17 entries whose openings fall in the same clock
+  // (start and aperture rising together), 1,020 entries in all. The first 16
+  // of a group are dropped by the payload rule, or in the last group half of
+  // them are plan errors, and each costs its carrier one conversion. The
+  // group's last entry opens 0, 30, 8 and 0 symbols after the rest.
+  task automatic scenario_open_pile();
+    plan_line_t lines[$];
+    int shift[4] = '{0, 30, 8, 0};
+    int late_max;
+    sf_len = 40000;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (c == UNUSED_CARRIER) continue;
+      write_cfg(c, 1, period_of(20.0), 0, 16'h1234);
+      for (int g = 0; g < 4; g++) begin
+        int base;
+        base = 100 + 400 * g;
+        for (int j = 0; j < 16; j++) begin
+          lines.push_back('{
+                          carrier: (g == 3 && j < 8) ? 16 + c : c,
+                          start: base + j,
+                          length: 64,
+                          modulation: 1,
+                          uw: 1,
+                          aperture: j
+                          });
+        end
+        lines.push_back('{
+                        carrier: c,
+                        start: base + 16 + shift[g],
+                        length: 64,
+                        modulation: 1,
+                        uw: 0,
+                        aperture: 16
+                        });
+      end
+    end
+    write_plan(lines, 0);
+    detect_pct = 100;
+    follow_dut = 1'b1;
+    pulse_switch();
+    clocks(4);
+    run_superframes(3);
+    @(negedge clk);
+    run = 1'b0;
+    drain();
+    late_max = 0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (c == UNUSED_CARRIER) continue;
+      if (follow_tickets[c] != 3 * 60)
+        fail($sformatf("carrier %0d had %0d tickets, expected 180", c, follow_tickets[c]));
+      foreach (late_seen[c][i]) begin
+        if (late_seen[c][i] > late_max) late_max = late_seen[c][i];
+      end
+    end
+    $display("largest presentation delay %0d clocks, %0d entries dropped for their delay, largest late of an opening %0d",
+             delay_max, late_drops, late_max);
+    if (delay_max < 256) fail("the pile did not delay an entry by 256 clocks");
+    if (late_drops == 0) fail("no entry was dropped for its delay");
+    if (late_max < 15) fail("no opening was presented more than 14 clocks late");
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -984,6 +1081,7 @@ module tb;
       early_detect_seq[c] = -1;
       late_miss_seq[c] = -1;
       active_cycles[c] = 0;
+      follow_tickets[c] = 0;
     end
     for (int u = 0; u < UW_ENTRIES; u++) begin
       uw_table[u].symbols = {4{$urandom}};
@@ -1007,6 +1105,7 @@ module tb;
       "window": scenario_window();
       "feed_rate": scenario_feed_rate();
       "open_late": scenario_open_late();
+      "open_pile": scenario_open_pile();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     clocks(10);
