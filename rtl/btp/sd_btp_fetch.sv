@@ -504,7 +504,7 @@ module sd_btp_fetch
   end
 
   assign late_full = i_time_ahead + ~open_sel;  // time base + 1 - t_open in one adder
-  assign late_sel = (|late_full[TIME_W-1:OPEN_LATE_W]) ? '1 : late_full[OPEN_LATE_W-1:0];
+  assign late_sel  = (|late_full[TIME_W-1:OPEN_LATE_W]) ? '1 : late_full[OPEN_LATE_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -761,8 +761,9 @@ module sd_btp_fetch
   )]);
 
   // the presented candidate is due
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sel_valid_r |-> !time_before(i_time_ahead - TIME_W'(1), open_sel));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid_r |-> !time_before(
+      i_time_ahead - TIME_W'(1), open_sel
+  ));
 `endif
 
 endmodule

@@ -63,8 +63,9 @@ module sd_btp_issue
 
   assign carrier = i_cand.carrier;
   assign issue = i_cand.valid && i_run;
-  assign conflict = i_cand.slot.overlap || (active_r[plan_slot(carrier)] && i_cand.slot.differ) ||
-      i_cand.late == '1;
+  assign conflict = i_cand.slot.overlap || (active_r[plan_slot(
+      carrier
+  )] && i_cand.slot.differ) || i_cand.late == '1;
   assign full = i_seq_busy[carrier];
 
   always_comb begin

@@ -1027,23 +1027,11 @@ module tb;
         int base;
         base = 100 + 400 * g;
         for (int j = 0; j < 16; j++) begin
-          lines.push_back('{
-                          carrier: (g == 3 && j < 8) ? 16 + c : c,
-                          start: base + j,
-                          length: 64,
-                          modulation: 1,
-                          uw: 1,
-                          aperture: j
-                          });
+          lines.push_back('{carrier: (g == 3 && j < 8) ? 16 + c : c, start: base + j, length: 64,
+                          modulation: 1, uw: 1, aperture: j});
         end
-        lines.push_back('{
-                        carrier: c,
-                        start: base + 16 + shift[g],
-                        length: 64,
-                        modulation: 1,
-                        uw: 0,
-                        aperture: 16
-                        });
+        lines.push_back('{carrier: c, start: base + 16 + shift[g], length: 64, modulation: 1,
+                        uw: 0, aperture: 16});
       end
     end
     write_plan(lines, 0);
@@ -1064,7 +1052,7 @@ module tb;
         if (late_seen[c][i] > late_max) late_max = late_seen[c][i];
       end
     end
-    $display("largest presentation delay %0d clocks, %0d entries dropped for their delay, largest late of an opening %0d",
+    $display("largest presentation delay %0d clocks, %0d dropped for it, largest opening late %0d",
              delay_max, late_drops, late_max);
     if (delay_max < 256) fail("the pile did not delay an entry by 256 clocks");
     if (late_drops == 0) fail("no entry was dropped for its delay");
