@@ -378,6 +378,7 @@ Plan entry e occupies 0x2000 + 8 * e (bits 31:0) and 0x2004 + 8 * e (bits 63:32)
      - 0
 
 Entries of one carrier must lie in time order within its segment.
+An entry that is reached 63 clocks or more after its aperture opens, which only many entries opening at nearly the same instant can cause, is dropped with reason plan conflict.
 Reads of the windows return the shadow bank.
 
 Run, superframes and plan switch

@@ -144,9 +144,9 @@ Tickets and fates
 A slot is due in clock t when t_open is not after t.
 The lowest due carrier is chosen in clock t - 2 from the count two clocks ahead, its slot is registered in t - 1 through one-hot selects, and its ticket is presented in clock t.
 So tickets come one per clock in carrier order, exactly at t_open when nothing else is due.
-A request presented after its t_open says how late it is in ``late``, the presentation clock minus t_open (6 bits, saturating at 63), formed in t - 1 from the selected slot's t_open.
+A request presented after its t_open says how late it is in ``late``, the presentation clock minus t_open, formed in t - 1 from the whole 48-bit instants and saturating at 63.
 With all 15 carriers due in one clock, the last one is presented 14 clocks late.
-The value never saturates in a legal plan, and an assertion checks it at every opening.
+A pile of entries can hold an entry back much longer (below), and the lane can place a mark only from ``late``, so an entry presented 63 clocks or more after its t_open is dropped as a plan conflict.
 The fate is decided in the presentation clock, in this order:
 
 .. list-table::
@@ -155,7 +155,7 @@ The fate is decided in the presentation clock, in this order:
    * - reason
      - condition
    * - plan conflict
-     - t_S before the t_end of the carrier's last opened burst, or the carrier active and its chain settings (NCO frequency, symbol period, symbol increment, roll-off, timing gains) different from those of the last opened burst
+     - t_S before the t_end of the carrier's last opened burst, the carrier active and its chain settings (NCO frequency, symbol period, symbol increment, roll-off, timing gains) different from those of the last opened burst, or the entry presented 63 clocks or more after its t_open
    * - payload rule
      - N - L < 32
    * - queue full
@@ -170,8 +170,17 @@ Without it, an end kept for more than 2^47 clocks would read as a future instant
 Every ticket takes the carrier's next 16-bit sequence number.
 ``o_ticket`` and ``o_open`` depend on ``i_seq_busy`` and RUN in the same clock, because the sequencer's busy bit covers every ticket before that clock.
 Clearing RUN suppresses the ticket of that clock and empties every pointer and slot.
-The next entry of a carrier is read only after its ticket, so an entry that opens less than about 11 clocks after the previous one of its carrier (possible only for overlapping entries) gets its ticket late, when it has been converted.
-Plan errors in between cost about 11 clocks each.
+Delay of piled entries
+^^^^^^^^^^^^^^^^^^^^^^
+
+The next entry of a carrier is read only after its ticket.
+With the engine free it can be presented 11 clocks after that ticket (pick, RAM request, eight stages, due selection), and a plan error costs its carrier the same 11 clocks.
+The engine serves one read every two clocks over all carriers, lowest carrier first.
+Entries of a carrier lie in time order, yet 17 of them can open in the same clock (start S + j with aperture j, j = 0 to 16), and entries with equal starts are in order too.
+Every entry that is dropped or is a plan error therefore adds its conversion to the delay of the entries behind it.
+With all 1,024 entries opening in one clock, the last is reached after about 2,000 clocks (one read every two clocks), so the delay has no bound below 63 clocks (or 256) in a legal plan.
+Two openings of a carrier at one rate lie at least 48 symbols (960 clocks) apart, so only plans with dropped entries or plan errors between openings are affected.
+Because such an entry is dropped at 63 clocks, ``late`` is exact for every opening.
 
 Feed and active bits
 --------------------
@@ -191,7 +200,7 @@ All of these are registered, so a change made by the events of clock t shows fro
 Assertions
 ----------
 
-Concurrent assertions check: the second count two clocks ahead of the time base, one superframe at most between decision and start, the start exactly 16,384 clocks after its decision, the active bank changing only at a switch, no window write while locked, every window request answered within 3 clocks of its acceptance, no engine settings read while the window or the second word holds the settings port, one pipeline entry per carrier, one-hot selects that follow their carrier numbers, a picked job that still holds its carrier's pointer, consecutive sequence numbers per carrier, one opening per ticket that is not dropped, no opening whose ``late`` saturates, the active-bit rise and fall rules, no feed shortening, and the note queue bounds.
+Concurrent assertions check: the second count two clocks ahead of the time base, one superframe at most between decision and start, the start exactly 16,384 clocks after its decision, the active bank changing only at a switch, no window write while locked, every window request answered within 3 clocks of its acceptance, no engine settings read while the window or the second word holds the settings port, one pipeline entry per carrier, one-hot selects that follow their carrier numbers, a picked job that still holds its carrier's pointer, a presented slot that is due, consecutive sequence numbers per carrier, one opening per ticket that is not dropped, no opening whose ``late`` saturates, the active-bit rise and fall rules, no feed shortening, and the note queue bounds.
 
 Area and timing
 ---------------
@@ -279,6 +288,9 @@ Each test prints the enable duty of every carrier (share of clocks with the acti
    * - btp_open_late
      - all 15 carriers due in the same clock twice per superframe at 32 clocks per symbol, over 3 superframes; besides the model's per-clock compare, every opening's ``late`` must equal the count of used carriers below its own (0 to 14)
      - pass
+   * - btp_open_pile
+     - 1,020 entries at 20 clocks per symbol, four groups of 17 per carrier and superframe opening in one clock, the first 16 of a group dropped by the payload rule (half of them plan errors in the last group), the last opening 0, 30, 8 and 0 symbols later, over 3 superframes; presentation clocks come from the unit and everything else from the model, every entry must get its ticket, and the test fails unless an entry is held back 256 clocks or more, one is dropped for its delay and one opens more than 14 clocks late
+     - pass (largest delay 741 clocks, 2,145 entries dropped for their delay, largest ``late`` of an opening 41)
    * - btp_reset_short
      - btp_reset with the reset held for a single clock
      - pass
