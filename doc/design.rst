@@ -55,7 +55,7 @@ Plan and apertures
 * An entry whose t_S is at or beyond the start of the following superframe is not scheduled and counts as a plan error.
   An entry whose modulation or UW length is reserved, whose aperture exceeds 16, or whose carrier differs from its segment's carrier counts as a plan error too.
 * When t_open is reached, the entry takes the carrier's next sequence number (its ticket) and its fate is decided at once.
-  It is dropped with reason plan conflict if its start lies before the end (t_S + length * P) of the previous opened burst of its carrier, or if the carrier is still active and the entry's chain settings (NCO frequency, symbol period, symbol increment, roll-off, timing gains) differ from those of the burst in the chain.
+  It is dropped with reason plan conflict if its start lies before the end (t_S + length * P) of the previous opened burst of its carrier, or if the carrier is still active and the entry's chain settings (NCO frequency, symbol period, symbol increment, roll-off, timing gains) differ from those of the burst in the chain, or if sd_btp reaches it 63 clocks or more after its t_open.
   It is dropped with reason payload rule if its length minus its UW length is below 32 symbols.
   It is dropped with reason queue full if the record sequencer reports the carrier busy (queue full or drop run pending).
   A disabled carrier's entries are skipped without a ticket.
