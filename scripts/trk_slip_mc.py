@@ -12,6 +12,7 @@ import re
 import numpy as np
 
 RUN = 8
+WINDOW = 16
 
 
 def weights(nsub):
@@ -30,12 +31,16 @@ def estimate(z, uw):
     return omega / (16.0 * 2.0 * np.pi), np.angle(moved.sum(axis=1)) / (2.0 * np.pi)
 
 
-def track(z, sent, theta, nu, order, kp, ki, tan_m, fixed):
-    """Loop of the tracker notes over the payload. Returns the turns of every decision."""
+def track(z, sent, theta, nu, order, kp, ki, tan_m, fixed, gear=(0, 0, 0)):
+    """Loop of the tracker notes over the payload, with gains 2^a and 2^b higher for the first n
+    symbols of gear (a, b, n). Returns the turns of every decision and the derotation phases."""
     base = 0.125 if order == 4 else 0.0
     offset = np.zeros_like(theta)
     turns = np.zeros(z.shape, dtype=int)
+    phase = np.zeros(z.shape)
     for s in range(z.shape[1]):
+        shift_p, shift_i = (kp - gear[0], ki - gear[1]) if s < gear[2] else (kp, ki)
+        phase[:, s] = theta
         y = z[:, s] * np.exp(-2j * np.pi * theta)
         a = base + np.floor((np.angle(y) / (2.0 * np.pi) - base) * order + 0.5) / order
         d = np.exp(2j * np.pi * a)
@@ -44,10 +49,22 @@ def track(z, sent, theta, nu, order, kp, ki, tan_m, fixed):
         e = v.imag / (2.0 * np.pi)
         w = v * np.exp(2j * np.pi * offset)
         accept = np.abs(w.imag) <= tan_m * w.real
-        nu = nu + np.where(accept, 2.0**-ki * e, 0.0)
-        theta = theta + nu + np.where(accept, 2.0**-kp * e, 0.0)
-        offset = np.where(fixed & accept, offset + 2.0**-kp * e, np.where(fixed, offset, 0.0))
-    return turns
+        nu = nu + np.where(accept, 2.0**-shift_i * e, 0.0)
+        theta = theta + nu + np.where(accept, 2.0**-shift_p * e, 0.0)
+        offset = np.where(fixed & accept, offset + 2.0**-shift_p * e, np.where(fixed, offset, 0.0))
+    return turns, phase
+
+
+def wrapped(cycles):
+    return (cycles + 0.5) % 1.0 - 0.5
+
+
+def walked(error, power, order):
+    """Bursts whose power-weighted phase error over any WINDOW symbols passes half a decision step."""
+    product = power * np.exp(2j * np.pi * error)
+    total = np.cumsum(product, axis=1)
+    window = total[:, WINDOW - 1 :] - np.concatenate([np.zeros((len(error), 1)), total[:, :-WINDOW]], axis=1)
+    return (np.abs(np.angle(window)) > np.pi / order).any(axis=1)
 
 
 def slipped(turns):
@@ -88,7 +105,7 @@ def given_headers(path, sigma, reps, rng, args):
         nu = np.repeat([r[2] for r in rows], reps)
         sent = np.exp(2j * np.pi * rng.integers(0, 8, (len(theta), count)) / 8.0)
         z = sent + sigma * (rng.standard_normal(sent.shape) + 1j * rng.standard_normal(sent.shape))
-        p = slipped(track(z, sent, theta, nu, 8, args.kp, args.ki, tan_m, fixed)).reshape(len(rows), reps).mean(axis=1)
+        p = slipped(track(z, sent, theta, nu, 8, args.kp, args.ki, tan_m, fixed, args.gear)[0]).reshape(len(rows), reps).mean(axis=1)
         seen = sum(r[3] >= RUN for r in rows)
         print(f"{length:2d}  {len(rows):6d}  {p.sum():8.1f} ({np.sqrt((p * (1.0 - p)).sum()):.1f})  {seen:12d}")
 
@@ -104,7 +121,14 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--trace", help="log of top_est_acc with +tap")
     parser.add_argument("--reps", type=int, default=1000)
+    parser.add_argument("--gear", type=int, nargs=3, default=[0, 0, 0], metavar=("A", "B", "N"),
+                        help="gains kp 2^A and ki 2^B higher for the first N payload symbols")
+    parser.add_argument("--uw", type=int, nargs="+", default=[32, 48, 64])
+    parser.add_argument("--modulation", choices=("qpsk", "8psk", "both"), default="both")
+    parser.add_argument("--phase-from", type=int, help="first payload symbol of the second phase RMS, N + 16 by default")
     args = parser.parse_args()
+    gear = tuple(args.gear)
+    phase_from = args.phase_from if args.phase_from is not None else gear[2] + 16
     rng = np.random.default_rng(args.seed)
     sigma = np.sqrt(0.5 / 10.0 ** (args.esn0_db / 10.0))
     n = args.bursts
@@ -113,11 +137,15 @@ def main():
         given_headers(args.trace, sigma, args.reps, rng, args)
         return
     print(f"Es/N0 {args.esn0_db} dB, {n} bursts of {args.length} symbols per row, kp {args.kp}, ki {args.ki}")
-    print("modulation  UW  f RMS/sqrt(CRB)  start phase RMS  slips from sd_est's rule  from the truth")
-    for order in (4, 8):
+    if gear[2] > 0:
+        print(f"kp {args.kp - gear[0]}, ki {args.ki - gear[1]} for the first {gear[2]} payload symbols")
+    print("modulation  UW  f RMS/sqrt(CRB)  start phase RMS  slips from sd_est's rule  from the truth"
+          f"  phase past pi/M over {WINDOW} (fixed window)  phase RMS  from symbol {phase_from}")
+    orders = {"qpsk": (4,), "8psk": (8,), "both": (4, 8)}[args.modulation]
+    for order in orders:
         limit = 16383 if order == 4 else 6786
         tan_m = min(args.win_tan, limit) / 16384.0
-        for length in (32, 48, 64):
+        for length in args.uw:
             count = args.length - length
             es = 10.0 ** (args.esn0_db / 10.0)
             crb = np.sqrt(3.0 / (2.0 * np.pi**2 * length * (length**2 - 1) * es))
@@ -133,14 +161,20 @@ def main():
             theta = centre + freq * (length - (length - 1) / 2.0)
             truth = phase0 + f_off * length
             fixed = rng.integers(0, 2, n).astype(bool)
-            slips = slipped(track(z[:, length:], sent, theta, freq, order, args.kp, args.ki, tan_m, fixed))
-            ideal = slipped(track(z[:, length:], sent, truth, f_off, order, args.kp, args.ki, tan_m, fixed))
+            turns, phase = track(z[:, length:], sent, theta, freq, order, args.kp, args.ki, tan_m, fixed, gear)
+            slips = slipped(turns)
+            ideal = slipped(track(z[:, length:], sent, truth, f_off, order, args.kp, args.ki, tan_m, fixed, gear)[0])
+            error = wrapped(phase0[:, None] + f_off[:, None] * k[length:] - phase)
+            walks = walked(error, np.abs(z[:, length:]) ** 2, order)
+            late = error[:, phase_from:]
             start = 360.0 * ((theta - truth + 0.5) % 1.0 - 0.5)
             name = "QPSK" if order == 4 else "8PSK"
             print(
                 f"{name:10s}  {length:2d}  {np.sqrt(np.mean((freq - f_off) ** 2)) / crb:15.2f}"
                 f"  {np.sqrt(np.mean(start**2)):12.2f} deg  {slips.mean():9.4f} ({slips.sum()} of {n})"
-                f"  {ideal.mean():9.4f} ({ideal.sum()})"
+                f"  {ideal.mean():9.4f} ({ideal.sum()})  {walks.sum():9d} ({(walks & fixed).sum()})"
+                f"  {360.0 * np.sqrt(np.mean(error**2)):6.2f} deg"
+                f"  {360.0 * np.sqrt(np.mean(late**2)) if late.size else float('nan'):6.2f} deg"
             )
 
 
