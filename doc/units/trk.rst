@@ -348,3 +348,185 @@ The test's one QPSK failure has the same cause.
 Carrier 12's burst 78 (UW 32, fixed window) had a header frequency error of 2.27e-3 cycles per symbol (3.3 bound deviations), and sd_trk ends it 43.6 degrees off with 10 of the 32 payload symbols from symbol 30 wrong, which the scoreboard counts as a slip.
 Its longest turned run is 4 symbols, so the test's own check does not count it.
 The loop model from the same header ends 43.6 degrees off as well, and from the true phase and frequency 2.6 degrees off.
+
+Wider gains at the start of the payload
+---------------------------------------
+
+We modelled a gear shift, which sd_trk does not have: the loop runs with the gains 2^-(kp - A) and 2^-(ki - B) for the first N payload symbols and with kp and ki after them (``scripts/trk_slip_mc.py --gear A B N``).
+Without ``--gear`` the script draws the same bursts and gives the same slip figures as above.
+It also counts the bursts whose phase error, summed over 16 symbols with the symbols' power as weights, passes half a decision step (45 degrees for QPSK, the tap check of ``top_loop_trk``), and it gives the RMS phase error of the derotation against the true phase over every payload symbol, as ``top_trk_phase`` and ``top_loop_trk`` measure it, with slipped bursts included.
+All runs are at Es/N0 10 dB with kp = 5 and ki = 10, half of the bursts in each window mode.
+
+.. list-table:: Slips per 96-symbol burst with a gear shift (``python3 scripts/trk_slip_mc.py --uw 32 48 --gear A B N``, 20,000 bursts per row and UW; last column ``--modulation qpsk --uw 32 48 --gear A B N --seed S`` for S = 1 to 10)
+   :header-rows: 1
+
+   * - A, B, N
+     - 8PSK, UW 32
+     - 8PSK, UW 48
+     - 8PSK, UW 32, from the truth
+     - QPSK, UW 32, run of 8 / past 45 degrees
+     - QPSK, UW 32, 200,000 bursts
+   * - none
+     - 1,306 (6.5 %)
+     - 29
+     - 0
+     - 4 / 13
+     - 39 / 106
+   * - 1, 1, 16
+     - 1,081
+     - 40
+     - 2
+     - 2 / 4
+     - 19 / 35
+   * - 1, 1, 32
+     - 1,047
+     - 46
+     - 2
+     - 2 / 2
+     - 15 / 24
+   * - 1, 2, 16
+     - 1,019
+     - 55
+     - 27
+     - 0 / 1
+     - 4 / 8
+   * - 1, 2, 32
+     - 986 (4.9 %)
+     - 70
+     - 60
+     - 0 / 0
+     - 3 / 4
+   * - 2, 2, 16
+     - 1,110
+     - 133
+     - 83
+     - 1 / 2
+     - 7 / 14
+   * - 2, 2, 32
+     - 1,140
+     - 227
+     - 202
+     - 1 / 0
+     - 6 / 9
+   * - 0, 2, 32
+     - 966
+     - 53
+     - 29
+     - 0 / 0
+     - 1 / 2
+   * - 1, 2, 48
+     - 1,023
+     - 88
+     - 74
+     - 0 / 0
+     - 4 / 5
+   * - 1, 3, 32
+     - 1,300
+     - 241
+     - 470
+     - 0 / 0
+     - 0 / 0
+   * - 2, 3, 32
+     - 1,480
+     - 461
+     - 717
+     - 0 / 0
+     - 0 / 0
+
+The last four rows lie outside the grid.
+No QPSK burst with the 48-symbol UW slipped in any row (200,000 bursts each, both counts).
+
+The 96-symbol bursts of ``top_est_acc`` end before most QPSK slips happen.
+With 512-symbol payloads (``--modulation qpsk --uw L --length L+512 --bursts 10000 --gear A B N``, 10,000 bursts per cell) the nominal loop slips after 143 of the 10,000 bursts with the 32-symbol UW, 142 of them in fixed window mode.
+
+.. list-table:: QPSK with 512-symbol payloads: slips past 45 degrees in 10,000 bursts, and RMS phase error over every payload symbol (degrees)
+   :header-rows: 1
+
+   * - A, B, N
+     - UW 32
+     - UW 48
+     - UW 64
+     - UW 64, from payload symbol N + 16
+   * - none
+     - 143, 13.0
+     - 1, 2.77
+     - 0, 2.44
+     - 2.40
+   * - 1, 1, 16
+     - 111, 11.4
+     - 0, 2.56
+     - 0, 2.42
+     - 2.37
+   * - 1, 1, 32
+     - 90, 10.3
+     - 0, 2.54
+     - 0, 2.43
+     - 2.36
+   * - 1, 2, 16
+     - 16, 4.86
+     - 0, 2.56
+     - 0, 2.52
+     - 2.46
+   * - 1, 2, 32
+     - 2, 3.08
+     - 0, 2.60
+     - 0, 2.57
+     - 2.49
+   * - 2, 2, 16
+     - 91, 9.93
+     - 0, 2.59
+     - 0, 2.51
+     - 2.41
+   * - 2, 2, 32
+     - 65, 8.28
+     - 0, 2.62
+     - 0, 2.56
+     - 2.42
+   * - 0, 2, 32
+     - 1, 3.18
+     - 0, 2.82
+     - 1, 2.90
+     - 2.85
+   * - 1, 2, 48
+     - 2, 3.12
+     - 0, 2.64
+     - 0, 2.61
+     - 2.49
+   * - 1, 3, 32
+     - 18, 4.99
+     - 29, 6.02
+     - 18, 4.97
+     - 5.06
+   * - 2, 3, 32
+     - 2, 3.17
+     - 0, 2.88
+     - 0, 2.86
+     - 2.70
+
+The slips in fixed mode follow from the window reference.
+It moves by nu alone, so once the integrator has taken up a header frequency error df, the reference lies (kp / ki) df from the tracked phase.
+In the noiseless linear loop this is 11.5 degrees per 1e-3 cycles per symbol at kp = 5 and ki = 10, so an error of 2e-3, which a 32-symbol UW leaves on about one burst in 200 (2.8 times its RMS of 7.1e-4), puts the reference 23 degrees away, near the 30-degree window edge.
+The window then rejects the symbols on one side of the true phase, and the loop walks off.
+A gear helps only where it lowers kp / ki during the pull-in (B above A).
+Settings (1, 1) and (2, 2) keep the ratio and most of the slips, while (1, 2, 32) brings the offset to 6.7 degrees per 1e-3 and (0, 2, 32) to 2.4.
+With B = 3 (ki = 2^-7) the integrator picks up so much noise that the loop slips from the true phase and frequency as well (8 to 20 bursts per cell).
+
+We read the tables as follows:
+
+* (1, 2, 32) is the grid point that slips least on QPSK after a 32-symbol UW: no slip in 20,000 bursts of 96 symbols, 3 and 4 (by the two counts) in 200,000 against 39 and 106, and 2 in 10,000 long payloads against 143. It does not remove the slips at the resolution of the larger runs.
+* (2, 3, 32) and (1, 3, 32) had no QPSK slip in 200,000 short bursts, but the first slips on 2 of 10,000 long payloads as (1, 2, 32) does, with a higher RMS, and the second slips from the true phase and frequency.
+* After a 48-symbol UW the nominal loop slips once in 10,000 long payloads, and (1, 2, 16) on none.
+* After a 64-symbol UW (the plan of ``top_trk_phase`` and ``top_loop_trk``) the gears that cut the slips raise the model's RMS phase error, from 2.44 to 2.52 degrees with (1, 2, 16) and to 2.57 with (1, 2, 32), while (1, 1) leaves it at 2.42 to 2.43. ``top_loop_trk`` read 2.65 to 2.97 degrees at the nominal gains (``verification.rst``, Loop gains), so an added 0.13 degrees could put its seed 8 above 3 degrees (3.08 if the increase adds in power).
+* With the 32-symbol UW the RMS stays above 3 degrees in every row (3.08 with (1, 2, 32), two slipped bursts included).
+* No gear helps 8PSK at this SNR. The rate with the 32-symbol UW falls only from 6.5 % to 4.9 % to 5.7 %, it rises with the 48-symbol UW, and the loop slips from the true phase and frequency.
+
+The setting we would build is (1, 2) on QPSK bursts while the symbol's index from the UW start is below 64.
+This gives (1, 2, 32) after a 32-symbol UW, (1, 2, 16) after a 48-symbol UW, with no slip in either table, and no gear after a 64-symbol UW, whose figures stay as they are.
+
+In sd_trk the gear needs no per-carrier counter, because every item carries its 12-bit index from the UW start in the tag up to S4.
+A gear bit (index below 64 and modulation QPSK) is formed at S5 and carried through S6 to S8 in four stage registers that load every clock.
+At S9 it reduces the carrier's two shifts by 1 and 2, floored at 0, ahead of the existing shifters, which takes two 5-bit subtractions and their multiplexers.
+The GAINS word and the per-carrier state stay as they are.
+A gear length N counted in payload symbols and set by a register would instead need a per-carrier end index, 3 bits when N and the UW lengths are multiples of 16 (24 flops for eight carriers, written by the first item), or a saturating payload counter of 6 bits for N up to 32 (48 flops, written by every item), as well as new GAINS fields carried through sd_btp, sd_mf and sd_est.
+Neither the RTL, nor the reference models, nor the rounding bound of the testbench (Verification above, which assumes kp = 5 and ki = 10) has been changed, and the gear has not been run on the chain.
+pi/2-BPSK was not modelled, so the gear bit leaves it out as well.
