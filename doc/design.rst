@@ -108,7 +108,7 @@ A carrier's state and every register at the head of a unit's pipeline load only 
   Positions are ordered in time: the on-time sample of e, then its mid sample.
 * **Detector metric.**
   For a position, take the last L samples of its phase, r_0 to r_(L-1), and the UW points u_k (QPSK points 1+j, -1+j, 1-j or -1-j, see ``interface.rst``).
-  The segment sums are S_j = sum of r_k * conj(u_k) over the 16 samples of segment j, the metric is C = sum of |S_j|^2, and the power is P = sum of |r_k|^2.
+  The segment sums are S_j = sum of r_k * conj(u_k) over the 16 samples of segment j, the metric is C = sum of ``|S_j|^2``, and the power is P = sum of ``|r_k|^2``.
   The samples r_k are those of sd_mf reduced to the 9-bit detector word by a per-carrier shift that is measured on the noise after each cold opening (``units/det.rst``, Carrier scale).
   For noise alone C averages 2P.
   A position passes when C >= T * L * P, with the threshold T (unsigned 4.12) of the burst's UW table entry.
@@ -141,7 +141,7 @@ A carrier's state and every register at the head of a unit's pipeline load only 
 * **Tracker (sd_trk).**
   sd_trk derotates with a per-carrier NCO started from the header's phase_payload and freq and runs a second-order decision-directed loop with gains 2^-car_kp_shift and 2^-car_ki_shift.
   For pi/2-BPSK, symbol i is rotated back by i * pi/2 before the decision.
-  With the decision d and the symbol z, the update is accepted only if |Im w| <= tan(m) * Re w, where w = z * conj(d) rotated by the reference's offset from the tracked phase.
+  With the decision d and the symbol z, the update is accepted only if ``|Im w| <= tan(m) * Re w``, where w = z * conj(d) rotated by the reference's offset from the tracked phase.
   tan(m) is the carrier's win_tan, clamped below tan(pi/M) for the burst's modulation.
   In tracking mode the reference is the tracked phase itself.
   In fixed mode the reference starts at phase_payload and advances by the loop's frequency integrator only, so proportional corrections do not move it.

@@ -59,7 +59,7 @@ Only items that lie in the correlation range of a queued burst go through the co
 * **Carrier scale.**
   The detector works on 9-bit samples per rail (``DET_SAMPLE_W``), which is enough because the metric is non-coherent and normalized by P.
   Each carrier has a right shift e that is measured after every cold opening.
-  Items are counted from the cold opening (index 0), and the level is the sum of |re| + |im| of the 16-bit samples of items 18 to 33.
+  Items are counted from the cold opening (index 0), and the level is the sum of ``|re| + |im|`` of the 16-bit samples of items 18 to 33.
   With m the position of the level's leading one, e = max(0, m - 6), which places the noise rms at 2.5 to 5 LSB when the items hold noise only.
   An item of index 36 or later enters as round(r / 2^e) per rail, rounded half up and saturated to plus or minus 255.
   Items 0 to 35 enter as zero, and they lie before the oldest sample of the first armed window (the mid sample of symbol s0 + F - M - 1).
@@ -120,7 +120,7 @@ It keeps its enable, because the reduced sample is formed from the carrier's ite
      - S_re^2 and S_im^2
      -
    * - 5
-     - |S_j|^2
+     - ``|S_j|^2``
      -
    * - 6
      - C

@@ -33,7 +33,7 @@ No copy sits in between, because post-processing copies the sums as soon as it i
      - work
      - clocks
    * - timing
-     - vertex |Cl - Ce| / (2 (2 Cp - Ce - Cl)) by an 8-bit restoring divider on 46-bit operands, correction table, u0 and tau, correction to sd_mf
+     - vertex ``|Cl - Ce| / (2 (2 Cp - Ce - Cl))`` by an 8-bit restoring divider on 46-bit operands, correction table, u0 and tau, correction to sd_mf
      - 12
    * - UW sums
      - pair reads from u0 - 1 to u0 + L, at most one every other clock, two interpolations per pair, each with its slope s, sums of z conj(u) and s conj(u) over 8-symbol blocks, and of abs(z)^2, Re(z conj(s)) and abs(s)^2
@@ -46,7 +46,7 @@ No copy sits in between, because post-processing copies the sums as soon as it i
 The parabola through the metrics one half symbol before, at and after the peak gives a vertex offset in half symbols, clamped to plus or minus one half.
 A 129-entry table (``gen_est_lut.py``) maps the parabola's offset to the offset of the expected metric of raised-cosine pulses at roll-off 0.25, including the ISI of a random UW, because the parabola alone underestimates it by up to 0.036 symbols.
 The roll-off changes the mapping by less than 0.003 symbols.
-Ce + Cl is formed when the stage takes its entry, the denominator and |Cl - Ce| in the next clock, and the second half of the clamp test (|Cl - Ce| >= the denominator) beside the first quotient step, so each clock has one add of at most 46 bits.
+Ce + Cl is formed when the stage takes its entry, the denominator and ``|Cl - Ce|`` in the next clock, and the second half of the clamp test (``|Cl - Ce|`` >= the denominator) beside the first quotient step, so each clock has one add of at most 46 bits.
 With p = 2 (peak - L + 1) + peak phase + 2 x offset in half symbols, u0 is the on-time symbol nearest to the UW start and tau = p/2 - u0 lies in (-0.5, 0.5].
 The correction (ticket, step tau, payload end u0 + length - 1) leaves as soon as the timing stage ends, so it reaches sd_mf within about 15 clocks of the detection when the queue is empty.
 

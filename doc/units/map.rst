@@ -36,7 +36,7 @@ With x + jy the symbol, s = (x + y)/sqrt(2) and d = (x - y)/sqrt(2), the max-log
    * - QPSK
      - L0 = s + d, L1 = s - d
    * - 8PSK
-     - L0 = max A + min A with A = {x, s, y, -d}; L1 = max B + min B with B = {x, s, -y, d}; L2 = max(|x|, |d|) - max(|s|, |y|)
+     - L0 = max A + min A with A = {x, s, y, -d}; L1 = max B + min B with B = {x, s, -y, d}; L2 = ``max(|x|, |d|) - max(|s|, |y|)``
 
 The 8PSK forms follow from the Gray labels, because the points with b0 = 1 (or b1 = 1) are the negatives of a set with b0 = 0 (or b1 = 0).
 The LLR is floor(Lambda llr_mant 2^-llr_exp + 1/2), saturated to -32..31 or -8..7.

@@ -84,7 +84,7 @@ The latency of ``vclk`` is the insertion delay of the ``sd_fe`` tree after clock
 The early latency is the smallest over both corners and the late one the largest, so a hold check at the fast corner captures an output against 0.670 ns while the unit's own flops launch at about 0.34 ns.
 
 Hold endpoints before repair
-""""""""""""""""""""""""""""
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 To see what the hold buffers are for, we ran clock tree synthesis again on the placed databases of the first three runs of this revision without its repair (``SKIP_CTS_REPAIR_TIMING=1``, outside ``make``) and counted the endpoints whose hold slack is below the flow's 0.2 ns margin.
 
@@ -205,47 +205,47 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_fe``
      - ``sd_fe``
      - none
-     - 10,080
-     - 845 (8.4 %)
-     - 11,040 of 11,040
+     - 8,981
+     - 620 (6.9 %)
+     - 9,717 of 9,717
      - 0
-     - 5.459 / 0.376
-     - 9.749 / 0.010
-     - 2.3 h
+     - 5.486 / 0.388
+     - 9.533 / 0.040
+     - 2.1 h
    * - ``sd_regs``
      - ``sd_regs``
      - none
      - 15,983
-     - 5,553 at clock tree synthesis
+     - 5,553 (34.7 %) at clock tree synthesis
      - not finished
      - not finished
      - not finished
      - not finished
-     - stopped twice in detailed routing, after over 2.5 h and again 1 h after resuming from global routing, before the interrupt events moved in
+     - stopped twice in detailed routing in an earlier revision, restarted at the end of this one
    * - ``sd_map``
      - ``sd_map``
      - none
-     - 23,007
-     - 3,132 at clock tree synthesis (RTL before the header was cut)
+     - 19,422
+     - 771 (4.0 %) at clock tree synthesis
      - not finished
      - not finished
      - not finished
      - not finished
-     - over 2.5 h, in detailed routing
+     - in detailed routing at the end of this revision
    * - ``sd_chan_lc4t2``
      - ``sd_chan``
      - ``SD_LANE_CHANNELS=4``, ``SD_CHAN_BRANCH_TAPS=2``
-     - 38,675
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 35,652
+     - 2,392 (6.2 %) at clock tree synthesis of the first run, 1,922 (5.4 %) after the pipeline enables were removed (flow outside make)
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - first run, RTL before the pipeline enables were removed, in detailed routing at the end of this revision
    * - ``sd_btp_lc2``
      - ``sd_btp``
      - ``SD_LANE_CHANNELS=2``
-     - 54,501
+     - 53,928
      - not run
      - not run
      - not run
@@ -255,7 +255,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_tune_rest``
      - ``sd_tune`` without ``sd_tune_mix``
      - none
-     - 53,923
+     - 52,217
      - not run
      - not run
      - not run
@@ -266,17 +266,17 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_tune_mix``
      - none
      - 20,345
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 918 (4.5 %)
+     - 21,507 of 21,507
+     - 0
+     - 2.124 / 0.442
+     - 7.426 / -0.088
+     - 2.9 h
    * - ``sd_dma_rest``
      - ``sd_dma`` without ``sd_dma_axi``
      - none
-     - 29,656
-     - not run
+     - 27,928
+     - 4,817 (17.2 %) at clock tree synthesis (flow outside make)
      - not run
      - not run
      - not run
@@ -285,7 +285,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_dma_axi``
      - ``sd_dma_axi``
      - none
-     - 44,941
+     - 45,497
      - not run
      - not run
      - not run
@@ -295,8 +295,8 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_mf_lc2t3_rest``
      - ``sd_mf`` without ``sd_mf_farrow``
      - ``SD_LANE_CHANNELS=2``, ``SD_MF_TAPS=3``
-     - 35,722
-     - not run
+     - 31,423
+     - 3,855 (11.6 %) at clock tree synthesis of 33,194 cells, before the descriptor left sd_mf (flow outside make)
      - not run
      - not run
      - not run
@@ -315,7 +315,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_det_lc2_uw32_rest``
      - ``sd_det`` without ``sd_det_corr``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
-     - 47,814
+     - 46,934
      - not run
      - not run
      - not run
@@ -326,7 +326,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_det_corr`` with ``sd_det_hist``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
      - 37,571
-     - not run
+     - 3,955 (10.5 %) at clock tree synthesis (flow outside make)
      - not run
      - not run
      - not run
@@ -365,7 +365,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_est_post_lc2uw4_rest``
      - ``sd_est_post`` without ``sd_est_post_rotation``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 38,878
+     - 38,270
      - not run
      - not run
      - not run
@@ -375,7 +375,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_est_post_rotation_lc2uw4``
      - ``sd_est_post_rotation``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 34,636
+     - 36,281
      - not run
      - not run
      - not run
@@ -385,13 +385,13 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_trk_lc2_rest``
      - ``sd_trk`` without ``sd_trk_gain``
      - ``SD_LANE_CHANNELS=2``
-     - 49,827
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 47,791
+     - 1,908 (4.0 %) at clock tree synthesis (flow outside make)
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - started at the end of this revision
    * - ``sd_trk_gain``
      - ``sd_trk_gain``
      - none
@@ -403,21 +403,22 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - 9.608 / 0.184
      - 1.3 h
 
-``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner, but ``syn/pnr_check.py`` fails it on its 845 hold buffers, 8.4 % of its cells (Hold endpoints before repair).
-``sd_trk_gain`` and ``sd_mf_farrow`` pass every check of ``syn/pnr_check.py``, with 352 and 564 hold buffers (4.5 % and 3.3 % of their cells).
-``sd_regs`` and ``sd_map`` did not finish detailed routing in either of two starts, the second of ``sd_regs`` resumed from its global route with the same RTL and SDC and stopped after an hour in the first iteration of the detailed router.
-``sd_det_corr_lc2_uw32`` now holds the detector's history, and it took 3,955 hold buffers at clock tree synthesis (10.5 % of 37,571 cells), 3,199 of them on the history's enable flops (Detector history below).
-``sd_tune_mix`` took 911 hold buffers at clock tree synthesis (4.5 % of 20,345 cells) and was in detailed routing when these notes were written, and the other runs have not been started.
-The wall time of ``sd_fe`` includes its flow synthesis and was spent on a machine loaded to an average of 20 to 30 by the other runs and by simulation.
+Each run is made at most twice, and the table gives the later run.
 
-The cells of ``sd_fe`` are those of ``make synth`` in this revision, those of ``sd_regs`` of ``make synth-sd_regs`` after the interrupt events moved in, and those of ``sd_map`` of ``make synth-sd_map`` after the header was cut (Results below).
-Every other run was synthesized with ``make synth-<run>`` in this revision, one at a time on a machine shared with layout and simulation jobs.
-``sd_trk_lc2_rest``, ``sd_dma_rest`` and ``sd_est_lc2uw4_rest`` were run after the header was cut, and the two runs of ``sd_est_post`` after it was split into step modules.
-``sd_det_lc2_uw32_rest`` and ``sd_det_corr_lc2_uw32`` were run after the history moved into ``sd_det_corr``.
-The others were synthesized before the header was cut and were not run again.
+* ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner in both of its runs, and ``syn/pnr_check.py`` fails both on hold buffers: 845 (8.4 % of 10,080 cells) in the first, and 620 (6.9 % of 8,981) in the second, after its pipeline registers lost their enables.
+  The second run is the one in the table. Of its 620 buffers, about 240 sit on the 98 output ports and the rest on register pins.
+* ``sd_trk_gain`` and ``sd_mf_farrow`` pass every check of ``syn/pnr_check.py``, with 352 and 564 hold buffers (4.5 % and 3.3 % of their cells).
+* ``sd_tune_mix`` (first run, RTL unchanged since) routes every net with no router DRC violation and 4.5 % hold buffers, but misses hold at the fast corner on three output ports after extraction: ``o_tag[17]`` by 0.088 ns, ``o_entry[32]`` by 0.075 ns and ``o_entry[20]`` by 0.007 ns.
+  Each carries the two delay cells of the repair at clock tree synthesis, and the repair after global routing found only 7 endpoints below its 0.2 ns margin, so on these ports the timing of the flow and the extracted timing of ``syn/pnr_sta.tcl`` differ by about 0.29 ns. We have not traced why.
+* ``sd_map`` (after its header FIFO was dropped), ``sd_chan_lc4t2`` (first run, before its pipeline enables were removed), ``sd_trk_lc2_rest`` and ``sd_regs`` were still being laid out at the end of this revision, and ``sd_regs`` had not finished detailed routing in two starts of an earlier revision.
+* The hold buffers of the runs not yet laid out come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, once per run on the RTL of this revision unless the row says otherwise).
+  ``sd_map`` and ``sd_trk_lc2_rest`` are under 5 % there, ``sd_chan_lc4t2`` just above it, and ``sd_det_corr_lc2_uw32``, ``sd_mf_lc2t3_rest``, ``sd_dma_rest`` and ``sd_regs`` well above it (``README.md``, Known issues, and the unit notes give where the buffers sit).
+* The wall times were spent on a machine loaded to an average of 15 to 30 by the other runs and by simulation.
+
+Every run was synthesized with ``make synth-<run>`` on the RTL of this revision, one at a time on a machine shared with layout and simulation jobs, except ``sd_regs``, ``sd_est_lc2uw4_rest``, ``sd_est_calc_lc2uw4_rest`` and ``sd_est_cubic_uw_lc2uw4``, whose RTL did not change since their last synthesis, and ``sd_fe`` and ``sd_tune_mix``, whose cells are those of their layout runs.
 Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of at least 2.848 ns after ``repair_design``, the figure of ``sd_det_lc2_uw32_rest`` before the history moved.
-Synthesized again, ``sd_det_lc2_uw32_rest`` has 3.591 ns and ``sd_det_corr_lc2_uw32`` 3.883 ns.
-``sd_trk_lc2_rest`` is 49,827 cells against 81,477 for ``sd_trk_lc2`` (synthesized before the header was cut), although ``sd_trk_gain`` holds only 8,217 of those.
+Synthesized again, ``sd_det_lc2_uw32_rest`` has 3.512 ns and ``sd_det_corr_lc2_uw32`` 3.883 ns.
+``sd_trk_lc2_rest`` is 47,791 cells against 81,477 for ``sd_trk_lc2`` (synthesized in an earlier revision), although ``sd_trk_gain`` holds only 8,217 of those.
 In ``sd_trk_lc2`` ABC maps the top module with about 21,800 more buffers, and the flow removes the buffers of synthesis at global placement in any case.
 
 Detector history

@@ -104,7 +104,7 @@ A d = 0 sample is rounded from the line format to the output and saturated.
 The coefficients come from ``rtl/tune/gen_tune_tables.py``, which writes ``rtl/tune/sd_tune_coef_pkg.sv``.
 It is an equiripple design with passband edge 0.135 and stopband edge 0.365 of the stage input rate.
 With the quantized values h0 = h14 = -1189, h2 = h12 = 5883, h4 = h10 = -19531 and h6 = h8 = 80309 (x 2^-18), the passband ripple is 0.0043 dB and the stopband is 66.2 dB down.
-At 2.5 samples per symbol the band that folds onto the occupied band |f| <= 0.675 Rs is the stopband of the last stage, so the alias rejection of the cascade is 66 dB by design.
+At 2.5 samples per symbol the band that folds onto the occupied band ``|f| <= 0.675 Rs`` is the stopband of the last stage, so the alias rejection of the cascade is 66 dB by design.
 
 State RAM
 ---------
