@@ -83,7 +83,7 @@ Not done:
 
 - The invariant of no cycle slip on a detected burst at the target SNR is not met. In top_est_acc_10 one QPSK burst at Es/N0 10 dB, the operating point of the phase target, slips (carrier 12 seq 78, UW 32, a UW frequency estimate 3.3 bound deviations off). The docs trace it to a pull-in failure of the carrier loop after that frequency error (Known issues).
 - The layout is not complete: of the 20 layout runs of `syn/runs.txt`, two pass every check (sd_trk_gain, sd_mf_farrow). sd_fe routes cleanly in both of its runs and fails on hold buffers (6.9 % in the second), and sd_tune_mix routes with 4.5 % hold buffers and misses hold at the fast corner on three output ports by up to 0.088 ns. sd_map, sd_chan_lc4t2, sd_trk_lc2_rest and sd_regs were being laid out at the end of this revision, and the other 12 runs have not been started (Known issues, Layout).
-- The gate-level runs above used netlists from before this revision's changes to sd_fe, sd_regs, sd_map, sd_det, sd_mf, sd_est and sd_dma, and were not rerun on its final RTL.
+- The gate-level runs above used netlists from before this revision's changes to sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_est, sd_trk, sd_map, sd_btp, sd_dma and sd_regs, and were not rerun on its final RTL.
 - Five tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips and the QPSK slip above at 10 dB) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
 - The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
@@ -92,7 +92,7 @@ The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In the `.ci/run` of this revision top_ber (101 errors in 100,352 bits, 1.01e-3) and top_detect (1,584 of 1,584 detected, 0 false in 2,070) gave the figures of the table, and the other rows were not compared with it. That run preceded this revision's last changes to sd_fe, sd_regs, sd_map, sd_det, sd_mf, sd_est and sd_dma. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In the `.ci/run` of this revision top_ber (101 errors in 100,352 bits, 1.01e-3) and top_detect (1,584 of 1,584 detected, 0 false in 2,070) gave the figures of the table, and the other rows were not compared with it. That run preceded this revision's last changes to sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_est, sd_trk, sd_map, sd_btp, sd_dma and sd_regs. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
@@ -131,7 +131,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision. sd_btp has not changed since, and after the last change of sd_dma_seq `make formal-dma` passed again (its Verilator runs and the proof) | make formal |
 | equivalence of the surviving mutants | proved | M22 (sd_mf_loop, k-induction) and M23 (sd_regs, register correspondence and PDR) proved equivalent, again on the final RTL of this revision | make formal-equiv-M22, make formal-equiv-M23 |
 | record sequencing protocol, Murphi models of the messages and of the sequencer pipeline (doc/units/dma.rst) | no error, each model within 300 s | seq_msgs and seq_pipe pass, seq_pipe with a third record ring slot reaches two writes outstanding, and the two variants without the sticky run and with busy a clock late give their counterexamples; 116 s for the target with rumur at two threads on the loaded machine. The model files have not changed since that run | make model (outside CI) |
-| whole chip's netlist in a top-level test | passes one top-level test | passes top_gate_mix: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error. The netlist is that of `make synth` after sd_est_post was split and the burst header was cut, and it predates this revision's changes to sd_fe, sd_regs, sd_map, sd_det, sd_mf, sd_est and sd_dma. Two later changes of sd_est_post (the two-adder weighting and the narrower words of the rotation step) were each proved equal to the RTL before them with Yosys `equiv_induct`, run outside make (doc/units/syn.rst, Gate-level checks). Not rerun on the final RTL of this revision | make gate-chip-top (outside CI) |
+| whole chip's netlist in a top-level test | passes one top-level test | passes top_gate_mix: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error. The netlist is that of `make synth` after sd_est_post was split and the burst header was cut, and it predates this revision's changes to sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_est, sd_trk, sd_map, sd_btp, sd_dma and sd_regs. Two later changes of sd_est_post (the two-adder weighting and the narrower words of the rotation step) were each proved equal to the RTL before them with Yosys `equiv_induct`, run outside make (doc/units/syn.rst, Gate-level checks). Not rerun on the final RTL of this revision | make gate-chip-top (outside CI) |
 | corner case: bursts back to back on one carrier with no guard time | every record and LLR sign as predicted, cover point detected_back_to_back required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_b2b |
 | corner case: a burst that starts at the edge of its aperture | the same, detected_aperture_edge required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_edge |
 | corner case: a phase walk that crosses pi/M | the same, no slip and no bit error, detected_walk_past_pi_over_m and detected_window_fixed required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_walk |
