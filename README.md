@@ -63,7 +63,7 @@ make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outsid
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage` and `make mutants`, so every test runs once.
 `make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
-On the shared 8-core machine, with a layout run and a whole-chip gate-level build alongside, the whole `.ci/run` on a clean clone with an empty HOME took 56 minutes (3,363 s) and passed: lint, elaboration and formal took about 8 minutes, the test stage (`make test COVERAGE=1` at 8 jobs, 214 tests, 210 passed and 4 known failing) about 38 minutes, and `make coverage` and `make mutants` the rest. Its longest tests were top_ber_d4 (966 s) and the three parts of the d = 4 detection run (771 to 779 s each). It has not been timed on an idle machine.
+On the shared 8-core machine, with three layout runs alongside (two cores each), the whole `.ci/run` of this revision's final RTL on a clean clone with an empty HOME took 83 minutes (4,957 s) and passed: lint, elaboration and formal took about 9 minutes, the test stage (`make test COVERAGE=1` at 8 jobs, 217 tests, 212 passed and 5 known failing) about 55 minutes, `make coverage` about a minute and `make mutants` about 19 minutes (28 killed, 2 proved equivalent). Its longest tests were top_ber_d4 (1,538 s) and the three parts of the d = 4 detection run (1,127 to 1,145 s each). It has not been timed on an idle machine.
 
 `make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. sd_bdm and sd_lane hold only instances and nets and have no run.
 `doc/units/syn.rst` gives the table of runs with their sizes and results.
@@ -92,13 +92,13 @@ The known issues below list everything that is open.
 
 ## Measured results
 
-Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In the `.ci/run` of this revision top_ber (101 errors in 100,352 bits, 1.01e-3) and top_detect (1,584 of 1,584 detected, 0 false in 2,070) gave the figures of the table, and the other rows were not compared with it. That run preceded this revision's last changes to sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_est, sd_trk, sd_map, sd_btp, sd_dma and sd_regs. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
+Figures from the tests' own logs (fixed seeds). Most rows come from a `make test COVERAGE=1` run of the RTL before this revision's narrower burst header, post-processing split and estimator change, and rows marked "previous revision" from the revision before the estimator's slope fit and seam interpolation. The rows of top_phase, top_ber, est_catchup, est_freq_bound and top_loop_trk_N were measured again by `make test-<name>` after sd_est moved to weighted cross products of 8-symbol blocks. In the `.ci/run` of this revision (on its final RTL) top_ber (101 errors in 100,352 bits, 1.01e-3), top_ber_d2 (114 in 122,880), top_ber_d4 (78 in 81,920), top_detect (1,584 of 1,584 detected, 0 false in 2,070), est_catchup (133.5 clocks in the worst group) and the coverage gave the figures of the table, and the other rows were not compared with it. `make test` runs every test named in the last column (one alone: `make test-<name>`), and the rows measured by another make target name it there.
 
 | figure | target | measured | test |
 | --- | --- | --- | --- |
 | uncoded QPSK BER at Eb/N0 7 dB, 512-symbol payloads, random phase, timing, +-1% frequency, 2 Msym/s | theory at 6.5 dB, 1.40e-3 | 1.01e-3 | top_ber |
 | the same at 0.8 Msym/s (d = 2) | 1.40e-3 | 9.28e-4 (122,880 bits) | top_ber_d2 |
-| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 1.00e-3 (81,920 bits) | top_ber_d4 |
+| the same at 0.2 Msym/s (d = 4) | 1.40e-3 | 9.52e-4 (78 errors in 81,920 bits) | top_ber_d4 |
 | QPSK BER at Eb/N0 7 dB, 4,096-symbol bursts at levels -10 to +10 dB, 100 ppm symbol clock offset | 1.40e-3, no slip | 7.56e-4, no slip in 10 bursts | top_gardner_level |
 | the same on four more seeds at the model's timing gains 4 and 13 | 1.40e-3, no slip | 9.55e-4 to 1.09e-3, no slip | top_loop_gardner_N |
 | bursts detected at Es/N0 2 dB, 64-symbol UW, 3.2 and 1.6 Msym/s | at least 99% | 100% (1,584 of 1,584) | top_detect |
@@ -124,7 +124,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
-| RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,686 of 4,737), 98.5% branches (5,774 of 5,860) | make coverage |
+| RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,575 of 4,626), 98.5% branches (5,576 of 5,661) | make coverage |
 | layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %) and sd_mf_farrow passes (all 17,452 routed, 0, setup 4.066 / 8.197 ns, hold 0.437 / 0.100 ns, 3.3 %); sd_fe routes (all 9,717, 0, setup 5.486 / 9.533 ns, hold 0.388 / 0.040 ns) and fails on 620 hold buffers (6.9 %); sd_tune_mix routes (all 21,507, 0, 4.5 %) and misses hold at the fast corner by 0.088 ns; 16 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.098 ns worst unit (sd_det), 3.028 ns whole design | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
