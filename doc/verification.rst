@@ -1495,6 +1495,73 @@ The rows are deliberate test bugs, one line each, drawn by ``scripts/draw_mutant
 A row counts as killed only when a test fails a check or stops at its testbench's cycle watchdog.
 A build error or the run script's time-out is not a kill.
 M22 and M23 are proved equivalent (Formal, above), and no row is waived.
+The run starts no further test of a row after a failure, so the table names the test that failed first.
+
+.. list-table:: Outcome of every row in the ``.ci/run`` of this revision's final RTL (``make mutants``)
+   :header-rows: 1
+
+   * - row
+     - outcome
+   * - M01
+     - killed by ``btp_window``
+   * - M03
+     - killed by ``btp_plan``
+   * - M04
+     - killed by ``btp_plan``
+   * - M05
+     - killed by ``btp_switch``
+   * - M06
+     - killed by ``btp_feed_rate``
+   * - M07
+     - killed by ``chan_tones``
+   * - M09
+     - killed by ``det_curve``
+   * - M10
+     - killed by ``dma_random``
+   * - M11
+     - killed by ``dma_random``
+   * - M12
+     - killed by ``dma_random``
+   * - M13
+     - killed by ``dma_random``
+   * - M14
+     - killed by ``est_accuracy``
+   * - M15
+     - killed by ``est_vertex``
+   * - M17
+     - killed by ``est_overrun_mix``
+   * - M18
+     - killed by ``est_accuracy``
+   * - M19
+     - killed by ``est_accuracy``
+   * - M21
+     - killed by ``fe_dc``
+   * - M22
+     - proved equivalent (``make formal-equiv-M22``)
+   * - M23
+     - proved equivalent (``make formal-equiv-M23``)
+   * - M24
+     - killed by ``trk_phase_track``
+   * - M25
+     - killed by ``trk_phase_fixed_s3``
+   * - M26
+     - killed by ``tune_rate_d0``
+   * - M27
+     - killed by ``tune_rate_d1``
+   * - M28
+     - killed by ``tune_rate_d1``
+   * - M29
+     - killed by ``tune_rate_d0``
+   * - M31
+     - killed by ``btp_plan``
+   * - M32
+     - killed by ``btp_plan``
+   * - M33
+     - killed by ``mf_gardner``
+   * - M34
+     - killed by ``tune_rate_d0``
+   * - M35
+     - killed by ``est_reset_seam``
 
 M35 sets the seam valid flag of sd_est's even-ticket slot at reset, so the seam that the slot held before the reset stays valid.
 Tickets and symbol numbers restart at 0 with the reset, so a carrier's first burst after it has ticket 0 again.
