@@ -226,12 +226,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_map``
      - none
      - 19,422
-     - 771 (4.0 %) at clock tree synthesis
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - in detailed routing at the end of this revision
+     - 771 (4.0 %)
+     - 20,199 of 20,199
+     - 0
+     - 4.174 / 0.458
+     - 6.549 / 0.093
+     - 2.0 h
    * - ``sd_chan_lc4t2``
      - ``sd_chan``
      - ``SD_LANE_CHANNELS=4``, ``SD_CHAN_BRANCH_TAPS=2``
@@ -407,12 +407,13 @@ Each run is made at most twice, and the table gives the later run.
 
 * ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner in both of its runs, and ``syn/pnr_check.py`` fails both on hold buffers: 845 (8.4 % of 10,080 cells) in the first, and 620 (6.9 % of 8,981) in the second, after its pipeline registers lost their enables.
   The second run is the one in the table. Of its 620 buffers, about 240 sit on the 98 output ports and the rest on register pins.
-* ``sd_trk_gain`` and ``sd_mf_farrow`` pass every check of ``syn/pnr_check.py``, with 352 and 564 hold buffers (4.5 % and 3.3 % of their cells).
+* ``sd_trk_gain``, ``sd_mf_farrow`` and ``sd_map`` pass every check of ``syn/pnr_check.py``, with 352, 564 and 771 hold buffers (4.5 %, 3.3 % and 4.0 % of their cells).
+  ``sd_map`` passed in its first run after its pipeline enables were removed and its header FIFO was dropped.
 * ``sd_tune_mix`` (first run, RTL unchanged since) routes every net with no router DRC violation and 4.5 % hold buffers, but misses hold at the fast corner on three output ports after extraction: ``o_tag[17]`` by 0.088 ns, ``o_entry[32]`` by 0.075 ns and ``o_entry[20]`` by 0.007 ns.
   Each carries the two delay cells of the repair at clock tree synthesis, and the repair after global routing found only 7 endpoints below its 0.2 ns margin, so on these ports the timing of the flow and the extracted timing of ``syn/pnr_sta.tcl`` differ by about 0.29 ns. We have not traced why.
-* ``sd_map`` (after its header FIFO was dropped), ``sd_chan_lc4t2`` (first run, before its pipeline enables were removed), ``sd_trk_lc2_rest`` and ``sd_regs`` were still being laid out at the end of this revision, and ``sd_regs`` had not finished detailed routing in two starts of an earlier revision.
+* ``sd_chan_lc4t2`` (first run, before its pipeline enables were removed), ``sd_trk_lc2_rest`` and ``sd_regs`` were still being laid out at the end of this revision, and ``sd_regs`` had not finished detailed routing in two starts of an earlier revision.
 * The hold buffers of the runs not yet laid out come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, once per run on the RTL of this revision unless the row says otherwise).
-  ``sd_map`` and ``sd_trk_lc2_rest`` are under 5 % there, ``sd_chan_lc4t2`` just above it, and ``sd_det_corr_lc2_uw32``, ``sd_mf_lc2t3_rest``, ``sd_dma_rest`` and ``sd_regs`` well above it (``README.md``, Known issues, and the unit notes give where the buffers sit).
+  ``sd_trk_lc2_rest`` is under 5 % there, ``sd_chan_lc4t2`` just above it, and ``sd_det_corr_lc2_uw32``, ``sd_mf_lc2t3_rest``, ``sd_dma_rest`` and ``sd_regs`` well above it (``README.md``, Known issues, and the unit notes give where the buffers sit).
 * The wall times were spent on a machine loaded to an average of 15 to 30 by the other runs and by simulation.
 
 Every run was synthesized with ``make synth-<run>`` on the RTL of this revision, one at a time on a machine shared with layout and simulation jobs, except ``sd_regs``, ``sd_est_lc2uw4_rest``, ``sd_est_calc_lc2uw4_rest`` and ``sd_est_cubic_uw_lc2uw4``, whose RTL did not change since their last synthesis, and ``sd_fe`` and ``sd_tune_mix``, whose cells are those of their layout runs.
