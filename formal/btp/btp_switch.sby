@@ -43,4 +43,5 @@ sd_ram_free.sv
 ../../rtl/btp/sd_btp_fetch.sv
 ../../rtl/btp/sd_btp_issue.sv
 ../../rtl/btp/sd_btp.sv
+btp_switch_dut.svh
 btp_switch_fv.sv
