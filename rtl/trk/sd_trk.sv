@@ -32,6 +32,9 @@ module sd_trk
   localparam int unsigned HDR_DEPTH = 2;  // headers between input and output
   localparam int unsigned HDR_PTR_W = $clog2(HDR_DEPTH);
   localparam int unsigned FIRST_GAP = 3;  // clocks between two first items, at least
+  localparam int unsigned GEAR_END = 64;  // index from the UW start where the wide gains end
+  localparam logic [SHIFT_W-1:0] GEAR_P = 5'd1;  // Kp raised to 2^-(kp - 1)
+  localparam logic [SHIFT_W-1:0] GEAR_I = 5'd2;  // Ki raised to 2^-(ki - 2)
 
   localparam logic signed [PHASE_W-1:0] ERR_LIMIT = 32'sd1 <<< 30;  // a quarter cycle
   localparam logic [WIN_TAN_W-1:0] TAN_MAX_QPSK = 16'd16383;  // below tan(45 deg)
@@ -72,6 +75,11 @@ module sd_trk
     if (value > err_wide_t'(ERR_LIMIT)) return ERR_LIMIT;
     if (value < -err_wide_t'(ERR_LIMIT)) return -ERR_LIMIT;
     return freq_t'(value);
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] geared_shift(input logic [SHIFT_W-1:0] shift,
+                                                      input logic [SHIFT_W-1:0] step);
+    return (shift > step) ? shift - step : '0;
   endfunction
 
   function automatic sample_t saturate_sample(input rot_t value);
@@ -302,10 +310,13 @@ module sd_trk
   slice_prod_t s5_tan_re_r;
   slice_prod_t s5_tan_im_r;
   logic s5_diag_neg_r;  // re + im < 0
+  logic s5_gear_r;  // wide loop gains
 
   logic signed [ROT_W:0] diag_sum;
+  logic gear;
 
   assign loop_in  = s4_valid_r && s4_tag_r.update;
+  assign gear     = s4_tag_r.modulation == MOD_QPSK && s4_tag_r.index < LEN_M1_W'(GEAR_END);
   assign diag_sum = (ROT_W + 1)'(s4_re) + (ROT_W + 1)'(s4_im);
   assign abs_re   = s4_re[ROT_W-1] ? ROT_W'(-s4_re) : ROT_W'(s4_re);
   assign abs_im   = s4_im[ROT_W-1] ? ROT_W'(-s4_im) : ROT_W'(s4_im);
@@ -325,6 +336,7 @@ module sd_trk
     s5_tan_re_r <= abs_re * TAN_SLICE;
     s5_tan_im_r <= abs_im * TAN_SLICE;
     s5_diag_neg_r <= diag_sum[ROT_W];
+    s5_gear_r <= gear;
   end
 
   // ---------------------------------------------------------------------------
@@ -338,6 +350,7 @@ module sd_trk
   rot_t s6_re_r;
   rot_t s6_im_r;
   logic [2:0] s6_decision_r;
+  logic s6_gear_r;
   idx_t s6_offset_idx_r;
 
   always_comb begin
@@ -374,6 +387,7 @@ module sd_trk
     s6_re_r       <= s5_re_r;
     s6_im_r       <= s5_im_r;
     s6_decision_r <= decision;
+    s6_gear_r     <= s5_gear_r;
   end
 
   // delta is read here rather than on arrival, which is safe because nothing
@@ -399,6 +413,7 @@ module sd_trk
   v_t s7_im_r;
   trig_t s7_offset_cos_r;
   trig_t s7_offset_sin_r;
+  logic s7_gear_r;
 
   always_comb begin
     case (s6_decision_r[2:1])
@@ -439,6 +454,7 @@ module sd_trk
     s7_im_r <= s6_decision_r[0] ? turn_im - turn_re : turn_im;
     s7_offset_cos_r <= offset_cos;
     s7_offset_sin_r <= offset_sin;
+    s7_gear_r <= s6_gear_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -452,6 +468,7 @@ module sd_trk
   w_prod_t s8_re_sin_r;
   w_prod_t s8_im_cos_r;
   err_prod_t s8_error_r;
+  logic s8_gear_r;
 
   assign error_gain = s7_odd_r ? gain_odd_r[s7_channel_r] : gain_even_r[s7_channel_r];
 
@@ -467,6 +484,7 @@ module sd_trk
     s8_re_sin_r  <= s7_re_r * s7_offset_sin_r;
     s8_im_cos_r  <= s7_im_r * s7_offset_cos_r;
     s8_error_r   <= s7_im_r * $signed({1'b0, error_gain});
+    s8_gear_r    <= s7_gear_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -476,6 +494,10 @@ module sd_trk
   logic signed [W_PROD_W:0] w_re_sum;
   logic signed [W_PROD_W:0] w_im_sum;
   err_wide_t error_wide;
+  logic [SHIFT_W-1:0] carrier_shift_p;
+  logic [SHIFT_W-1:0] carrier_shift_i;
+  logic [SHIFT_W-1:0] shift_p;
+  logic [SHIFT_W-1:0] shift_i;
   logic s9_valid_r;
   channel_t s9_channel_r;
   w_t s9_w_re_r;
@@ -483,9 +505,15 @@ module sd_trk
   freq_t s9_kp_error_r;
   freq_t s9_ki_error_r;
 
-  assign w_re_sum   = s8_re_cos_r - s8_im_sin_r;
-  assign w_im_sum   = s8_re_sin_r + s8_im_cos_r;
+  assign w_re_sum = s8_re_cos_r - s8_im_sin_r;
+  assign w_im_sum = s8_re_sin_r + s8_im_cos_r;
   assign error_wide = err_wide_t'(s8_error_r) <<< ERR_ALIGN;
+
+  // Gear of the first QPSK symbols
+  assign carrier_shift_p = shift_p_r[s8_channel_r];
+  assign carrier_shift_i = shift_i_r[s8_channel_r];
+  assign shift_p = s8_gear_r ? geared_shift(carrier_shift_p, GEAR_P) : carrier_shift_p;
+  assign shift_i = s8_gear_r ? geared_shift(carrier_shift_i, GEAR_I) : carrier_shift_i;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s9_valid_r <= 1'b0;
@@ -496,8 +524,8 @@ module sd_trk
     s9_channel_r <= s8_channel_r;
     s9_w_re_r <= w_t'(w_re_sum >>> TRIG_FRAC);
     s9_w_im_r <= w_t'(w_im_sum >>> TRIG_FRAC);
-    s9_kp_error_r <= saturate_error(error_wide >>> shift_p_r[s8_channel_r]);
-    s9_ki_error_r <= saturate_error(error_wide >>> shift_i_r[s8_channel_r]);
+    s9_kp_error_r <= saturate_error(error_wide >>> shift_p);
+    s9_ki_error_r <= saturate_error(error_wide >>> shift_i);
   end
 
   // ---------------------------------------------------------------------------
@@ -733,6 +761,33 @@ module sd_trk
 
   a_window_clamped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s10_valid_r |-> window_clamped);
+
+  // Gear of each symbol, from its arrival
+  logic [7:0] check_gear;
+  always_ff @(posedge i_clk) begin
+    check_gear <= {check_gear[6:0], in_mod == MOD_QPSK && i_sym.index < LEN_M1_W'(GEAR_END)};
+  end
+
+  a_gear_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s8_valid_r |-> s8_gear_r == check_gear[7]);
+
+  a_gear_qpsk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s8_valid_r && s8_gear_r |-> mod_r[s8_channel_r] == MOD_QPSK);
+
+  // The geared shift is the carrier's shift less the step, floored at 0
+  a_gear_shift_p :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s8_valid_r |-> !s8_gear_r && shift_p == carrier_shift_p
+                || s8_gear_r && carrier_shift_p >= GEAR_P && shift_p + GEAR_P == carrier_shift_p
+                || s8_gear_r && carrier_shift_p < GEAR_P && shift_p == '0);
+
+  a_gear_shift_i :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s8_valid_r |-> !s8_gear_r && shift_i == carrier_shift_i
+                || s8_gear_r && carrier_shift_i >= GEAR_I && shift_i + GEAR_I == carrier_shift_i
+                || s8_gear_r && carrier_shift_i < GEAR_I && shift_i == '0);
 
   a_output_dropped_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sym.valid && o_sym.dropped |-> o_sym.last);
