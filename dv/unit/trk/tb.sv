@@ -7,10 +7,18 @@ module tb;
   localparam int unsigned OUT_LATENCY = 5;
   localparam int unsigned LOOP_SPACING = 14;
   localparam int unsigned FIRST_GAP = 3;  // clocks between first items, as sd_est keeps them
-  // rounding of theta and delta as the loop carries it moves w by up to 0.59 deg
+  // rounding of theta and delta as the loop carries it moves w by up to 0.59 deg,
+  // and by 0.72 deg in a burst that starts with the gear
   localparam real AMBIGUOUS_DEG = 0.6;
-  // 10-bit table phase rounding as the loop carries it (0.48 deg), other rounding 0.05 deg
+  localparam real AMBIGUOUS_GEAR_DEG = 0.75;
+  // 10-bit table phase rounding as the loop carries it (0.49 deg with the gear), other
+  // rounding 0.06 deg
   localparam real MODEL_TOL_DEG = 0.55;
+  // The loop's 2^-kp e is held to the model's within 20 % where e is 0.02 cycles or more and the
+  // symbol lies 1 degree or more from a decision boundary. One step of the gear is a factor 2.
+  localparam real GAIN_MIN_ERROR = 0.02;
+  localparam real GAIN_MIN_SLICE_DEG = 1.0;
+  localparam real GAIN_TOL = 0.2;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -61,6 +69,8 @@ module tb;
   int accept_branched = 0;
   int accepts = 0;
   int rejects = 0;
+  int gain_ratio_checked[4];  // geared QPSK, other QPSK, 8PSK, pi/2-BPSK
+  int gain_size_checked[4];
   real max_model_deg = 0.0;
   real residual_sum = 0.0;
   int residual_count = 0;
@@ -252,8 +262,9 @@ module tb;
     e = accept_queue[c].pop_front();
     if (u_dut.s11_accept_r) accepts++;
     else rejects++;
+    if (u_dut.s11_accept_r) check_gain(e);
     if ((e.burst.m_margin[e.position] < 0 ? -e.burst.m_margin[e.position] : e.burst.m_margin[e.position])
-        < AMBIGUOUS_DEG) begin
+        < (e.burst.has_gear() ? AMBIGUOUS_GEAR_DEG : AMBIGUOUS_DEG)) begin
       // Near the edge either decision is correct for the design's table phases.
       // The model then continues on the branch the design took.
       accept_ambiguous++;
@@ -273,6 +284,41 @@ module tb;
            e.burst.m_accept[e.position],
            e.burst.m_margin[e.position]
            ));
+    end
+  endtask
+
+  // Gains of an accepted symbol. Both errors are shifts of one product, so
+  // 2^-ki e is exactly 2^-kp e shifted by the model's log2(Kp / Ki).
+  task automatic check_gain(expect_t e);
+    trk_burst b;
+    int i;
+    int kind;
+    int step;
+    longint kp_error;
+    longint ki_error;
+    real expected;
+    real ratio;
+    b = e.burst;
+    i = e.position;
+    kind = b.m_gear[i] ? 0 : (b.modulation == MOD_QPSK) ? 1 : (b.modulation == MOD_8PSK) ? 2 : 3;
+    kp_error = longint'(u_dut.s11_kp_error_r);
+    ki_error = longint'(u_dut.s11_ki_error_r);
+    step = $rtoi($floor($ln(b.gain_p_of(i) / b.gain_i_of(i)) / $ln(2.0) + 0.5));
+    gain_ratio_checked[kind]++;
+    if (ki_error != (kp_error >>> step)) begin
+      fail($sformatf("carrier %0d item %0d: Ki e %0d is not Kp e %0d shifted by %0d", b.carrier, i,
+                     ki_error, kp_error, step));
+    end
+    if ((b.m_error[i] < 0.0 ? -b.m_error[i] : b.m_error[i]) < GAIN_MIN_ERROR
+        || b.m_slice_margin[i] < GAIN_MIN_SLICE_DEG)
+      return;
+    gain_size_checked[kind]++;
+    expected = b.gain_p_of(i) * b.m_error[i] * 4294967296.0;
+    ratio = real'(kp_error) / expected;
+    if (ratio < 1.0 - GAIN_TOL || ratio > 1.0 + GAIN_TOL) begin
+      fail($sformatf("carrier %0d item %0d (index %0d): Kp e %0d, model %0.0f (gain 2^%0d)",
+                     b.carrier, i, b.index_of(i), kp_error, expected,
+                     $rtoi($floor($ln(b.gain_p_of(i)) / $ln(2.0) + 0.5))));
     end
   endtask
 
@@ -520,6 +566,34 @@ module tb;
     run_until_idle(2_000_000);
   endtask
 
+  // Gear: QPSK after 32- and 48-symbol UWs at 10 dB with wider gains up to
+  // index 63, against QPSK after a 64-symbol UW, 8PSK and pi/2-BPSK without it
+  task automatic scenario_gear();
+    mod_t mods[8] = '{MOD_QPSK, MOD_QPSK, MOD_QPSK, MOD_QPSK, MOD_QPSK, MOD_QPSK, MOD_8PSK, MOD_BPSK};
+    int   uws [8] = '{32, 32, 32, 48, 48, 64, 32, 32};
+    for (int n = 0; n < 32; n++) begin
+      trk_burst b;
+      b = new_burst(base_carrier + (n % 8), mods[n%8], 128);
+      b.uw_len = uws[n%8];
+      b.track = (n / 8) % 2 == 1;
+      b.phase_error = (real'($urandom()) / 4294967296.0 - 0.5) * 0.04;
+      b.freq_error = (real'($urandom()) / 4294967296.0 - 0.5) * ((b.uw_len == 32) ? 2.0e-3 : 1.2e-3);
+      if (b.modulation == MOD_8PSK) begin
+        b.esn0_db = 18.0;
+        b.win_tan = 5000;
+      end
+      if (b.modulation == MOD_BPSK) begin
+        b.esn0_db = 8.0;
+        b.win_tan = 20000;
+      end
+      queue_burst(b);
+    end
+    run_until_idle(2_000_000);
+    foreach (gain_size_checked[k]) begin
+      if (gain_size_checked[k] == 0) fail($sformatf("no gain of kind %0d checked", k));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -529,6 +603,10 @@ module tb;
         checked, accept_checked, accept_ambiguous, accept_branched, accepts, rejects);
     $display("largest derotation difference from the model %0.3f deg, limit %0.2f deg", max_model_deg,
              MODEL_TOL_DEG);
+    $display(
+        "loop gains of accepted symbols, shift between Kp e and Ki e (and size of Kp e): geared QPSK %0d (%0d), other QPSK %0d (%0d), 8PSK %0d (%0d), pi/2-BPSK %0d (%0d)",
+        gain_ratio_checked[0], gain_size_checked[0], gain_ratio_checked[1], gain_size_checked[1],
+        gain_ratio_checked[2], gain_size_checked[2], gain_ratio_checked[3], gain_size_checked[3]);
     if (residual_count != 0) begin
       $display(
           "residual phase error %0.3f deg RMS, peak %0.2f deg, peak after symbol %0d %0.2f deg, over %0d symbols",
@@ -559,6 +637,7 @@ module tb;
       "latency": scenario_latency();
       "interleave": scenario_interleave();
       "reset": scenario_reset();
+      "gear": scenario_gear();
       default: fail({"unknown test ", test_name});
     endcase
     if (test_name == "phase_track" || test_name == "phase_fixed") begin

@@ -5,6 +5,10 @@ package trk_model_pkg;
 
   localparam real PI = 3.14159265358979323846;
   localparam real TAN_SCALE = 16384.0;  // win_tan, unsigned 2.14
+  // Wider loop gains of QPSK symbols whose index from the UW start is below GEAR_END
+  localparam int GEAR_END = 64;
+  localparam int GEAR_P = 1;  // Kp 2^-(kp - 1)
+  localparam int GEAR_I = 2;  // Ki 2^-(ki - 2)
 
   function automatic real wrap_cycles(input real value);
     return value - $floor(value + 0.5);
@@ -91,6 +95,9 @@ package trk_model_pkg;
     real m_theta[];
     real m_nu[];
     real m_offset[];
+    real m_error[];  // phase error e, cycles
+    real m_slice_margin[];  // degrees from the nearest decision boundary
+    bit m_gear[];
     int m_taken[];  // decision the loop follows where it differs from m_accept, -1 none
 
     function int items();
@@ -203,7 +210,23 @@ package trk_model_pkg;
     real mdl_m_deg;
     real mdl_gain_p;
     real mdl_gain_i;
+    real mdl_gear_p;
+    real mdl_gear_i;
     real mdl_amp;
+
+    function bit geared(int i);
+      return modulation == MOD_QPSK && index_of(i) < GEAR_END;
+    endfunction
+
+    // Geared gain 2^-(k - step), limited to 2^p for the amplitude a = m 2^p (1 <= m < 2)
+    function real geared_gain(int k, int step);
+      int p = 0;
+      int shift;
+      while (2.0 ** (p + 1) <= mdl_amp) p++;
+      shift = k - step;
+      if (shift < -p) shift = -p;
+      return $pow(2.0, -real'(shift));
+    endfunction
 
     function void model_init();
       int n;
@@ -216,6 +239,9 @@ package trk_model_pkg;
       m_theta = new[n];
       m_nu = new[n];
       m_offset = new[n];
+      m_error = new[n];
+      m_slice_margin = new[n];
+      m_gear = new[n];
       m_taken = new[n];
       foreach (m_taken[i]) m_taken[i] = -1;
       mdl_theta = real'($signed(hdr.phase_payload)) / 65536.0;
@@ -226,6 +252,8 @@ package trk_model_pkg;
       mdl_gain_p = $pow(2.0, -real'(kp));
       mdl_gain_i = $pow(2.0, -real'(ki));
       mdl_amp = real'(hdr.amplitude == 0 ? 1 : hdr.amplitude);
+      mdl_gear_p = geared_gain(kp, GEAR_P);
+      mdl_gear_i = geared_gain(ki, GEAR_I);
     endfunction
 
     function void model_step(int i);
@@ -241,7 +269,12 @@ package trk_model_pkg;
       real wi;
       real error;
       real angle;
+      real slice_deg;
+      real gain_p;
+      real gain_i;
       bit accept;
+      gain_p = geared(i) ? mdl_gear_p : mdl_gain_p;
+      gain_i = geared(i) ? mdl_gear_i : mdl_gain_i;
       rotation = mdl_theta;
       if (modulation == MOD_BPSK) rotation += 0.25 * real'(index_of(i) % 4);
       zr   = in_re[i] * $cos(2.0 * PI * rotation) + in_im[i] * $sin(2.0 * PI * rotation);
@@ -270,16 +303,33 @@ package trk_model_pkg;
       m_offset[i] = mdl_offset;
       m_re[i] = zr;
       m_im[i] = zi;
+      m_error[i] = error;
+      slice_deg = $atan2(w0i, w0r) * 180.0 / PI;
+      if (slice_deg < 0.0) slice_deg = -slice_deg;
+      m_slice_margin[i] = 180.0 / real'(1 << bits_of(modulation)) - slice_deg;
+      m_gear[i] = geared(i);
       m_accept[i] = ((wi < 0.0 ? -wi : wi) <= mdl_tan * wr);
       m_margin[i] = mdl_m_deg - ((angle < 0.0) ? -angle : angle);
       accept = (m_taken[i] < 0) ? m_accept[i] : 1'(m_taken[i]);
       if (accept) begin
-        mdl_nu += mdl_gain_i * error;
-        mdl_theta += mdl_nu + mdl_gain_p * error;
-        mdl_offset = track ? 0.0 : mdl_offset + mdl_gain_p * error;
+        mdl_nu += gain_i * error;
+        mdl_theta += mdl_nu + gain_p * error;
+        mdl_offset = track ? 0.0 : mdl_offset + gain_p * error;
       end else begin
         mdl_theta += mdl_nu;
       end
+    endfunction
+
+    function real gain_p_of(int i);
+      return m_gear[i] ? mdl_gear_p : mdl_gain_p;
+    endfunction
+
+    function real gain_i_of(int i);
+      return m_gear[i] ? mdl_gear_i : mdl_gain_i;
+    endfunction
+
+    function bit has_gear();
+      return geared(0);
     endfunction
 
     // Runs the loop again from symbol i with the other window decision there
