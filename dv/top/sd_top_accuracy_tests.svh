@@ -193,7 +193,10 @@
   // symbol) and frequency of choice. It gives the loop's phase error against
   // the sent carrier (truth, cycles at the first payload symbol, in sd_est's
   // output frame) and the decisions turned against the sent symbols. With
-  // follow set it takes sd_trk's decisions instead of its own.
+  // follow set it takes sd_trk's decisions instead of its own. A QPSK symbol
+  // whose index from the UW start is below 64 takes the gear's gains
+  // 2^-(kp - 1) and 2^-(ki - 2), each limited to 2^p for the amplitude
+  // a = m 2^p (1 <= m < 2).
   function bit acc_loop(tap_burst t, tx_burst b, real truth, real theta0, real nu0, bit follow,
                         output real error_deg[], output int turns[]);
     int  l = b.uw_len;
@@ -204,11 +207,17 @@
     real gain_p = 2.0 ** (-b.cfg.car_kp);
     real gain_i = 2.0 ** (-b.cfg.car_ki);
     real amp = (t.amplitude > 0) ? real'(t.amplitude) : 1.0;
+    int  amp_exp = 0;
+    real gear_p;
+    real gear_i;
     real theta = theta0;
     real nu = nu0;
     real offset = 0.0;
     error_deg = new[ns];
     turns = new[ns];
+    while (2.0 ** (amp_exp + 1) <= amp) amp_exp++;
+    gear_p = 2.0 ** (-((b.cfg.car_kp - 1 > -amp_exp) ? b.cfg.car_kp - 1 : -amp_exp));
+    gear_i = 2.0 ** (-((b.cfg.car_ki - 2 > -amp_exp) ? b.cfg.car_ki - 2 : -amp_exp));
     if (b.entry.modulation == 2 && tan_m > 6786.0) tan_m = 6786.0;
     if (b.entry.modulation == 1 && tan_m > 16383.0) tan_m = 16383.0;
     tan_m = tan_m / 16384.0;
@@ -224,6 +233,7 @@
       real wr;
       real wi;
       real e;
+      bit  gear = b.entry.modulation == 1 && n < 64;
       if (!t.est_re.exists(n) || !t.trk_re.exists(n)) return 1'b0;
       error_deg[s] = 360.0 * wrap_half(theta - truth - b.phase_at(real'(n)) + b.phase_at(real'(l)));
       zr = t.est_re[n] * $cos(TWO_PI * theta) + t.est_im[n] * $sin(TWO_PI * theta);
@@ -242,9 +252,9 @@
       wr = vr * $cos(TWO_PI * offset) - vi * $sin(TWO_PI * offset);
       wi = vr * $sin(TWO_PI * offset) + vi * $cos(TWO_PI * offset);
       if (fabs(wi) <= tan_m * wr) begin
-        nu += gain_i * e;
-        theta += nu + gain_p * e;
-        offset = b.cfg.win_track ? 0.0 : offset + gain_p * e;
+        nu += (gear ? gear_i : gain_i) * e;
+        theta += nu + (gear ? gear_p : gain_p) * e;
+        offset = b.cfg.win_track ? 0.0 : offset + (gear ? gear_p : gain_p) * e;
       end else theta += nu;
     end
     return 1'b1;
