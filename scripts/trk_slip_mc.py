@@ -5,6 +5,11 @@ The bursts are those of top_est_acc (96 symbols, UW of 32, 48 or 64 QPSK
 points) in AWGN at known timing, and a slip is a run of 8 payload decisions
 turned alike, as the test counts it. With --trace the loop starts instead from
 the 8PSK header errors in the TRACE lines of a top_est_acc run with +tap.
+
+The loop has sd_trk's gear by default: on QPSK, gains 2^-(kp - 1) and 2^-(ki - 2)
+while the symbol's index from the UW start is below 64. --no-gear runs the loop
+without it, and --gear A B N replaces it by gains 2^A and 2^B higher for the
+first N payload symbols of every modulation.
 """
 import argparse
 import re
@@ -13,6 +18,8 @@ import numpy as np
 
 RUN = 8
 WINDOW = 16
+GEAR_END = 64  # index from the UW start where the built gear ends
+GEAR_STEPS = (1, 2)
 
 
 def weights(nsub):
@@ -31,15 +38,27 @@ def estimate(z, uw):
     return omega / (16.0 * 2.0 * np.pi), np.angle(moved.sum(axis=1)) / (2.0 * np.pi)
 
 
-def track(z, sent, theta, nu, order, kp, ki, tan_m, fixed, gear=(0, 0, 0)):
-    """Loop of the tracker notes over the payload, with gains 2^a and 2^b higher for the first n
-    symbols of gear (a, b, n). Returns the turns of every decision and the derotation phases."""
+def gear_steps(args, order, length, count):
+    """Steps (a, b) taken off the shifts kp and ki at each payload symbol."""
+    if args.no_gear:
+        return [(0, 0)] * count
+    if args.gear is not None:
+        a, b, n = args.gear
+        return [(a, b) if s < n else (0, 0) for s in range(count)]
+    if order != 4:
+        return [(0, 0)] * count
+    return [GEAR_STEPS if length + s < GEAR_END else (0, 0) for s in range(count)]
+
+
+def track(z, sent, theta, nu, order, kp, ki, tan_m, fixed, steps):
+    """Loop of the tracker notes over the payload, with the shifts of kp and ki reduced by steps[s]
+    (floored at 0) at payload symbol s. Returns the turns of every decision and the derotation phases."""
     base = 0.125 if order == 4 else 0.0
     offset = np.zeros_like(theta)
     turns = np.zeros(z.shape, dtype=int)
     phase = np.zeros(z.shape)
     for s in range(z.shape[1]):
-        shift_p, shift_i = (kp - gear[0], ki - gear[1]) if s < gear[2] else (kp, ki)
+        shift_p, shift_i = max(kp - steps[s][0], 0), max(ki - steps[s][1], 0)
         phase[:, s] = theta
         y = z[:, s] * np.exp(-2j * np.pi * theta)
         a = base + np.floor((np.angle(y) / (2.0 * np.pi) - base) * order + 0.5) / order
@@ -105,7 +124,8 @@ def given_headers(path, sigma, reps, rng, args):
         nu = np.repeat([r[2] for r in rows], reps)
         sent = np.exp(2j * np.pi * rng.integers(0, 8, (len(theta), count)) / 8.0)
         z = sent + sigma * (rng.standard_normal(sent.shape) + 1j * rng.standard_normal(sent.shape))
-        p = slipped(track(z, sent, theta, nu, 8, args.kp, args.ki, tan_m, fixed, args.gear)[0]).reshape(len(rows), reps).mean(axis=1)
+        steps = gear_steps(args, 8, length, count)
+        p = slipped(track(z, sent, theta, nu, 8, args.kp, args.ki, tan_m, fixed, steps)[0]).reshape(len(rows), reps).mean(axis=1)
         seen = sum(r[3] >= RUN for r in rows)
         print(f"{length:2d}  {len(rows):6d}  {p.sum():8.1f} ({np.sqrt((p * (1.0 - p)).sum()):.1f})  {seen:12d}")
 
@@ -121,14 +141,16 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--trace", help="log of top_est_acc with +tap")
     parser.add_argument("--reps", type=int, default=1000)
-    parser.add_argument("--gear", type=int, nargs=3, default=[0, 0, 0], metavar=("A", "B", "N"),
-                        help="gains kp 2^A and ki 2^B higher for the first N payload symbols")
+    parser.add_argument("--gear", type=int, nargs=3, metavar=("A", "B", "N"),
+                        help="instead of sd_trk's gear, gains kp 2^A and ki 2^B higher for the first N payload symbols")
+    parser.add_argument("--no-gear", action="store_true", help="the loop without a gear")
     parser.add_argument("--uw", type=int, nargs="+", default=[32, 48, 64])
     parser.add_argument("--modulation", choices=("qpsk", "8psk", "both"), default="both")
-    parser.add_argument("--phase-from", type=int, help="first payload symbol of the second phase RMS, N + 16 by default")
+    parser.add_argument("--phase-from", type=int,
+                        help="first payload symbol of the second phase RMS, 16 after the gear by default")
     args = parser.parse_args()
-    gear = tuple(args.gear)
-    phase_from = args.phase_from if args.phase_from is not None else gear[2] + 16
+    if args.no_gear and args.gear is not None:
+        parser.error("--no-gear and --gear exclude each other")
     rng = np.random.default_rng(args.seed)
     sigma = np.sqrt(0.5 / 10.0 ** (args.esn0_db / 10.0))
     n = args.bursts
@@ -137,10 +159,15 @@ def main():
         given_headers(args.trace, sigma, args.reps, rng, args)
         return
     print(f"Es/N0 {args.esn0_db} dB, {n} bursts of {args.length} symbols per row, kp {args.kp}, ki {args.ki}")
-    if gear[2] > 0:
-        print(f"kp {args.kp - gear[0]}, ki {args.ki - gear[1]} for the first {gear[2]} payload symbols")
+    if args.no_gear:
+        print("no gear")
+    elif args.gear is not None:
+        print(f"kp {args.kp - args.gear[0]}, ki {args.ki - args.gear[1]} for the first {args.gear[2]} payload symbols")
+    else:
+        print(f"sd_trk's gear: kp {args.kp - GEAR_STEPS[0]}, ki {args.ki - GEAR_STEPS[1]} on QPSK symbols"
+              f" with an index from the UW start below {GEAR_END}")
     print("modulation  UW  f RMS/sqrt(CRB)  start phase RMS  slips from sd_est's rule  from the truth"
-          f"  phase past pi/M over {WINDOW} (fixed window)  phase RMS  from symbol {phase_from}")
+          f"  phase past pi/M over {WINDOW} (fixed window)  phase RMS  from symbol")
     orders = {"qpsk": (4,), "8psk": (8,), "both": (4, 8)}[args.modulation]
     for order in orders:
         limit = 16383 if order == 4 else 6786
@@ -161,9 +188,12 @@ def main():
             theta = centre + freq * (length - (length - 1) / 2.0)
             truth = phase0 + f_off * length
             fixed = rng.integers(0, 2, n).astype(bool)
-            turns, phase = track(z[:, length:], sent, theta, freq, order, args.kp, args.ki, tan_m, fixed, gear)
+            steps = gear_steps(args, order, length, count)
+            geared = [s for s in range(count) if steps[s] != (0, 0)]
+            phase_from = args.phase_from if args.phase_from is not None else (max(geared) + 1 if geared else 0) + 16
+            turns, phase = track(z[:, length:], sent, theta, freq, order, args.kp, args.ki, tan_m, fixed, steps)
             slips = slipped(turns)
-            ideal = slipped(track(z[:, length:], sent, truth, f_off, order, args.kp, args.ki, tan_m, fixed, gear)[0])
+            ideal = slipped(track(z[:, length:], sent, truth, f_off, order, args.kp, args.ki, tan_m, fixed, steps)[0])
             error = wrapped(phase0[:, None] + f_off[:, None] * k[length:] - phase)
             walks = walked(error, np.abs(z[:, length:]) ** 2, order)
             late = error[:, phase_from:]
@@ -174,7 +204,7 @@ def main():
                 f"  {np.sqrt(np.mean(start**2)):12.2f} deg  {slips.mean():9.4f} ({slips.sum()} of {n})"
                 f"  {ideal.mean():9.4f} ({ideal.sum()})  {walks.sum():9d} ({(walks & fixed).sum()})"
                 f"  {360.0 * np.sqrt(np.mean(error**2)):6.2f} deg"
-                f"  {360.0 * np.sqrt(np.mean(late**2)) if late.size else float('nan'):6.2f} deg"
+                f"  {360.0 * np.sqrt(np.mean(late**2)) if late.size else float('nan'):6.2f} deg ({phase_from})"
             )
 
 
