@@ -337,6 +337,11 @@ The carrier's occupied band, Rs (1 + roll-off) wide around its offset, must lie 
 After reset every settings word of both banks reads 0 until it is written, and words 6 and 7 always read 0.
 Zero is no working value of SYM_PERIOD, SYM_INC or GAINS (every loop gain 2^0), so software writes all six words of every carrier that it enables.
 
+CAR_KP and CAR_KI set the carrier loop's gains on the phase error in cycles, 2^-CAR_KP on the phase and 2^-CAR_KI on the frequency.
+On a QPSK burst the gains are 2^-(CAR_KP - 1) and 2^-(CAR_KI - 2) for every payload symbol whose index from the UW start is below 64, which is the first 32 payload symbols after a 32-symbol UW, the first 16 after a 48-symbol UW and none after a 64-symbol UW.
+These wider gains are limited to 2^p, the largest power of two not above the burst's amplitude estimate in sample LSBs (the record's amplitude, 0 taken as 1), which only CAR_KP 0 or CAR_KI below 2 with an amplitude below 4 can reach.
+pi/2-BPSK and 8PSK bursts use 2^-CAR_KP and 2^-CAR_KI for every symbol.
+
 We recommend the GAINS word 0x0000A5D4 for every carrier.
 It sets TIM_KP 4 and TIM_KI 13 (timing-loop gains 2^-4 and 2^-13) and CAR_KP 5 and CAR_KI 10 (carrier-loop gains 2^-5 and 2^-10), the gains of the reference model.
 With them the residual phase target is met in top_loop_trk_N and the BER target is met without a slip in top_loop_gardner_N (``make test``).
