@@ -76,15 +76,15 @@ Done:
 
 - Every feature of the requirements is built and reached from the ports. doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 - The BER, detection, phase and power targets, the line and branch coverage and the mutant target are met (Measured results).
-- Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth` of an earlier revision, not rerun on this one). Every layout run's own synthesis of this revision meets it too (`make synth-<run>`, doc/units/syn.rst, Runs).
+- Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth` of an earlier revision, not rerun on this one). Every layout run's own synthesis of this revision meets it too (`make synth-<run>`, doc/units/syn.rst, Runs), except that the gear of sd_trk's carrier loop came after those runs and has not been synthesized.
 - The whole chip's netlist of `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
 
 Not done:
 
-- The invariant of no cycle slip on a detected burst at the target SNR is not met. In top_est_acc_10 one QPSK burst at Es/N0 10 dB, the operating point of the phase target, slips (carrier 12 seq 78, UW 32, a UW frequency estimate 3.3 bound deviations off). The docs trace it to a pull-in failure of the carrier loop after that frequency error. The loop model also slips on 1.4 % of 512-symbol QPSK payloads after a 32-symbol UW in the fixed window mode, which no top-level test measures (Known issues).
+- The invariant of no cycle slip on a detected burst at the target SNR is not shown to hold for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it), which no top-level test measures. In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
 - The layout is not complete: of the 20 layout runs of `syn/runs.txt`, three pass every check (sd_trk_gain, sd_mf_farrow, sd_map). sd_fe routes cleanly in both of its runs and fails on hold buffers (6.9 % in the second), and sd_tune_mix routes with 4.5 % hold buffers and misses hold at the fast corner on three output ports by up to 0.088 ns. sd_chan_lc4t2, sd_trk_lc2_rest and sd_regs were being laid out at the end of this revision, and the other 12 runs have not been started (Known issues, Layout).
 - The gate-level runs above used netlists from before this revision's changes to sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_est, sd_trk, sd_map, sd_btp, sd_dma and sd_regs, and were not rerun on its final RTL.
-- Five tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips and the QPSK slip above at 10 dB) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
+- Five tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
 - The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
 
@@ -124,6 +124,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | Gardner loop gain spread over -10 to +10 dB | within a factor of 2 | 1.33 (roll-off 0.2), 1.14 (0.35) | mf_level |
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
+| cycle slips of detected 96-symbol bursts at Es/N0 10 dB, UW 32 / 48 / 64 | none (the requirements' invariant) | QPSK 0 / 0 / 0 of 300 each, with the carrier loop's gear; 8PSK 27 of 295 / 1 of 300 / 0 of 295 (known issue) | top_est_acc_10 |
 | RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,575 of 4,626), 98.5% branches (5,576 of 5,661) | make coverage |
 | layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %) sd_mf_farrow passes (all 17,452 routed, 0, setup 4.066 / 8.197 ns, hold 0.437 / 0.100 ns, 3.3 %) and sd_map passes (all 20,199 routed, 0, setup 4.174 / 6.549 ns, hold 0.458 / 0.093 ns, 4.0 %); sd_fe routes (all 9,717, 0, setup 5.486 / 9.533 ns, hold 0.388 / 0.040 ns) and fails on 620 hold buffers (6.9 %); sd_tune_mix routes (all 21,507, 0, 4.5 %) and misses hold at the fast corner by 0.088 ns; 15 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.098 ns worst unit (sd_det), 3.028 ns whole design | make synth |
@@ -155,14 +156,14 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
 - top_b2b_102: carrier 11's first burst (8PSK at Es/N0 19.0 dB, 2 Msym/s, UW 32, offset -0.94% of Rs) has 3 bit errors in 192 against none allowed, while the model's matched filter on the same ADC samples decides every bit right. sd_chan, sd_tune and sd_mf match their floating-point models on this burst (59.9 to 64.9 dB), the neighbours lie 39 dB below it and sd_det's scale is measured on noise. The UW metric of this burst peaks 0.070 symbols late at its frequency offset (0.010 without the offset), so sd_est's timing is 0.08 symbols late. The UW samples' ISI then takes the frequency estimate 1.0e-3 cycles per symbol off, and the payload symbols after the seam keep the timing error, so sd_trk sees a phase ramp past the 22.5-degree boundary. Over random 32-symbol UWs at 0.94% of Rs the metric's peak lies 0.025 symbols RMS off, and 1% of bursts reach 0.07 (doc/units/est.rst, Timing at a large frequency offset).
-- top_est_acc_10: the invariant of no cycle slip on a detected burst at the target SNR is not met on one burst. Carrier 12 seq 78 (QPSK at Es/N0 10 dB, the phase target's operating point, UW 32, fixed window) leaves sd_est with a frequency error of 2.27e-3 cycles per symbol, 3.3 bound deviations, and sd_trk ends it 43.6 degrees off with 10 of the 32 payload symbols from symbol 30 wrong, which the scoreboard counts as a slip. The docs give the cause as a pull-in failure of the carrier loop after that UW frequency error, not a fault of sd_trk: the loop model started from the same header ends 43.6 degrees off as well, and from the true phase and frequency 2.6 degrees off (doc/units/trk.rst, Slips after a short UW). In the same test 28 of 1,790 bursts slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), after UW estimates 1.5 to 3.5 bound deviations off in frequency. The loop model started from the same sd_est output slips on 27 of the same bursts, and on none when started from the true phase and frequency, and from the same header errors in AWGN 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`). The requirements set no operating point for 8PSK. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
+- top_est_acc_10: 28 of 1,790 bursts slip in sd_trk at Es/N0 10 dB, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), after UW estimates 1.5 to 3.5 bound deviations off in frequency. The loop model started from the same sd_est output slipped on 27 of the same bursts, and on none when started from the true phase and frequency, and from the same header errors in AWGN 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`, doc/units/trk.rst, Slips after a short UW). The requirements set no operating point for 8PSK, and sd_trk's gear leaves 8PSK as it was, because no gear helped 8PSK in the loop model. No QPSK burst slips: carrier 12 seq 78 (QPSK, UW 32, fixed window, a UW frequency error of 2.27e-3 cycles per symbol, 3.3 bound deviations), which ended 43.6 degrees off with 10 of 32 payload symbols wrong before sd_trk had its gear, now has no bit error in the second half of its payload, and the scoreboard counts no slip. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
 - top_switch_mid_101 (a seed of the sweep): carrier 11's seventh burst (8PSK at Es/N0 18.4 dB, 1 Msym/s, UW 48) has 1 bit error in 1,056 against none allowed. The model's matched filter at the true timing, frequency and phase decides the same symbol wrong (26.4 degrees off), so the error is one the ideal receiver makes too. The scoreboard allows floor(5 n BER(Es/N0 - 2 dB)) errors, which is 0 here, and has no allowance for errors the ideal receiver shares. Carrier 11 of this plan shows more spread than its noise (4.9 degrees RMS against 4.4), whose source has not been found.
 - top_full_scale: bursts at the ADC's full scale (Es/N0 30 to 60 dB) can fail the frequency check above about 40 dB Es/N0, where every UW sample at the peak saturates sd_det's 9-bit word. The vertex of the clipped metrics puts sd_est's timing at its quarter-symbol clamp, and the UW's ISI takes the frequency estimate past its tolerance (carrier 3 seq 1 at 43.3 dB: -0.00262 cycles per symbol reported against -0.00211 sent, tolerance 0.00036, while the model's matched filter on the same samples gives -0.00212). At the test's seed it fails on that burst alone, with no bit wrong. Run directly from the testbench of `make test-top_full_scale` with `+verilator+seed+101` and `+verilator+seed+102` in place of seed 7, it fails on 6 and 7 frequencies (Es/N0 43.2 to 60.3 dB, every UW sample at the peak clipped in each) and at seed 102 on one phase (carrier 10 seq 2, 8PSK at 56.6 dB, 3.5 degrees from the carrier's common phase against 3.1 allowed). At both seeds all 48 records are detected and no bit is wrong (5,389 and 5,352 bits). The clipped vertex does not explain every failure: at seed 102 carrier 11 seq 2 (8PSK, UW 32, 43.7 dB) reports 0.00722 against 0.00794 sent, which the model gives when sampled about 0.07 symbols early, while the 9-bit vertex lies only 0.011 symbols from the full-precision one, and this burst was not traced further. The test passes 6 dB below full scale or with 12 dB less Es/N0 at full scale. The requirements set no upper Es/N0, and a timing estimate from sd_est's own full-precision UW samples would remove the dependence on the detector word.
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
 - The phase target is met with a small margin at carrier gains 2^-5 and 2^-10 (top_loop_trk_N, Measured results). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip (doc/verification.rst, Loop gains). The GAINS word of a carrier reads 0 after reset, a gain of 2^0 in every loop and no working value, so software must write it. doc/interface.rst recommends 0x0000A5D4, the model's gains (SD_CFG_GAINS_RECOMMENDED in `sw/sd_bdm_regs.h`).
-- With the 32-symbol UW, the carrier loop model (`python3 scripts/trk_slip_mc.py --uw 32 --modulation qpsk --length 544 --bursts 10000`) slips on 1.4 % of QPSK bursts at Es/N0 10 dB when the payload is 512 symbols long, 142 of its 143 slips in the fixed window mode. In that mode the window reference advances by the frequency integrator only, so after the loop has pulled in a UW frequency error df the reference stays about (kp/ki) df away from the tracked phase (11.5 degrees per 1e-3 cycles per symbol at the model's gains), and a header error of about 2e-3, one burst in 200 with this UW, puts the tracked phase near the edge of a 30-degree window, where updates are rejected. No top-level test sends long QPSK payloads after a 32-symbol UW at 10 dB, so the chain's rate is not measured, and top_est_acc_10's 96-symbol bursts end before most of these slips. A wider loop for the first 64 symbols from the UW start on QPSK (kp and ki shifts lowered by 1 and 2) brings the model to 2 slips in 10,000 (doc/units/trk.rst, Wider gains at the start of the payload). sd_trk does not have it.
+- With the 32-symbol UW and sd_trk's gear, the carrier loop model (`python3 scripts/trk_slip_mc.py --uw 32 --modulation qpsk --length 544 --bursts 10000`) slips on 2 of 10,000 QPSK bursts at Es/N0 10 dB when the payload is 512 symbols long, both in the fixed window mode, against 143 without the gear (`--no-gear`). In that mode the window reference advances by the frequency integrator only, so after the loop has pulled in a UW frequency error df the reference stays about (kp/ki) df away from the tracked phase, and a large header error puts the tracked phase near the edge of a 30-degree window, where updates are rejected. The gear lowers kp/ki during the pull-in and with it this offset, from 11.5 to 6.7 degrees per 1e-3 cycles per symbol. No top-level test sends long QPSK payloads after a 32-symbol UW at 10 dB, so the chain's rate is not measured. Over those payloads the model's RMS phase error is 3.08 degrees, the two slipped bursts included, where the phase target is measured after 64-symbol UWs (doc/units/trk.rst, Wider gains at the start of the payload).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold repair stays above 5 % of the cells in most runs under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin. A flop that feeds another flop directly (a delay line, a tag or valid pipeline, a plain copy) is also below the margin and takes about one buffer per bit whether it has an enable or not, an SRAM input driven straight from a unit input takes about four, and an output port one or two. Pipeline registers that need not hold now load in every clock in sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_trk, sd_map and sd_dma, and sd_map takes the burst header that sd_trk holds instead of keeping a FIFO of its own. At clock tree synthesis (the flow's `cts` target, run outside `make` once per run on the final RTL unless noted) this gives: sd_map 771 hold buffers (4.0 % of 19,422 cells), sd_trk_lc2_rest 1,908 (4.0 %), sd_tune_mix 911 (4.5 %, RTL unchanged), sd_chan_lc4t2 1,922 (5.4 %, before its adder trees were cut to 32 bits), sd_fe 620 (6.9 %), sd_det_corr_lc2_uw32 3,955 (10.5 %, 3,199 of them on the detector history's 2,304 enable flops), sd_mf_lc2t3_rest 3,855 (11.6 %, before sd_mf dropped its copy of the burst descriptor), sd_dma_rest 4,817 (17.2 %, 1,163 of them on SRAM inputs driven from unit inputs) and sd_regs 5,553 (34.7 %, about 5,050 of them on output ports, 4,680 on the UW table and LLR ring settings). The remaining buffers sit on state that must hold (per-carrier settings, loop state, the detector history, the register bank), on direct flop-to-flop paths and on ports, so the RTL alone does not bring sd_fe, sd_det, sd_mf, sd_dma and sd_regs under 5 % (doc/units/syn.rst and the unit notes give the split of each run). A trial of clock gating in synthesis removed nearly every holding loop but left the runs above 5 %, because the deeper tree no longer matched the latency of `vclk` (doc/units/syn.rst, Hold endpoints before repair). The constraints are left as decided.
 - Layout (`make pnr`, doc/units/syn.rst, Runs): of the 20 layout runs of `syn/runs.txt` (the detector history now sits inside sd_det_corr_lc2_uw32 and has no run of its own), sd_trk_gain, sd_mf_farrow and sd_map pass every check of `syn/pnr_check.py` (352, 564 and 771 hold buffers, 4.5 %, 3.3 % and 4.0 % of their cells), sd_map in its first run after its pipeline enables were removed and its header FIFO dropped. sd_fe routes every net with no router DRC violation and no negative slack in both of its runs, and fails the 5 % limit on hold buffers in both (845, 8.4 %, and after its pipeline enables were removed 620, 6.9 %), so its two runs are spent with 6.9 % as its best figure. sd_tune_mix (first run) routes every net with no router DRC violation and 4.5 % hold buffers, but after extraction misses hold at the fast corner on three output ports (o_tag[17] by 0.088 ns, o_entry[32] by 0.075 ns, o_entry[20] by 0.007 ns), although the flow's repair after global routing saw them above its 0.2 ns margin; the difference of about 0.29 ns is not traced. sd_chan_lc4t2 (first run, on the RTL before its pipeline enables were removed), sd_trk_lc2_rest and sd_regs were being laid out at the end of this revision, and 12 runs have not been started. At clock tree synthesis (the flow's `cts` target outside `make`) sd_trk_lc2_rest is at 4.0 %, and the other runs measured there above 5 % (Hold repair above). The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
