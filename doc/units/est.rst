@@ -971,4 +971,5 @@ The slope of the frequency error on the offset of UW entry 0 falls from 0.0375 a
 top_est_acc_18 passes.
 top_est_acc_10 still fails on the slips of 8PSK bursts with the 32- and 48-symbol UW (27 and 1).
 They are pull-in failures of sd_trk after the largest frequency errors of the estimate (1.5 to 3.5 bound deviations), at the rate that the carrier loop has with these estimates at 10 dB (sd_trk notes, Slips after a short UW).
-The test's own check finds no QPSK slip, but the scoreboard counts one QPSK burst, whose frequency error was 3.3 bound deviations, as a slip.
+The test's own check finds no QPSK slip, but the scoreboard counted one QPSK burst, whose frequency error was 3.3 bound deviations, as a slip.
+Since sd_trk widens its loop at the start of QPSK payloads (sd_trk notes, Loop), that burst has no bit error in the second half of its payload, while the 8PSK slips and every estimate figure above are unchanged (``make test-top_est_acc_10``).
