@@ -71,6 +71,7 @@ Plans
   A chosen share of entries breaks the payload rule or overlaps its predecessor, and a chosen share carries no signal.
 * The first aperture of every carrier opens at least 1,024 clocks after the superframe start.
 * Loop gains are TIM_KP 4, TIM_KI 13, CAR_KP 5 and CAR_KI 10 on every carrier (see Loop gains below), and the window is 30 degrees, clamped by the block for 8PSK.
+  On QPSK symbols whose index from the UW start is below 64 the carrier loop runs at 2^-4 and 2^-8 (``interface.rst``).
   ``interface.rst`` has GAINS read 0 after reset, a gain of 1 in all four loops and no working value, and it recommends 0x0000A5D4, the gains above.
   WIN_TRACK and the LLR width are drawn where a test asks for it.
 
@@ -733,6 +734,8 @@ Loop gains
 The figures of this section come from the runs of that choice, before sd_est's slope fit, seam interpolation and weighted cross products of 8-symbol blocks.
 Of them only the carrier loop at the model's gains was measured again (``top_loop_trk_N``), and the README's results table gives those figures.
 Each loop test row adds ``+seed=N +verilator+seed+N``, so the plan, the bursts and the noise all follow N.
+The carrier loop tests send 64-symbol UWs only, where the gear of QPSK bursts does not act.
+``top_loop_trk_N`` printed the same figures on the RTL with and without the gear (2.69 to 2.91 degrees, the README's results table).
 The same rows with ``+car_kp``, ``+car_ki``, ``+tim_kp`` and ``+tim_ki`` appended give the other settings below.
 Seeds 1 and 4 were left out while the port checker's ``in_reset`` flag started from the random initial state, which made ``a_reset_quiet`` fail in the first clock at those simulator seeds (and at 11 and 12).
 The flag now starts at 0, and ``top_smoke`` passes at simulator seeds 1 and 4. The loop rows have not been rerun at those seeds.

@@ -28,6 +28,13 @@ It normalizes a to m 2^p with m in [1, 2), seeds 1/m with 24/17 - 8/17 m, refine
 The second gain serves odd decisions, whose error is formed as Im(u (1 - j)) and carries a sqrt(2).
 The exponent p is added to kp and ki once per burst, so each error term is one arithmetic shift.
 
+On QPSK bursts the loop starts in a wider gear.
+While the symbol's index from the UW start is below 64, the two shifts kp + p and ki + p are reduced by 1 and 2, floored at 0, so the gains are 2^-(kp - 1) and 2^-(ki - 2).
+This covers the first 32 payload symbols after a 32-symbol UW, the first 16 after a 48-symbol UW and none after a 64-symbol UW.
+pi/2-BPSK and 8PSK bursts keep kp and ki throughout.
+The floor limits a gain to 2^p, and it acts only at amplitudes below 4 with kp = 0 or ki below 2, where the loop does not work anyway.
+The reasons for the gear and its setting are given in Slips after a short UW and Wider gains at the start of the payload below.
+
 Pipeline
 --------
 
@@ -47,7 +54,7 @@ Stages are numbered by the clock edge after arrival.
    * - S4
      - derotation sums, kept with one bit below the 18-bit LSB
    * - S5
-     - rounding to 18 bits; output register, saturated to 16 bits; slicer products
+     - rounding to 18 bits; output register, saturated to 16 bits; slicer products; gear bit (QPSK and index below 64)
    * - S6
      - decision k (point at k pi/4), delta read from the carrier's state and rounded to a 10-bit table index
    * - S7
@@ -55,7 +62,7 @@ Stages are numbered by the clock edge after arrival.
    * - S8
      - products v exp(j delta) and Im v times the gain
    * - S9
-     - w rounded to 21 bits; 2^-kp e and 2^-ki e, saturated to a quarter cycle
+     - w rounded to 21 bits; shifts reduced by the gear; 2^-kp e and 2^-ki e, saturated to a quarter cycle
    * - S10
      - tan(m) Re w
    * - S11
@@ -88,7 +95,7 @@ A register keeps its enable where a source changes after its item has passed.
      - with an item of an active carrier, because theta and the open flag change after the item has passed
    * - S2 to S5, ``o_sym`` except ``valid``
      - every clock
-   * - S6 channel, symbol and decision, S7 to S10
+   * - S6 channel, symbol, decision and gear bit, S7 to S10
      - every clock
    * - S6 delta index
      - with a symbol at S5 that updates the loop, because its own update changes delta afterwards
@@ -220,12 +227,14 @@ The header FIFO and ``o_hdr`` take 882 of the buffers, 46 %, because all 510 of 
 The per-carrier state takes 415, the pipeline registers that keep an enable (S1, the delta index and the phase step) 144, and the output ports of ``o_sym`` 99.
 The stage registers without enables take the other 368, on the tag, symbol and error words that pass from stage to stage with no logic to delay them (219) and on the low bits of the adders and of the zeroing of rejected errors.
 The run is below the 5 % share of the layout checks, which apply to the full flow and have not been run on it.
+These runs predate the gear (Loop), which adds four stage flops passed on directly from S5 to S8, about one hold buffer each by the counts above, and the two 5-bit subtractions at S9.
 
 Assertions
 ----------
 
 * no update is applied outside the window, and a rejected symbol applies no correction,
 * tan(m) is within the clamp of the burst's modulation,
+* the gear bit at S8 is set exactly for QPSK symbols whose index on arrival was below 64, and the shifts at S9 are the carrier's shifts less 1 and 2 (floored at 0) with the gear and the carrier's shifts without it,
 * every data symbol reaches S11 exactly 11 clocks after its arrival and nothing else does, and no item of a carrier arrives while its previous one is still in the loop,
 * the delta read for S6 equals the carrier's delta when the symbol arrived (0 for a first item),
 * stream rules: items only for active carriers, first only outside a burst, dropped only with last, the header's carrier equals the item's, first items at least 3 clocks apart,
@@ -245,17 +254,26 @@ The derotation of a symbol whose input lies above a quarter of the amplitude mus
 * The gain is 0.14 % low at an amplitude of 8000, which moved theta by at most 0.018 degrees in a linear model of the loop with the noise, starting errors and gains of the tests (200 bursts for each pair of gains).
 
 The sum is 0.53 degrees, and the 32-bit phase accumulator adds nothing of that order.
+A QPSK burst that starts in the gear has a larger sum.
+With gains 2^-4 and 2^-8 for the first 32 payload symbols and 2^-5 and 2^-10 after them, the worst sign pattern over the time-varying response gives 2.77 times 0.176, or 0.488 degrees, largest at payload symbol 78 (2.72 times with 16 geared symbols).
+The gain error moved theta by at most 0.023 degrees in the linear model with the noise, starting errors and gear of trk_gear (2,000 bursts), so the sum is 0.54 degrees and the limit stays at 0.55.
 The largest difference in the listed tests is 0.197 to 0.299 degrees (trk_walk), and each test prints its own.
 
 It also compares every window decision at S11 with the model, except those within 0.6 degrees of the window edge, where the design's rounded phases can decide either way.
 Where such a decision differs from the model's, the model runs the rest of the burst again from that symbol with the design's decision, so the later symbols of the burst are still held to the model.
 Without this, one such decision in fixed mode leaves delta apart by 2^-kp e for the rest of the burst, and the derotation was seen to drift up to 3.2 degrees from the model on seeds 1 to 16 (2.4 degrees in tracking mode).
 The band covers the worst case: by the same sum over the impulse response, the rounding of theta and delta moves w by up to 0.48 degrees in tracking mode and 0.59 degrees in fixed mode at kp = 5 and ki = 10.
+In fixed mode a burst that starts in the gear reaches 0.72 degrees (0.69 with 16 geared symbols), so the band is 0.75 degrees for QPSK bursts after a 32- or 48-symbol UW.
 It sends first items at least 3 clocks apart, as sd_est does, and any other item of any carrier in any clock.
 In the window test outliers are placed against the model's own reference, 1.5 to 2.5 degrees outside or 1.5 degrees inside the edge.
 An outlier is also kept 1.5 degrees inside the decision region of its point, and where that clamp would bring it within 1.5 degrees of the window edge it is moved to 1.5 degrees inside the edge.
 This happens for 8PSK in fixed mode, whose window equals the decision region.
 QPSK bursts of the phase tests run at Es/N0 10 dB with kp = 5, ki = 10 and m = 30 degrees, with phase errors of up to 7.2 degrees and frequency errors of up to 4e-4 cycles per symbol in the header.
+
+Every accepted update is also held to the model's gains at S11.
+Both errors are shifts of one product, so 2^-ki e must equal 2^-kp e shifted right by exactly log2 of the model's Kp / Ki (5 at kp = 5 and ki = 10, 4 in the gear).
+Where the model's e is 0.02 cycles or more and the symbol lies 1 degree or more from a decision boundary, 2^-kp e must also be within 20 % of the model's, while one step of the gear is a factor of 2.
+No test sets gains at which the floor of the gear acts, so no run has exercised it.
 
 .. list-table::
    :header-rows: 1
@@ -272,11 +290,14 @@ QPSK bursts of the phase tests run at Es/N0 10 dB with kp = 5, ki = 10 and m = 3
      - slow walk to 60 degrees: tracking mode ends 0.07 degrees off; outlier walk to 70 degrees: fixed mode moves 16.5 degrees and returns, tracking mode follows it and slips by 90 degrees
    * - trk_mods, trk_interleave, trk_latency, trk_reset
      - 8PSK and pi/2-BPSK, eight interleaved carriers, minimum spacing equal to wide spacing bit for bit, reset with bursts in flight
+   * - trk_gear
+     - QPSK after UWs of 32, 48 and 64 symbols at Es/N0 10 dB (header errors up to 7.2 degrees and 1e-3 cycles per symbol after the 32-symbol UW, 6e-4 after the others), 8PSK and pi/2-BPSK after a 32-symbol UW, both window modes: 494 updates in the gear and 3,479 without it held to the model's gains (274 and 1,844 also by size), derotation within 0.228 degrees of the model
    * - trk_phase_track_s9, trk_phase_fixed_s3, _s6, trk_window_s2 to _s6, trk_mods_s3
      - the same tests on seeds (``+seed=N``) that failed before the model followed the design's decisions near the edge
 
 Outside the list, all eight tests also pass on seeds 1 to 28 (``+seed=N``) at the 0.55-degree limit.
 In those runs the derotation stays within 0.349 degrees of the model (trk_walk, 0.261 degrees at most in the other tests), and 1 to 16 of the 59 to 102 decisions near the edge in each phase test differ from the model's, in either direction.
+We ran them again on the same seeds with the gain check added, and trk_gear on seeds 1 to 28, and every run passed (trk_gear within 0.248 degrees of the model).
 
 Pull-in
 -------
@@ -293,6 +314,8 @@ It is loop jitter, not a slip, and a narrower loop lowers it at the cost of freq
 
 Slips after a short UW
 ----------------------
+
+The figures of this section and the next were taken before sd_trk had its gear (Loop), which changes nothing for 8PSK.
 
 ``top_est_acc_10`` sends 96-symbol bursts at Es/N0 10 dB with kp = 5 and ki = 10, and sd_trk slips by one 8PSK step (some by a second before the burst ends) on 27 of its 295 8PSK bursts with the 32-symbol UW and on 1 of the 300 with the 48-symbol UW.
 We traced every burst of that test with ``+tap``, running the testbench that ``make test-top_est_acc_10`` builds with that target's plusargs and ``+tap`` added (``build/bench/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=est_acc +esn0_db=10 +tap``, from a folder of its own).
@@ -315,7 +338,7 @@ In the other 33 the window test can differ as well, because the model derotates 
 ``scripts/trk_slip_mc.py`` gives the rate that the algorithm should have.
 It draws the UW estimate by sd_est's rule in AWGN at known timing and runs the loop over the payload, half the bursts in each window mode.
 
-.. list-table:: Slips per burst of 96 symbols at Es/N0 10 dB (``python3 scripts/trk_slip_mc.py``, 20,000 bursts per row)
+.. list-table:: Slips per burst of 96 symbols at Es/N0 10 dB without the gear (``python3 scripts/trk_slip_mc.py --no-gear``, 20,000 bursts per row)
    :header-rows: 1
 
    * - UW
@@ -342,25 +365,27 @@ Started instead from the header errors that sd_est gave in the test (``python3 s
 The slips are therefore a property of the loop and of a 32-symbol UW estimate at this SNR, and not a fault of sd_trk.
 The requirements give their figures at Es/N0 10 dB for QPSK and set no operating point for 8PSK, whose uncoded symbol error rate at 10 dB is about 9 %.
 The scoreboard's own slip check applies to 8PSK only from about 14.1 dB, where the bit error rate 2 dB lower is below 1 %.
-A longer UW lowers the rate (0.14 % with 48 symbols in the simulation), and so would a wider loop at the start of the payload, which sd_trk does not have.
+A longer UW lowers the rate (0.14 % with 48 symbols in the simulation), and a wider loop at the start of the payload does not (next section).
 
-The test's one QPSK failure has the same cause.
-Carrier 12's burst 78 (UW 32, fixed window) had a header frequency error of 2.27e-3 cycles per symbol (3.3 bound deviations), and sd_trk ends it 43.6 degrees off with 10 of the 32 payload symbols from symbol 30 wrong, which the scoreboard counts as a slip.
-Its longest turned run is 4 symbols, so the test's own check does not count it.
-The loop model from the same header ends 43.6 degrees off as well, and from the true phase and frequency 2.6 degrees off.
+The test's one QPSK failure without the gear had the same cause.
+Carrier 12's burst 78 (UW 32, fixed window) had a header frequency error of 2.27e-3 cycles per symbol (3.3 bound deviations), and sd_trk ended it 43.6 degrees off with 10 of the 32 payload symbols from symbol 30 wrong, which the scoreboard counted as a slip.
+Its longest turned run was 4 symbols, so the test's own check did not count it.
+The loop model from the same header ended 43.6 degrees off as well, and from the true phase and frequency 2.6 degrees off.
+With the gear this burst has no bit error in the second half of its payload (next section).
 
 Wider gains at the start of the payload
 ---------------------------------------
 
-We modelled a gear shift, which sd_trk does not have: the loop runs with the gains 2^-(kp - A) and 2^-(ki - B) for the first N payload symbols and with kp and ki after them (``scripts/trk_slip_mc.py --gear A B N``).
-Without ``--gear`` the script draws the same bursts and gives the same slip figures as above.
+Before building the gear we modelled a family of them: the loop runs with the gains 2^-(kp - A) and 2^-(ki - B) for the first N payload symbols of every modulation and with kp and ki after them (``scripts/trk_slip_mc.py --gear A B N``).
+With ``--no-gear`` the script draws the same bursts and gives the same slip figures as above, and so does every ``--gear`` setting, because the gear draws no random numbers.
+Without either option it runs sd_trk's gear.
 It also counts the bursts whose phase error, summed over 16 symbols with the symbols' power as weights, passes half a decision step (45 degrees for QPSK, the tap check of ``top_loop_trk``), and it gives the RMS phase error of the derotation against the true phase over every payload symbol, as ``top_trk_phase`` and ``top_loop_trk`` measure it, with slipped bursts included.
 All runs are at Es/N0 10 dB with kp = 5 and ki = 10, half of the bursts in each window mode.
 
 .. list-table:: Slips per 96-symbol burst with a gear shift (``python3 scripts/trk_slip_mc.py --uw 32 48 --gear A B N``, 20,000 bursts per row and UW; last column ``--modulation qpsk --uw 32 48 --gear A B N --seed S`` for S = 1 to 10)
    :header-rows: 1
 
-   * - A, B, N
+   * - A, B, N (none: ``--no-gear``)
      - 8PSK, UW 32
      - 8PSK, UW 48
      - 8PSK, UW 32, from the truth
@@ -437,12 +462,12 @@ The last four rows lie outside the grid.
 No QPSK burst with the 48-symbol UW slipped in any row (200,000 bursts each, both counts).
 
 The 96-symbol bursts of ``top_est_acc`` end before most QPSK slips happen.
-With 512-symbol payloads (``--modulation qpsk --uw L --length L+512 --bursts 10000 --gear A B N``, 10,000 bursts per cell) the nominal loop slips after 143 of the 10,000 bursts with the 32-symbol UW, 142 of them in fixed window mode.
+With 512-symbol payloads (``--modulation qpsk --uw L --length L+512 --bursts 10000`` and ``--gear A B N`` or ``--no-gear``, 10,000 bursts per cell) the nominal loop slips after 143 of the 10,000 bursts with the 32-symbol UW, 142 of them in fixed window mode.
 
 .. list-table:: QPSK with 512-symbol payloads: slips past 45 degrees in 10,000 bursts, and RMS phase error over every payload symbol (degrees)
    :header-rows: 1
 
-   * - A, B, N
+   * - A, B, N (none: ``--no-gear``)
      - UW 32
      - UW 48
      - UW 64
@@ -520,13 +545,23 @@ We read the tables as follows:
 * With the 32-symbol UW the RMS stays above 3 degrees in every row (3.08 with (1, 2, 32), two slipped bursts included).
 * No gear helps 8PSK at this SNR. The rate with the 32-symbol UW falls only from 6.5 % to 4.9 % to 5.7 %, it rises with the 48-symbol UW, and the loop slips from the true phase and frequency.
 
-The setting we would build is (1, 2) on QPSK bursts while the symbol's index from the UW start is below 64.
+We built (1, 2) on QPSK bursts while the symbol's index from the UW start is below 64.
 This gives (1, 2, 32) after a 32-symbol UW, (1, 2, 16) after a 48-symbol UW, with no slip in either table, and no gear after a 64-symbol UW, whose figures stay as they are.
+pi/2-BPSK was not modelled, so it runs without the gear as well.
+``python3 scripts/trk_slip_mc.py`` without options now runs this gear, and it gives the figures of (1, 2, 32) and (1, 2, 16) above on the same draws: no QPSK slip in 20,000 bursts of 96 symbols with either UW, and 2 slips in 10,000 payloads of 512 symbols after the 32-symbol UW at 3.08 degrees RMS, none after the 48-symbol UW at 2.56 degrees (``--modulation qpsk --uw L --length L+512 --bursts 10000``).
 
-In sd_trk the gear needs no per-carrier counter, because every item carries its 12-bit index from the UW start in the tag up to S4.
-A gear bit (index below 64 and modulation QPSK) is formed at S5 and carried through S6 to S8 in four stage registers that load every clock.
-At S9 it reduces the carrier's two shifts by 1 and 2, floored at 0, ahead of the existing shifters, which takes two 5-bit subtractions and their multiplexers.
-The GAINS word and the per-carrier state stay as they are.
+The gear needs no per-carrier counter, because every item carries its 12-bit index from the UW start in the tag up to S4.
+The gear bit is formed at S5 and carried through S6 to S8 in four stage registers that load every clock.
+At S9 it reduces the carrier's two shifts by 1 and 2, floored at 0, ahead of the shifters, which takes two 5-bit subtractions of a constant and their multiplexers on the shifters' select inputs.
+The GAINS word and the per-carrier state stay as they are, and the loop latency stays at 12 clocks.
+No stage gains a wide add, but we did not synthesize the changed RTL, so its S9 path has no measured slack (6.07 ns at the slow corner before the change, Area and hold repair).
 A gear length N counted in payload symbols and set by a register would instead need a per-carrier end index, 3 bits when N and the UW lengths are multiples of 16 (24 flops for eight carriers, written by the first item), or a saturating payload counter of 6 bits for N up to 32 (48 flops, written by every item), as well as new GAINS fields carried through sd_btp, sd_mf and sd_est.
-Neither the RTL, nor the reference models, nor the rounding bound of the testbench (Verification above, which assumes kp = 5 and ki = 10) has been changed, and the gear has not been run on the chain.
-pi/2-BPSK was not modelled, so the gear bit leaves it out as well.
+
+On the chain we ran ``make test-top_est_acc_10`` and its ``+tap`` trace (the command of Slips after a short UW) with the gear, and the listed top-level tests below on the RTL with and without it.
+No QPSK burst slips with any UW, in sd_trk or in the trace's loop model, which has the gear as well, started from the same sd_est output.
+Carrier 12's burst 78 ends 8.3 degrees off in sd_trk and 8.5 degrees in the model, which stays within 0.36 degrees of sd_trk over the burst.
+Over the other QPSK bursts with the 32-symbol UW the model stays within 2.43 degrees of sd_trk, except on carrier 9's burst 81 (fixed mode), where it moves up to 5.66 degrees away from payload symbol 14 on.
+sd_trk's outputs before that lie 12 degrees or more from a decision boundary, which points to a window test near its edge, but we did not locate the symbol.
+The test's error count falls from 29 to 28, the scoreboard's slip of that burst, and every estimate figure and 8PSK slip stays as it was: sd_trk slips on 27 of 295 and 1 of 300 8PSK bursts, and the model on 28 (27 of them with sd_trk) and 1.
+``top_smoke``, whose QPSK bursts take UWs of every length, passes with and without the gear, and ``top_est_acc_18``, ``top_trk_phase`` and ``top_loop_trk_N`` print the same figures with and without it.
+No test of the chain sends long QPSK payloads after a 32-symbol UW, so the rate of 2 slips in 10,000 such payloads that the model gives with the gear is not measured there (README, Known issues).
