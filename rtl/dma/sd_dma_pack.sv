@@ -40,17 +40,83 @@ module sd_dma_pack
   localparam int unsigned TAB_WORDS = 64;
   localparam int unsigned TAB_PAD_W = $clog2(TAB_WORDS) - TAB_ADDR_W;
 
+  localparam int unsigned SUM_W = LLR_COUNT_W + 1;
+
+  // Carrier 8 has no channel. When it falls in this lane, its per-carrier
+  // state is held at zero, so synthesis removes those registers.
+  localparam bit HAS_UNUSED = (UNUSED_CARRIER >> (CARRIER_W - 1)) == LANE;
+  localparam logic [LANE_CAR_W-1:0] UNUSED_CH = LANE_CAR_W'(UNUSED_CARRIER);
+
   // ---------------------------------------------------------------------------
-  // STAGE 1: ITEM AND PAYLOAD LENGTH
+  // STAGE 1: ITEM, LLR BYTES AND WORDS
   // ---------------------------------------------------------------------------
-  logic                   s1_valid_r;
-  llr_item_t              s1_item_r;
-  seq_t                   s1_seq_r;
-  logic                   s1_llr6_r;
-  logic       [      1:0] s1_bits_r;
-  logic       [PAY_W-1:0] s1_pay_r;
-  logic                   hdr_in;
-  est_entry_t             est_wdata;
+  logic                           s1_valid_r;
+  llr_item_t                      s1_item_r;
+  seq_t                           s1_seq_r;
+  logic       [  LLR_COUNT_W-1:0] s1_bytes_r;
+  logic       [BURST_WORDS_W-1:0] s1_words_r;
+  logic                           s1_llr6_r;
+  logic                           hdr_in;
+  est_entry_t                     est_wdata;
+  logic       [        SUM_W-1:0] length_lo;
+  logic       [        SUM_W-1:0] length_hi;
+  logic       [        SUM_W-1:0] words_sum;
+  logic       [        SUM_W-1:0] bytes_sum;
+
+  // The payload has bits * (length_m1 + 1 - uw) LLRs. The constant part
+  // bits * (1 - uw) and the rounding are one operand of a three-input sum.
+  function automatic logic [SUM_W-1:0] count_bias(input mod_t modulation, input uw_len_t uw_length,
+                                                  input logic [3:0] round);
+    logic [SUM_W-1:0] uw_m1;
+    uw_m1 = SUM_W'(uw_symbols(uw_length)) - 1'b1;
+    case (modulation)
+      MOD_BPSK: return SUM_W'(round) - uw_m1;
+      MOD_8PSK: return SUM_W'(round) - uw_m1 - {uw_m1[SUM_W-2:0], 1'b0};
+      default:  return SUM_W'(round) - {uw_m1[SUM_W-2:0], 1'b0};
+    endcase
+  endfunction
+
+  // bits * length_m1 as two terms
+  always_comb begin
+    case (i_hdr.desc.modulation)
+      MOD_BPSK: begin
+        length_lo = SUM_W'(i_hdr.desc.length_m1);
+        length_hi = '0;
+      end
+      MOD_8PSK: begin
+        length_lo = SUM_W'(i_hdr.desc.length_m1);
+        length_hi = SUM_W'({i_hdr.desc.length_m1, 1'b0});
+      end
+      default: begin
+        length_lo = SUM_W'({i_hdr.desc.length_m1, 1'b0});
+        length_hi = '0;
+      end
+    endcase
+    if (i_hdr.desc.llr6) begin
+      words_sum = length_lo + length_hi +
+          count_bias(i_hdr.desc.modulation, i_hdr.desc.uw_length, 4'd7);
+      bytes_sum = length_lo + length_hi +
+          count_bias(i_hdr.desc.modulation, i_hdr.desc.uw_length, 4'd0);
+    end else begin
+      words_sum = length_lo + length_hi +
+          count_bias(i_hdr.desc.modulation, i_hdr.desc.uw_length, 4'd15);
+      bytes_sum = length_lo + length_hi +
+          count_bias(i_hdr.desc.modulation, i_hdr.desc.uw_length, 4'd1);
+    end
+  end
+
+  always_comb begin
+    est_wdata              = '0;
+    est_wdata.modulation   = i_hdr.desc.modulation;
+    est_wdata.llr6         = i_hdr.desc.llr6;
+    est_wdata.freq         = i_hdr.freq;
+    est_wdata.phase        = i_hdr.phase;
+    est_wdata.timing       = i_hdr.timing;
+    est_wdata.amplitude    = i_hdr.amplitude;
+    est_wdata.snr_db       = i_hdr.snr_db;
+    est_wdata.metric       = i_hdr.metric;
+    est_wdata.start_offset = i_hdr.start_offset;
+  end
 
   assign hdr_in = i_llr.valid && i_llr.first;
 
@@ -67,28 +133,16 @@ module sd_dma_pack
     s1_item_r <= i_llr;
     s1_seq_r  <= i_hdr.desc.seq;
     s1_llr6_r <= i_hdr.desc.llr6;
-    case (i_hdr.desc.modulation)
-      MOD_BPSK: s1_bits_r <= 2'd1;
-      MOD_8PSK: s1_bits_r <= 2'd3;
-      default:  s1_bits_r <= 2'd2;
-    endcase
-    s1_pay_r <= PAY_W'(i_hdr.desc.length_m1) + 1'b1 - PAY_W'(uw_symbols(i_hdr.desc.uw_length));
+    if (i_hdr.desc.llr6) begin
+      s1_bytes_r <= LLR_COUNT_W'(bytes_sum);
+      s1_words_r <= BURST_WORDS_W'(words_sum >> 3);
+    end else begin
+      s1_bytes_r <= LLR_COUNT_W'(bytes_sum >> 1);
+      s1_words_r <= BURST_WORDS_W'(words_sum >> 4);
+    end
   end
 
   // Estimates go to the table at once, keyed by carrier and queue slot
-  always_comb begin
-    est_wdata              = '0;
-    est_wdata.modulation   = i_hdr.desc.modulation;
-    est_wdata.llr6         = i_hdr.desc.llr6;
-    est_wdata.freq         = i_hdr.freq;
-    est_wdata.phase        = i_hdr.phase;
-    est_wdata.timing       = i_hdr.timing;
-    est_wdata.amplitude    = i_hdr.amplitude;
-    est_wdata.snr_db       = i_hdr.snr_db;
-    est_wdata.metric       = i_hdr.metric;
-    est_wdata.start_offset = i_hdr.start_offset;
-  end
-
   sd_ram_tp #(
       .WORDS(TAB_WORDS),
       .WIDTH($bits(est_entry_t))
@@ -104,13 +158,25 @@ module sd_dma_pack
   );
 
   // ---------------------------------------------------------------------------
-  // STAGE 2: LLR COUNT
+  // STAGE 2: RING DISTANCES
   // ---------------------------------------------------------------------------
-  logic                        s2_valid_r;
-  llr_item_t                   s2_item_r;
-  seq_t                        s2_seq_r;
-  logic                        s2_llr6_r;
-  logic      [LLR_COUNT_W-1:0] s2_llrs_r;
+  logic        [LANE_CHANNELS-1:0][RING_WORD_W-1:0] wr_r;  // allocation offsets in words
+
+  logic                                             s2_valid_r;
+  llr_item_t                                        s2_item_r;
+  seq_t                                             s2_seq_r;
+  logic                                             s2_llr6_r;
+  logic        [  LLR_COUNT_W-1:0]                  s2_bytes_r;
+  logic        [BURST_WORDS_W-1:0]                  s2_words_r;
+  logic signed [  RING_WORD_W+1:0]                  s2_used_r;  // wr - rd
+  logic signed [  RING_WORD_W+1:0]                  s2_limit_r;  // size - words
+  logic        [  RING_WORD_W+1:0]                  s2_end_r;  // wr + words
+  logic        [  RING_WORD_W-1:0]                  s2_start_r;
+  logic        [  RING_WORD_W-1:0]                  s2_size_r;
+  logic        [  RING_WORD_W-1:0]                  s2_rd_r;
+  logic        [   LANE_CAR_W-1:0]                  s1_index;
+
+  assign s1_index = s1_item_r.carrier[LANE_CAR_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s2_valid_r <= 1'b0;
@@ -119,133 +185,65 @@ module sd_dma_pack
 
   always_ff @(posedge i_clk) begin
     s2_item_r <= s1_item_r;
-    s2_seq_r  <= s1_seq_r;
+    s2_seq_r <= s1_seq_r;
     s2_llr6_r <= s1_llr6_r;
-    case (s1_bits_r)
-      2'd1: s2_llrs_r <= LLR_COUNT_W'(s1_pay_r);
-      2'd3: s2_llrs_r <= LLR_COUNT_W'(s1_pay_r) + LLR_COUNT_W'({s1_pay_r, 1'b0});
-      default: s2_llrs_r <= LLR_COUNT_W'({s1_pay_r, 1'b0});
-    endcase
-  end
-
-  // ---------------------------------------------------------------------------
-  // STAGE 3: BYTES AND WORDS
-  // ---------------------------------------------------------------------------
-  logic                          s3_valid_r;
-  llr_item_t                     s3_item_r;
-  seq_t                          s3_seq_r;
-  logic                          s3_llr6_r;
-  logic      [  LLR_COUNT_W-1:0] s3_bytes_r;
-  logic      [BURST_WORDS_W-1:0] s3_words_r;
-  logic      [    LLR_COUNT_W:0] llrs_round;
-
-  always_comb begin
-    if (s2_llr6_r) llrs_round = {1'b0, s2_llrs_r} + (LLR_COUNT_W + 1)'(7);
-    else llrs_round = {1'b0, s2_llrs_r} + (LLR_COUNT_W + 1)'(15);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s3_valid_r <= 1'b0;
-    else s3_valid_r <= s2_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    s3_item_r <= s2_item_r;
-    s3_seq_r  <= s2_seq_r;
-    s3_llr6_r <= s2_llr6_r;
-    if (s2_llr6_r) begin
-      s3_bytes_r <= s2_llrs_r;
-      s3_words_r <= BURST_WORDS_W'(llrs_round >> 3);
-    end else begin
-      s3_bytes_r <= LLR_COUNT_W'(({1'b0, s2_llrs_r} + 1'b1) >> 1);
-      s3_words_r <= BURST_WORDS_W'(llrs_round >> 4);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // STAGE 4: RING DISTANCES
-  // ---------------------------------------------------------------------------
-  logic        [LANE_CHANNELS-1:0][RING_WORD_W-1:0] wr_r;  // allocation offsets in words
-
-  logic                                             s4_valid_r;
-  llr_item_t                                        s4_item_r;
-  seq_t                                             s4_seq_r;
-  logic                                             s4_llr6_r;
-  logic        [  LLR_COUNT_W-1:0]                  s4_bytes_r;
-  logic        [BURST_WORDS_W-1:0]                  s4_words_r;
-  logic signed [  RING_WORD_W+1:0]                  s4_used_r;  // wr - rd
-  logic signed [  RING_WORD_W+1:0]                  s4_limit_r;  // size - words
-  logic        [  RING_WORD_W+1:0]                  s4_end_r;  // wr + words
-  logic        [  RING_WORD_W-1:0]                  s4_start_r;
-  logic        [  RING_WORD_W-1:0]                  s4_size_r;
-  logic        [  RING_WORD_W-1:0]                  s4_rd_r;
-  logic        [   LANE_CAR_W-1:0]                  s3_index;
-
-  assign s3_index = s3_item_r.carrier[LANE_CAR_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s4_valid_r <= 1'b0;
-    else s4_valid_r <= s3_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    s4_item_r <= s3_item_r;
-    s4_seq_r <= s3_seq_r;
-    s4_llr6_r <= s3_llr6_r;
-    s4_bytes_r <= s3_bytes_r;
-    s4_words_r <= s3_words_r;
-    s4_used_r <= $signed(
-        {2'b00, wr_r[s3_index]}
+    s2_bytes_r <= s1_bytes_r;
+    s2_words_r <= s1_words_r;
+    s2_used_r <= $signed(
+        {2'b00, wr_r[s1_index]}
     ) - $signed(
-        {2'b00, i_ring[s3_index].rd[RING_OFS_W-1:3]}
+        {2'b00, i_ring[s1_index].rd[RING_OFS_W-1:3]}
     );
-    s4_limit_r <= $signed(
-        {2'b00, i_ring[s3_index].size[RING_OFS_W-1:3]}
+    s2_limit_r <= $signed(
+        {2'b00, i_ring[s1_index].size[RING_OFS_W-1:3]}
     ) - $signed(
-        (RING_WORD_W + 2)'(s3_words_r)
+        (RING_WORD_W + 2)'(s1_words_r)
     );
-    s4_end_r <= {2'b00, wr_r[s3_index]} + (RING_WORD_W + 2)'(s3_words_r);
-    s4_start_r <= wr_r[s3_index];
-    s4_size_r <= i_ring[s3_index].size[RING_OFS_W-1:3];
-    s4_rd_r <= i_ring[s3_index].rd[RING_OFS_W-1:3];
+    s2_end_r <= {2'b00, wr_r[s1_index]} + (RING_WORD_W + 2)'(s1_words_r);
+    s2_start_r <= wr_r[s1_index];
+    s2_size_r <= i_ring[s1_index].size[RING_OFS_W-1:3];
+    s2_rd_r <= i_ring[s1_index].rd[RING_OFS_W-1:3];
   end
 
   // ---------------------------------------------------------------------------
-  // STAGE 5: FIT CHECK AND ALLOCATION
+  // STAGE 3: FIT CHECK AND ALLOCATION
   // ---------------------------------------------------------------------------
   logic                           fits;
   logic signed  [RING_WORD_W+1:0] end_minus_rd;
   logic signed  [RING_WORD_W+1:0] end_minus_size;
   logic         [RING_WORD_W-1:0] new_wr;
   logic                           alloc_now;
-  logic         [ LANE_CAR_W-1:0] s4_index;
+  logic         [ LANE_CAR_W-1:0] s2_index;
   alloc_entry_t                   alloc_wdata;
 
-  assign s4_index = s4_item_r.carrier[LANE_CAR_W-1:0];
-  assign end_minus_rd = $signed(s4_end_r) - $signed({2'b00, s4_rd_r});
-  assign end_minus_size = $signed(s4_end_r) - $signed({2'b00, s4_size_r});
+  assign s2_index = s2_item_r.carrier[LANE_CAR_W-1:0];
+  assign end_minus_rd = $signed(s2_end_r) - $signed({2'b00, s2_rd_r});
+  assign end_minus_size = $signed(s2_end_r) - $signed({2'b00, s2_size_r});
 
   // The ring keeps one word free, so used + words must stay below size.
   always_comb begin
-    if (s4_size_r == '0 || s4_limit_r <= 0) fits = 1'b0;
-    else if (s4_used_r < 0) fits = end_minus_rd < 0;
-    else fits = s4_used_r < s4_limit_r;
+    if (s2_size_r == '0 || s2_limit_r <= 0) fits = 1'b0;
+    else if (s2_used_r < 0) fits = end_minus_rd < 0;
+    else fits = s2_used_r < s2_limit_r;
     if (end_minus_size >= 0) new_wr = RING_WORD_W'(end_minus_size);
-    else new_wr = RING_WORD_W'(s4_end_r);
+    else new_wr = RING_WORD_W'(s2_end_r);
   end
 
-  assign alloc_now = s4_valid_r && s4_item_r.first && !s4_item_r.dropped && fits;
+  assign alloc_now = s2_valid_r && s2_item_r.first && !s2_item_r.dropped && fits;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) wr_r <= '0;
-    else if (alloc_now) wr_r[s4_index] <= new_wr;
+    else begin
+      if (alloc_now) wr_r[s2_index] <= new_wr;
+      if (HAS_UNUSED) wr_r[UNUSED_CH] <= '0;
+    end
   end
 
   always_comb begin
     alloc_wdata            = '0;
-    alloc_wdata.llr_length = 16'(s4_bytes_r);
+    alloc_wdata.llr_length = 16'(s2_bytes_r);
     alloc_wdata.ring_next  = {new_wr, 3'b000};
-    alloc_wdata.llr_offset = {s4_start_r, 3'b000};
+    alloc_wdata.llr_offset = {s2_start_r, 3'b000};
   end
 
   sd_ram_tp #(
@@ -254,7 +252,7 @@ module sd_dma_pack
   ) u_alloc_ram (
       .i_clk  (i_clk),
       .i_wen  (alloc_now),
-      .i_waddr({TAB_PAD_W'(0), s4_index, s4_seq_r[SLOT_W-1:0]}),
+      .i_waddr({TAB_PAD_W'(0), s2_index, s2_seq_r[SLOT_W-1:0]}),
       .i_wdata(alloc_wdata),
       .i_wmask({$bits(alloc_entry_t) {1'b1}}),
       .i_ren  (i_tab_rd),
@@ -267,28 +265,28 @@ module sd_dma_pack
   end
 
   // ---------------------------------------------------------------------------
-  // STAGE 6: PACKING
+  // STAGE 4: PACKING
   // ---------------------------------------------------------------------------
-  logic                          s5_valid_r;
-  llr_item_t                     s5_item_r;
-  seq_t                          s5_seq_r;
-  logic                          s5_llr6_r;
-  logic                          s5_fits_r;
-  logic      [BURST_WORDS_W-1:0] s5_words_r;
-  logic      [  RING_WORD_W-1:0] s5_start_r;
+  logic                          s3_valid_r;
+  llr_item_t                     s3_item_r;
+  seq_t                          s3_seq_r;
+  logic                          s3_llr6_r;
+  logic                          s3_fits_r;
+  logic      [BURST_WORDS_W-1:0] s3_words_r;
+  logic      [  RING_WORD_W-1:0] s3_start_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s5_valid_r <= 1'b0;
-    else s5_valid_r <= s4_valid_r;
+    if (!i_rst_n) s3_valid_r <= 1'b0;
+    else s3_valid_r <= s2_valid_r;
   end
 
   always_ff @(posedge i_clk) begin
-    s5_item_r  <= s4_item_r;
-    s5_seq_r   <= s4_seq_r;
-    s5_llr6_r  <= s4_llr6_r;
-    s5_fits_r  <= fits;
-    s5_words_r <= s4_words_r;
-    s5_start_r <= s4_start_r;
+    s3_item_r  <= s2_item_r;
+    s3_seq_r   <= s2_seq_r;
+    s3_llr6_r  <= s2_llr6_r;
+    s3_fits_r  <= fits;
+    s3_words_r <= s2_words_r;
+    s3_start_r <= s2_start_r;
   end
 
   // Per-carrier input state
@@ -319,30 +317,30 @@ module sd_dma_pack
   logic [        WIN_W-1:0]              win_mask;
   logic [        NIB_W-1:0]              nib_after;
 
-  assign index = s5_item_r.carrier[LANE_CAR_W-1:0];
-  assign first = s5_item_r.first;
-  assign llr6 = first ? s5_llr6_r : in_llr6_r[index];
+  assign index = s3_item_r.carrier[LANE_CAR_W-1:0];
+  assign first = s3_item_r.first;
+  assign llr6 = first ? s3_llr6_r : in_llr6_r[index];
   assign nib = in_nib_r[index];
   assign nib_ofs = nib[3:0];
   assign word = nib[NIB_W-1:4];
-  assign nibbles = llr6 ? {s5_item_r.count, 1'b0} : {1'b0, s5_item_r.count};
+  assign nibbles = llr6 ? {s3_item_r.count, 1'b0} : {1'b0, s3_item_r.count};
   assign nib_end = {1'b0, nib_ofs} + {2'b00, nibbles};
   assign top_word = (nib_end > 5'd16) ? word + 1'b1 : word;
   assign room = (top_word - i_out_word[index]) < VWORD_W'(SLICE_WORDS);
   assign excess = !first && ((in_end_r[index] - top_word - 1'b1) >= VWORD_W'(1 << (VWORD_W - 1)));
   assign stop_bus = !first && i_slot_dropped[index][in_slot_r[index]];
-  assign start_ok = s5_fits_r && !s5_item_r.dropped && !i_desc_full[index];
+  assign start_ok = s3_fits_r && !s3_item_r.dropped && !i_desc_full[index];
 
   always_comb begin
     write_llrs = 1'b0;
     stop = 1'b0;
-    if (s5_valid_r) begin
+    if (s3_valid_r) begin
       if (first) begin
-        write_llrs = start_ok && room && s5_item_r.count != '0;
+        write_llrs = start_ok && room && s3_item_r.count != '0;
         stop = start_ok && !room;
       end else if (in_open_r[index] && in_keep_r[index]) begin
-        stop = stop_bus || s5_item_r.dropped || !room;
-        write_llrs = !stop && !excess && s5_item_r.count != '0;
+        stop = stop_bus || s3_item_r.dropped || !room;
+        write_llrs = !stop && !excess && s3_item_r.count != '0;
       end
     end
   end
@@ -352,9 +350,9 @@ module sd_dma_pack
     packed_llrs = '0;
     for (int k = 0; k < 3; k++) begin
       if (llr6) begin
-        packed_llrs[8*k+:8] = {{2{s5_item_r.llr[LLR_W*k+LLR_W-1]}}, s5_item_r.llr[LLR_W*k+:LLR_W]};
+        packed_llrs[8*k+:8] = {{2{s3_item_r.llr[LLR_W*k+LLR_W-1]}}, s3_item_r.llr[LLR_W*k+:LLR_W]};
       end else begin
-        packed_llrs[4*k+:4] = s5_item_r.llr[LLR_W*k+:4];
+        packed_llrs[4*k+:4] = s3_item_r.llr[LLR_W*k+:4];
       end
     end
     if (!llr6) packed_llrs[23:12] = '0;
@@ -369,7 +367,7 @@ module sd_dma_pack
     count_mask = (WIN_W'(1) << (4 * nibbles)) - 1'b1;
     win_data   = WIN_W'(packed_llrs & 24'(count_mask)) << (4 * nib_ofs);
     win_mask   = count_mask << (4 * nib_ofs);
-    if (s5_item_r.last) begin
+    if (s3_item_r.last) begin
       pad_mask = (nib_end > 5'd16) ? '1 : {{AXI_DATA_W{1'b0}}, {AXI_DATA_W{1'b1}}};
       win_mask = win_mask | (pad_mask & ~((WIN_W'(1) << (4 * nib_ofs)) - 1'b1));
     end
@@ -386,15 +384,15 @@ module sd_dma_pack
       in_open_r <= '0;
       in_keep_r <= '0;
       in_nib_r  <= '0;
-    end else if (s5_valid_r) begin
+    end else if (s3_valid_r) begin
       if (first) begin
-        in_open_r[index] <= !s5_item_r.last;
-        in_keep_r[index] <= start_ok && room && !s5_item_r.last;
-        in_nib_r[index]  <= (s5_item_r.last || stop) ? round_up(nib_after) : nib_after;
+        in_open_r[index] <= !s3_item_r.last;
+        in_keep_r[index] <= start_ok && room && !s3_item_r.last;
+        in_nib_r[index]  <= (s3_item_r.last || stop) ? round_up(nib_after) : nib_after;
       end else if (in_open_r[index]) begin
-        if (s5_item_r.last) in_open_r[index] <= 1'b0;
+        if (s3_item_r.last) in_open_r[index] <= 1'b0;
         if (in_keep_r[index]) begin
-          if (stop || s5_item_r.last) begin
+          if (stop || s3_item_r.last) begin
             in_keep_r[index] <= 1'b0;
             in_nib_r[index]  <= round_up(nib_after);
           end else begin
@@ -403,13 +401,23 @@ module sd_dma_pack
         end
       end
     end
+    if (HAS_UNUSED) begin
+      in_open_r[UNUSED_CH] <= 1'b0;
+      in_keep_r[UNUSED_CH] <= 1'b0;
+      in_nib_r[UNUSED_CH]  <= '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s5_valid_r && first) begin
-      in_llr6_r[index] <= s5_llr6_r;
-      in_slot_r[index] <= s5_seq_r[SLOT_W-1:0];
-      in_end_r[index]  <= word + VWORD_W'(s5_words_r);
+    if (s3_valid_r && first) begin
+      in_llr6_r[index] <= s3_llr6_r;
+      in_slot_r[index] <= s3_seq_r[SLOT_W-1:0];
+      in_end_r[index]  <= word + VWORD_W'(s3_words_r);
+    end
+    if (HAS_UNUSED) begin
+      in_llr6_r[UNUSED_CH] <= 1'b0;
+      in_slot_r[UNUSED_CH] <= '0;
+      in_end_r[UNUSED_CH]  <= '0;
     end
   end
 
@@ -493,38 +501,38 @@ module sd_dma_pack
   // ---------------------------------------------------------------------------
   always_comb begin
     o_desc             = '0;
-    o_desc.valid       = s5_valid_r && first && start_ok;
-    o_desc.carrier     = s5_item_r.carrier;
-    o_desc.desc.slot   = s5_seq_r[SLOT_W-1:0];
-    o_desc.desc.seq    = s5_seq_r;
+    o_desc.valid       = s3_valid_r && first && start_ok;
+    o_desc.carrier     = s3_item_r.carrier;
+    o_desc.desc.slot   = s3_seq_r[SLOT_W-1:0];
+    o_desc.desc.seq    = s3_seq_r;
     o_desc.desc.start  = word;
-    o_desc.desc.words  = s5_words_r;
-    o_desc.desc.offset = s5_start_r;
+    o_desc.desc.words  = s3_words_r;
+    o_desc.desc.offset = s3_start_r;
 
     o_hdr_note         = '0;
-    o_hdr_note.valid   = s5_valid_r && first;
-    o_hdr_note.carrier = s5_item_r.carrier;
-    o_hdr_note.slot    = s5_seq_r[SLOT_W-1:0];
-    o_hdr_note.alloc   = s5_fits_r && !s5_item_r.dropped;
+    o_hdr_note.valid   = s3_valid_r && first;
+    o_hdr_note.carrier = s3_item_r.carrier;
+    o_hdr_note.slot    = s3_seq_r[SLOT_W-1:0];
+    o_hdr_note.alloc   = s3_fits_r && !s3_item_r.dropped;
 
     // A burst that never reaches staging ends here
     o_outcome          = '0;
-    o_outcome.valid    = s5_valid_r && first && !start_ok;
-    o_outcome.carrier  = s5_item_r.carrier;
-    o_outcome.seq      = s5_seq_r;
+    o_outcome.valid    = s3_valid_r && first && !start_ok;
+    o_outcome.carrier  = s3_item_r.carrier;
+    o_outcome.seq      = s3_seq_r;
     o_outcome.status   = STATUS_DROPPED;
-    if (s5_item_r.dropped) o_outcome.reason = REASON_RING_OVERFLOW;
-    else if (!s5_fits_r) o_outcome.reason = REASON_LLR_SPACE;
+    if (s3_item_r.dropped) o_outcome.reason = REASON_RING_OVERFLOW;
+    else if (!s3_fits_r) o_outcome.reason = REASON_LLR_SPACE;
     else o_outcome.reason = REASON_LLR_OVERFLOW;
 
     o_drop         = '0;
-    o_drop.valid   = s5_valid_r && stop && !stop_bus;
-    o_drop.carrier = s5_item_r.carrier;
-    o_drop.slot    = first ? s5_seq_r[SLOT_W-1:0] : in_slot_r[index];
-    o_drop.reason  = s5_item_r.dropped ? REASON_RING_OVERFLOW : REASON_LLR_OVERFLOW;
+    o_drop.valid   = s3_valid_r && stop && !stop_bus;
+    o_drop.carrier = s3_item_r.carrier;
+    o_drop.slot    = first ? s3_seq_r[SLOT_W-1:0] : in_slot_r[index];
+    o_drop.reason  = s3_item_r.dropped ? REASON_RING_OVERFLOW : REASON_LLR_OVERFLOW;
   end
 
-  assign o_idle = !s1_valid_r && !s2_valid_r && !s3_valid_r && !s4_valid_r && !s5_valid_r && in_open_r == '0;
+  assign o_idle = !s1_valid_r && !s2_valid_r && !s3_valid_r && in_open_r == '0;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -536,24 +544,34 @@ module sd_dma_pack
   ) == 1'(LANE));
   a_item_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s5_valid_r && !first) |-> in_open_r[index]);
+      (s3_valid_r && !first) |-> in_open_r[index]);
   a_header_not_inside_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s5_valid_r && first) |-> !in_open_r[index]);
+      (s3_valid_r && first) |-> !in_open_r[index]);
   a_no_llrs_beyond_allocation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s5_valid_r && !first && in_keep_r[index] && !stop && s5_item_r.count != '0) |-> !excess);
+      (s3_valid_r && !first && in_keep_r[index] && !stop && s3_item_r.count != '0) |-> !excess);
   a_last_fills_allocation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s5_valid_r && in_keep_r[index] && !first && !stop && s5_item_r.last)
+      (s3_valid_r && in_keep_r[index] && !first && !stop && s3_item_r.last)
       |-> round_up(
       nib_after
   ) == {in_end_r[index], 4'd0});
-  // The allocation reads wr in stage 4 and writes it in stage 5.
+  // The allocation reads wr in stage 2 and writes it in stage 3.
   a_allocations_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s3_valid_r && s3_item_r.first && s4_valid_r && s4_item_r.first)
-      |-> s3_item_r.carrier != s4_item_r.carrier);
+      (s1_valid_r && s1_item_r.first && s2_valid_r && s2_item_r.first)
+      |-> s1_item_r.carrier != s2_item_r.carrier);
+  a_no_unused_carrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_llr.valid |-> i_llr.carrier != carrier_t'(UNUSED_CARRIER));
+  // The one-stage count of stage 1 takes no wrap of the payload length.
+  a_payload_after_uw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_llr.valid && i_llr.first && !i_llr.dropped)
+      |-> 32'(i_hdr.desc.length_m1) + 1 >= 32'(uw_symbols(
+      i_hdr.desc.uw_length
+  )));
   a_dropped_item_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_llr.valid && i_llr.dropped) |-> (i_llr.last && i_llr.count == '0));
