@@ -41,6 +41,9 @@ module sd_dma_seq
     SLOT_DONE
   } slot_state_t;
 
+  localparam bit HAS_UNUSED = CARRIERS > UNUSED_CARRIER;
+  localparam int unsigned UNUSED_INDEX = HAS_UNUSED ? UNUSED_CARRIER : 0;
+
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
@@ -52,7 +55,7 @@ module sd_dma_seq
   reason_t     [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] reason_r;
   logic        [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] hdr_r;  // estimates in the table
   logic        [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] alloc_r;  // LLR space allocated
-  logic        [  CARRIERS-1:0][        RING_OFS_W-1:0] last_next_r;
+  logic        [  CARRIERS-1:0][       RING_WORD_W-1:0] last_next_r;  // in words
   logic        [     CAR_W-1:0]                         rr_r;
   logic        [ REC_IDX_W-1:0]                         rec_issue_r;
   logic        [ REC_IDX_W-1:0]                         rec_wr_r;
@@ -70,22 +73,14 @@ module sd_dma_seq
   // Record pipeline: select, table read, assembly
   logic                                                 p1_valid_r;
   logic                                                 p2_valid_r;
-  logic        [     CAR_W-1:0]                         p1_carrier_r;
-  logic        [     CAR_W-1:0]                         p2_carrier_r;
-  seq_t                                                 p1_seq_r;
-  seq_t                                                 p2_seq_r;
-  logic                                                 p1_run_r;
-  logic                                                 p2_run_r;
-  status_t                                              p1_status_r;
-  status_t                                              p2_status_r;
-  reason_t                                              p1_reason_r;
-  reason_t                                              p2_reason_r;
-  logic                                                 p1_hdr_r;
-  logic                                                 p2_hdr_r;
-  logic                                                 p1_alloc_r;
-  logic                                                 p2_alloc_r;
-  logic        [AXI_ADDR_W-1:0]                         p1_addr_r;
-  logic        [AXI_ADDR_W-1:0]                         p2_addr_r;
+  logic        [     CAR_W-1:0]                         sel_carrier_r;
+  seq_t                                                 sel_seq_r;
+  logic                                                 sel_run_r;
+  status_t                                              sel_status_r;
+  reason_t                                              sel_reason_r;
+  logic                                                 sel_hdr_r;
+  logic                                                 sel_alloc_r;
+  logic        [AXI_ADDR_W-1:0]                         sel_addr_r;
   logic                                                 rec_valid_r;
 
   // ---------------------------------------------------------------------------
@@ -212,6 +207,19 @@ module sd_dma_seq
         count_nxt[CAR_W'(i_ticket.carrier)] = count_nxt[CAR_W'(i_ticket.carrier)] + 1'b1;
       end
     end
+
+    // Carrier 8 has no channel, so its state is held at zero and synthesis
+    // removes it.
+    if (HAS_UNUSED) begin
+      head_nxt[UNUSED_INDEX]   = '0;
+      count_nxt[UNUSED_INDEX]  = '0;
+      run_nxt[UNUSED_INDEX]    = '0;
+      state_nxt[UNUSED_INDEX]  = '{default: SLOT_FREE};
+      status_nxt[UNUSED_INDEX] = '{default: STATUS_DETECTED};
+      reason_nxt[UNUSED_INDEX] = '{default: REASON_NONE};
+      hdr_nxt[UNUSED_INDEX]    = '0;
+      alloc_nxt[UNUSED_INDEX]  = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -290,66 +298,61 @@ module sd_dma_seq
       if (i_rec_ack) rec_wr_r <= rec_wr_next;
       if (p2_valid_r) rec_valid_r <= 1'b1;
       else if (i_rec_take) rec_valid_r <= 1'b0;
-      if (p2_valid_r && !p2_run_r && p2_alloc_r) begin
-        last_next_r[p2_carrier_r] <= i_alloc[lane_of(carrier_t'(p2_carrier_r))].ring_next;
+      if (p2_valid_r && !sel_run_r && sel_alloc_r) begin
+        last_next_r[sel_carrier_r] <=
+            i_alloc[lane_of(carrier_t'(sel_carrier_r))].ring_next[RING_OFS_W-1:3];
       end
+      if (HAS_UNUSED) last_next_r[UNUSED_INDEX] <= '0;
       blocked_r <= found && pipe_free && ring_full;
     end
   end
 
-  // The select stage loads in every clock and is read only after a pick. The
-  // table stage holds the record's fields until the buffer is taken.
+  // The selected record's fields are loaded at the pick and held until the
+  // record buffer is taken, because no pick comes before that.
   always_ff @(posedge i_clk) begin
-    p1_carrier_r <= pick_carrier;
-    p1_seq_r     <= head_r[pick_carrier];
-    p1_run_r     <= count_r[pick_carrier] == '0;
-    p1_status_r  <= status_r[pick_carrier][slot_of(head_r[pick_carrier])];
-    p1_reason_r  <= reason_r[pick_carrier][slot_of(head_r[pick_carrier])];
-    p1_hdr_r     <= hdr_r[pick_carrier][slot_of(head_r[pick_carrier])];
-    p1_alloc_r   <= alloc_r[pick_carrier][slot_of(head_r[pick_carrier])];
-    p1_addr_r    <= i_rec_ring.base + AXI_ADDR_W'({rec_issue_r, 5'b00000});
-    if (p1_valid_r) begin
-      p2_carrier_r <= p1_carrier_r;
-      p2_seq_r     <= p1_seq_r;
-      p2_run_r     <= p1_run_r;
-      p2_status_r  <= p1_status_r;
-      p2_reason_r  <= p1_reason_r;
-      p2_hdr_r     <= p1_hdr_r;
-      p2_alloc_r   <= p1_alloc_r;
-      p2_addr_r    <= p1_addr_r;
+    if (pick) begin
+      sel_carrier_r <= pick_carrier;
+      sel_seq_r     <= head_r[pick_carrier];
+      sel_run_r     <= count_r[pick_carrier] == '0;
+      sel_status_r  <= status_r[pick_carrier][slot_of(head_r[pick_carrier])];
+      sel_reason_r  <= reason_r[pick_carrier][slot_of(head_r[pick_carrier])];
+      sel_hdr_r     <= hdr_r[pick_carrier][slot_of(head_r[pick_carrier])];
+      sel_alloc_r   <= alloc_r[pick_carrier][slot_of(head_r[pick_carrier])];
+      sel_addr_r    <= i_rec_ring.base + AXI_ADDR_W'({rec_issue_r, 5'b00000});
     end
   end
 
   // Assembly. RING_NEXT is the burst's own allocation end, or the value of
-  // the carrier's previous record. The record is formed from the table stage
-  // and the table read data while it waits in the buffer, because no table is
-  // read again before it is taken and a macro keeps its last read word.
+  // the carrier's previous record. The record is formed from the selected
+  // fields and the table read data while it waits in the buffer, because no
+  // table is read again before it is taken and a macro keeps its last read
+  // word.
   record_t      record;
   est_entry_t   est;
   alloc_entry_t alloc;
 
-  assign est   = i_est[lane_of(carrier_t'(p2_carrier_r))];
-  assign alloc = i_alloc[lane_of(carrier_t'(p2_carrier_r))];
+  assign est   = i_est[lane_of(carrier_t'(sel_carrier_r))];
+  assign alloc = i_alloc[lane_of(carrier_t'(sel_carrier_r))];
 
   always_comb begin
     record         = '0;
-    record.seq     = p2_seq_r;
-    record.carrier = carrier_t'(p2_carrier_r);
-    if (p2_run_r) begin
+    record.seq     = sel_seq_r;
+    record.carrier = carrier_t'(sel_carrier_r);
+    if (sel_run_r) begin
       record.status    = STATUS_DROPPED;
       record.reason    = REASON_QUEUE_FULL;
-      record.ring_next = last_next_r[p2_carrier_r];
+      record.ring_next = {last_next_r[sel_carrier_r], 3'b000};
     end else begin
-      record.status     = p2_status_r;
-      record.reason     = p2_reason_r;
+      record.status     = sel_status_r;
+      record.reason     = sel_reason_r;
       record.id_valid   = 1'b1;
       record.superframe = id_rdata.superframe;
       record.entry      = id_rdata.entry;
       record.bank       = id_rdata.bank;
-      record.ring_next  = p2_alloc_r ? alloc.ring_next : last_next_r[p2_carrier_r];
-      if (p2_alloc_r) record.llr_offset = alloc.llr_offset;
-      if (p2_status_r == STATUS_DETECTED) record.llr_length = alloc.llr_length;
-      if (p2_hdr_r) begin
+      record.ring_next  = sel_alloc_r ? alloc.ring_next : {last_next_r[sel_carrier_r], 3'b000};
+      if (sel_alloc_r) record.llr_offset = alloc.llr_offset;
+      if (sel_status_r == STATUS_DETECTED) record.llr_length = alloc.llr_length;
+      if (sel_hdr_r) begin
         record.modulation   = est.modulation;
         record.llr6         = est.llr6;
         record.freq         = est.freq;
@@ -370,7 +373,7 @@ module sd_dma_seq
   always_comb begin
     o_rec        = '0;
     o_rec.valid  = rec_valid_r;
-    o_rec.addr   = p2_addr_r;
+    o_rec.addr   = sel_addr_r;
     o_rec.status = record.status;
   end
   assign o_rec_word = record_words[i_rec_beat];
@@ -451,6 +454,12 @@ module sd_dma_seq
   ) && $stable(
       o_rec
   ));
+  a_no_unused_carrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ticket.valid |-> !HAS_UNUSED || i_ticket.carrier != carrier_t'(UNUSED_CARRIER));
+  a_ring_next_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (p2_valid_r && !sel_run_r && sel_alloc_r) |-> alloc.ring_next[2:0] == '0);
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> ready[pick_carrier]);
 
