@@ -9,15 +9,20 @@ It is built from four blocks:
 * ``sd_dma_seq`` is the record sequencer: ticket queues, drop runs, round robin and record assembly.
 * ``sd_dma_fifo`` is the flop FIFO of the AW, W and response queues.
 
+Carrier 8 has no channel, so sd_btp never issues a ticket for it and no burst of it reaches the DMA.
+Its per-carrier state in the packer and the sequencer is held at zero, so synthesis removes those registers, and assertions check that no ticket or item names it.
+
 Lane packer
 -----------
 
-Every LLR item enters a six-stage pipeline.
+Every LLR item enters a four-stage pipeline.
 The header's estimates are written to the estimate table in the clock of the item.
-Stages 1 to 3 compute the payload symbols, the LLR count and the allocation in words.
-Stage 4 reads the carrier's allocation offset (LLR_WR) and the ring settings, stage 5 decides the fit and writes LLR_WR and the allocation table, and stage 6 packs the item.
-Because stage 4 reads LLR_WR and stage 5 writes it, two allocating headers of one carrier must be at least two clocks apart.
+Stage 1 registers the item and computes the burst's LLR bytes and its allocation in words from the header.
+Each of the two is one three-input sum: the length times the bits per symbol as two terms, and a constant that holds the UW symbols and the rounding.
+Stage 2 reads the carrier's allocation offset (LLR_WR) and the ring settings, stage 3 decides the fit and writes LLR_WR and the allocation table, and stage 4 packs the item.
+Because stage 2 reads LLR_WR and stage 3 writes it, two allocating headers of one carrier must be at least two clocks apart.
 This holds because an allocating burst has at least one item after its header, and an assertion checks it.
+The sum takes no wrap of the payload length into account, because LENGTH_M1 is at least 63 and no UW is longer than 64 symbols, and an assertion checks this.
 
 The stage registers other than the valid flags load in every clock without an enable.
 An item's fields are read only while its stage valid is set, and the header's fields only with the first item, so a stage that took an idle clock's inputs is never read.
@@ -79,15 +84,15 @@ busy is queue full or run pending, computed from the registers only.
 A carrier is ready when its head slot is done, or when its queue is empty and a run is pending.
 The select stage picks a ready carrier round robin when the record ring has room, and the pop happens in the same clock.
 The tables are read in that clock, and two clocks later the record enters the record buffer.
-RING_NEXT is the record's own allocation end, or otherwise the previous record of the carrier, kept per carrier.
+RING_NEXT is the record's own allocation end, or otherwise the previous record of the carrier, kept per carrier in words (allocation ends are multiples of 8 bytes).
 A new record is selected only when the table read and the record buffer are empty.
 
 The record buffer holds no copy of the record.
-It is a valid flag, and the record is assembled from the table stage's registers and the table read data for as long as the flag is set.
+It is a valid flag, and the record is assembled from the select stage's registers and the table read data for as long as the flag is set.
 This works because no table is read again before the record is taken, and the RAM wrapper's output register keeps the last word read (the macro holds its output until its next read).
 The AXI side passes the beat number and takes one 64-bit word of the record per beat into its W FIFO, and an assertion checks that the record stays stable while it waits.
-The select stage loads in every clock, because it is read only in the clock after a pick and its inputs are the sequencer's own registers.
-The table stage keeps its enable, because it holds the record while it waits.
+The select stage loads at the pick and holds the record's fields until the buffer is taken, because no record is picked before that.
+Only the valid flags step through the table stage.
 
 A record goes out as one four-beat burst at REC_BASE + 32 * index.
 The issue index advances at selection and REC_WR at the write response, so the ring is full when the issue index + 1 equals REC_RD.
@@ -196,48 +201,47 @@ Synthesis and layout
 SG13G2 has no flop with an enable, so a register that holds loops through a mux from its own output, and that short path takes a hold buffer in layout.
 A register therefore keeps an enable only where it must hold its value:
 
-* The packer's stage registers, the staging read delays (``rd_odd_d1_r`` in the packer, ``rd_lane_r`` and ``rd_last_r`` on the AXI side) and the sequencer's select stage load in every clock.
-* The sequencer's table stage holds the record while it waits, and the per-carrier state of the packer, the sequencer and the AXI side holds between events, so they keep their enables.
+* The packer's stage registers and the staging read delays (``rd_odd_d1_r`` in the packer, ``rd_lane_r`` and ``rd_last_r`` on the AXI side) load in every clock.
+* The sequencer's select stage holds the record from the pick until it is taken, and the per-carrier state of the packer, the sequencer and the AXI side holds between events, so they keep their enables.
 
-The record buffer no longer keeps a 256-bit copy of the record, which also takes 190 pins out of ``sd_dma_rest``.
+The record buffer keeps no copy of the record, which also keeps 190 pins out of ``sd_dma_rest``.
 The cell counts below are standard cells from ``make synth-sd_dma_rest`` and ``make synth-sd_dma_axi`` (the 22 SRAM macros of ``sd_dma_rest`` are not counted).
 The hold buffers were measured by the flow up to clock tree synthesis (outside make, ``Inserted N hold buffers`` in ``4_1_cts.log``), and the share is of the standard cells, as ``syn/pnr_check.py`` counts it.
-The earlier cell and flop counts were measured with the same targets on the RTL with enables on these registers and the record copy.
-The earlier hold figure is from an earlier run of the flow up to clock tree synthesis on that RTL, which we did not repeat.
 
 .. list-table::
    :header-rows: 1
 
-   * - run
-     - cells, earlier
+   * - RTL of ``sd_dma_rest``
      - cells
-     - flops, earlier
      - flops
-     - hold buffers, earlier
      - hold buffers
-   * - ``sd_dma_rest``
+   * - enables on the stage registers and the record copy
      - 29,656
-     - 27,928
      - 4,401
-     - 4,129
      - 5,802 (19.6 %)
+   * - stage registers without enables
+     - 27,928
+     - 4,129
      - 4,817 (17.2 %)
-   * - ``sd_dma_axi``
-     - 44,941
-     - 45,497
-     - 5,808
-     - 5,807
-     - not run
+   * - this revision
+     - 26,384
+     - 3,637
      - not run
 
-``sd_dma_axi`` has 556 more cells although its only changes are the record word select, which moved to the sequencer, and two registers without an enable.
+``sd_dma_axi`` has 45,497 cells and 5,807 flops (44,941 and 5,808 with the enables and the record copy), and it has not been through the flow.
+It gained 556 cells although its only changes were the record word select, which moved to the sequencer, and two registers without an enable.
 The cell types that changed most (``a21o``, ``a21oi``, ``nor2``, ``inv``) point to a different mapping of the same logic in synthesis, which we have not traced further.
-The flow was not run past clock tree synthesis, so the hold repair after global routing, which sign-off also counts, is not in these figures.
-After clock tree synthesis no setup path of ``sd_dma_rest`` fails.
+The hold buffers come from runs of the flow up to clock tree synthesis, once on each of the two earlier RTLs, so the repair after global routing, which sign-off also counts, is not in them.
+With the stage registers without enables no setup path of ``sd_dma_rest`` failed after clock tree synthesis.
 The tightest (0.36 ns at the slow corner) runs from the AXI side's read positions through the packer's room check to its drop notes, so both of its ends are pins of the split and it is an internal path in ``sd_dma``.
+After flow synthesis of this revision the worst setup slack is 4.042 ns at the slow corner (4.443 ns before), and the one-stage LLR count of stage 1 has 7.251 ns.
 
-``sd_dma_rest`` is still far above the 5 % that layout sign-off allows.
-We found where the remaining buffers sit from the worst hold path through each buffer (OpenSTA in the flow's ``4_1_cts.odb`` with placement parasitics):
+Hold buffers of sd_dma_rest
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``sd_dma_rest`` is far above the 5 % that layout sign-off allows.
+On the RTL with the stage registers without enables we found where the buffers sit from the worst hold path through each buffer (OpenSTA in the flow's ``4_1_cts.odb`` with placement parasitics).
+Stages 1 and 4 below are the stages of that RTL, whose ring-distance stage is now stage 2.
 
 .. list-table::
    :header-rows: 1
@@ -262,8 +266,58 @@ We found where the remaining buffers sit from the worst hold path through each b
      - allocation tables and staging banks
 
 An SRAM data input has a hold time of 0.3 to 0.45 ns at the fast corner and about 1 ns at the slow corner.
-An input pin that feeds a macro directly takes about four buffers (983 on the 230 data pins of the estimate tables), against less than one for a register that feeds it (83 on the 128 data pins of the allocation tables).
-The registers that hold are state the unit needs (per-carrier allocation ends, sequence heads and staging positions).
-The rest has to be cut in the RTL or the floorplan, not in the constraints.
-The largest single group is the estimate table written straight from ``i_hdr``, which a header register in front of the table (230 flops over both lanes) would turn into register-fed inputs.
-This is not done, and neither is any change to the stage 4 registers fed from ``i_llr_ring``.
+An input pin that feeds a macro directly took about four buffers (983 on the 230 data pins of the estimate tables), and a register that feeds one about one (83 on the 128 data pins of the allocation tables).
+A register fed from an input pin took about three: 330 on the 120 flops of stage 1, 497 on the 172 ring-distance flops and 112 on the 32 flops of the record address.
+A register in front of the estimate table (230 flops) therefore moves most of each pin's buffers to its own input and adds a register-to-macro path, and saves about one buffer per flop at best.
+We tried it in this revision, with the same for the identity table (42 flops), and took both out again.
+In the proxy below the register's input and its path to the macro together fall further below the margin than the direct path at every tree latency we tried from 0.36 to 1.2 ns, for example by 221 against 187 ns of summed hold deficit on the estimate tables at 1.0 ns.
+That input pins take buffers at all points to a tree of ``sd_dma_rest`` that is later than the latency of ``vclk``, which was measured on the tree of ``sd_fe``.
+We have not measured the tree of ``sd_dma_rest``, and the constraints stay as decided.
+
+This revision cuts the registers that the unit does not need:
+
+* The packer counts the LLR bytes and words in one stage instead of three, so two stages of item and sequence registers and the intermediate counts go (about 230 flops, most of them direct copies).
+* The select stage holds the record from the pick, and the table stage's copy of its fields goes (60 flops).
+* The state of carrier 8 is held at zero and removed in synthesis (about 145 flops), and RING_NEXT is kept in words (45 flops).
+
+The figures below are from a proxy, not from a layout run.
+OpenSTA reads the netlist of ``make synth-sd_dma_rest`` with the fast-corner libraries of the cells and macros and ``syn/constraint.sdc`` with ``sd_clock_tree`` set, and a source latency of 0.36 ns on ``clk`` stands in for the tree.
+Every hold endpoint below the flow's 0.2 ns margin is counted once and sorted by its worst path.
+The script is kept outside the repository and run outside make.
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - stage registers without enables
+     - this revision
+   * - output ports
+     - 939
+     - 905
+   * - registers that hold, through their own mux
+     - 1,828
+     - 1,715
+   * - registers copied from another register without logic between
+     - 468
+     - 292
+   * - registers fed from another register through logic
+     - 129
+     - 21
+   * - SRAM inputs fed from input pins
+     - 385
+     - 385
+   * - SRAM inputs fed from registers
+     - 728
+     - 750
+   * - registers fed from input pins
+     - 0
+     - 0
+   * - all
+     - 4,477
+     - 4,068
+
+The counts of holding loops and direct copies match the buffers the layout put on them (1,844 and 515).
+The port figures do not: the proxy finds no input pin to register below the margin and 939 output ports that the layout did not buffer, because its ports see the latencies of ``vclk`` against a tree of 0.36 ns.
+With the slow-corner libraries and 0.65 ns instead, the proxy counts 2,077 endpoints before and 1,983 in this revision.
+If the layout follows the proxy for the register kinds, ``sd_dma_rest`` takes about 400 fewer hold buffers, near 4,400 or about 17 % of its cells, which is still far above 5 %.
+What remains is per-carrier state that must hold (LLR_WR, RING_NEXT, the sequence heads, the nibble counts, the allocation ends, the slot states), the pins of the split and the input pins.
