@@ -275,8 +275,8 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_dma_rest``
      - ``sd_dma`` without ``sd_dma_axi``
      - none
-     - 27,928
-     - 4,817 (17.2 %) at clock tree synthesis (flow outside make)
+     - 26,384
+     - not run on this RTL, 4,817 (17.2 %) at clock tree synthesis on the previous one (flow outside make); proxy count 4,068 hold endpoints below 0.2 ns against 4,477 before (OpenSTA on the netlist of ``make synth-sd_dma_rest``, fast corner, 0.36 ns for the tree, outside make, ``doc/units/dma.rst``)
      - not run
      - not run
      - not run
@@ -414,6 +414,8 @@ Each run is made at most twice, and the table gives the later run.
 * ``sd_chan_lc4t2`` (first run, before its pipeline enables were removed), ``sd_trk_lc2_rest`` and ``sd_regs`` were still being laid out at the end of this revision, and ``sd_regs`` had not finished detailed routing in two starts of an earlier revision.
 * The hold buffers of the runs not yet laid out come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, once per run on the RTL of this revision unless the row says otherwise).
   ``sd_trk_lc2_rest`` is under 5 % there, ``sd_chan_lc4t2`` just above it, and ``sd_det_corr_lc2_uw32``, ``sd_mf_lc2t3_rest``, ``sd_dma_rest`` and ``sd_regs`` well above it (``README.md``, Known issues, and the unit notes give where the buffers sit).
+  ``sd_dma_rest`` lost 492 flops in this revision and was not run again.
+  A proxy count of its hold endpoints fell from 4,477 to 4,068, nearly all of the difference on registers, and if the layout follows it the run stays near 17 % (``doc/units/dma.rst``, Hold buffers of sd_dma_rest).
 * The wall times were spent on a machine loaded to an average of 15 to 30 by the other runs and by simulation.
 
 Every run was synthesized with ``make synth-<run>`` on the RTL of this revision, one at a time on a machine shared with layout and simulation jobs, except ``sd_regs``, ``sd_est_lc2uw4_rest``, ``sd_est_calc_lc2uw4_rest`` and ``sd_est_cubic_uw_lc2uw4``, whose RTL did not change since their last synthesis, and ``sd_fe`` and ``sd_tune_mix``, whose cells are those of their layout runs.
