@@ -7,7 +7,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/sd_dma_axi.sv"
 // The staged item and word carry fields that only other units or the other
 // half of the word use.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_pack.sv" -match "*i_rd_word*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_pack.sv" -match "*s5_item_r*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_pack.sv" -match "*s3_item_r*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/sd_dma_pack.sv" -match "*word_hi*"
 
 // Each header conversion leaves out the fields that the next unit does not read.

@@ -17,7 +17,6 @@ package sd_dma_pkg;
   localparam int unsigned RING_WORD_W = RING_OFS_W - 3;
   localparam int unsigned BURST_WORDS_W = 11;  // 4064 symbols of 8PSK in 6-bit LLRs
   localparam int unsigned LLR_COUNT_W = 14;
-  localparam int unsigned PAY_W = LEN_M1_W + 1;
   localparam int unsigned DESC_DEPTH = TICKET_QUEUE_DEPTH - 1;  // with the active one, every open ticket
   localparam int unsigned MAX_BEATS = 16;
   localparam int unsigned BEAT_W = 5;
