@@ -33,10 +33,11 @@ module sd_mf
   // ---------------------------------------------------------------------------
   // CARRIER SETTINGS
   // ---------------------------------------------------------------------------
-  // Only the filter and loop settings of the carrier's latest opening are kept.
-  // sd_det takes the whole descriptor from sd_tune.
+  // Only the filter and loop settings of the carrier's latest opening are kept,
+  // the symbol period as the reciprocal of the increment. sd_det takes the
+  // whole descriptor from sd_tune.
   typedef struct packed {
-    logic [PERIOD_W-1:0] sym_period;
+    recip_t recip;
     logic [SYM_INC_W-1:0] sym_inc;
     rolloff_t rolloff;
     shift_t kp_shift;
@@ -45,7 +46,7 @@ module sd_mf
 
   mf_cfg_t cfg_r[LANE_CHANNELS];
   logic [LANE_CHANNELS-1:0][SYM_INC_W-1:0] sym_inc;
-  logic [LANE_CHANNELS-1:0][PERIOD_W-1:0] sym_period;
+  recip_t [LANE_CHANNELS-1:0] recip;
   shift_t [LANE_CHANNELS-1:0] kp_shift;
   shift_t [LANE_CHANNELS-1:0] ki_shift;
   logic unused_desc_fields;  // read by sd_tune and sd_det
@@ -71,7 +72,7 @@ module sd_mf
 
   always_ff @(posedge i_clk) begin
     if (open_take) begin
-      cfg_r[in_ch].sym_period <= i_desc.cfg.sym_period;
+      cfg_r[in_ch].recip <= recip_of(i_desc.cfg.sym_period);
       cfg_r[in_ch].sym_inc <= i_desc.cfg.sym_inc;
       cfg_r[in_ch].rolloff <= i_desc.cfg.rolloff;
       cfg_r[in_ch].kp_shift <= i_desc.cfg.tim_kp_shift;
@@ -86,7 +87,7 @@ module sd_mf
   always_comb begin
     for (int c = 0; c < LANE_CHANNELS; c++) begin
       sym_inc[c] = cfg_r[c].sym_inc;
-      sym_period[c] = cfg_r[c].sym_period;
+      recip[c] = cfg_r[c].recip;
       kp_shift[c] = cfg_r[c].kp_shift;
       ki_shift[c] = cfg_r[c].ki_shift;
     end
@@ -139,8 +140,6 @@ module sd_mf
   coef_t [HALF_TAPS-1:0] coef_r;
   logic [FIR_LATENCY-1:0] fir_valid_r;
   fir_meta_t fir_meta_r[FIR_LATENCY];
-  logic fir_valid_re;
-  logic fir_valid_im;
   mf_cplx_t fir_data;
 
   always_ff @(posedge i_clk) begin
@@ -166,25 +165,21 @@ module sd_mf
 
   sd_mf_fir u_fir_re (
       .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
       .i_valid (in_valid_r),
       .i_ch    (in_ch_r),
       .i_sample(in_data_r.re),
       .i_flush (in_flush_r),
       .i_coef  (coef_r),
-      .o_valid (fir_valid_re),
       .o_sample(fir_data.re)
   );
 
   sd_mf_fir u_fir_im (
       .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
       .i_valid (in_valid_r),
       .i_ch    (in_ch_r),
       .i_sample(in_data_r.im),
       .i_flush (in_flush_r),
       .i_coef  (coef_r),
-      .o_valid (fir_valid_im),
       .o_sample(fir_data.im)
   );
 
@@ -204,6 +199,8 @@ module sd_mf
   fir_item_t fir_item;
   strobe_t strobe;
   done_item_t done;
+  seq_t [LANE_CHANNELS-1:0] ticket;
+  sym_num_t [LANE_CHANNELS-1:0] next_sym;
 
   assign fir_item.valid = fir_valid_r[FIR_LATENCY-1];
   assign fir_item.carrier = fir_meta_r[FIR_LATENCY-1].carrier;
@@ -217,19 +214,20 @@ module sd_mf
       .i_fir      (fir_item),
       .i_active   (i_active),
       .i_sym_inc  (sym_inc),
-      .i_period   (sym_period),
+      .i_recip    (recip),
       .i_kp_shift (kp_shift),
       .i_ki_shift (ki_shift),
       .i_tcorr    (i_tcorr),
       .i_done     (done),
       .o_strobe   (strobe),
-      .o_late_corr(o_late_corr)
+      .o_late_corr(o_late_corr),
+      .o_ticket   (ticket),
+      .o_next_sym (next_sym)
   );
 
   // ---------------------------------------------------------------------------
   // INTERPOLATOR
   // ---------------------------------------------------------------------------
-  logic [FARROW_LATENCY-1:0] out_valid_r;
   strobe_meta_t out_meta_r[FARROW_LATENCY];
   mf_sample_t [FARROW_TAPS-1:0] taps_re;
   mf_sample_t [FARROW_TAPS-1:0] taps_im;
@@ -266,11 +264,6 @@ module sd_mf
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) out_valid_r <= '0;
-    else out_valid_r <= {out_valid_r[FARROW_LATENCY-2:0], strobe.valid};
-  end
-
-  always_ff @(posedge i_clk) begin
     out_meta_r[0] <= strobe.meta;
     for (int s = 1; s < FARROW_LATENCY; s++) out_meta_r[s] <= out_meta_r[s-1];
   end
@@ -278,23 +271,32 @@ module sd_mf
   // ---------------------------------------------------------------------------
   // OUTPUT
   // ---------------------------------------------------------------------------
+  // The item's symbol number lies below the carrier's next on-time number and
+  // at most a few strobes behind it, so its low bits give the rest.
   strobe_meta_t out_meta;
+  lane_ch_t out_ch;
+  sym_num_t sym_next;
+  logic [SYM_W-SYM_LOW_W-1:0] sym_high;
 
   assign out_meta = out_meta_r[FARROW_LATENCY-1];
+  assign out_ch = out_meta.carrier[LANE_CH_W-1:0];
+  assign sym_next = next_sym[out_ch];
+  assign sym_high = sym_next[SYM_W-1:SYM_LOW_W]
+      - (SYM_W - SYM_LOW_W)'(out_meta.sym_low >= sym_next[SYM_LOW_W-1:0]);
 
-  assign o_item.valid = out_valid_r[FARROW_LATENCY-1];
+  assign o_item.valid = farrow_valid_re;
   assign o_item.carrier = out_meta.carrier;
   assign o_item.mid = out_meta.mid;
-  assign o_item.sym = out_meta.sym;
+  assign o_item.sym = {sym_high, out_meta.sym_low};
   assign o_item.open = out_meta.open;
   assign o_item.cold = out_meta.cold;
   assign o_item.seam = out_meta.seam;
-  assign o_item.ticket = out_meta.ticket;
+  assign o_item.ticket = out_meta.seam ? ticket[out_ch] : '0;
   assign o_item.data.re = out_re;
   assign o_item.data.im = out_im;
 
-  assign done.valid = out_valid_r[FARROW_LATENCY-1];
-  assign done.ch = out_meta.carrier[LANE_CH_W-1:0];
+  assign done.valid = farrow_valid_re;
+  assign done.ch = out_ch;
   assign done.mid = out_meta.mid;
   assign done.kind = out_meta.kind;
   assign done.epoch = out_meta.epoch;
@@ -311,9 +313,6 @@ module sd_mf
   logic [LANE_CHANNELS-1:0] seen_r;
   logic [LANE_CHANNELS-1:0] last_mid_r;
   sym_num_t last_sym_r[LANE_CHANNELS];
-  lane_ch_t out_ch;
-
-  assign out_ch = o_item.carrier[LANE_CH_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) seen_r <= '0;
@@ -356,10 +355,16 @@ module sd_mf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_item.valid && o_item.seam |-> !o_item.mid);
 
-  // the rails run in step
+  // the rails run in step, and every strobe leaves
+  logic [FARROW_LATENCY-1:0] strobe_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) strobe_valid_r <= '0;
+    else strobe_valid_r <= {strobe_valid_r[FARROW_LATENCY-2:0], strobe.valid};
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fir_valid_re == fir_item.valid && fir_valid_im == fir_item.valid
-        && farrow_valid_re == o_item.valid && farrow_valid_im == o_item.valid);
+    farrow_valid_re == strobe_valid_r[FARROW_LATENCY-1] && farrow_valid_im == farrow_valid_re);
 `endif
 
 endmodule

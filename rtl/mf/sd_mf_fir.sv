@@ -4,13 +4,11 @@ module sd_mf_fir
   import sd_mf_pkg::*;
 (
     input  logic                       i_clk,
-    input  logic                       i_rst_n,
     input  logic                       i_valid,
     input  lane_ch_t                   i_ch,
     input  sample_t                    i_sample,
     input  logic                       i_flush,
     input  coef_t      [HALF_TAPS-1:0] i_coef,    // valid one clock after i_valid
-    output logic                       o_valid,
     output mf_sample_t                 o_sample
 );
 
@@ -30,8 +28,6 @@ module sd_mf_fir
   typedef logic signed [PRE_W-1:0] pre_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [ACC_W-1:0] acc_t;
-
-  logic [FIR_LATENCY-1:0] valid_r;
 
   // ---------------------------------------------------------------------------
   // DELAY LINES
@@ -144,12 +140,5 @@ module sd_mf_fir
     else if (total < OUT_MIN) o_sample <= OUT_MIN[MF_W-1:0];
     else o_sample <= MF_W'(total);
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
-    else valid_r <= {valid_r[FIR_LATENCY-2:0], i_valid};
-  end
-
-  assign o_valid = valid_r[FIR_LATENCY-1];
 
 endmodule

@@ -8,13 +8,15 @@ module sd_mf_loop
     input  fir_item_t                                     i_fir,
     input  logic       [LANE_CHANNELS-1:0]                i_active,
     input  logic       [LANE_CHANNELS-1:0][SYM_INC_W-1:0] i_sym_inc,
-    input  logic       [LANE_CHANNELS-1:0][ PERIOD_W-1:0] i_period,
+    input  recip_t     [LANE_CHANNELS-1:0]                i_recip,
     input  shift_t     [LANE_CHANNELS-1:0]                i_kp_shift,
     input  shift_t     [LANE_CHANNELS-1:0]                i_ki_shift,
     input  tcorr_t                                        i_tcorr,
     input  done_item_t                                    i_done,
     output strobe_t                                       o_strobe,
-    output logic                                          o_late_corr
+    output logic                                          o_late_corr,
+    output seq_t       [LANE_CHANNELS-1:0]                o_ticket,
+    output sym_num_t   [LANE_CHANNELS-1:0]                o_next_sym
 );
 
   typedef logic [LEVEL_EXP_W-1:0] level_exp_t;
@@ -23,6 +25,7 @@ module sd_mf_loop
   localparam phase_t ONE = phase_t'(1) <<< POS_FRAC;
   localparam int unsigned STEP_SHIFT = POS_FRAC + 1 - 15;  // symbols 1.15 to half symbols 2.24
   localparam int unsigned STEP_INC_W = SYM_INC_W + 2;
+  localparam int unsigned STEP_HIGH_W = STEP_INC_W - STEP_SHIFT;
   localparam int unsigned PROD_W = 2 * SAMPLE_W + 1;
   localparam int unsigned V_W = INTEG_W - V_SHIFT;
   localparam logic signed [TED_W-1:0] INTEG_MAX = TED_W'((64'd1 <<< (INTEG_W - 1)) - 1);
@@ -54,6 +57,7 @@ module sd_mf_loop
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [NORM_ERR_W-1:0] norm_err_t;
   typedef logic signed [STEP_INC_W-1:0] step_inc_t;
+  typedef logic [STEP_HIGH_W-1:0] step_high_t;
   typedef logic [4:0] gain_shift_t;
 
   // ---------------------------------------------------------------------------
@@ -74,7 +78,7 @@ module sd_mf_loop
   logic [SYM_INC_W-1:0] inc_r[LANE_CHANNELS];  // nominal rate plus integrator
   logic [SYM_INC_W-1:0] kick_inc_r[LANE_CHANNELS];  // rate plus pending phase kick
   logic kick_pend_r[LANE_CHANNELS];
-  step_inc_t step_inc_r[LANE_CHANNELS];  // nominal rate minus the pending step
+  step_high_t step_high_r[LANE_CHANNELS];  // nominal rate minus the pending step, above the step's LSB
   integ_t integ_r[LANE_CHANNELS];  // level sum until the first update
   level_exp_t level_exp_r[LANE_CHANNELS];
   level_mant_t level_mant_r[LANE_CHANNELS];
@@ -114,6 +118,7 @@ module sd_mf_loop
   ted_kind_t kind;
   logic attach;
   mark_state_t mark_new;
+  step_inc_t step_inc;
 
   assign ch = i_fir.carrier[LANE_CH_W-1:0];
   assign take = i_fir.valid;
@@ -123,7 +128,9 @@ module sd_mf_loop
 
   assign pos = phase_t'(pos_r[ch]);
   assign sum_nominal = pos + (kick_pend_r[ch] ? phase_t'(kick_inc_r[ch]) : phase_t'(inc_r[ch]));
-  assign sum_step = pos + phase_t'(step_inc_r[ch]);
+  // The step has no bits below STEP_SHIFT, so the low bits are the nominal rate's
+  assign step_inc = {step_high_r[ch], i_sym_inc[ch][STEP_SHIFT-1:0]};
+  assign sum_step = pos + phase_t'(step_inc);
   assign use_step = state_r[ch] == LOOP_PEND && next_on_r[ch];
   assign event_step = use_step && (sum_nominal >= ONE || sum_step >= ONE);
   assign sum = event_step ? sum_step : sum_nominal;
@@ -234,8 +241,6 @@ module sd_mf_loop
   ted_t ted_r;
   scaled_t scaled_r;
   level_exp_t exp_amount_r;
-  gain_shift_t kp_amount_r[2];
-  gain_shift_t ki_amount_r[2];
   norm_err_t norm_err_r;
   norm_err_t prop_r[2];
   integ_t integ_new_r;
@@ -304,13 +309,9 @@ module sd_mf_loop
     ted_r <= ted_t'(prod_re_r) + ted_t'(prod_im_r);
     scaled_r <= scaled_t'(ted_r) * scaled_t'({1'b0, norm});
     exp_amount_r <= exp_amount;
-    kp_amount_r[0] <= kp_amount;
-    ki_amount_r[0] <= ki_amount;
     norm_err_r <= saturate(norm_wide);
-    kp_amount_r[1] <= kp_amount_r[0];
-    ki_amount_r[1] <= ki_amount_r[0];
     if (ted_valid_r[4]) integ_new_r <= INTEG_W'(integ_sum);
-    prop_r[0] <= norm_err_r >>> kp_amount_r[1];
+    prop_r[0] <= norm_err_r >>> kp_amount;
     prop_r[1] <= prop_r[0];
     for (int s = 1; s < STAGES; s++) begin
       ted_ch_r[s] <= ted_ch_r[s-1];
@@ -333,14 +334,16 @@ module sd_mf_loop
     if (is_update(ted_kind_r[2])) begin
       norm = norm_recip(level_mant_r[ted_ch_r[2]]);
       exp_amount = level_exp_r[ted_ch_r[2]];
-      ki_amount = gain_shift_t'(i_ki_shift[ted_ch_r[2]]);
     end else begin
       norm = NORM_W'(1);
       exp_amount = LEVEL_AMOUNT;
-      ki_amount = '0;
     end
-    kp_amount = gain_shift_t'(i_kp_shift[ted_ch_r[2]]) + gain_shift_t'(KICK_SHIFT);
   end
+
+  // Gains are read where they are used, as a carrier's settings hold while
+  // its items are in the pipeline
+  assign kp_amount = gain_shift_t'(i_kp_shift[ted_ch_r[4]]) + gain_shift_t'(KICK_SHIFT);
+  assign ki_amount = is_update(ted_kind_r[4]) ? gain_shift_t'(i_ki_shift[ted_ch_r[4]]) : '0;
 
   assign norm_wide = (wide_t'(scaled_r) <<< NORM_LIFT) >>> exp_amount_r;
 
@@ -353,7 +356,7 @@ module sd_mf_loop
 
   always_comb begin
     integ_base = (ted_kind_r[4] == TED_FIRST) ? '0 : ted_t'(integ_r[ted_ch_r[4]]);
-    integ_sum  = integ_base + ted_t'(norm_err_t'(norm_err_r >>> ki_amount_r[1]));
+    integ_sum  = integ_base + ted_t'(norm_err_t'(norm_err_r >>> ki_amount));
     if (integ_sum > INTEG_MAX) integ_sum = INTEG_MAX;
     else if (integ_sum < INTEG_MIN) integ_sum = INTEG_MIN;
     inc_sum = phase_t'(i_sym_inc[ted_ch_r[5]]) + phase_t'(V_W'(integ_new_r >>> V_SHIFT));
@@ -459,8 +462,8 @@ module sd_mf_loop
     if (accept) begin
       ticket_r[corr_ch] <= tcorr_r.ticket;
       end_r[corr_ch] <= tcorr_r.payload_end;
-      step_inc_r[corr_ch] <= step_inc_t'(i_sym_inc[corr_ch])
-          - (step_inc_t'(tcorr_r.step) <<< STEP_SHIFT);
+      step_high_r[corr_ch] <= step_high_t'(i_sym_inc[corr_ch][SYM_INC_W-1:STEP_SHIFT])
+          - step_high_t'(tcorr_r.step);
     end
     if (level_write) begin
       level_exp_r[ted_ch_r[5]]  <= level_exp;
@@ -507,19 +510,11 @@ module sd_mf_loop
   // ---------------------------------------------------------------------------
   logic nco_valid_r;
   strobe_meta_t nco_meta_r;
-  mf_cplx_t [FARROW_TAPS-1:0] nco_taps_r;
+  mf_cplx_t nco_oldest_r;
   logic [OFS_W-1:0] nco_over_r;
   logic nco_far_r;
-  recip_t nco_recip_r;
+  lane_ch_t nco_ch;
   logic [OFS_PROD_W-OFS_DROP-1:0] frac_top;
-
-  // 1 / sym_inc is the symbol period over 16 * 2^d clocks, because the
-  // settings of a carrier are consistent (within 2^-20 of the increment)
-  function automatic recip_t recip_of(input logic [PERIOD_W-1:0] period);
-    logic [PERIOD_W+1:0] scaled;
-    scaled = {period, 2'b00} >> decim_of(period);
-    return (scaled[PERIOD_W+1:RECIP_W] != '0) ? '1 : RECIP_W'(scaled);
-  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) nco_valid_r <= 1'b0;
@@ -532,24 +527,22 @@ module sd_mf_loop
     if (fire) begin
       nco_meta_r.carrier <= i_fir.carrier;
       nco_meta_r.mid <= !on_time;
-      nco_meta_r.sym <= on_time ? next_sym_r[ch] : next_sym_r[ch] - 1'b1;
+      nco_meta_r.sym_low <= SYM_LOW_W'(on_time ? next_sym_r[ch] : next_sym_r[ch] - 1'b1);
       nco_meta_r.open <= attach;
       nco_meta_r.cold <= attach && mark_cold_r[ch];
       nco_meta_r.seam <= seam;
-      nco_meta_r.ticket <= seam ? ticket_r[ch] : '0;
       nco_meta_r.kind <= kind;
       nco_meta_r.epoch <= epoch_r[ch];
-      nco_taps_r[0] <= i_fir.data;
-      for (int k = 1; k < FARROW_TAPS; k++) nco_taps_r[k] <= hist_r[ch][k-1];
-      nco_over_r  <= OFS_W'(over);
-      nco_far_r   <= over[PHASE_W-1:OFS_W] != '0;
-      nco_recip_r <= recip_of(i_period[ch]);
+      nco_oldest_r <= hist_r[ch][FARROW_TAPS-2];
+      nco_over_r <= OFS_W'(over);
+      nco_far_r <= over[PHASE_W-1:OFS_W] != '0;
     end
   end
 
   // Offset behind y[n-1] is over / increment, truncated. An instant before
   // y[n-2] lies in the past, so it is clamped and the strobe leaves at once.
-  assign frac_top = (OFS_PROD_W - OFS_DROP)'((OFS_PROD_W'(nco_over_r) * OFS_PROD_W'(nco_recip_r))
+  assign nco_ch = nco_meta_r.carrier[LANE_CH_W-1:0];
+  assign frac_top = (OFS_PROD_W - OFS_DROP)'((OFS_PROD_W'(nco_over_r) * OFS_PROD_W'(i_recip[nco_ch]))
       >> OFS_DROP);
 
   always_ff @(posedge i_clk) begin
@@ -557,19 +550,48 @@ module sd_mf_loop
     else o_strobe.valid <= nco_valid_r;
   end
 
+  // The strobe's history has shifted once by now, and only its oldest sample
+  // had to be kept aside.
   always_ff @(posedge i_clk) begin
     o_strobe.meta <= nco_meta_r;
-    o_strobe.taps <= nco_taps_r;
+    for (int k = 0; k < FARROW_TAPS - 1; k++) o_strobe.taps[k] <= hist_r[nco_ch][k];
+    o_strobe.taps[FARROW_TAPS-1] <= nco_oldest_r;
     if (nco_far_r || frac_top[OFS_PROD_W-OFS_DROP-1:FRAC_W] != '0) o_strobe.frac <= '1;
     else o_strobe.frac <= frac_top[FRAC_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // ITEM FIELDS FROM CARRIER STATE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      o_ticket[c]   = ticket_r[c];
+      o_next_sym[c] = next_sym_r[c];
+    end
   end
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  typedef logic [$clog2(FARROW_LATENCY+3)-1:0] age_t;
+  localparam age_t SEAM_FLIGHT = age_t'(FARROW_LATENCY + 2);  // strobe to the output item
+
   logic [LANE_CHANNELS-1:0] seam_seen_r;
   seq_t seam_ticket_r[LANE_CHANNELS];
+  age_t seam_age_r[LANE_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      if (!i_rst_n) seam_age_r[c] <= SEAM_FLIGHT;
+      else if (seam && ch == lane_ch_t'(c)) seam_age_r[c] <= '0;
+      else if (seam_age_r[c] != SEAM_FLIGHT) seam_age_r[c] <= seam_age_r[c] + 1'b1;
+    end
+  end
+
+  // the seam item reads its ticket when it leaves sd_mf
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> seam_age_r[corr_ch] == SEAM_FLIGHT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) seam_seen_r <= '0;

@@ -38,6 +38,7 @@ package sd_mf_pkg;
   localparam int unsigned INTEG_W = 32;
   localparam int unsigned V_SHIFT = 4;  // loop output LSB is 2^-28 half symbols per sample
   localparam int unsigned EPOCH_W = 2;
+  localparam int unsigned SYM_LOW_W = 4;  // symbol number bits that travel with a strobe
 
   localparam int unsigned LEVEL_LOG2 = 5;  // on-time samples in the level measurement
   localparam int unsigned LEVEL_EXP_W = 5;
@@ -95,14 +96,15 @@ package sd_mf_pkg;
     mf_cplx_t data;
   } fir_item_t;
 
+  // The full symbol number and the ticket are read from the carrier's state
+  // when the item leaves.
   typedef struct packed {
     carrier_t carrier;
     logic mid;
-    sym_num_t sym;
+    logic [SYM_LOW_W-1:0] sym_low;
     logic open;
     logic cold;
     logic seam;
-    seq_t ticket;
     ted_kind_t kind;
     epoch_t epoch;
   } strobe_meta_t;
@@ -148,6 +150,14 @@ package sd_mf_pkg;
     else bin = BIN_W'(rate_top - FIRST);
     roll = (rolloff == ROLLOFF_RSVD) ? 2'(ROLLOFF_35) : rolloff;
     return {roll, bin};
+  endfunction
+
+  // 1 / sym_inc is the symbol period over 16 * 2^d clocks, because the
+  // settings of a carrier are consistent (within 2^-20 of the increment)
+  function automatic recip_t recip_of(input logic [PERIOD_W-1:0] period);
+    logic [PERIOD_W+1:0] scaled;
+    scaled = {period, 2'b00} >> decim_of(period);
+    return (scaled[PERIOD_W+1:RECIP_W] != '0) ? '1 : RECIP_W'(scaled);
   endfunction
 
   // 2^7 / m for the level mantissa m = 1.i (four fraction bits), at the centre of each step

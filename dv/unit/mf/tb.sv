@@ -60,6 +60,7 @@ module tb;
   int strobe_k[LANE_CHANNELS][$];
   real last_on_inst[LANE_CHANNELS];
   sym_num_t last_on_sym[LANE_CHANNELS];
+  sym_num_t strobe_next_sym[LANE_CHANNELS];  // on-time strobes since reset
   bit have_on[LANE_CHANNELS];
   bit out_seen[LANE_CHANNELS];
   bit out_last_mid[LANE_CHANNELS];
@@ -344,25 +345,34 @@ module tb;
     end
   end
 
-  // instants reported by the NCO
+  // instants reported by the NCO, numbered as the specification numbers
+  // symbols (on-time items from 0 after reset, mid items as the on-time item
+  // before them)
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      foreach (strobe_next_sym[c]) strobe_next_sym[c] = '0;
+    end else begin
       if (u_dut.u_loop.o_strobe.valid) begin
-        int  c;
-        int  k;
+        int c;
+        int k;
         real inst;
+        sym_num_t sym;
         c = int'(u_dut.u_loop.o_strobe.meta.carrier[LANE_CH_W-1:0]);
+        sym = u_dut.u_loop.o_strobe.meta.mid ? strobe_next_sym[c] - 1'b1 : strobe_next_sym[c];
+        if (u_dut.u_loop.o_strobe.meta.sym_low != sym[sd_mf_pkg::SYM_LOW_W-1:0])
+          fail($sformatf("carrier %0d: strobe for symbol %0d carries low bits %0d", c, sym,
+                         u_dut.u_loop.o_strobe.meta.sym_low));
         if (strobe_k[c].size() == 0) fail("strobe without a recorded sample");
         else begin
           k = strobe_k[c].pop_front();
           inst = real'(k - CENTRE_DELAY) - real'(u_dut.u_loop.o_strobe.frac) / FRAC_SCALE;
           $fdisplay(fd_inst, "%0d %0d %0d %0d %0d %0d", phase, c, k,
-                    int'(u_dut.u_loop.o_strobe.frac), u_dut.u_loop.o_strobe.meta.mid,
-                    int'(u_dut.u_loop.o_strobe.meta.sym));
+                    int'(u_dut.u_loop.o_strobe.frac), u_dut.u_loop.o_strobe.meta.mid, int'(sym));
           if (!u_dut.u_loop.o_strobe.meta.mid) begin
             last_on_inst[c] = inst;
-            last_on_sym[c] = u_dut.u_loop.o_strobe.meta.sym;
+            last_on_sym[c] = sym;
             have_on[c] = 1'b1;
+            strobe_next_sym[c] = sym + 1'b1;
           end
         end
       end

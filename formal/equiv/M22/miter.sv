@@ -8,7 +8,7 @@ module miter
     input fir_item_t                                     i_fir,
     input logic       [LANE_CHANNELS-1:0]                i_active,
     input logic       [LANE_CHANNELS-1:0][SYM_INC_W-1:0] i_sym_inc,
-    input logic       [LANE_CHANNELS-1:0][ PERIOD_W-1:0] i_period,
+    input recip_t     [LANE_CHANNELS-1:0]                i_recip,
     input shift_t     [LANE_CHANNELS-1:0]                i_kp_shift,
     input shift_t     [LANE_CHANNELS-1:0]                i_ki_shift,
     input tcorr_t                                        i_tcorr,
@@ -19,6 +19,10 @@ module miter
   strobe_t gate_strobe;
   logic gold_late;
   logic gate_late;
+  seq_t [LANE_CHANNELS-1:0] gold_ticket;
+  seq_t [LANE_CHANNELS-1:0] gate_ticket;
+  sym_num_t [LANE_CHANNELS-1:0] gold_next_sym;
+  sym_num_t [LANE_CHANNELS-1:0] gate_next_sym;
 
   sd_mf_loop u_gold (
       .i_clk      (i_clk),
@@ -26,13 +30,15 @@ module miter
       .i_fir      (i_fir),
       .i_active   (i_active),
       .i_sym_inc  (i_sym_inc),
-      .i_period   (i_period),
+      .i_recip    (i_recip),
       .i_kp_shift (i_kp_shift),
       .i_ki_shift (i_ki_shift),
       .i_tcorr    (i_tcorr),
       .i_done     (i_done),
       .o_strobe   (gold_strobe),
-      .o_late_corr(gold_late)
+      .o_late_corr(gold_late),
+      .o_ticket   (gold_ticket),
+      .o_next_sym (gold_next_sym)
   );
 
   sd_mf_loop_mutant u_gate (
@@ -41,13 +47,15 @@ module miter
       .i_fir      (i_fir),
       .i_active   (i_active),
       .i_sym_inc  (i_sym_inc),
-      .i_period   (i_period),
+      .i_recip    (i_recip),
       .i_kp_shift (i_kp_shift),
       .i_ki_shift (i_ki_shift),
       .i_tcorr    (i_tcorr),
       .i_done     (i_done),
       .o_strobe   (gate_strobe),
-      .o_late_corr(gate_late)
+      .o_late_corr(gate_late),
+      .o_ticket   (gate_ticket),
+      .o_next_sym (gate_next_sym)
   );
 
   // ---------------------------------------------------------------------------
@@ -60,7 +68,8 @@ module miter
   logic cold_same;
 
   always_comb begin
-    same = gold_strobe == gate_strobe && gold_late == gate_late;
+    same = gold_strobe == gate_strobe && gold_late == gate_late && gold_ticket == gate_ticket
+        && gold_next_sym == gate_next_sym;
     cold_agrees = 1'b1;
     cold_same = 1'b1;
     for (int c = 0; c < LANE_CHANNELS; c++) begin
@@ -72,7 +81,7 @@ module miter
           && u_gold.pos_r[c] == u_gate.pos_r[c] && u_gold.inc_r[c] == u_gate.inc_r[c]
           && u_gold.kick_inc_r[c] == u_gate.kick_inc_r[c]
           && u_gold.kick_pend_r[c] == u_gate.kick_pend_r[c]
-          && u_gold.step_inc_r[c] == u_gate.step_inc_r[c] && u_gold.integ_r[c] == u_gate.integ_r[c]
+          && u_gold.step_high_r[c] == u_gate.step_high_r[c] && u_gold.integ_r[c] == u_gate.integ_r[c]
           && u_gold.level_exp_r[c] == u_gate.level_exp_r[c]
           && u_gold.level_mant_r[c] == u_gate.level_mant_r[c]
           && u_gold.ticket_r[c] == u_gate.ticket_r[c] && u_gold.end_r[c] == u_gate.end_r[c]
@@ -89,8 +98,7 @@ module miter
           && u_gold.ted_kind_r[s] == u_gate.ted_kind_r[s];
     end
     for (int s = 0; s < 2; s++) begin
-      same = same && u_gold.kp_amount_r[s] == u_gate.kp_amount_r[s]
-          && u_gold.ki_amount_r[s] == u_gate.ki_amount_r[s] && u_gold.prop_r[s] == u_gate.prop_r[s];
+      same = same && u_gold.prop_r[s] == u_gate.prop_r[s];
     end
     same = same && u_gold.tcorr_r == u_gate.tcorr_r && u_gold.op_re_r == u_gate.op_re_r
         && u_gold.op_im_r == u_gate.op_im_r && u_gold.mid_re_r == u_gate.mid_re_r
@@ -99,8 +107,8 @@ module miter
         && u_gold.scaled_r == u_gate.scaled_r && u_gold.exp_amount_r == u_gate.exp_amount_r
         && u_gold.norm_err_r == u_gate.norm_err_r && u_gold.integ_new_r == u_gate.integ_new_r
         && u_gold.nco_valid_r == u_gate.nco_valid_r && u_gold.nco_meta_r == u_gate.nco_meta_r
-        && u_gold.nco_taps_r == u_gate.nco_taps_r && u_gold.nco_over_r == u_gate.nco_over_r
-        && u_gold.nco_far_r == u_gate.nco_far_r && u_gold.nco_recip_r == u_gate.nco_recip_r;
+        && u_gold.nco_oldest_r == u_gate.nco_oldest_r && u_gold.nco_over_r == u_gate.nco_over_r
+        && u_gold.nco_far_r == u_gate.nco_far_r;
   end
 
   // Both copies power up in the same unknown state with reset asserted, and
