@@ -234,8 +234,9 @@ module sd_mf_loop
   logic done_level;
   diff_t op_re_r;
   diff_t op_im_r;
-  sample_t mid_re_r;
-  sample_t mid_im_r;
+  logic ted_level;
+  diff_t mid_re;
+  diff_t mid_im;
   prod_t prod_re_r;
   prod_t prod_im_r;
   ted_t ted_r;
@@ -284,15 +285,11 @@ module sd_mf_loop
   always_ff @(posedge i_clk) begin
     if (done_take) begin
       if (done_level) begin
-        op_re_r  <= diff_t'(i_done.data.re);
-        op_im_r  <= diff_t'(i_done.data.im);
-        mid_re_r <= i_done.data.re;
-        mid_im_r <= i_done.data.im;
+        op_re_r <= diff_t'(i_done.data.re);
+        op_im_r <= diff_t'(i_done.data.im);
       end else begin
-        op_re_r  <= diff_t'(i_done.data.re) - diff_t'(prev_on_r[done_ch].re);
-        op_im_r  <= diff_t'(i_done.data.im) - diff_t'(prev_on_r[done_ch].im);
-        mid_re_r <= mid_r[done_ch].re;
-        mid_im_r <= mid_r[done_ch].im;
+        op_re_r <= diff_t'(i_done.data.re) - diff_t'(prev_on_r[done_ch].re);
+        op_im_r <= diff_t'(i_done.data.im) - diff_t'(prev_on_r[done_ch].im);
       end
       ted_ch_r[0] <= done_ch;
       ted_epoch_r[0] <= i_done.epoch;
@@ -300,12 +297,18 @@ module sd_mf_loop
     end
   end
 
+  // The carrier's mid sample is read a clock after the on-time item. The next
+  // mid item of that carrier writes it at the end of that clock at the earliest.
+  assign ted_level = ted_kind_r[0] == TED_LEVEL || ted_kind_r[0] == TED_LEVEL_LAST;
+  assign mid_re = ted_level ? op_re_r : diff_t'(mid_r[ted_ch_r[0]].re);
+  assign mid_im = ted_level ? op_im_r : diff_t'(mid_r[ted_ch_r[0]].im);
+
   // Later stages load in every clock, as the operands hold between items.
   // The integrator sum keeps its enable, because it reads the integrator
   // that its own stage writes and would otherwise load twice per update.
   always_ff @(posedge i_clk) begin
-    prod_re_r <= prod_t'(mid_re_r) * prod_t'(op_re_r);
-    prod_im_r <= prod_t'(mid_im_r) * prod_t'(op_im_r);
+    prod_re_r <= prod_t'(mid_re) * prod_t'(op_re_r);
+    prod_im_r <= prod_t'(mid_im) * prod_t'(op_im_r);
     ted_r <= ted_t'(prod_re_r) + ted_t'(prod_im_r);
     scaled_r <= scaled_t'(ted_r) * scaled_t'({1'b0, norm});
     exp_amount_r <= exp_amount;

@@ -101,8 +101,7 @@ module miter
       same = same && u_gold.prop_r[s] == u_gate.prop_r[s];
     end
     same = same && u_gold.tcorr_r == u_gate.tcorr_r && u_gold.op_re_r == u_gate.op_re_r
-        && u_gold.op_im_r == u_gate.op_im_r && u_gold.mid_re_r == u_gate.mid_re_r
-        && u_gold.mid_im_r == u_gate.mid_im_r && u_gold.prod_re_r == u_gate.prod_re_r
+        && u_gold.op_im_r == u_gate.op_im_r && u_gold.prod_re_r == u_gate.prod_re_r
         && u_gold.prod_im_r == u_gate.prod_im_r && u_gold.ted_r == u_gate.ted_r
         && u_gold.scaled_r == u_gate.scaled_r && u_gold.exp_amount_r == u_gate.exp_amount_r
         && u_gold.norm_err_r == u_gate.norm_err_r && u_gold.integ_new_r == u_gate.integ_new_r
