@@ -70,22 +70,29 @@ A register keeps its enable where it must hold, or where a source changes in clo
      - every clock
    * - ``tcorr_r`` except ``valid``
      - every clock, from the correction register of sd_est, which holds between corrections
-   * - ``op_re_r``, ``op_im_r``, ``mid_re_r``, ``mid_im_r``, ``ted_ch_r[0]``, ``ted_epoch_r[0]``, ``ted_kind_r[0]``
+   * - ``op_re_r``, ``op_im_r``, ``ted_ch_r[0]``, ``ted_epoch_r[0]``, ``ted_kind_r[0]``
      - with an on-time item that carries a level or an update, because the output items change with every strobe
-   * - ``prod_re_r``, ``prod_im_r``, ``ted_r``, ``scaled_r``, ``norm_err_r``, ``prop_r``, the shift amounts, later ``ted_*_r``
+   * - ``prod_re_r``, ``prod_im_r``, ``ted_r``, ``scaled_r``, ``norm_err_r``, ``prop_r``, ``exp_amount_r``, later ``ted_*_r``
      - every clock
    * - ``integ_new_r``
      - with its stage's item, because it reads the carrier's integrator, which the same stage writes
-   * - ``nco_meta_r``, ``nco_taps_r``, ``nco_over_r``, ``nco_far_r``, ``nco_recip_r``
+   * - ``nco_meta_r``, ``nco_oldest_r``, ``nco_over_r``, ``nco_far_r``
      - with a strobe, because the carrier's samples and phase change with every filter output
    * - ``o_strobe`` except ``valid``, ``out_meta_r``
-     - every clock
+     - every clock (the newer three taps straight from the carrier's history)
    * - per-carrier state (NCO, history, Gardner samples, loop, settings)
      - for its carrier's item, strobe, correction, update or opening
    * - ``sd_mf_farrow`` stages
      - with their item
 
 The input and correction registers rely on sd_tune and sd_est holding their outputs between items, as both do.
+
+A value that a later stage can read from state that holds is not copied down the pipeline.
+The strobe carries only the low four bits of its symbol number and no ticket (Interpolator and symbol numbers).
+The request stage reads the newer three Farrow taps from the carrier's history, which has shifted exactly once since the strobe, and only the oldest tap is kept aside in ``nco_oldest_r``.
+It also reads the offset reciprocal from the carrier's settings, the integrator stage reads the timing gains there, and the product stage of the Gardner error reads the carrier's mid sample, which the next mid item of that carrier overwrites a clock later at the earliest.
+A carrier's settings change only at a cold opening, which finds none of its items in the pipeline, because a warm opening with other settings is dropped as a plan conflict.
+The valid bit of the filter pipeline is kept once, beside ``fir_meta_r``, and that of the output item is the valid output of ``sd_mf_farrow``.
 
 Formats
 -------
@@ -113,7 +120,7 @@ Formats
      - two integer bits hold a strobe that is still due
    * - reciprocal 1 / sym_inc
      - unsigned 2.22
-     - sym_period / (16 * 2^d), from the carrier's settings
+     - sym_period / (16 * 2^d), formed at the opening and kept per carrier
    * - interpolation offset
      - unsigned 0.16 samples
      - truncated, clamped to 1 - 2^-16
@@ -159,6 +166,9 @@ When the phase reaches one half symbol a strobe is issued and one is subtracted.
 The strobe instant lies f = overshoot / sym_inc samples before y[n-1], and the Farrow stage interpolates between y[n-1] and y[n-2] from y[n-3]..y[n].
 Strobes alternate on-time and mid.
 On-time items carry the carrier's 16-bit symbol number (0 after reset, never restarted), and mid items carry the number of the on-time item before them.
+The strobe takes only the low four bits of that number through the interpolator.
+When the item leaves, the carrier's next on-time number n lies above the item's number and at most six above it, because in the 10 clocks from the NCO to the output the carrier issues at most one strobe per clock and every second one on time.
+The upper bits are therefore those of n, less one where the item's low bits are not below those of n.
 The offset uses the reciprocal of the nominal increment also while the loop has moved the rate, which errs by the loop's rate change (well below 1% of a sample).
 The reciprocal is taken from the symbol period as sym_period / (16 * 2^d), with d from the period as in sd_tune, because the interface requires SYM_INC to equal 16 * 2^d / SYM_PERIOD within 2^-20.
 No divider is needed, and inconsistent settings give wrong offsets but never a hang.
@@ -170,7 +180,7 @@ The opening flag is counted through the filter and marks the output whose centre
 At a cold opening that output sets the carrier's NCO so that the flagged sample itself is the next strobe, on time, at offset zero, and clears the loop (phase, integrator, kick, hold mode, pending correction).
 At a warm opening nothing in the loop changes.
 In both cases ``open`` and ``cold`` go with the first strobe at or after the flagged sample.
-The carrier settings (sym_inc, sym_period, roll-off, timing gains, 66 bits) are captured from the descriptor per carrier when the opening enters.
+The carrier settings (sym_inc, the offset reciprocal formed from sym_period, roll-off and timing gains, 58 bits) are captured from the descriptor per carrier when the opening enters.
 The rest of the descriptor is not kept, because sd_det takes it from sd_tune (Shelduck-BDM design, Carrier lanes, opening marker).
 
 Timing correction
@@ -183,6 +193,8 @@ A positive step moves every later instant later by step * sps samples.
 The step is applied in the sample where either the nominal or the stepped phase reaches the strobe, so a negative step can bring the strobe forward.
 An instant that would lie before the current interpolation interval is clamped to its start, and the phase keeps the rest, so the strobe is emitted at once and later strobes are on the stepped grid.
 The first on-time item after the step carries ``seam`` and the ticket.
+The ticket is read from the carrier's correction register when the item leaves, 10 clocks after the strobe.
+The next correction of a carrier belongs to its next burst, whose UW starts after the current payload has ended, so the register holds until then, and an assertion checks that no correction is accepted while a seam item of its carrier is on its way.
 
 The seam item lies exactly at the corrected instant t_c (the old on-time instant plus step * sps samples) unless the clamp applies.
 Let y_m be the first filter output at or after the mid item that precedes the seam.
@@ -340,10 +352,69 @@ The flow has not been run on the later RTL, so its hold-buffer figure is not kno
 
 The 276 flops are the 138 descriptor bits per carrier that sd_mf no longer keeps, at two carriers.
 
+Hold endpoints of the reduced run
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+To see where the repair would put its buffers without a layout run, we count hold endpoints on the netlist of ``make synth-sd_mf_lc2t3_rest``.
+OpenSTA (outside ``make``) reads it with the fast libraries of ``SYNTH_FAST_LIBS``, sets ``sd_clock_tree`` before reading ``syn/constraint.sdc``, so that ``vclk`` carries the tree's latency, and gives ``clk`` a source latency of 0.36 ns in place of the tree.
+Every endpoint whose hold slack is below the flow's 0.2 ns margin is counted once and sorted by its worst path: an output port, a register pin that has a path below the margin from its own output (a holding mux loop), a register pin fed from another register, an SRAM input or a register pin fed from an input port.
+The count is a proxy, with ideal clocks and no wires, and gives no buffer count.
+On the run's 33,194-cell netlist with the descriptor it gives 3,002 endpoints (456 output ports, 1,523 holding loops, 1,023 fed from another register), where the flow found 3,054 before repair at clock tree synthesis and placed 3,855 buffers.
+
+.. list-table:: ``sd_mf_lc2t3_rest``, ``make synth-sd_mf_lc2t3_rest`` and the hold proxy
+   :header-rows: 1
+
+   * - figure
+     - before
+     - after
+   * - cells
+     - 31,423
+     - 31,419
+   * - flops
+     - 2,798
+     - 2,278
+   * - area (um^2)
+     - 431,456
+     - 413,395
+   * - worst setup slack, slow corner
+     - 6.478 ns
+     - 6.391 ns
+   * - hold endpoints below 0.2 ns, fast corner
+     - 2,531 (8.1 % of cells)
+     - 2,034 (6.5 %)
+   * - output ports
+     - 252
+     - 252
+   * - register pins with a holding mux loop
+     - 1,248
+     - 1,073
+   * - register pins fed from another register
+     - 1,031
+     - 709
+   * - SRAM inputs, register pins fed from input ports
+     - 0, 0
+     - 0, 0
+
+The before column is the RTL that keeps only the settings of the descriptor, and the after column the RTL that copies less (Registers).
+Most of the 520 flops come out of the strobe and item pipelines, which carried the 16-bit ticket and the full symbol number through the 10 stages from the NCO to the output (280 flops), out of the copy of the Farrow taps (108) and out of the copy of the mid sample in the Gardner pipeline (32).
+The rest are the period (8 bits per carrier, now the reciprocal), the low bits of the step register (10 per carrier), the reciprocal and gain pipelines, the valid pipelines of the two filter rails and the output item's own valid pipeline.
+The cell count hardly moves, because ABC maps the changed modules differently: the filter rails, which lost only their seven valid flops each, came out with 114 more cells each.
+
+At the flow's 1.26 buffers per endpoint on that netlist, 2,034 endpoints would take about 2,570 buffers, 8.2 % of the cells, so the run would still fail the 5 % limit.
+This is an estimate from the proxy, not a layout figure.
+
+The largest groups left are the per-carrier state that holds (Farrow history 216, settings 116, delay lines 128, Gardner samples 128, integrator, NCO and rate registers), the strobe towards the left-out ``sd_mf_farrow`` (161 register pins and 176 output ports) and the item and filter pipelines (``out_meta_r`` 136, adder tree 170).
+The ports exist only because ``sd_mf_farrow`` is left out.
+Without an enable flop and without a layout change, every flop that holds or copies a neighbour stays an endpoint, so the rest can only fall with fewer flops.
+We weighed two more changes and left them out:
+
+* A delay line written through a per-carrier pointer writes one word per sample instead of shifting 32, but every word still holds, so it takes as many hold buffers, and the 33 taps then need a rotation by the pointer (five levels of 2:1 muxes over 512 bits per rail at full size).
+* Reading the integrator at the rate stage instead of keeping ``integ_new_r`` removes about 30 endpoints in this run, but at eight carriers the read takes an 8:1 mux of 32 bits, which is larger than the register.
+
 Assertions
 ----------
 
-sd_mf checks descriptor and cold flags on the input, that the opening marker is placed before the carrier's next opening, on-time and mid alternation and numbering per carrier, cold openings on on-time items, seams only on on-time items with a ticket, no seam or update after the payload end, one seam per ticket, no correction while one is pending, and step magnitude at most 0.5.
+sd_mf checks descriptor and cold flags on the input, that the opening marker is placed before the carrier's next opening, on-time and mid alternation and numbering per carrier, cold openings on on-time items, seams only on on-time items with a ticket, no seam or update after the payload end, one seam per ticket, no correction while one is pending or while a seam item of the carrier is on its way, that every strobe leaves the interpolator, and step magnitude at most 0.5.
 
 Verification
 ------------
@@ -392,6 +463,9 @@ The testbench sets tim_kp_shift 2 and tim_ki_shift 12, except in ``mf_level``.
 
 After the pipeline registers lost their enables, the eleven tests above were run again one by one with ``make test-<name>`` and gave the same figures, and ``top_smoke``, ``top_gardner_level`` and ``top_ber`` passed.
 Mutant M33 (a logical instead of an arithmetic shift in the level scale) was run alone on a copy and is killed by ``mf_gardner``.
+
+After the pipelines stopped copying the ticket, the symbol number, the Farrow taps and the mid sample (Registers), ``make test-unit/mf`` passed all eleven tests, and every output item and every interpolation instant that they wrote was the same, bit for bit, as with the RTL before the change.
+``top_smoke``, ``top_gardner_level`` (BER 7.69e-4), ``top_loop_gardner_2`` and ``top_b2b`` passed, ``top_b2b_102`` failed as listed (the same 3 bit errors of carrier 11), ``make formal-equiv-M22`` proved M22 again with the miter's register list updated, and M33, whose line did not change, is still killed by ``mf_gardner``.
 
 ``make formal-equiv-M22`` proves that mutant M22 of the mutant table (reset value 1 instead of 0 for ``mark_cold_r``) is equivalent to ``sd_mf_loop``.
 The miter in ``formal/equiv/M22`` holds the module and a copy with the mutant applied, starts both from the same unknown state under reset, and proves by induction (unbounded, bitwuzla) that every other register agrees and that ``mark_cold_r`` agrees wherever ``run_r`` is set.
