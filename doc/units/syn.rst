@@ -295,8 +295,8 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_mf_lc2t3_rest``
      - ``sd_mf`` without ``sd_mf_farrow``
      - ``SD_LANE_CHANNELS=2``, ``SD_MF_TAPS=3``
-     - 31,423
-     - 3,855 (11.6 %) at clock tree synthesis of 33,194 cells, before the descriptor left sd_mf (flow outside make)
+     - 31,419
+     - 3,855 (11.6 %) at clock tree synthesis of 33,194 cells, before the descriptor left sd_mf (flow outside make); on this revision's netlist 2,034 hold endpoints below 0.2 ns (6.5 % of cells) by the proxy count below, not a buffer count
      - not run
      - not run
      - not run
@@ -414,6 +414,10 @@ Each run is made at most twice, and the table gives the later run.
 * ``sd_chan_lc4t2`` (first run, before its pipeline enables were removed), ``sd_trk_lc2_rest`` and ``sd_regs`` were still being laid out at the end of this revision, and ``sd_regs`` had not finished detailed routing in two starts of an earlier revision.
 * The hold buffers of the runs not yet laid out come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, once per run on the RTL of this revision unless the row says otherwise).
   ``sd_trk_lc2_rest`` is under 5 % there, ``sd_chan_lc4t2`` just above it, and ``sd_det_corr_lc2_uw32``, ``sd_mf_lc2t3_rest``, ``sd_dma_rest`` and ``sd_regs`` well above it (``README.md``, Known issues, and the unit notes give where the buffers sit).
+* ``sd_mf_lc2t3_rest`` has not been through the flow since sd_mf dropped its copy of the descriptor and its pipeline copies of the ticket, the symbol number, the Farrow taps and the Gardner mid sample.
+  Its figure on this revision is a proxy count: OpenSTA, outside ``make``, reads the netlist of ``make synth-sd_mf_lc2t3_rest`` at the fast corner with ``SYNTH_FAST_LIBS``, sets ``sd_clock_tree`` before reading ``syn/constraint.sdc`` and gives ``clk`` a source latency of 0.36 ns in place of the tree, and counts the endpoints with hold slack below 0.2 ns.
+  The count fell from 2,531 on the RTL before those copies were removed to 2,034 (252 output ports, 1,073 register pins with a holding mux loop, 709 fed from another register, none from an input port or on an SRAM input), with 31,423 and 31,419 cells.
+  It leaves out the skew of the tree and the wires, so the flow can count differently, and it gives no buffer count. On the netlist with the descriptor it counts 3,002 endpoints where the flow found 3,054 before repair, and at the flow's 1.26 buffers per endpoint the run would still be above 5 % (about 8 %, ``doc/units/mf.rst``, Hold endpoints of the reduced run).
 * The wall times were spent on a machine loaded to an average of 15 to 30 by the other runs and by simulation.
 
 Every run was synthesized with ``make synth-<run>`` on the RTL of this revision, one at a time on a machine shared with layout and simulation jobs, except ``sd_regs``, ``sd_est_lc2uw4_rest``, ``sd_est_calc_lc2uw4_rest`` and ``sd_est_cubic_uw_lc2uw4``, whose RTL did not change since their last synthesis, and ``sd_fe`` and ``sd_tune_mix``, whose cells are those of their layout runs.
