@@ -242,7 +242,8 @@ The coefficient set is looked up per item from the carrier's settings. The top l
 For layout the tap count can be lowered with the define ``SD_MF_TAPS`` (33 unless set, odd, from 3 to 33).
 The filter then uses the centre taps of each generated set, so its gain is slightly off, and the opening flag still marks the output whose centre tap holds the opening sample.
 The reduced runs are described in the synthesis notes (Layout).
-The full-size figures above were taken before the pipeline registers lost their enables (Registers) and were not measured again.
+The full-size figures above were taken before the pipeline registers lost their enables (Registers).
+On this revision ``make synth-sd_mf`` gives 283,826 cells, 16,462 flops, 3.78 mm^2 and a worst setup slack of +4.30 ns, against 285,252 cells, 17,090 flops, 3.80 mm^2 and +4.29 ns on the RTL before the pipelines stopped copying held state (Hold endpoints of the reduced run).
 
 The layout run ``sd_mf_lc2t3_rest`` is sd_mf with two channels per lane and three taps, without ``sd_mf_farrow``.
 We synthesized it with ``make synth-sd_mf_lc2t3_rest`` before and after the enables were removed, and ran the flow up to clock tree synthesis once on the later RTL (outside ``make``, with the run's defines from ``syn/runs.txt``).
@@ -405,6 +406,10 @@ This is an estimate from the proxy, not a layout figure.
 
 The largest groups left are the per-carrier state that holds (Farrow history 216, settings 116, delay lines 128, Gardner samples 128, integrator, NCO and rate registers), the strobe towards the left-out ``sd_mf_farrow`` (161 register pins and 176 output ports) and the item and filter pipelines (``out_meta_r`` 136, adder tree 170).
 The ports exist only because ``sd_mf_farrow`` is left out.
+
+The same count on the full-size netlist of ``make synth-sd_mf`` is dominated by the delay lines, whose 8,192 holding flops have loop slacks of 0.18 to 0.20 ns, right at the margin.
+How many of them fall below it depends on ABC's mapping more than on this change: the count is 11,990 before and 13,156 after at 0.2 ns (6,062 and 7,912 of the line flops), but 9,580 and 8,567 below 0.19 ns and 3,017 and 2,535 below 0.15 ns.
+In the reduced run, with two words of line per carrier, the count hardly depends on the threshold (2,531 and 2,034 at 0.2 ns, 2,509 and 2,006 below 0.19 ns).
 Without an enable flop and without a layout change, every flop that holds or copies a neighbour stays an endpoint, so the rest can only fall with fewer flops.
 We weighed two more changes and left them out:
 
