@@ -358,7 +358,7 @@ Hold endpoints of the reduced run
 
 To see where the repair would put its buffers without a layout run, we count hold endpoints on the netlist of ``make synth-sd_mf_lc2t3_rest``.
 OpenSTA (outside ``make``) reads it with the fast libraries of ``SYNTH_FAST_LIBS``, sets ``sd_clock_tree`` before reading ``syn/constraint.sdc``, so that ``vclk`` carries the tree's latency, and gives ``clk`` a source latency of 0.36 ns in place of the tree.
-Every endpoint whose hold slack is below the flow's 0.2 ns margin is counted once and sorted by its worst path: an output port, a register pin that has a path below the margin from its own output (a holding mux loop), a register pin fed from another register, an SRAM input or a register pin fed from an input port.
+Every endpoint whose hold slack is below the flow's 0.2 ns margin is counted once, as an output port, an SRAM input, a register pin that has a path below the margin from its own output (a holding mux loop), or otherwise by the start of its worst path, another register or an input port.
 The count is a proxy, with ideal clocks and no wires, and gives no buffer count.
 On the run's 33,194-cell netlist with the descriptor it gives 3,002 endpoints (456 output ports, 1,523 holding loops, 1,023 fed from another register), where the flow found 3,054 before repair at clock tree synthesis and placed 3,855 buffers.
 
