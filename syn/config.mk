@@ -70,6 +70,11 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# Wire RC of the estimates fitted to OpenRCX, because the platform's is about
+# five times the extracted resistance and left output ports under the hold
+# margin after extraction (doc/units/syn.rst, Parasitic estimates).
+export LAYER_PARASITICS_FILE = $(SD_ROOT)/syn/layer_rc.tcl
+
 # LAYOUT
 # The core ring sits in a 20 um margin inside the die.
 export CORE_UTILIZATION ?= 40
