@@ -72,6 +72,8 @@ Hold is repaired by the flow after clock tree synthesis and after global routing
 The SDC gives hold an uncertainty of 0.1 ns of its own and times the ports against the virtual clock ``vclk``, whose source latency is set to the clock tree's insertion delay just before the tree is built (``syn/clock_tree.tcl``).
 Every input-to-register path of a register bank needs a delay, so ``sd_regs`` can need more new buffers than the resizer's default limit of 20 %.
 ``syn/repair_hold.tcl`` raises the limit to 60 % through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks.
+Both repairs time the design with estimated parasitics, from the placement at clock tree synthesis and from the global routes after global routing.
+The wire RC of these estimates is ``syn/layer_rc.tcl`` (``LAYER_PARASITICS_FILE``), fitted to the extraction of OpenRCX (Parasitic estimates below).
 
 After the flow, ``syn/pnr_sta.tcl`` reads the final database with the parasitics extracted by OpenRCX, defines the slow and fast corners, and writes the worst slack and total negative slack for setup and hold at each corner, with propagated clocks.
 It also counts the cells, the area, the routed nets and the signal nets that have no wire, and it reads the source latency of ``vclk`` from the final SDC.
@@ -82,6 +84,113 @@ It writes the rows of the table of runs to ``build/pnr/syn_runs_table.rst``.
 
 The latency of ``vclk`` is the insertion delay of the ``sd_fe`` tree after clock tree synthesis with placement parasitics (``report_clock_latency`` on the flow's ``4_1_cts.odb``): 0.624 to 0.670 ns at the slow corner and 0.338 to 0.388 ns at the fast corner.
 The early latency is the smallest over both corners and the late one the largest, so a hold check at the fast corner captures an output against 0.670 ns while the unit's own flops launch at about 0.34 ns.
+These figures were measured with the platform's wire RC, which makes the tree slower than the extraction does (Parasitic estimates).
+The constraint is decided and stays as it is.
+
+Parasitic estimates
+^^^^^^^^^^^^^^^^^^^
+
+The flow repairs timing with estimated parasitics, while ``syn/pnr_sta.tcl`` signs off with the parasitics that OpenRCX extracts from the routed layout.
+Until this revision the estimates used the wire RC of the flow's IHP platform (its ``setRC.tcl``).
+That file gives Metal2 and Metal3 2.5 and 1.5 Ohm per um, about five times the 0.44 Ohm per um that OpenRCX extracts (the tech LEF's 0.103 Ohm per square at the 0.2 um width is 0.52), 2 Ohm per via against 20, and 10 to 30 % more capacitance per um.
+Global routing also counts about 40 % more wire than the detailed router lays.
+The estimates therefore put the clock tree and the hold delays later than sign-off does.
+
+In a register-to-register hold check the error of the tree lies on both clock paths, and most of it cancels.
+An output port is captured at the fixed source latency of ``vclk``, so the whole error of the launching tree and of the data path goes into its slack.
+This is why the three ports of ``sd_tune_mix`` stayed above the 0.2 ns margin in the repair after global routing and failed after extraction.
+
+We timed the output ports of ``sd_trk_gain`` at the fast corner on copies of the databases of its ``make pnr`` run, each with the SDC that the flow wrote for that stage, in OpenROAD outside ``make``.
+Columns (a) to (d) use the platform's wire RC or no estimate, and (a') and (b') repeat (a) and (b) with ``syn/layer_rc.tcl``.
+
+.. list-table:: Hold slack at the fast corner of the worst output ports of ``sd_trk_gain`` (ns)
+   :header-rows: 1
+
+   * - port
+     - (a) ``4_1_cts.odb``, placement estimate
+     - (b) ``5_1_grt.odb``, global-route estimate
+     - (c) ``6_final.odb``, no parasitics
+     - (d) ``6_final.odb`` with the SPEF (``syn/pnr_sta.tcl``)
+     - (a') as (a), fitted RC
+     - (b') as (b), fitted RC
+   * - ``o_gain_odd[8]``
+     - 0.339
+     - 0.358
+     - 0.206
+     - 0.258
+     - 0.282
+     - 0.280
+   * - ``o_gain_odd[9]``
+     - 0.351
+     - 0.374
+     - 0.206
+     - 0.262
+     - 0.293
+     - 0.288
+   * - ``o_gain_odd[11]``
+     - 0.352
+     - 0.378
+     - 0.206
+     - 0.262
+     - 0.293
+     - 0.291
+   * - ``o_gain_even[2]``
+     - 0.357
+     - 0.382
+     - 0.207
+     - 0.263
+     - 0.287
+     - 0.289
+   * - clock at the flop of ``o_gain_odd[8]``
+     - 0.245
+     - 0.239
+     - 0.147
+     - 0.178
+     - 0.190
+     - 0.183
+   * - (d) minus this column, 46 ports
+     - -0.103 to -0.076
+     - -0.128 to -0.089
+     - 0.052 to 0.134
+     - 0
+     - -0.032 to -0.006
+     - -0.029 to 0.018
+
+The SDC of every stage carries the latency of ``vclk`` (early 0.338 ns, late 0.670 ns), propagated clocks and the 6 fF port load.
+The 352 hold cells of clock tree synthesis (``sg13g2_dlygate4sd3_1``) and the 46 output buffers reach the final database with the same masters, and the repair after global routing added none.
+Without any parasitics (c) the ports are lower still, because the wires then carry no load.
+On ``o_gain_odd[8]`` the launching clock arrives 0.061 ns earlier after extraction than in the global-route estimate, and the data path is 0.039 ns shorter.
+The error grows with wire length, so the larger ``sd_tune_mix`` (21,507 nets against 8,083) can lose more than the 0.11 ns of ``sd_trk_gain``.
+Its databases were not kept, so its 0.29 ns was not measured again.
+
+``syn/layer_rc.tcl`` is generated by ``syn/rc_fit.py`` from a routed run.
+The script fits the extracted capacitance and resistance of every net to its routed length per layer and its vias, and scales the layer values by the ratio of routed to global-routed length (0.707 here).
+For the placement estimate, which has no layers, it divides the extracted totals of the signal and of the clock nets by their estimated lengths.
+The estimated lengths come from ``syn/net_lengths.tcl``, which estimates the parasitics of a database with 1 fF per um on every layer.
+The present file was made from the ``sd_trk_gain`` run above:
+
+.. code-block:: sh
+
+   export SD_LIBS=$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
+   SD_ODB=$RESULTS/4_1_cts.odb SD_MODE=placement SD_OUT=placement_lengths.txt \
+     openroad -no_init -exit syn/net_lengths.tcl
+   SD_ODB=$RESULTS/5_1_grt.odb SD_MODE=global_routing SD_OUT=global_route_lengths.txt \
+     openroad -no_init -exit syn/net_lengths.tcl
+   python3 syn/rc_fit.py $RESULTS/6_final.def $RESULTS/6_final.spef \
+     placement_lengths.txt global_route_lengths.txt > syn/layer_rc.tcl
+
+We tested the file on copies of the run's databases only, without a new layout run.
+
+* The repair step of global routing (``repair_timing`` with the flow's arguments) on ``5_1_grt.odb`` finds no endpoint below the margin with the platform's wire RC, as the run's log shows, and 5 with the fitted RC, 4 of them among the 12 register pins that are below 0.2 ns at sign-off. It inserts 4 buffers.
+* Clock tree synthesis and its repair on ``3_place.odb``, with the commands of the flow's ``cts`` stage, build 22 clock buffers instead of 24 and insert 352 hold buffers, as the run did. The tree's fastest flop is at 0.183 ns in the fitted estimate against 0.234 ns with the platform's RC.
+
+Neither step was routed afterwards, so there is no sign-off figure of the fitted flow yet.
+The following limits remain.
+
+* The fit comes from one run. A larger run can have another ratio of routed to global-routed length.
+* Both estimates stay slightly optimistic on the ports of ``sd_trk_gain``, by 0.020 ns on average at placement and 0.009 ns after global routing.
+* The placement estimate times the leaf clock nets with the signal RC, whose capacitance per um is about a third above the extracted one on those nets.
+* Output ports now get the hold delay that sign-off needs and the old estimates hid, so a run close to the 5 % limit on hold buffers can move over it.
 
 Hold endpoints before repair
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -410,7 +519,9 @@ Each run is made at most twice, and the table gives the later run.
 * ``sd_trk_gain``, ``sd_mf_farrow`` and ``sd_map`` pass every check of ``syn/pnr_check.py``, with 352, 564 and 771 hold buffers (4.5 %, 3.3 % and 4.0 % of their cells).
   ``sd_map`` passed in its first run after its pipeline enables were removed and its header FIFO was dropped.
 * ``sd_tune_mix`` (first run, RTL unchanged since) routes every net with no router DRC violation and 4.5 % hold buffers, but misses hold at the fast corner on three output ports after extraction: ``o_tag[17]`` by 0.088 ns, ``o_entry[32]`` by 0.075 ns and ``o_entry[20]`` by 0.007 ns.
-  Each carries the two delay cells of the repair at clock tree synthesis, and the repair after global routing found only 7 endpoints below its 0.2 ns margin, so on these ports the timing of the flow and the extracted timing of ``syn/pnr_sta.tcl`` differ by about 0.29 ns. We have not traced why.
+  Each carries the two delay cells of the repair at clock tree synthesis, and the repair after global routing found only 7 endpoints below its 0.2 ns margin, so on these ports the timing of the flow and the extracted timing of ``syn/pnr_sta.tcl`` differ by about 0.29 ns.
+  The cause is the platform's wire RC in the flow's estimates, which makes the tree and the hold delays slower than the extraction, and the flow now uses wire RC fitted to OpenRCX (Parasitic estimates).
+  ``sd_tune_mix`` has not been laid out again since.
 * ``sd_chan_lc4t2`` (first run, before its pipeline enables were removed), ``sd_trk_lc2_rest`` and ``sd_regs`` were still being laid out at the end of this revision, and ``sd_regs`` had not finished detailed routing in two starts of an earlier revision.
 * The hold buffers of the runs not yet laid out come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, once per run on the RTL of this revision unless the row says otherwise).
   ``sd_trk_lc2_rest`` is under 5 % there, ``sd_chan_lc4t2`` just above it, and ``sd_det_corr_lc2_uw32``, ``sd_mf_lc2t3_rest``, ``sd_dma_rest`` and ``sd_regs`` well above it (``README.md``, Known issues, and the unit notes give where the buffers sit).
@@ -427,6 +538,7 @@ Detector history
 
 The history of ``sd_det`` (``sd_det_hist``) was laid out on its own in an earlier revision, as ``sd_det_hist_lc2_uw32`` (10,771 cells).
 That run routed with no router DRC violation, but it took 4,853 hold buffers (45 %), and with extracted parasitics it missed hold at the fast corner by 0.046 ns (``make pnr``), which was not traced.
+Its window was a set of output ports, so the platform's wire RC (Parasitic estimates) may be the cause here as well, but that run was not analysed again.
 Its window to the correlator (576 bits in the reduced form) was a set of output ports, each timed against the late latency of ``vclk``.
 The history now sits inside ``sd_det_corr``, which reads the window, and the window and leaving-sample registers load on every clock without an enable (``doc/units/det.rst``, Pipeline).
 
