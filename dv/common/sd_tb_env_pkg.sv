@@ -442,6 +442,7 @@ package sd_tb_env_pkg;
     bit check_est = 1'b1;
     int slip_bursts;
     int slip_checked;  // bursts that the symbol slip check applied to
+    int slip_key[$];  // carrier * 65536 + seq of each slipped burst
     // Phase residual over the payload, from the estimates
     real phase_sq_sum;
     longint phase_sq_count;
@@ -751,6 +752,7 @@ package sd_tb_env_pkg;
               b.entry.modulation, b.esn0_db - 2.0
           ) < 0.01) begin
         slip_bursts++;
+        slip_key.push_back(r.carrier * 65536 + r.seq);
         error($sformatf(
               "carrier %0d seq %0d: %0d of %0d bits wrong in the second half, a cycle slip (%s, walk %.3f cycles, Es/N0 %.1f dB)",
               r.carrier,
@@ -765,6 +767,7 @@ package sd_tb_env_pkg;
               ), "cycle slip");
       end else if (slip) begin
         slip_bursts++;
+        slip_key.push_back(r.carrier * 65536 + r.seq);
         error($sformatf("carrier %0d seq %0d: %s, a cycle slip (%s)", r.carrier, r.seq, slip_what,
                         neighbours(b)), "cycle slip");
       end else if (strict_bits && errs > allowed_bit_errors(b)) begin
