@@ -800,6 +800,7 @@ class feature_tests extends lane_tests;
   `include "sd_top_accuracy_tests.svh"
   `include "sd_top_plan_tests.svh"
   `include "sd_top_scale_tests.svh"
+  `include "sd_top_slip_tests.svh"
 
   virtual task automatic run();
     require_plan_covers(name);
@@ -831,6 +832,7 @@ class feature_tests extends lane_tests;
       "uw_reserved": uw_reserved();
       "queue_fate": queue_fate();
       "full_scale": full_scale();
+      "slip_qpsk_uw32": slip_qpsk_uw32();
       "b2b": begin
         require('{"detected_back_to_back"});
         super.run();

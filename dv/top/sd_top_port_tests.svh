@@ -25,6 +25,9 @@
       "opening": require('{"detected_aperture_edge", "detected_back_to_back", "detected_aperture_16"});
       "seam_8psk": require('{"detected_mod_2", "detected_uw_32"});
       "random": require('{"status_0_reason_0"});
+      "slip_qpsk_uw32":
+      require('{"detected_window_fixed", "detected_uw_32", "detected_mod_1", "detected_after_plan_switch",
+                "detected_rate_3200ksym", "detected_rate_2000ksym"});
       "gate_mix":
       require('{"detected_mod_0", "detected_mod_1", "detected_mod_2", "detected_llr4",
                 "detected_llr6", "detected_uw_64"});
