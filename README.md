@@ -81,10 +81,10 @@ Done:
 
 Not done:
 
-- The invariant of no cycle slip on a detected burst at the target SNR is not met. In top_est_acc_10 one QPSK burst at Es/N0 10 dB, the operating point of the phase target, slips (carrier 12 seq 78, UW 32, a UW frequency estimate 3.3 bound deviations off). The docs trace it to a pull-in failure of the carrier loop after that frequency error. The loop model also slips on 1.4 % of 512-symbol QPSK payloads after a 32-symbol UW in the fixed window mode, which no top-level test measures (Known issues).
+- The invariant of no cycle slip on a detected burst at the target SNR is not met. In top_est_acc_10 one QPSK burst at Es/N0 10 dB, the operating point of the phase target, slips (carrier 12 seq 78, UW 32, a UW frequency estimate 3.3 bound deviations off). The docs trace it to a pull-in failure of the carrier loop after that frequency error. With 512-symbol QPSK payloads after a 32-symbol UW at 10 dB, top_slip_qpsk_uw32 sees 45 slips in 2,168 bursts, all in the fixed window mode, and the loop model on the same UW estimates slips on 46 of them (Known issues).
 - The layout is not complete: of the 20 layout runs of `syn/runs.txt`, three pass every check (sd_trk_gain, sd_mf_farrow, sd_map). sd_fe routes cleanly in both of its runs and fails on hold buffers (6.9 % in the second), and sd_tune_mix routes with 4.5 % hold buffers and misses hold at the fast corner on three output ports by up to 0.088 ns. sd_chan_lc4t2, sd_trk_lc2_rest and sd_regs were being laid out at the end of this revision, and the other 12 runs have not been started (Known issues, Layout).
 - The gate-level runs above used netlists from before this revision's changes to sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_est, sd_trk, sd_map, sd_btp, sd_dma and sd_regs, and were not rerun on its final RTL.
-- Five tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips and the QPSK slip above at 10 dB) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
+- Six tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips and the QPSK slip above at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
 - The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
 
@@ -107,6 +107,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
 | the same at the top, both lanes, with the testbench's plans | reported | 99.9% (1,315 of 1,316) and 92.3% (1,544 of 1,672), 0 false detections in 604 and 720 apertures | top_detect_uw48, top_detect_uw32 |
 | residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.69 to 2.91 | top_loop_trk_N |
+| cycle slips, QPSK at Es/N0 10 dB, 512-symbol payloads after the 32-symbol UW, random phase, timing, +-1% frequency, half of the bursts in each window mode, the model's gains (`make test-top_slip_qpsk_uw32` on this revision) | none | 45 in 2,168 bursts: 45 of 1,084 in fixed mode, 0 of 1,084 in tracking mode | top_slip_qpsk_uw32 |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.95 | top_trk_phase |
 | the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 (previous revision, not rerun) | top_loop_trk_N's testbench run directly with four more plusargs (below the table) |
 | UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.12 degrees RMS | top_phase |
@@ -158,11 +159,12 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - top_est_acc_10: the invariant of no cycle slip on a detected burst at the target SNR is not met on one burst. Carrier 12 seq 78 (QPSK at Es/N0 10 dB, the phase target's operating point, UW 32, fixed window) leaves sd_est with a frequency error of 2.27e-3 cycles per symbol, 3.3 bound deviations, and sd_trk ends it 43.6 degrees off with 10 of the 32 payload symbols from symbol 30 wrong, which the scoreboard counts as a slip. The docs give the cause as a pull-in failure of the carrier loop after that UW frequency error, not a fault of sd_trk: the loop model started from the same header ends 43.6 degrees off as well, and from the true phase and frequency 2.6 degrees off (doc/units/trk.rst, Slips after a short UW). In the same test 28 of 1,790 bursts slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), after UW estimates 1.5 to 3.5 bound deviations off in frequency. The loop model started from the same sd_est output slips on 27 of the same bursts, and on none when started from the true phase and frequency, and from the same header errors in AWGN 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`). The requirements set no operating point for 8PSK. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
 - top_switch_mid_101 (a seed of the sweep): carrier 11's seventh burst (8PSK at Es/N0 18.4 dB, 1 Msym/s, UW 48) has 1 bit error in 1,056 against none allowed. The model's matched filter at the true timing, frequency and phase decides the same symbol wrong (26.4 degrees off), so the error is one the ideal receiver makes too. The scoreboard allows floor(5 n BER(Es/N0 - 2 dB)) errors, which is 0 here, and has no allowance for errors the ideal receiver shares. Carrier 11 of this plan shows more spread than its noise (4.9 degrees RMS against 4.4), whose source has not been found.
 - top_full_scale: bursts at the ADC's full scale (Es/N0 30 to 60 dB) can fail the frequency check above about 40 dB Es/N0, where every UW sample at the peak saturates sd_det's 9-bit word. The vertex of the clipped metrics puts sd_est's timing at its quarter-symbol clamp, and the UW's ISI takes the frequency estimate past its tolerance (carrier 3 seq 1 at 43.3 dB: -0.00262 cycles per symbol reported against -0.00211 sent, tolerance 0.00036, while the model's matched filter on the same samples gives -0.00212). At the test's seed it fails on that burst alone, with no bit wrong. Run directly from the testbench of `make test-top_full_scale` with `+verilator+seed+101` and `+verilator+seed+102` in place of seed 7, it fails on 6 and 7 frequencies (Es/N0 43.2 to 60.3 dB, every UW sample at the peak clipped in each) and at seed 102 on one phase (carrier 10 seq 2, 8PSK at 56.6 dB, 3.5 degrees from the carrier's common phase against 3.1 allowed). At both seeds all 48 records are detected and no bit is wrong (5,389 and 5,352 bits). The clipped vertex does not explain every failure: at seed 102 carrier 11 seq 2 (8PSK, UW 32, 43.7 dB) reports 0.00722 against 0.00794 sent, which the model gives when sampled about 0.07 symbols early, while the 9-bit vertex lies only 0.011 symbols from the full-precision one, and this burst was not traced further. The test passes 6 dB below full scale or with 12 dB less Es/N0 at full scale. The requirements set no upper Es/N0, and a timing estimate from sd_est's own full-precision UW samples would remove the dependence on the detector word.
+- top_slip_qpsk_uw32: 45 of 2,168 QPSK bursts at Es/N0 10 dB with 512-symbol payloads after the 32-symbol UW slip, against none allowed, all in the fixed window mode (45 of 1,084, 4.2 %) and none of the 1,084 in tracking mode. The loop model of doc/units/trk.rst, run on the same sd_est output (lane tap), slips on 46 of the bursts from sd_est's header, 45 of them those of sd_trk, and on none from the true phase and frequency, so sd_trk behaves as its loop and the slips come from the UW frequency error and the fixed window reference (below). The slipped bursts' headers were 1.42e-3 to 2.47e-3 cycles per symbol off (2.1 to 3.6 bound deviations), and their turned runs start 121 to 460 symbols into the payload. The loop model expects 31 slips in these bursts (standard deviation 5.6), and with the gear of doc/units/trk.rst (Wider gains at the start of the payload) 0.43, so a geared sd_trk still fails this test on about one draw in three (doc/verification.rst, Slips after the 32-symbol UW).
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
 - The phase target is met with a small margin at carrier gains 2^-5 and 2^-10 (top_loop_trk_N, Measured results). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip (doc/verification.rst, Loop gains). The GAINS word of a carrier reads 0 after reset, a gain of 2^0 in every loop and no working value, so software must write it. doc/interface.rst recommends 0x0000A5D4, the model's gains (SD_CFG_GAINS_RECOMMENDED in `sw/sd_bdm_regs.h`).
-- With the 32-symbol UW, the carrier loop model (`python3 scripts/trk_slip_mc.py --uw 32 --modulation qpsk --length 544 --bursts 10000`) slips on 1.4 % of QPSK bursts at Es/N0 10 dB when the payload is 512 symbols long, 142 of its 143 slips in the fixed window mode. In that mode the window reference advances by the frequency integrator only, so after the loop has pulled in a UW frequency error df the reference stays about (kp/ki) df away from the tracked phase (11.5 degrees per 1e-3 cycles per symbol at the model's gains), and a header error of about 2e-3, one burst in 200 with this UW, puts the tracked phase near the edge of a 30-degree window, where updates are rejected. No top-level test sends long QPSK payloads after a 32-symbol UW at 10 dB, so the chain's rate is not measured, and top_est_acc_10's 96-symbol bursts end before most of these slips. A wider loop for the first 64 symbols from the UW start on QPSK (kp and ki shifts lowered by 1 and 2) brings the model to 2 slips in 10,000 (doc/units/trk.rst, Wider gains at the start of the payload). sd_trk does not have it.
+- With the 32-symbol UW, the carrier loop model (`python3 scripts/trk_slip_mc.py --uw 32 --modulation qpsk --length 544 --bursts 10000`) slips on 1.4 % of QPSK bursts at Es/N0 10 dB when the payload is 512 symbols long, 142 of its 143 slips in the fixed window mode. In that mode the window reference advances by the frequency integrator only, so after the loop has pulled in a UW frequency error df the reference stays about (kp/ki) df away from the tracked phase (11.5 degrees per 1e-3 cycles per symbol at the model's gains), and a header error of about 2e-3, one burst in 200 with this UW, puts the tracked phase near the edge of a 30-degree window, where updates are rejected. top_slip_qpsk_uw32 sends such bursts and measures the chain's rate (below), while top_est_acc_10's 96-symbol bursts end before most of these slips. A wider loop for the first 64 symbols from the UW start on QPSK (kp and ki shifts lowered by 1 and 2) brings the model to 2 slips in 10,000 (doc/units/trk.rst, Wider gains at the start of the payload). sd_trk does not have it.
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold repair stays above 5 % of the cells in most runs under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin. A flop that feeds another flop directly (a delay line, a tag or valid pipeline, a plain copy) is also below the margin and takes about one buffer per bit whether it has an enable or not, an SRAM input driven straight from a unit input takes about four, and an output port one or two. Pipeline registers that need not hold now load in every clock in sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_trk, sd_map and sd_dma, and sd_map takes the burst header that sd_trk holds instead of keeping a FIFO of its own. At clock tree synthesis (the flow's `cts` target, run outside `make` once per run on the final RTL unless noted) this gives: sd_map 771 hold buffers (4.0 % of 19,422 cells), sd_trk_lc2_rest 1,908 (4.0 %), sd_tune_mix 911 (4.5 %, RTL unchanged), sd_chan_lc4t2 1,922 (5.4 %, before its adder trees were cut to 32 bits), sd_fe 620 (6.9 %), sd_det_corr_lc2_uw32 3,955 (10.5 %, 3,199 of them on the detector history's 2,304 enable flops), sd_mf_lc2t3_rest 3,855 (11.6 %, before sd_mf dropped its copy of the burst descriptor), sd_dma_rest 4,817 (17.2 %, 1,163 of them on SRAM inputs driven from unit inputs) and sd_regs 5,553 (34.7 %, about 5,050 of them on output ports, 4,680 on the UW table and LLR ring settings). The remaining buffers sit on state that must hold (per-carrier settings, loop state, the detector history, the register bank), on direct flop-to-flop paths and on ports, so the RTL alone does not bring sd_fe, sd_det, sd_mf, sd_dma and sd_regs under 5 % (doc/units/syn.rst and the unit notes give the split of each run). A trial of clock gating in synthesis removed nearly every holding loop but left the runs above 5 %, because the deeper tree no longer matched the latency of `vclk` (doc/units/syn.rst, Hold endpoints before repair). The constraints are left as decided.
 - Layout (`make pnr`, doc/units/syn.rst, Runs): of the 20 layout runs of `syn/runs.txt` (the detector history now sits inside sd_det_corr_lc2_uw32 and has no run of its own), sd_trk_gain, sd_mf_farrow and sd_map pass every check of `syn/pnr_check.py` (352, 564 and 771 hold buffers, 4.5 %, 3.3 % and 4.0 % of their cells), sd_map in its first run after its pipeline enables were removed and its header FIFO dropped. sd_fe routes every net with no router DRC violation and no negative slack in both of its runs, and fails the 5 % limit on hold buffers in both (845, 8.4 %, and after its pipeline enables were removed 620, 6.9 %), so its two runs are spent with 6.9 % as its best figure. sd_tune_mix (first run) routes every net with no router DRC violation and 4.5 % hold buffers, but after extraction misses hold at the fast corner on three output ports (o_tag[17] by 0.088 ns, o_entry[32] by 0.075 ns, o_entry[20] by 0.007 ns), although the flow's repair after global routing saw them above its 0.2 ns margin; the difference of about 0.29 ns is not traced. sd_chan_lc4t2 (first run, on the RTL before its pipeline enables were removed), sd_trk_lc2_rest and sd_regs were being laid out at the end of this revision, and 12 runs have not been started. At clock tree synthesis (the flow's `cts` target outside `make`) sd_trk_lc2_rest is at 4.0 %, and the other runs measured there above 5 % (Hold repair above). The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
