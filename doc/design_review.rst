@@ -40,7 +40,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - Fixed window reference drifts with a residual frequency error and then rejects every update.
      - medium
      - In fixed mode the reference advances by the loop's frequency integrator only.
-     - trk_phase_fixed, trk_walk, top_walk
+     - trk_phase_fixed, trk_walk, top_walk, top_slip_qpsk_uw32 (the failing case with 512-symbol payloads, where the reference still lags after a large UW frequency error)
    * - R6
      - The eighth of eight aligned corrections lands after its payload and would act on the next burst's UW.
      - high

@@ -386,12 +386,37 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_full_scale``
      - the top of the input range. ``interface.rst`` gives the 12-bit ADC word but no largest level, and the channelizer saturates only for channel content above full scale (``units/chan.rst``), so we take the ADC's full scale. Bursts sit in 36 slots that never overlap on air: carriers 5, 6 and 7 (lane 0) and 9, 10 and 14 (lane 1) alone, and carriers 2 and 12 between neighbours (1 and 3, 11 and 13) sent 10 dB stronger. Each slot is scaled so that its noise-free sum peaks at 1,954 LSB per rail (2,047 less 5.5 times the noise rms per rail, -0.41 dBFS), and every other burst of a carrier takes a gain step of 1 to 4 dB below that. Every modulation, UW length and LLR width at full scale in both lanes, d = 0 to 4, Es/N0 30 to 60 dB at the default noise. Every record, estimate and LLR sign, amplitude and phase after one gain and constant per carrier, no ADC sample clipped. The ADC peak and the largest sd_mf item of each lane (lane tap) are reported, and a burst whose frequency is out of tolerance is printed with the model's estimates at sampling offsets and the detector metrics' vertex recomputed from the tapped sd_mf items. ``+backoff_db`` and ``+noise_sigma`` move the level and the noise for comparison. In ``make test-top_full_scale`` the ADC peaked at 2,000 LSB (-0.21 dBFS) with no sample clipped, the largest sd_mf item was 32,768 in lane 0 (two items at a rail's limit) and 32,197 in lane 1, and the largest amplitude field 22,024. The test fails on one frequency at Es/N0 43 dB, where every UW sample at the peak saturates the detector word and sd_est's timing goes to its clamp (``dv/known_failing.list``). At 6 dB below full scale, or at full scale with the noise at 96 LSB rms, the same plan passes. Simulator seeds 101 and 102 give six and seven frequencies out of tolerance at Es/N0 43 to 60 dB, each with every UW sample at the peak clipped, and seed 102 one phase, with every record detected and no bit wrong at either seed (README, Known issues)
      - none
+   * - ``top_slip_qpsk_uw32``
+     - the invariant of no cycle slip where the loop model is weakest. QPSK bursts of 544 symbols (the 32-symbol UW and 512 payload symbols) at Es/N0 10 dB without gain steps on all 15 carriers, 3.2 Msym/s on even and 2 Msym/s on odd ones, NCO 0, random phase, fractional timing and offset within 1% of Rs, GAINS 0x0000A5D4, half of them back to back, four superframes of 524,288 clocks. The last two run a second bank with the same entries and every carrier's window mode turned over, so each mode carries half of the bursts. Fails on any slip by the scoreboard's check, below 2,000 bursts, or if a mode carries less than 45% of them (Slips after the 32-symbol UW, below)
+     - R5
 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
 It only observes unit ports, and every expected value still comes from the model.
 ``+tap`` on any top test prints this view for every burst with a bit error.
 With ``+dump_carrier=N`` added, the tap also writes the sd_chan, sd_tune and sd_mf streams of carrier N to files in the run folder, and the diagnosis of a burst of that carrier with a bit error writes its ADC samples (the burst's own signal and that of all other bursts apart) and its parameters.
 ``scripts/lane_dump.py`` compares these streams with floating-point models of each stage and with the model's matched filter, for carriers at 2 Msym/s.
+
+Slips after the 32-symbol UW
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``top_slip_qpsk_uw32`` sends the bursts on which the loop model of ``units/trk.rst`` (Wider gains at the start of the payload) slips most at the phase target's operating point.
+The model slips on 143 of 10,000 such bursts, 142 of them in fixed window mode, so the test's 2,168 bursts expect 31 slips without a gear and leave no chance of a pass.
+With the gear of that section the model slips on 2 in 10,000, which gives 0.43 expected slips here, so a loop that has the gear still fails on about one draw in three.
+A run without a slip bounds the rate below 0.14% (95% confidence), a tenth of the rate without the gear, but it cannot confirm the geared rate.
+The test takes about 5 minutes of one core without coverage and 560 MB.
+
+The verdict is the scoreboard's slip check, unchanged.
+A slip turns the rest of the payload, so its run rule (8 payload symbols turned alike) sees every slip that starts 8 or more symbols before the payload end, and the loop model counts slips by the same run.
+The scoreboard now also keeps the carrier and sequence number of each slip.
+Beside the verdict, the test runs the loop model on the sd_est output of every burst (lane tap), once from sd_est's header and once from the true phase and frequency, and prints a ``SLIP`` line for every burst where sd_trk or either run slips.
+The line gives the window mode, the rate, the superframe, the header's phase and frequency error at the first payload symbol, and the turned runs.
+``+trace`` adds a ``HEADER`` line for every burst.
+
+On this revision (``make test-top_slip_qpsk_uw32``) 45 of the 2,168 bursts slip, all in fixed mode (45 of 1,084, 4.2%), and none of the 1,084 in tracking mode.
+The loop model on the same sd_est output slips on 46 bursts, 45 of them those of sd_trk, and from the true phase and frequency on none.
+The slipped bursts had header frequency errors of 1.42e-3 to 2.47e-3 cycles per symbol (2.1 to 3.6 bound deviations), and their turned runs start at payload symbols 121 to 460, after the end of the 96-symbol bursts of ``top_est_acc_10``.
+The slips therefore follow the loop on the chain's own headers.
+Their count lies 2.5 standard deviations above the model's 31, and the chain's UW frequency error is 1.07 bound deviations RMS here against 1.05 in the model.
 
 Seed sweep
 ^^^^^^^^^^
@@ -1327,7 +1352,7 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - ``top_window``, every test
      - the effect at the ports (``top_window``), and the concurrent assertion ``a_update_in_window`` inside sd_trk in every test
    * - no cycle slip at the target SNR
-     - every test, ``top_loop_trk_N``, ``top_est_acc_10``, ``top_est_acc_18``, ``top_ber_8psk_1e2``, ``top_ber_8psk_1e3``
+     - every test, ``top_loop_trk_N``, ``top_est_acc_10``, ``top_est_acc_18``, ``top_ber_8psk_1e2``, ``top_ber_8psk_1e3``, ``top_slip_qpsk_uw32`` (QPSK at 10 dB after the 32-symbol UW, 512-symbol payloads, both window modes)
      - scoreboard slip check where BER(Es/N0 - 2 dB) is below 1%, and in the four tests named last also a run of 8 payload symbols decided turned alike at any Es/N0
    * - BER target
      - ``top_ber``, ``top_ber_d2``, ``top_ber_d4``, ``top_loop_ber_N``
