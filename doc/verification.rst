@@ -406,8 +406,9 @@ A run without a slip bounds the rate below 0.14% (95% confidence), a tenth of th
 The test takes about 5 minutes of one core without coverage and 560 MB.
 
 The verdict is the scoreboard's slip check, unchanged.
-A slip turns the rest of the payload, so its run rule (8 payload symbols turned alike) sees every slip that starts 8 or more symbols before the payload end, and the loop model counts slips by the same run.
-The scoreboard now also keeps the carrier and sequence number of each slip.
+A slip turns the rest of the payload, so its run rule (8 payload symbols turned alike) sees every slip that leaves 8 or more symbols of the 512 turned, and only a slip in the last 7 symbols goes unseen.
+The loop model counts slips by the same run, so no second rule is needed.
+The scoreboard keeps the carrier and sequence number of each slip for the log.
 Beside the verdict, the test runs the loop model on the sd_est output of every burst (lane tap), once from sd_est's header and once from the true phase and frequency, and prints a ``SLIP`` line for every burst where sd_trk or either run slips.
 The line gives the window mode, the rate, the superframe, the header's phase and frequency error at the first payload symbol, and the turned runs.
 ``+trace`` adds a ``HEADER`` line for every burst.
@@ -417,6 +418,10 @@ The loop model on the same sd_est output slips on 46 bursts, 45 of them those of
 The slipped bursts had header frequency errors of 1.42e-3 to 2.47e-3 cycles per symbol (2.1 to 3.6 bound deviations), and their turned runs start at payload symbols 121 to 460, after the end of the 96-symbol bursts of ``top_est_acc_10``.
 The slips therefore follow the loop on the chain's own headers.
 Their count lies 2.5 standard deviations above the model's 31, and the chain's UW frequency error is 1.07 bound deviations RMS here against 1.05 in the model.
+The excess comes from the tails of the chain's UW estimate.
+In the ``+trace`` run, 66 of the 1,084 fixed-mode headers were more than 1.4e-3 cycles per symbol off, where a Gaussian error of the model's RMS gives about 54.
+Started from the header errors of that run (200 noise draws each, with the ``track`` function of ``scripts/trk_slip_mc.py`` called from a short script that is not kept), the loop in AWGN expects 46.8 slips in fixed mode (standard deviation 2.6) and 0.2 in tracking mode, against the 45 and 0 seen.
+``scripts/trk_slip_mc.py --trace`` reads only the 8PSK ``TRACE`` lines of ``top_est_acc``, so it does not give this figure itself.
 
 Seed sweep
 ^^^^^^^^^^

@@ -159,7 +159,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - top_est_acc_10: the invariant of no cycle slip on a detected burst at the target SNR is not met on one burst. Carrier 12 seq 78 (QPSK at Es/N0 10 dB, the phase target's operating point, UW 32, fixed window) leaves sd_est with a frequency error of 2.27e-3 cycles per symbol, 3.3 bound deviations, and sd_trk ends it 43.6 degrees off with 10 of the 32 payload symbols from symbol 30 wrong, which the scoreboard counts as a slip. The docs give the cause as a pull-in failure of the carrier loop after that UW frequency error, not a fault of sd_trk: the loop model started from the same header ends 43.6 degrees off as well, and from the true phase and frequency 2.6 degrees off (doc/units/trk.rst, Slips after a short UW). In the same test 28 of 1,790 bursts slip in sd_trk, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), after UW estimates 1.5 to 3.5 bound deviations off in frequency. The loop model started from the same sd_est output slips on 27 of the same bursts, and on none when started from the true phase and frequency, and from the same header errors in AWGN 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`). The requirements set no operating point for 8PSK. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
 - top_switch_mid_101 (a seed of the sweep): carrier 11's seventh burst (8PSK at Es/N0 18.4 dB, 1 Msym/s, UW 48) has 1 bit error in 1,056 against none allowed. The model's matched filter at the true timing, frequency and phase decides the same symbol wrong (26.4 degrees off), so the error is one the ideal receiver makes too. The scoreboard allows floor(5 n BER(Es/N0 - 2 dB)) errors, which is 0 here, and has no allowance for errors the ideal receiver shares. Carrier 11 of this plan shows more spread than its noise (4.9 degrees RMS against 4.4), whose source has not been found.
 - top_full_scale: bursts at the ADC's full scale (Es/N0 30 to 60 dB) can fail the frequency check above about 40 dB Es/N0, where every UW sample at the peak saturates sd_det's 9-bit word. The vertex of the clipped metrics puts sd_est's timing at its quarter-symbol clamp, and the UW's ISI takes the frequency estimate past its tolerance (carrier 3 seq 1 at 43.3 dB: -0.00262 cycles per symbol reported against -0.00211 sent, tolerance 0.00036, while the model's matched filter on the same samples gives -0.00212). At the test's seed it fails on that burst alone, with no bit wrong. Run directly from the testbench of `make test-top_full_scale` with `+verilator+seed+101` and `+verilator+seed+102` in place of seed 7, it fails on 6 and 7 frequencies (Es/N0 43.2 to 60.3 dB, every UW sample at the peak clipped in each) and at seed 102 on one phase (carrier 10 seq 2, 8PSK at 56.6 dB, 3.5 degrees from the carrier's common phase against 3.1 allowed). At both seeds all 48 records are detected and no bit is wrong (5,389 and 5,352 bits). The clipped vertex does not explain every failure: at seed 102 carrier 11 seq 2 (8PSK, UW 32, 43.7 dB) reports 0.00722 against 0.00794 sent, which the model gives when sampled about 0.07 symbols early, while the 9-bit vertex lies only 0.011 symbols from the full-precision one, and this burst was not traced further. The test passes 6 dB below full scale or with 12 dB less Es/N0 at full scale. The requirements set no upper Es/N0, and a timing estimate from sd_est's own full-precision UW samples would remove the dependence on the detector word.
-- top_slip_qpsk_uw32: 45 of 2,168 QPSK bursts at Es/N0 10 dB with 512-symbol payloads after the 32-symbol UW slip, against none allowed, all in the fixed window mode (45 of 1,084, 4.2 %) and none of the 1,084 in tracking mode. The loop model of doc/units/trk.rst, run on the same sd_est output (lane tap), slips on 46 of the bursts from sd_est's header, 45 of them those of sd_trk, and on none from the true phase and frequency, so sd_trk behaves as its loop and the slips come from the UW frequency error and the fixed window reference (below). The slipped bursts' headers were 1.42e-3 to 2.47e-3 cycles per symbol off (2.1 to 3.6 bound deviations), and their turned runs start 121 to 460 symbols into the payload. The loop model expects 31 slips in these bursts (standard deviation 5.6), and with the gear of doc/units/trk.rst (Wider gains at the start of the payload) 0.43, so a geared sd_trk still fails this test on about one draw in three (doc/verification.rst, Slips after the 32-symbol UW).
+- top_slip_qpsk_uw32: 45 of 2,168 QPSK bursts at Es/N0 10 dB with 512-symbol payloads after the 32-symbol UW slip, against none allowed, all in the fixed window mode (45 of 1,084, 4.2 %) and none of the 1,084 in tracking mode. The loop model of doc/units/trk.rst, run on the same sd_est output (lane tap), slips on 46 of the bursts from sd_est's header, 45 of them those of sd_trk, and on none from the true phase and frequency, so sd_trk behaves as its loop and the slips come from the UW frequency error and the fixed window reference (below). The slipped bursts' headers were 1.42e-3 to 2.47e-3 cycles per symbol off (2.1 to 3.6 bound deviations), and their turned runs start 121 to 460 symbols into the payload. The loop model expects 31 slips in these bursts (standard deviation 5.6) from its own UW estimates, and 46.8 (2.6) from the header errors that sd_est gave in the run, whose tails are somewhat wider. With the gear of doc/units/trk.rst (Wider gains at the start of the payload) it expects 0.43 from its own estimates, so a geared sd_trk would still fail this test on about one draw in three, more often with the chain's wider tails (doc/verification.rst, Slips after the 32-symbol UW).
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 15.3 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
