@@ -403,7 +403,7 @@ Slips after the 32-symbol UW
 The model slips on 143 of 10,000 such bursts, 142 of them in fixed window mode, so the test's 2,168 bursts expect 31 slips without a gear and leave no chance of a pass.
 With the gear of that section the model slips on 2 in 10,000, which gives 0.43 expected slips here, so a loop that has the gear still fails on about one draw in three.
 A run without a slip bounds the rate below 0.14% (95% confidence), a tenth of the rate without the gear, but it cannot confirm the geared rate.
-The test takes about 5 minutes of one core without coverage and 560 MB.
+It took 265 s of CPU time without coverage (``make test-top_slip_qpsk_uw32``, 317 s of wall time on the shared machine) and 306 s with coverage (``dv/bin/run_tests`` with ``SD_COVERAGE=1``), and about 570 MB, so ``dv/long_tests.list`` starts it beside the d = 4 detection parts.
 
 The verdict is the scoreboard's slip check, unchanged.
 A slip turns the rest of the payload, so its run rule (8 payload symbols turned alike) sees every slip that leaves 8 or more symbols of the 512 turned, and only a slip in the last 7 symbols goes unseen.
