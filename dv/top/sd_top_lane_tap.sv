@@ -21,6 +21,16 @@ module sd_top_lane_tap
 
   longint now;  // time base, counted as the block counts it
   seq_t open_seq[LANE_CHANNELS];  // ticket of the carrier's latest tuner opening
+  bit live = 1'b1;  // cleared in the lanes of the twin block
+
+`ifdef SD_TWIN
+  // A bind names a module, not an instance, so the twin's taps find their
+  // own place and stay silent, and the tap reports the lanes of u_dut alone.
+  initial begin
+    string path = $sformatf("%m");
+    for (int i = 0; i + 6 <= path.len(); i++) if (path.substr(i, i + 5) == "u_twin") live = 1'b0;
+  end
+`endif
 
   always @(posedge clk) begin
     if (!rst_n) now <= 0;
@@ -28,7 +38,7 @@ module sd_top_lane_tap
   end
 
   always @(posedge clk) begin
-    if (lane_tap::enabled) begin
+    if (live && lane_tap::enabled) begin
       if (chan.valid) lane_tap::chan_sample(lane, chan, now);
       if (tune.valid) lane_tap::tune_sample(tune, now);
       if (tune.valid && tune.open) open_seq[tune.carrier[LANE_CH_W-1:0]] <= tune_desc.seq;

@@ -1,0 +1,2 @@
++define+SD_TWIN
+-f dv/top/files.f
