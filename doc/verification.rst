@@ -387,8 +387,8 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_full_scale``
      - the top of the input range. ``interface.rst`` gives the 12-bit ADC word but no largest level, and the channelizer saturates only for channel content above full scale (``units/chan.rst``), so we take the ADC's full scale. Bursts sit in 36 slots that never overlap on air: carriers 5, 6 and 7 (lane 0) and 9, 10 and 14 (lane 1) alone, and carriers 2 and 12 between neighbours (1 and 3, 11 and 13) sent 10 dB stronger. Each slot is scaled so that its noise-free sum peaks at 1,954 LSB per rail (2,047 less 5.5 times the noise rms per rail, -0.41 dBFS), and every other burst of a carrier takes a gain step of 1 to 4 dB below that. Every modulation, UW length and LLR width at full scale in both lanes, d = 0 to 4, Es/N0 30 to 60 dB at the default noise. Every record, estimate and LLR sign, amplitude and phase after one gain and constant per carrier, no ADC sample clipped. The ADC peak and the largest sd_mf item of each lane (lane tap) are reported, and a burst whose frequency is out of tolerance is printed with the model's estimates at sampling offsets and the detector metrics' vertex recomputed from the tapped sd_mf items. ``+backoff_db`` and ``+noise_sigma`` move the level and the noise for comparison. In ``make test-top_full_scale`` the ADC peaked at 2,000 LSB (-0.21 dBFS) with no sample clipped, the largest sd_mf item was 32,768 in lane 0 (two items at a rail's limit) and 32,197 in lane 1, and the largest amplitude field 22,024. The test fails on one frequency at Es/N0 43 dB, where every UW sample at the peak saturates the detector word and sd_est's timing goes to its clamp (``dv/known_failing.list``). At 6 dB below full scale, or at full scale with the noise at 96 LSB rms, the same plan passes. Simulator seeds 101 and 102 give six and seven frequencies out of tolerance at Es/N0 43 to 60 dB, each with every UW sample at the peak clipped, and seed 102 one phase, with every record detected and no bit wrong at either seed (README, Known issues)
      - none
-   * - ``top_twin_miss``, ``top_twin_b2b``, ``top_twin_plan_switch``, ``top_twin_axi_drop``, ``top_twin_gate_mix``
-     - the stimulus and checks of ``top_miss``, ``top_b2b``, ``top_plan_switch``, ``top_axi_drop`` and ``top_gate_mix`` on the twin bench, which also requires a second block from its own random start to give the same outputs in every clock (Twin bench, below)
+   * - ``top_twin_miss``, ``top_twin_b2b``, ``top_twin_plan_switch``, ``top_twin_axi_drop``, ``top_twin_drop_run``, ``top_twin_gate_mix``
+     - the stimulus and checks of ``top_miss``, ``top_b2b``, ``top_plan_switch``, ``top_axi_drop``, ``top_drop_run`` and ``top_gate_mix`` on the twin bench, which also requires a second block from its own random start to give the same outputs in every clock (Twin bench, below)
      - R9
 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
@@ -421,9 +421,9 @@ The scoreboard, the record monitor and the lane tap see the DUT alone.
 The lane tap is bound into every ``sd_lane``, and under ``SD_TWIN`` the taps inside ``u_twin`` find it in their own instance path and stay silent.
 The port checker is bound into both blocks, so the twin's ports are checked against the same rules.
 
-The five twin tests take the plans of their namesakes, which between them give cold and warm openings (``top_b2b`` nearly all warm), detections and misses, plan-conflict and payload-rule drops (``top_miss``), LLR-space, LLR-overflow and bus-error drops (``top_axi_drop``), a plan switch with bursts across it (``top_plan_switch``), and every modulation in both lanes with both LLR widths (``top_gate_mix``).
-No twin test has queue-full or ring-overflow drops, a mid-traffic reset or the external superframe strobe.
-``make test-top_twin`` ran them in 32, 63, 112, 46 and 19 s of one core (``top_twin_miss`` to ``top_twin_gate_mix`` in the order above) on the shared machine under load, after a bench build of about 6 minutes on two cores.
+The six twin tests take the plans of their namesakes, which between them give cold and warm openings (``top_b2b`` nearly all warm), detections and misses, plan-conflict and payload-rule drops (``top_miss``), LLR-space, LLR-overflow and bus-error drops (``top_axi_drop``), drop runs at full queues across a plan switch (``top_drop_run``), a plan switch with bursts across it (``top_plan_switch``), and every modulation in both lanes with both LLR widths (``top_gate_mix``).
+No twin test has ring-overflow drops, a mid-traffic reset or the external superframe strobe.
+``make test-top_twin`` ran them in 41, 39, 69, 39, 55 and 8 s of one core (``top_twin_miss`` to ``top_twin_gate_mix`` in the order of the list) on the shared machine under load, after a bench build of about 8 minutes on two cores.
 
 We also checked that the compare can fail, on a copy of the bench at simulator seed 31 with ``+test=gate_mix``.
 With the twin's first REC_BASE write taken away (PSEL held low for it), the test failed in that write's access phase on o_pready (DUT 1, twin 0).
