@@ -60,7 +60,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - Recursive state never initialized, so a run from unknown state stays unknown.
      - medium
      - Every recursive state is set at reset or at a cold opening. Only delay lines may start unwritten.
-     - Covered in two-state form only. top_twin_miss, top_twin_b2b, top_twin_plan_switch, top_twin_axi_drop, top_twin_drop_run and top_twin_gate_mix run a second ``sd_bdm`` beside the DUT on the same inputs, each block from its own random initial state, and require equal outputs in every clock from reset (payloads where their valid defines them). They pass through cold and warm openings, detections, misses, drops of six of the seven reasons (not ring overflow), a plan switch, every modulation and both LLR widths, so no output of those runs depends on state that was not set (``verification.rst``, Twin bench). The starts are random 0 and 1, never X, so the check finds such a state only where the two random values differ in a way that reaches an output, on one seed per test. No run from X opens a burst in the lane units that hold the recursive states of this finding (sd_tune, sd_mf, sd_det, sd_est, sd_trk), so the failing case as stated stays open, and the README lists it among its known issues. ``make gate-reset`` (reset from X in Icarus) has passed on the netlists of all eleven units and the second lane's sd_tune, and ``make gate-chip`` on a whole-chip netlist (the synthesis notes give the revisions), but both check the control outputs after reset with the inputs at zero, not the states set at an opening
+     - Covered in two-state form only. top_twin_miss, top_twin_b2b, top_twin_plan_switch, top_twin_axi_drop, top_twin_drop_run and top_twin_gate_mix run a second ``sd_bdm`` beside the DUT on the same inputs, each block from its own random initial state, and require equal outputs in every clock from reset (payloads where their valid defines them). They pass through cold and warm openings, detections, misses, drops of six of the seven reasons (not ring overflow), a plan switch, every modulation and both LLR widths, so no output of those runs depends on state that was not set (``verification.rst``, Twin bench). The starts are random 0 and 1, never X, so the check finds such a state only where the two random values differ in a way that reaches an output, on one seed per test in ``make test`` (two more seeds were run by hand). No run from X opens a burst in the lane units that hold the recursive states of this finding (sd_tune, sd_mf, sd_det, sd_est, sd_trk), so the failing case as stated stays open, and the README lists it among its known issues. ``make gate-reset`` (reset from X in Icarus) has passed on the netlists of all eleven units and the second lane's sd_tune, and ``make gate-chip`` on a whole-chip netlist (the synthesis notes give the revisions), but both check the control outputs after reset with the inputs at zero, not the states set at an opening
    * - R10
      - Enables above 35% on short bursts with a fixed 32-sample block and feeding to the latest end.
      - high

@@ -409,21 +409,23 @@ From the second clock of the first reset the testbench compares the twin's outpu
 * the AW fields while AWVALID is high, the W fields while WVALID is high, PSLVERR in an access phase with PREADY high, and PRDATA there on a read.
 
 A payload outside those clocks is free under AXI4 and APB4, and it is only counted.
-Datapath flops are not reset, so the AXI address and data of the two blocks differ from reset until the first write on each channel (22,000 to 29,000 clocks in each twin test).
+Datapath flops are not reset, so payloads of the two blocks do differ while their valid is low, in 22,000 to 29,000 clocks of each twin test (the count is in the log).
 The first difference fails the test and prints every differing output with both values, the clock and the inputs of that clock.
 Equal outputs through a run show that no output of that run was formed from state that neither reset nor an opening had set, which is what design review finding R9 asks of recursive state.
 
 The check is two-state.
-Both starts are random 0 and 1, never X, so a state used before it is set is caught only where the two random values differ in a way that reaches an output, and each test runs one simulator seed.
+Both starts are random 0 and 1, never X, so a state used before it is set is caught only where the two random values differ in a way that reaches an output, and ``make test`` runs each test on one simulator seed.
 It is not a run from X, and that case of R9 stays open (README, Known issues).
 
 The scoreboard, the record monitor and the lane tap see the DUT alone.
-The lane tap is bound into every ``sd_lane``, and under ``SD_TWIN`` the taps inside ``u_twin`` find it in their own instance path and stay silent.
+The lane tap is bound into every ``sd_lane``, and under ``SD_TWIN`` the taps inside ``u_twin`` find ``u_twin`` in their own instance path and stay silent.
 The port checker is bound into both blocks, so the twin's ports are checked against the same rules.
+``top_gate_mix`` with ``+tap +dump_carrier=2`` wrote the same stream files on the twin bench as on ``dv/top``.
 
 The six twin tests take the plans of their namesakes, which between them give cold and warm openings (``top_b2b`` nearly all warm), detections and misses, plan-conflict and payload-rule drops (``top_miss``), LLR-space, LLR-overflow and bus-error drops (``top_axi_drop``), drop runs at full queues across a plan switch (``top_drop_run``), a plan switch with bursts across it (``top_plan_switch``), and every modulation in both lanes with both LLR widths (``top_gate_mix``).
 No twin test has ring-overflow drops, a mid-traffic reset or the external superframe strobe.
 ``make test-top_twin`` ran them in 41, 39, 69, 39, 55 and 8 s of one core (``top_twin_miss`` to ``top_twin_gate_mix`` in the order of the list) on the shared machine under load, after a bench build of about 8 minutes on two cores.
+With the same binary run directly at simulator seeds 31 and 101, all six passed as well (7 to 62 s each).
 
 We also checked that the compare can fail, on a copy of the bench at simulator seed 31 with ``+test=gate_mix``.
 With the twin's first REC_BASE write taken away (PSEL held low for it), the test failed in that write's access phase on o_pready (DUT 1, twin 0).

@@ -171,7 +171,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, above). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
 - An entry that sd_btp reaches 63 clocks or more after its opening instant is dropped with reason plan conflict. Only many entries opening at nearly the same instant cause this, because each dropped entry or plan error costs its carrier a conversion of 11 clocks and the conversion engine serves one read every two clocks (doc/units/btp.rst, Delay of piled entries). btp_open_pile piles 1,020 entries on the same openings, holds an entry back by up to 741 clocks and drops 2,145 entries for their delay. Before this revision the delay was formed from the low 8 bits of the two instants, so such a plan misplaced openings. The ticket-bank proof holds at most two entries per superframe on a carrier, so no proof covers the pile.
-- Design review finding R9 (recursive state never initialized, so a run from unknown state stays unknown) is checked in two-state form only, and its failing case, a run from unknown state, is not covered. The twin tests (top_twin_miss, top_twin_b2b, top_twin_plan_switch, top_twin_axi_drop, top_twin_drop_run, top_twin_gate_mix) run a second block beside the DUT on the same inputs from its own random initial state and pass with every output equal where it is defined, so no output of those runs depends on state that was not set. Both starts are random 0 and 1, never X, so a dependence shows only where the two random values differ in a way that reaches an output, on one seed per test, and no twin test has ring-overflow drops. No run opens a burst from X in the lane units that hold recursive state (sd_tune, sd_mf, sd_det, sd_est, sd_trk), and `make gate-reset` and `make gate-chip` check only the control outputs after reset with the inputs at zero (doc/design_review.rst, R9; doc/verification.rst, Twin bench).
+- Design review finding R9 (recursive state never initialized, so a run from unknown state stays unknown) is checked in two-state form only, and its failing case, a run from unknown state, is not covered. The twin tests (top_twin_miss, top_twin_b2b, top_twin_plan_switch, top_twin_axi_drop, top_twin_drop_run, top_twin_gate_mix) run a second block beside the DUT on the same inputs from its own random initial state and pass with every output equal where it is defined, so no output of those runs depends on state that was not set. Both starts are random 0 and 1, never X, so a dependence shows only where the two random values differ in a way that reaches an output, on one seed per test in `make test` (seeds 31 and 101 also passed, run by hand), and no twin test has ring-overflow drops. No run opens a burst from X in the lane units that hold recursive state (sd_tune, sd_mf, sd_det, sd_est, sd_trk), and `make gate-reset` and `make gate-chip` check only the control outputs after reset with the inputs at zero (doc/design_review.rst, R9; doc/verification.rst, Twin bench).
 - sd_dma picks the next record about 8 clocks after the previous one and stages 64 words per carrier and lane, so long W stalls overflow every carrier's slice in turn (each such burst is dropped and recorded).
 - The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold in the unit test (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. At the top it detects 92.3% (1,544 of 1,672, 95% interval 91.0 to 93.5%, top_detect_uw32), about 3 points below the unit figure. The difference is the sampling phase of the UW. The unit bench samples on the symbol instants, while at the top the nearer of sd_mf's two samples per symbol lies up to a quarter symbol from them, as the specification's on-time grid allows. In a full-precision model of the matched-filter stream the rate falls from 95.7% at the symbol instant to 82.1% at a quarter symbol (`scripts/detect_phase_mc.py`). At the top, bursts at a random sampling phase (after a cold opening or on a new grid) detect 90.2% (564 of 625) as in the model, and bursts that continue the grid of a detected burst 93.6% (980 of 1,047) against 94.6% in the model with a timing error that matches their spread. Over all bursts the model expects 1,554 detections, about one standard deviation above the block's count. The detector run on the tapped sd_mf items gives the block's outcome at all 2,392 openings, and the chain ahead of it shows no SNR loss, with a standard error of 0.05 dB (`scripts/detect_split.py` on a run with `+detect_dump`, doc/verification.rst, Detection of the shorter UWs). The 48-symbol UW detects 99.9% at the top (1,315 of 1,316, top_detect_uw48).
 - The d = 4 detection target is judged in three parts of one superframe (top_detect_d4_1 to top_detect_d4_3), and each part allows no false detection in its 693 noise-only apertures, where the whole set of 2,079 allows 2. At the model's expected 0.25 false detections per 2,000 apertures a part fails with a probability of about 8% on a new noise draw, although the whole set would pass. The first opening of each carrier in parts 2 and 3 is cold, where the single run opened it warm.
