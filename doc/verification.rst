@@ -234,6 +234,7 @@ Tests
 Every test runs from random initial state (``+verilator+rand+reset+2``, fixed seed).
 That state is two-state (random 0 and 1, never X), so it shows a state used before it is set only where the random value changes a result.
 It does not cover the failing case of R9, a run from unknown state, and no test opens a burst from X (``design_review.rst``, R9).
+The twin tests compare two blocks that start from different random states (Twin bench, below).
 The counts below are for the default plusargs and seed, and ``+frames=N`` scales most tests.
 Each test takes about a minute of wall time or less on one core (``top_detect`` is the longest).
 
@@ -390,6 +391,9 @@ Each test takes about a minute of wall time or less on one core (``top_detect`` 
    * - ``top_slip_qpsk_uw32``
      - the invariant of no cycle slip where the loop model is weakest. QPSK bursts of 544 symbols (the 32-symbol UW and 512 payload symbols) at Es/N0 10 dB without gain steps on all 15 carriers, 3.2 Msym/s on even and 2 Msym/s on odd ones, NCO 0, random phase, fractional timing and offset within 1% of Rs, GAINS 0x0000A5D4, half of them back to back, four superframes of 524,288 clocks. The last two run a second bank with the same entries and every carrier's window mode turned over, so each mode carries half of the bursts. Fails on any slip by the scoreboard's check, below 2,000 bursts, or if a mode carries less than 45% of them (Slips after the 32-symbol UW, below)
      - R5
+   * - ``top_twin_miss``, ``top_twin_b2b``, ``top_twin_plan_switch``, ``top_twin_axi_drop``, ``top_twin_drop_run``, ``top_twin_gate_mix``
+     - the stimulus and checks of ``top_miss``, ``top_b2b``, ``top_plan_switch``, ``top_axi_drop``, ``top_drop_run`` and ``top_gate_mix`` on the twin bench, which also requires a second block from its own random start to give the same outputs in every clock (Twin bench, below)
+     - R9
 
 The lane tap (``dv/top/sd_top_lane_tap.sv``) is bound into every ``sd_lane`` and records, per carrier and sequence number, the opening item after sd_mf, the detection, sd_est's header and output symbols, sd_trk's output symbols, sd_map's LLRs, and every sd_mf item with its seam.
 It only observes unit ports, and every expected value still comes from the model.
@@ -423,6 +427,41 @@ The excess comes from the tails of the chain's UW estimate.
 In the ``+trace`` run, 66 of the 1,084 fixed-mode headers were more than 1.4e-3 cycles per symbol off, where a Gaussian error of the model's RMS gives about 54.
 Started from the header errors of that run (200 noise draws each, with the ``track`` function of ``scripts/trk_slip_mc.py`` called from a short script that is not kept), the loop in AWGN expects 46.8 slips in fixed mode (standard deviation 2.6) and 0.2 in tracking mode, against the 45 and 0 seen.
 ``scripts/trk_slip_mc.py --trace`` reads only the 8PSK ``TRACE`` lines of ``top_est_acc``, so it does not give this figure itself.
+
+Twin bench
+^^^^^^^^^^
+
+The twin bench (``dv/top_twin``) builds the top-level testbench with ``SD_TWIN`` defined.
+It places a second ``sd_bdm`` (``u_twin``) beside the DUT on the same input nets: reset, ADC samples, strobe, APB, and the AXI ready and B signals of the one memory model, which serves the DUT.
+Verilator gives every flop and RAM model of each instance a random start of its own (``--x-initial unique`` with ``+verilator+rand+reset+2``), so the two blocks begin in different states.
+From the second clock of the first reset the testbench compares the twin's outputs with the DUT's in every clock:
+
+* PREADY, AWVALID, WVALID, BREADY, o_irq and o_carrier_active in every clock;
+* the AW fields while AWVALID is high, the W fields while WVALID is high, PSLVERR in an access phase with PREADY high, and PRDATA there on a read.
+
+A payload outside those clocks is free under AXI4 and APB4, and it is only counted.
+Datapath flops are not reset, so payloads of the two blocks do differ while their valid is low, in 22,000 to 29,000 clocks of each twin test (the count is in the log).
+The first difference fails the test and prints every differing output with both values, the clock and the inputs of that clock.
+Equal outputs through a run show that no output of that run was formed from state that neither reset nor an opening had set, which is what design review finding R9 asks of recursive state.
+
+The check is two-state.
+Both starts are random 0 and 1, never X, so a state used before it is set is caught only where the two random values differ in a way that reaches an output, and ``make test`` runs each test on one simulator seed.
+It is not a run from X, and that case of R9 stays open (README, Known issues).
+
+The scoreboard, the record monitor and the lane tap see the DUT alone.
+The lane tap is bound into every ``sd_lane``, and under ``SD_TWIN`` the taps inside ``u_twin`` find ``u_twin`` in their own instance path and stay silent.
+The port checker is bound into both blocks, so the twin's ports are checked against the same rules.
+``top_gate_mix`` with ``+tap +dump_carrier=2`` wrote the same stream files on the twin bench as on ``dv/top``.
+
+The six twin tests take the plans of their namesakes, which between them give cold and warm openings (``top_b2b`` nearly all warm), detections and misses, plan-conflict and payload-rule drops (``top_miss``), LLR-space, LLR-overflow and bus-error drops (``top_axi_drop``), drop runs at full queues across a plan switch (``top_drop_run``), a plan switch with bursts across it (``top_plan_switch``), and every modulation in both lanes with both LLR widths (``top_gate_mix``).
+No twin test has ring-overflow drops, a mid-traffic reset or the external superframe strobe.
+``make test-top_twin`` ran them in 41, 39, 69, 39, 55 and 8 s of one core (``top_twin_miss`` to ``top_twin_gate_mix`` in the order of the list) on the shared machine under load, after a bench build of about 8 minutes on two cores.
+With the same binary run directly at simulator seeds 31 and 101, all six passed as well (7 to 62 s each).
+
+We also checked that the compare can fail, on a copy of the bench at simulator seed 31 with ``+test=gate_mix``.
+With the twin's first REC_BASE write taken away (PSEL held low for it), the test failed in that write's access phase on o_pready (DUT 1, twin 0).
+With bit 12 of that write's data inverted for the twin during its setup and access phases, it failed 22,170 clocks after reset at the first record write, on o_awaddr (DUT 0x10000000, twin 0x10001000).
+The same copy without a fault passed at that seed.
 
 Seed sweep
 ^^^^^^^^^^
