@@ -418,7 +418,7 @@ Beside the verdict, the test runs the loop model on the sd_est output of every b
 The line gives the window mode, the rate, the superframe, the header's phase and frequency error at the first payload symbol, and the turned runs.
 ``+trace`` adds a ``HEADER`` line for every burst.
 
-On this revision (``make test-top_slip_qpsk_uw32``) 45 of the 2,168 bursts slip, all in fixed mode (45 of 1,084, 4.2%), and none of the 1,084 in tracking mode.
+On the RTL before sd_trk's gear (``make test-top_slip_qpsk_uw32``) 45 of the 2,168 bursts slipped, all in fixed mode (45 of 1,084, 4.2%), and none of the 1,084 in tracking mode.
 The loop model on the same sd_est output slips on 46 bursts, 45 of them those of sd_trk, and from the true phase and frequency on none.
 The slipped bursts had header frequency errors of 1.42e-3 to 2.47e-3 cycles per symbol (2.1 to 3.6 bound deviations), and their turned runs start at payload symbols 121 to 460, after the end of the 96-symbol bursts of ``top_est_acc_10``.
 The slips therefore follow the loop on the chain's own headers.
@@ -427,6 +427,10 @@ The excess comes from the tails of the chain's UW estimate.
 In the ``+trace`` run, 66 of the 1,084 fixed-mode headers were more than 1.4e-3 cycles per symbol off, where a Gaussian error of the model's RMS gives about 54.
 Started from the header errors of that run (200 noise draws each, with the ``track`` function of ``scripts/trk_slip_mc.py`` called from a short script that is not kept), the loop in AWGN expects 46.8 slips in fixed mode (standard deviation 2.6) and 0.2 in tracking mode, against the 45 and 0 seen.
 ``scripts/trk_slip_mc.py --trace`` reads only the 8PSK ``TRACE`` lines of ``top_est_acc``, so it does not give this figure itself.
+
+With the gear (``make test-top_slip_qpsk_uw32`` on this revision) one burst of the 2,168 slips, carrier 14 seq 25 in fixed mode, after a header 2.295e-3 cycles per symbol (3.37 bound deviations) and 18.3 degrees off.
+sd_trk turns from payload symbol 299, and the loop model from the same header turns at the same symbol, while from the true phase and frequency it does not slip.
+The UW frequency error was 1.07 bound deviations RMS, as before the gear, and the test still fails.
 
 Twin bench
 ^^^^^^^^^^

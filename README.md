@@ -82,7 +82,7 @@ Done:
 
 Not done:
 
-- The invariant of no cycle slip on a detected burst at the target SNR is not shown to hold for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it), which no top-level test measures. In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
+- The invariant of no cycle slip on a detected burst at the target SNR is not met for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it). top_slip_qpsk_uw32 sends 2,168 such bursts and sees 1 slip (45 before the gear). In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
 - The layout is not complete: of the 20 layout runs of `syn/runs.txt`, three pass every check (sd_trk_gain, sd_mf_farrow, sd_map). sd_fe routes cleanly in both of its runs and fails on hold buffers (6.9 % in the second), and sd_tune_mix routes with 4.5 % hold buffers and misses hold at the fast corner on three output ports by up to 0.088 ns. sd_chan_lc4t2, sd_trk_lc2_rest and sd_regs were being laid out at the end of this revision, and the other 12 runs have not been started (Known issues, Layout).
 - The gate-level runs above used netlists from before this revision's changes to sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_est, sd_trk, sd_map, sd_btp, sd_dma and sd_regs, and were not rerun on its final RTL.
 - Six tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
@@ -108,7 +108,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | bursts detected at Es/N0 2 dB with the 48- and 32-symbol UW at the model's thresholds, false detections | reported (the 99% target is set for the 64-symbol UW), at most 2 in 2,000 | 100% and 95.3% (full-precision detector 100% and 95.6%), 0 and 0 in 2,000 | det_pd_uw48, det_pd_uw32, det_fa_uw48, det_fa_uw32 |
 | the same at the top, both lanes, with the testbench's plans | reported | 99.9% (1,315 of 1,316) and 92.3% (1,544 of 1,672), 0 false detections in 604 and 720 apertures | top_detect_uw48, top_detect_uw32 |
 | residual phase error through sd_trk, QPSK at Es/N0 10 dB, the model's carrier loop gains 2^-5 and 2^-10, six seeds | at most 3 degrees RMS | 2.69 to 2.91 | top_loop_trk_N |
-| cycle slips, QPSK at Es/N0 10 dB, 512-symbol payloads after the 32-symbol UW, random phase, timing, +-1% frequency, half of the bursts in each window mode, the model's gains (`make test-top_slip_qpsk_uw32` on this revision) | none | 45 in 2,168 bursts: 45 of 1,084 in fixed mode, 0 of 1,084 in tracking mode | top_slip_qpsk_uw32 |
+| cycle slips, QPSK at Es/N0 10 dB, 512-symbol payloads after the 32-symbol UW, random phase, timing, +-1% frequency, half of the bursts in each window mode, the model's gains (`make test-top_slip_qpsk_uw32` on this revision) | none | 1 in 2,168 bursts, in fixed mode (45 on the RTL before sd_trk's gear) | top_slip_qpsk_uw32 |
 | the same in the top_trk_phase plan at gains 2^-5 and 2^-11 | at most 3 degrees RMS | 2.76 | top_trk_phase |
 | the same at gains 2^-4 and 2^-9 (timing gains 6 and 12), six seeds | reported | 3.12 to 3.34 (previous revision, not rerun) | top_loop_trk_N's testbench run directly with four more plusargs (below the table) |
 | UW phase estimate error, QPSK at Es/N0 10 dB | reported | 2.12 degrees RMS | top_phase |
@@ -161,7 +161,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - top_est_acc_10: 28 of 1,790 bursts slip in sd_trk at Es/N0 10 dB, all 8PSK (27 of 295 with the 32-symbol UW, 1 of 300 with the 48-symbol UW), after UW estimates 1.5 to 3.5 bound deviations off in frequency. The loop model started from the same sd_est output slipped on 27 of the same bursts, and on none when started from the true phase and frequency, and from the same header errors in AWGN 25.3 and 0.8 slips are expected (`scripts/trk_slip_mc.py --trace`, doc/units/trk.rst, Slips after a short UW). The requirements set no operating point for 8PSK, and sd_trk's gear leaves 8PSK as it was, because no gear helped 8PSK in the loop model. No QPSK burst slips: carrier 12 seq 78 (QPSK, UW 32, fixed window, a UW frequency error of 2.27e-3 cycles per symbol, 3.3 bound deviations), which ended 43.6 degrees off with 10 of 32 payload symbols wrong before sd_trk had its gear, now has no bit error in the second half of its payload, and the scoreboard counts no slip. Every accuracy limit of the test is met, and top_est_acc_18 passes with no slip.
 - top_switch_mid_101 (a seed of the sweep): carrier 11's seventh burst (8PSK at Es/N0 18.4 dB, 1 Msym/s, UW 48) has 1 bit error in 1,056 against none allowed. The model's matched filter at the true timing, frequency and phase decides the same symbol wrong (26.4 degrees off), so the error is one the ideal receiver makes too. The scoreboard allows floor(5 n BER(Es/N0 - 2 dB)) errors, which is 0 here, and has no allowance for errors the ideal receiver shares. Carrier 11 of this plan shows more spread than its noise (4.9 degrees RMS against 4.4), whose source has not been found.
 - top_full_scale: bursts at the ADC's full scale (Es/N0 30 to 60 dB) can fail the frequency check above about 40 dB Es/N0, where every UW sample at the peak saturates sd_det's 9-bit word. The vertex of the clipped metrics puts sd_est's timing at its quarter-symbol clamp, and the UW's ISI takes the frequency estimate past its tolerance (carrier 3 seq 1 at 43.3 dB: -0.00262 cycles per symbol reported against -0.00211 sent, tolerance 0.00036, while the model's matched filter on the same samples gives -0.00212). At the test's seed it fails on that burst alone, with no bit wrong. Run directly from the testbench of `make test-top_full_scale` with `+verilator+seed+101` and `+verilator+seed+102` in place of seed 7, it fails on 6 and 7 frequencies (Es/N0 43.2 to 60.3 dB, every UW sample at the peak clipped in each) and at seed 102 on one phase (carrier 10 seq 2, 8PSK at 56.6 dB, 3.5 degrees from the carrier's common phase against 3.1 allowed). At both seeds all 48 records are detected and no bit is wrong (5,389 and 5,352 bits). The clipped vertex does not explain every failure: at seed 102 carrier 11 seq 2 (8PSK, UW 32, 43.7 dB) reports 0.00722 against 0.00794 sent, which the model gives when sampled about 0.07 symbols early, while the 9-bit vertex lies only 0.011 symbols from the full-precision one, and this burst was not traced further. The test passes 6 dB below full scale or with 12 dB less Es/N0 at full scale. The requirements set no upper Es/N0, and a timing estimate from sd_est's own full-precision UW samples would remove the dependence on the detector word.
-- top_slip_qpsk_uw32: 45 of 2,168 QPSK bursts at Es/N0 10 dB with 512-symbol payloads after the 32-symbol UW slip, against none allowed, all in the fixed window mode (45 of 1,084, 4.2 %) and none of the 1,084 in tracking mode. The loop model of doc/units/trk.rst, run on the same sd_est output (lane tap), slips on 46 of the bursts from sd_est's header, 45 of them those of sd_trk, and on none from the true phase and frequency, so sd_trk behaves as its loop and the slips come from the UW frequency error and the fixed window reference (below). The slipped bursts' headers were 1.42e-3 to 2.47e-3 cycles per symbol off (2.1 to 3.6 bound deviations), and their turned runs start 121 to 460 symbols into the payload. The loop model expects 31 slips in these bursts (standard deviation 5.6) from its own UW estimates, and 46.8 (2.6) from the header errors that sd_est gave in the run, whose tails are somewhat wider. With the gear of doc/units/trk.rst (Wider gains at the start of the payload) it expects 0.43 from its own estimates, so a geared sd_trk would still fail this test on about one draw in three, more often with the chain's wider tails (doc/verification.rst, Slips after the 32-symbol UW).
+- top_slip_qpsk_uw32: 1 of 2,168 QPSK bursts at Es/N0 10 dB with 512-symbol payloads after the 32-symbol UW slips, against none allowed. Carrier 14 seq 25 (fixed window mode, 3.2 Msym/s) leaves sd_est 2.295e-3 cycles per symbol off in frequency (3.37 bound deviations), and sd_trk turns from payload symbol 299. The loop model of doc/units/trk.rst started from the same header slips in the same place, and from the true phase and frequency it does not, so sd_trk behaves as its loop. The model with sd_trk's gear expects 0.43 slips in these bursts, so one slip is within its reach. On the RTL before the gear the same test saw 45 slips, all in fixed mode (45 of 1,084), against the model's 31 from its own UW estimates and 46.8 from the run's headers, whose tails are somewhat wider (doc/verification.rst, Slips after the 32-symbol UW).
 - The sample ring of sd_est overflows at the top only in top_est_overflow, whose carrier 3 breaks the rule that SYM_INC matches the symbol period. Within the specification's limits no plan overruns it (doc/verification.rst gives the argument).
 - No tracker update outside its window is checked by the concurrent assertion a_update_in_window inside sd_trk, which runs in every top-level test. The accept event is not visible at any port, so the scoreboard checks it only through its effect (no slip, no bit error).
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 14.9 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
