@@ -32,17 +32,32 @@ module sd_det
   logic [SLOTS-1:0] in_hit;
   det_ctrl_t in_ctrl;
   det_slot_t in_slot;
+  det_chain_t in_chain;
 
   logic [COUNT_W-1:0] count_r[LANE_CHANNELS];  // slots with their opening symbol
   logic [LANE_CHANNELS-1:0] wait_r;  // next slot waits for its flagged item
   det_slot_t slot_r[LANE_CHANNELS][SLOTS];
+  det_chain_t chain_r[LANE_CHANNELS];
 
   logic t_pop;
   logic [LANE_CH_W-1:0] t_channel;
   logic [LANE_CHANNELS-1:0] write_select;  // carrier of stage 8, one-hot
   logic unused_item_fields;  // seam and ticket serve sd_est
+  logic unused_desc_fields;  // read by sd_tune and sd_mf, or by no unit after sd_btp
 
   assign unused_item_fields = ^{i_item.seam, i_item.ticket};
+  assign unused_desc_fields = ^{
+    i_desc.superframe,
+    i_desc.entry,
+    i_desc.bank,
+    i_desc.cfg.enable,
+    i_desc.cfg.nco_freq,
+    i_desc.cfg.sym_period,
+    i_desc.cfg.rolloff,
+    i_desc.cfg.tim_kp_shift,
+    i_desc.cfg.tim_ki_shift,
+    i_desc.carrier[LANE_CH_W-1:0]
+  };
 
   assign in_channel = i_item.carrier[LANE_CH_W-1:0];
   assign in_accept = i_item.valid && i_active[in_channel];
@@ -60,7 +75,7 @@ module sd_det
     for (int s = 0; s < SLOTS; s++) begin
       in_offset[s] = in_position - {slot_r[in_channel][s].s0, 1'b0};
       in_hit[s] = (count_r[in_channel] > COUNT_W'(s)) && !in_offset[s][POSITION_W-1] &&
-          in_offset[s] >= POSITION_W'(slot_r[in_channel][s].first) - 1'b1 &&
+          in_offset[s] >= POSITION_W'(window_first(slot_r[in_channel][s].uw_length)) - 1'b1 &&
           in_offset[s] <= POSITION_W'(slot_r[in_channel][s].last) + POSITION_W'(SEARCH_SAMPLES + 1);
     end
 
@@ -70,17 +85,28 @@ module sd_det
     in_ctrl.cold = i_item.open && i_item.cold;
     in_ctrl.compute = |in_hit;
     if (in_hit[0]) begin
-      in_ctrl.uw_index = slot_r[in_channel][0].desc.uw_index;
-      in_ctrl.length   = slot_r[in_channel][0].desc.uw_length;
+      in_ctrl.uw_index = slot_r[in_channel][0].uw_index;
+      in_ctrl.length   = slot_r[in_channel][0].uw_length;
     end else begin
-      in_ctrl.uw_index = slot_r[in_channel][1].desc.uw_index;
-      in_ctrl.length   = slot_r[in_channel][1].desc.uw_length;
+      in_ctrl.uw_index = slot_r[in_channel][1].uw_index;
+      in_ctrl.length   = slot_r[in_channel][1].uw_length;
     end
 
-    in_slot.desc = i_desc;
     in_slot.s0 = '0;
-    in_slot.first = window_first(i_desc.uw_length);
     in_slot.last = window_last(i_desc.uw_length, i_desc.aperture);
+    in_slot.uw_index = i_desc.uw_index;
+    in_slot.uw_length = i_desc.uw_length;
+    in_slot.seq = i_desc.seq;
+    in_slot.modulation = i_desc.modulation;
+    in_slot.length_m1 = i_desc.length_m1;
+    in_slot.car_kp_shift = i_desc.cfg.car_kp_shift;
+    in_slot.car_ki_shift = i_desc.cfg.car_ki_shift;
+    in_slot.win_tan = i_desc.cfg.win_tan;
+    in_slot.win_track = i_desc.cfg.win_track;
+    in_slot.llr6 = i_desc.cfg.llr6;
+
+    in_chain.carrier_high = i_desc.carrier[CARRIER_W-1:LANE_CH_W];
+    in_chain.sym_inc = i_desc.cfg.sym_inc;
   end
 
   // ---------------------------------------------------------------------------
@@ -88,7 +114,9 @@ module sd_det
   // ---------------------------------------------------------------------------
   // A push from the tuner waits in the slot after the counted ones until the
   // flagged item arms it with its opening symbol. A pop moves slot 1 to the
-  // head, and a push into a full queue is lost (asserted).
+  // head, and a push into a full queue is lost (asserted). The chain fields
+  // are written by every push, because a warm opening carries the same ones
+  // (sd_btp drops an entry with other chain settings as a plan conflict).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r <= '0;
@@ -132,6 +160,7 @@ module sd_det
         slot_r[c][0] <= slot_r[c][1];
       end
       if (push) begin
+        chain_r[c] <= in_chain;
         if (to_head) begin
           slot_r[c][0] <= in_slot;
         end else if (count_r[c] == 2'd1 || pop) begin
@@ -490,6 +519,9 @@ module sd_det
   logic [METRIC_W-1:0] prev_metric_r[LANE_CHANNELS];
 
   localparam int unsigned SLOT_W = $bits(det_slot_t);
+  localparam int unsigned HEAD_W = SLOT_W + $bits(det_chain_t);
+
+  det_chain_t t_chain;
 
   logic head_queued;
   logic [SEARCH_COUNT_W-1:0] search_count;
@@ -498,14 +530,16 @@ module sd_det
 
   // STAGE-8 CARRIER STATE
   always_comb begin
-    logic [SLOT_W-1:0] head;
+    logic [HEAD_W-1:0] head;
+    logic [HEAD_W-1:0] source;
     head = '0;
     for (int c = 0; c < LANE_CHANNELS; c++) begin
-      for (int b = 0; b < SLOT_W; b++) begin
-        head[b] = head[b] | (select8[HEAD_SELECT+b*HEAD_COPIES/SLOT_W][c] && slot_r[c][0][b]);
+      source = {chain_r[c], slot_r[c][0]};
+      for (int b = 0; b < HEAD_W; b++) begin
+        head[b] = head[b] | (select8[HEAD_SELECT+b*HEAD_COPIES/HEAD_W][c] && source[b]);
       end
     end
-    t_head = head;
+    {t_chain, t_head} = head;
 
     head_queued = 1'b0;
     t_searching = 1'b0;
@@ -527,7 +561,7 @@ module sd_det
   assign t_head_valid = valid_r[STAGES] && head_queued;
   assign t_offset = {ctrl_r[STAGES].sym, ctrl_r[STAGES].mid} - {t_head.s0, 1'b0};
   assign t_after = !t_offset[POSITION_W-1];
-  assign t_in_window = t_after && t_offset >= POSITION_W'(t_head.first) &&
+  assign t_in_window = t_after && t_offset >= POSITION_W'(window_first(t_head.uw_length)) &&
       t_offset <= POSITION_W'(t_head.last);
   assign t_closed = t_after && t_offset >= POSITION_W'(t_head.last);
   assign t_pass = compute[STAGES] &&
@@ -629,9 +663,32 @@ module sd_det
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  detection_t det_r;
-  outcome_t   miss_r;
-  det_note_t  note_r;
+  detection_t  det_r;
+  outcome_t    miss_r;
+  det_note_t   note_r;
+  carrier_t    t_carrier;
+  burst_desc_t t_desc;
+
+  // The detection carries the descriptor fields that sd_est and the later
+  // units read. The others are zero.
+  assign t_carrier = {t_chain.carrier_high, t_channel};
+
+  always_comb begin
+    t_desc = '0;
+    t_desc.seq = t_head.seq;
+    t_desc.carrier = t_carrier;
+    t_desc.modulation = t_head.modulation;
+    t_desc.length_m1 = t_head.length_m1;
+    t_desc.uw_index = t_head.uw_index;
+    t_desc.uw_length = t_head.uw_length;
+    t_desc.aperture = window_aperture(t_head.uw_length, t_head.last);
+    t_desc.cfg.sym_inc = t_chain.sym_inc;
+    t_desc.cfg.car_kp_shift = t_head.car_kp_shift;
+    t_desc.cfg.car_ki_shift = t_head.car_ki_shift;
+    t_desc.cfg.win_tan = t_head.win_tan;
+    t_desc.cfg.win_track = t_head.win_track;
+    t_desc.cfg.llr6 = t_head.llr6;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -649,7 +706,7 @@ module sd_det
       det_r.metric_peak <= peak_metric;
       det_r.metric_late <= t_late;
       det_r.power <= peak_power;
-      det_r.desc <= t_head.desc;
+      det_r.desc <= t_desc;
     end
   end
 
@@ -660,8 +717,8 @@ module sd_det
       miss_r.valid <= t_miss;
     end
     if (t_miss) begin
-      miss_r.carrier <= t_head.desc.carrier;
-      miss_r.seq <= t_head.desc.seq;
+      miss_r.carrier <= t_carrier;
+      miss_r.seq <= t_head.seq;
       miss_r.status <= STATUS_MISSED;
       miss_r.reason <= REASON_NONE;
     end
@@ -674,8 +731,8 @@ module sd_det
       note_r.valid <= t_pop;
     end
     if (t_pop) begin
-      note_r.carrier <= t_head.desc.carrier;
-      note_r.seq <= t_head.desc.seq;
+      note_r.carrier <= t_carrier;
+      note_r.seq <= t_head.seq;
       note_r.detected <= t_done;
     end
   end
@@ -730,8 +787,10 @@ module sd_det
       in_arm && in_ctrl.cold |-> count_r[in_channel] == '0 && !search_r[in_channel]);
   a_desc_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_arm && count_r[in_channel] != COUNT_W'(SLOTS) |->
-      slot_r[in_channel][count_r[in_channel][0]].desc.carrier == i_item.carrier);
+      in_arm |-> {chain_r[in_channel].carrier_high, in_channel} == i_item.carrier);
+  a_chain_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_push && (count_r[open_channel] != '0 || wait_r[open_channel]) |-> in_chain == chain_r[open_channel]);
   a_pass_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       t_start |-> t_in_window && compute[STAGES]);
@@ -741,7 +800,7 @@ module sd_det
       POSITION_W'(SEARCH_SAMPLES + 1));
   a_peak_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      t_done |-> t_peak_offset >= POSITION_W'(t_head.first) &&
+      t_done |-> t_peak_offset >= POSITION_W'(window_first(t_head.uw_length)) &&
       t_peak_offset <= POSITION_W'(t_head.last) + POSITION_W'(SEARCH_SAMPLES));
   a_pop_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) t_pop |-> t_head_valid);

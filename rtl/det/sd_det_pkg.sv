@@ -65,13 +65,32 @@ package sd_det_pkg;
     uw_len_t length;
   } det_ctrl_t;
 
-  // A queued burst with its window in half symbols from 2*s0.
+  // A queued burst. The window fields are read for every item, the others
+  // only by the outcome. The last armed position is kept in half symbols
+  // from 2*s0, and the first follows from the UW length.
   typedef struct packed {
-    burst_desc_t desc;
     sym_num_t s0;
-    logic [BOUND_W-1:0] first;
     logic [BOUND_W-1:0] last;
+    logic [UW_IDX_W-1:0] uw_index;
+    uw_len_t uw_length;
+    seq_t seq;
+    mod_t modulation;
+    logic [LEN_M1_W-1:0] length_m1;
+    logic [3:0] car_kp_shift;
+    logic [3:0] car_ki_shift;
+    logic [WIN_TAN_W-1:0] win_tan;
+    logic win_track;
+    logic llr6;
   } det_slot_t;
+
+  // Per-carrier fields that every burst of a warm chain shares: the upper
+  // carrier bits and a chain setting that sd_est reads.
+  localparam int unsigned CARRIER_HIGH_W = CARRIER_W - LANE_CH_W;
+
+  typedef struct packed {
+    logic [CARRIER_HIGH_W-1:0] carrier_high;
+    logic [SYM_INC_W-1:0] sym_inc;
+  } det_chain_t;
 
   // ---------------------------------------------------------------------------
   // HELPERS
@@ -119,6 +138,11 @@ package sd_det_pkg;
                                                      input logic [APERTURE_W-1:0] aperture);
     return BOUND_W'(2 * (FILL_SYMBOLS - 1 + WINDOW_MARGIN) + 1) + {uw_symbols(length), 1'b0} +
         BOUND_W'({aperture, 2'b00});
+  endfunction
+
+  function automatic logic [APERTURE_W-1:0] window_aperture(input uw_len_t length,
+                                                           input logic [BOUND_W-1:0] last);
+    return APERTURE_W'((last - window_last(length, '0)) >> 2);
   endfunction
 
 endpackage

@@ -234,6 +234,15 @@ class det_env;
       else s0.push_back(start[k-1] + length[k-1] + b[k].guard - b[k].aperture - F_SYM);
       start.push_back(s0[k] + F_SYM + b[k].aperture);
       descs.push_back(make_desc(c, b[k].uw_index, b[k].aperture, length[k]));
+      // warm openings keep the chain settings, as sd_btp enforces
+      if (k > 0) begin
+        descs[k].cfg.nco_freq = descs[0].cfg.nco_freq;
+        descs[k].cfg.sym_period = descs[0].cfg.sym_period;
+        descs[k].cfg.sym_inc = descs[0].cfg.sym_inc;
+        descs[k].cfg.rolloff = descs[0].cfg.rolloff;
+        descs[k].cfg.tim_kp_shift = descs[0].cfg.tim_kp_shift;
+        descs[k].cfg.tim_ki_shift = descs[0].cfg.tim_ki_shift;
+      end
       if (2 * s0[k] + last + SEARCH_SAMPLES + 8 > n_end)
         n_end = 2 * s0[k] + last + SEARCH_SAMPLES + 8;
     end

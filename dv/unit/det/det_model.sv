@@ -125,6 +125,25 @@ class det_model;
     return left > right;
   endfunction
 
+  // Descriptor fields that the detection carries (det.rst, Ports), the others zero
+  static function burst_desc_t detection_desc(burst_desc_t d);
+    burst_desc_t kept = '0;
+    kept.seq = d.seq;
+    kept.carrier = d.carrier;
+    kept.modulation = d.modulation;
+    kept.length_m1 = d.length_m1;
+    kept.uw_index = d.uw_index;
+    kept.uw_length = d.uw_length;
+    kept.aperture = d.aperture;
+    kept.cfg.sym_inc = d.cfg.sym_inc;
+    kept.cfg.car_kp_shift = d.cfg.car_kp_shift;
+    kept.cfg.car_ki_shift = d.cfg.car_ki_shift;
+    kept.cfg.win_tan = d.cfg.win_tan;
+    kept.cfg.win_track = d.cfg.win_track;
+    kept.cfg.llr6 = d.cfg.llr6;
+    return kept;
+  endfunction
+
   function void finish(int c, bit detected, int peak, longint cycle);
     det_event_t ev;
     burst_t head = bursts[c][0];
@@ -152,7 +171,7 @@ class det_model;
       ev.metric_peak = real'(m.c);
       ev.metric_late = real'(metrics[c][peak+1].c);
       ev.power = real'(m.p);
-      ev.det.desc = head.desc;
+      ev.det.desc = detection_desc(head.desc);
     end
     expected.push_back(ev);
     void'(bursts[c].pop_front());
