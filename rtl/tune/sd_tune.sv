@@ -37,15 +37,47 @@ module sd_tune
   assign open_ch = i_open.desc.carrier[LANE_CH_W-1:0];
   assign open_valid = i_open.valid;
 
-  burst_desc_t [LANE_CHANNELS-1:0] desc_r;
+  tune_desc_t [LANE_CHANNELS-1:0] desc_r;
+  logic signed [LANE_CHANNELS-1:0][NCO_W-1:0] open_freq_r;  // NCO frequency of the first block
   logic [LANE_CHANNELS-1:0] cold_r;
   logic [LANE_CHANNELS-1:0] in_flight_r;
   logic out_pop;
   out_entry_t out_head;
+  logic unused_desc_fields;
+
+  assign unused_desc_fields = ^{
+    i_open.desc.carrier[CARRIER_W-1:LANE_CH_W],
+    i_open.desc.superframe,
+    i_open.desc.entry,
+    i_open.desc.bank,
+    i_open.desc.cfg.enable
+  };
+
+  tune_desc_t open_desc;
+
+  always_comb begin
+    open_desc.seq = i_open.desc.seq;
+    open_desc.modulation = i_open.desc.modulation;
+    open_desc.length_m1 = i_open.desc.length_m1;
+    open_desc.uw_index = i_open.desc.uw_index;
+    open_desc.uw_length = i_open.desc.uw_length;
+    open_desc.aperture = i_open.desc.aperture;
+    open_desc.sym_period = i_open.desc.cfg.sym_period;
+    open_desc.sym_inc = i_open.desc.cfg.sym_inc;
+    open_desc.rolloff = i_open.desc.cfg.rolloff;
+    open_desc.tim_kp_shift = i_open.desc.cfg.tim_kp_shift;
+    open_desc.tim_ki_shift = i_open.desc.cfg.tim_ki_shift;
+    open_desc.car_kp_shift = i_open.desc.cfg.car_kp_shift;
+    open_desc.car_ki_shift = i_open.desc.cfg.car_ki_shift;
+    open_desc.win_tan = i_open.desc.cfg.win_tan;
+    open_desc.win_track = i_open.desc.cfg.win_track;
+    open_desc.llr6 = i_open.desc.cfg.llr6;
+  end
 
   always_ff @(posedge i_clk) begin
     if (open_valid) begin
-      desc_r[open_ch] <= i_open.desc;
+      desc_r[open_ch] <= open_desc;
+      open_freq_r[open_ch] <= i_open.desc.cfg.nco_freq;
       cold_r[open_ch] <= i_open.cold;
     end
   end
@@ -119,8 +151,8 @@ module sd_tune
     next_block.init = ready_init || !live_r[ready_ch];
     next_block.seq = seq_r[ready_ch];
     if (ready_init) begin
-      next_block.decim = decim_of(desc_r[ready_ch].cfg.sym_period);
-      next_block.freq  = desc_r[ready_ch].cfg.nco_freq;
+      next_block.decim = decim_of(desc_r[ready_ch].sym_period);
+      next_block.freq  = open_freq_r[ready_ch];
     end else begin
       next_block.decim = decim_r[ready_ch];
       next_block.freq  = freq_r[ready_ch];
@@ -352,8 +384,8 @@ module sd_tune
   // ---------------------------------------------------------------------------
   // OUTPUT
   // ---------------------------------------------------------------------------
-  tune_item_t  item_r;
-  burst_desc_t desc_out_r;
+  tune_item_t item_r;
+  logic [LANE_CH_W-1:0] item_ch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -370,13 +402,15 @@ module sd_tune
       item_r.cold <= out_head.flag && cold_r[out_head.channel];
       item_r.data <= out_head.data;
     end
-    if (out_pop && out_head.flag) begin
-      desc_out_r <= desc_r[out_head.channel];
-    end
   end
 
-  assign o_item = item_r;
-  assign o_desc = desc_out_r;
+  // The descriptor is read from the carrier's own register while the marker
+  // is at the output. The next opening of that carrier can only be requested
+  // once the marker has left the queue, so it writes the register one clock
+  // later at the earliest.
+  assign item_ch = item_r.carrier[LANE_CH_W-1:0];
+  assign o_item  = item_r;
+  assign o_desc  = burst_desc_of(desc_r[item_ch], item_r.carrier);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

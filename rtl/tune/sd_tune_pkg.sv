@@ -112,6 +112,54 @@ package sd_tune_pkg;
     logic flag;  // marker of this output
   } hb_window_t;
 
+  // Descriptor fields held from the opening request to the marked item. The
+  // NCO frequency and the symbol period serve the first block, and the rest
+  // leave with the marker for sd_mf and sd_det. The plan position and the
+  // enable are read by no unit after sd_btp, and the carrier follows from
+  // the lane and the channel.
+  typedef struct packed {
+    seq_t seq;
+    mod_t modulation;
+    logic [LEN_M1_W-1:0] length_m1;
+    logic [UW_IDX_W-1:0] uw_index;
+    uw_len_t uw_length;
+    logic [APERTURE_W-1:0] aperture;
+    logic [PERIOD_W-1:0] sym_period;
+    logic [SYM_INC_W-1:0] sym_inc;
+    rolloff_t rolloff;
+    logic [3:0] tim_kp_shift;
+    logic [3:0] tim_ki_shift;
+    logic [3:0] car_kp_shift;
+    logic [3:0] car_ki_shift;
+    logic [WIN_TAN_W-1:0] win_tan;
+    logic win_track;
+    logic llr6;
+  } tune_desc_t;
+
+  // Descriptor at the marked item. Fields that no later unit reads are zero.
+  function automatic burst_desc_t burst_desc_of(input tune_desc_t desc, input carrier_t carrier);
+    burst_desc_t value;
+    value = '0;
+    value.seq = desc.seq;
+    value.carrier = carrier;
+    value.modulation = desc.modulation;
+    value.length_m1 = desc.length_m1;
+    value.uw_index = desc.uw_index;
+    value.uw_length = desc.uw_length;
+    value.aperture = desc.aperture;
+    value.cfg.sym_period = desc.sym_period;
+    value.cfg.sym_inc = desc.sym_inc;
+    value.cfg.rolloff = desc.rolloff;
+    value.cfg.tim_kp_shift = desc.tim_kp_shift;
+    value.cfg.tim_ki_shift = desc.tim_ki_shift;
+    value.cfg.car_kp_shift = desc.car_kp_shift;
+    value.cfg.car_ki_shift = desc.car_ki_shift;
+    value.cfg.win_tan = desc.win_tan;
+    value.cfg.win_track = desc.win_track;
+    value.cfg.llr6 = desc.llr6;
+    return value;
+  endfunction
+
   // Item queued for the lane output.
   typedef struct packed {
     logic [LANE_CH_W-1:0] channel;

@@ -158,7 +158,7 @@ module tb;
         end else begin
           burst_desc_t want;
           logic want_cold;
-          want = expect_desc[channel].pop_front();
+          want = marker_desc(expect_desc[channel].pop_front());
           want_cold = expect_cold[channel].pop_front();
           if (desc !== want) begin
             $display("ERROR: descriptor mismatch on carrier %0d: %h, expected %h", channel, desc,

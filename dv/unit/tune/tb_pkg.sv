@@ -63,6 +63,18 @@ package tb_pkg;
     endfunction
   endclass
 
+  // Descriptor expected at the marker: the plan position, the enable and the
+  // NCO frequency are read by no unit after sd_tune and leave as zero.
+  function automatic burst_desc_t marker_desc(burst_desc_t desc);
+    burst_desc_t value = desc;
+    value.superframe = '0;
+    value.entry = '0;
+    value.bank = 1'b0;
+    value.cfg.enable = 1'b0;
+    value.cfg.nco_freq = '0;
+    return value;
+  endfunction
+
   // Random burst descriptor for a carrier and rate
   class desc_gen;
     int unsigned next_seq[NUM_CARRIERS];
@@ -76,17 +88,24 @@ package tb_pkg;
       desc.superframe = SF_W'($urandom);
       desc.entry = ENTRY_W'($urandom);
       desc.bank = 1'($urandom);
-      desc.modulation = MOD_QPSK;
+      desc.modulation = mod_t'(next_seq[carrier] % 3);
       desc.length_m1 = LEN_M1_W'($urandom_range(63, 4095));
       desc.uw_index = UW_IDX_W'($urandom);
-      desc.uw_length = UW_LEN_64;
+      desc.uw_length = uw_len_t'((next_seq[carrier] + carrier) % 3);
       desc.aperture = APERTURE_W'($urandom_range(0, 16));
       desc.cfg.enable = 1'b1;
       desc.cfg.nco_freq = nco_of(freq_hz);
       desc.cfg.sym_period = period_of(decim);
       desc.cfg.sym_inc = SYM_INC_W'($urandom);
-      desc.cfg.rolloff = ROLLOFF_35;
+      desc.cfg.rolloff = rolloff_t'((next_seq[carrier] + 1) % 3);
       desc.cfg.win_tan = WIN_TAN_W'($urandom);
+      // fields that only travel, filled from the random ones to keep the draws
+      desc.cfg.tim_kp_shift = desc.cfg.win_tan[3:0];
+      desc.cfg.tim_ki_shift = desc.cfg.win_tan[7:4];
+      desc.cfg.car_kp_shift = desc.cfg.win_tan[11:8];
+      desc.cfg.car_ki_shift = desc.cfg.win_tan[15:12];
+      desc.cfg.win_track = desc.length_m1[0];
+      desc.cfg.llr6 = desc.length_m1[1];
       return desc;
     endfunction
   endclass
