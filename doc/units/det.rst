@@ -33,7 +33,7 @@ Ports
      - items of an inactive carrier are ignored
    * - o_det
      - ``detection_t``
-     - detection with the burst's descriptor and its opening symbol s0 (``open_sym``)
+     - detection with the burst's opening symbol s0 (``open_sym``) and the descriptor fields that sd_est and the later units read (Descriptor queue), the other fields zero
    * - o_miss
      - ``outcome_t``
      - status missed, reason none
@@ -81,6 +81,38 @@ Only items that lie in the correlation range of a queued burst go through the co
 
 Note that a window of zero samples passes, since C = P = 0 satisfies the test.
 Real streams always carry noise, so we keep the rule as specified.
+
+Descriptor queue
+----------------
+
+A slot keeps only the descriptor fields that the detector or a later unit reads, and the detection leaves the others zero.
+The plan position (superframe, entry, bank), the enable and the tuner and matched-filter settings (NCO frequency, symbol period, roll-off, timing gains) are read by no unit after sd_det.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - read
+   * - s0, last armed position (half symbols from 2 s0), UW index, UW length
+     - 16 + 8 + 3 + 2 per slot
+     - by every item of the carrier, for both slots, and by the decision stage
+   * - sequence number, modulation, length, carrier loop gains, window tan(m) and mode, LLR width
+     - 16 + 2 + 12 + 8 + 17 + 1 per slot
+     - once, by the outcome
+   * - carrier bits above the channel, symbol increment
+     - 1 + 24 per carrier
+     - once, by the outcome
+
+The first armed position follows from the UW length, and the aperture that sd_est reads is recovered from the last position at the outcome.
+The last two fields are kept once per carrier rather than per slot.
+The carrier of a lane is fixed, and the symbol increment is a chain setting: sd_btp drops an entry whose chain settings differ from those of the carrier's last opened burst while the carrier is active, so a descriptor that meets a queued or waiting burst carries the same value (asserted).
+
+The outcome fields are read once per burst and could sit in RAM.
+Sixteen slots of 56 bits are 896 enable flops, about 60,200 um^2 after synthesis (``sg13g2_dfrbpq_1`` and ``sg13g2_mux2_1``, 67.1 um^2) and 74,800 um^2 with one hold buffer each in layout.
+The smallest macro that takes them, ``RM_IHPSG13_1P_64x64_c2_bm_bist``, is 50,489 um^2 (784.48 x 64.36 um) with 48 of its 64 words unused, and with the 20 um halo of the floorplan it covers 86,000 um^2.
+It would also need an output register and a way to serve the tuner's push and the outcome's read in one clock on its single port, so the fields stay in flops.
+In the reduced build the wrapper would keep them in flops anyway, because it has fewer than 64 words.
 
 Pipeline
 --------
@@ -202,8 +234,8 @@ Storage and power
      - 1,104
    * - carrier scale (item count, level, shift), 8 carriers
      - 248
-   * - descriptor queues, 8 x 2 slots, and a waiting bit per carrier
-     - 3,784
+   * - descriptor queues, 8 x 2 slots of 85 bits, 25 bits and a waiting bit per carrier
+     - 1,568
    * - search state, 8 carriers
      - about 2,200
    * - history enables, carrier selects, window and pipeline registers
@@ -245,30 +277,33 @@ Such a build is for layout only, and the unit tests run at the chip's size.
 The reduced detector is laid out as two runs, ``sd_det_corr_lc2_uw32`` (the correlator with the history) and ``sd_det_lc2_uw32_rest``.
 Up to clock tree synthesis the first took 3,955 hold buffers, 10.5 % of its cells, and 3,199 of them sit on the history's enable flops (``syn.rst``, Detector history).
 
-Taking the descriptor from sd_tune instead of sd_mf adds one waiting bit per carrier.
-We synthesized ``sd_det_lc2_uw32_rest`` with ``make synth-sd_det_lc2_uw32_rest`` before and after that change, and the flow has not been run on it.
+We synthesized ``sd_det_lc2_uw32_rest`` with ``make synth-sd_det_lc2_uw32_rest`` before and after the queue was cut to the fields that are read (Descriptor queue), and the flow has not been run on it.
+The run has two carriers, so its queue loses 550 bits (151 in each of four slots, less the 27 bits kept once per carrier) and the detection register 110 bits.
+At the chip's eight carriers the queue is 1,568 flops against 3,784 per lane, which we have counted from the RTL and not synthesized.
 
 .. list-table:: ``sd_det_lc2_uw32_rest``, by ``make synth-sd_det_lc2_uw32_rest``
    :header-rows: 1
 
    * - figure
-     - descriptor from sd_mf
-     - descriptor from sd_tune
+     - whole descriptor per slot
+     - fields read
    * - cells
-     - 47,814
      - 46,934
+     - 45,491
    * - flops
-     - 3,342
      - 3,344
+     - 2,708
    * - two-input muxes
-     - 3,065
      - 2,927
+     - 1,852
    * - area (um^2)
-     - 631,830
      - 620,174
+     - 570,861
    * - worst setup slack, slow corner
-     - 3.591 ns
      - 3.512 ns
+     - 3.521 ns
+
+The logs of the 14 unit tests are identical before and after the cut, apart from the simulator's speed lines, compared file by file outside make.
 
 Assertions
 ----------
@@ -278,7 +313,8 @@ The module ends with concurrent assertions on these rules:
 * a descriptor is never pushed into a full queue, except in the clock of a pop;
 * a carrier's tuner opening and its flagged item alternate, starting with the tuner opening;
 * a cold opening finds the carrier's queue empty and no search running;
-* the waiting descriptor's carrier equals the flagged item's carrier;
+* the carrier kept for the queue equals the flagged item's carrier;
+* a descriptor pushed while the carrier has a queued or waiting burst carries that burst's carrier bits and symbol increment;
 * a search starts only on a pass inside the head burst's window, and every search step is a correlated position within five of the window end;
 * the reported peak lies between the first armed position and four past the last one;
 * the bursts opened minus the outcomes of each carrier equal its queue fill and never exceed two, so each opened burst gets exactly one outcome;

@@ -140,7 +140,7 @@ Every other register keeps its enable.
    * - slot history ``block_r``, stage plans and owners, ``rd_ch_r``, ``rd_half_r``, pending tags of stages 3 and 4
      - control that is read over a whole slot or read
      - slot clock, read start or input
-   * - working lines, swap buffers, ready and output queues, output item and output descriptor
+   * - working lines, swap buffers, ready and output queues, output item
      - data that waits
      - its own load
    * - descriptor, ``cold``, rate, frequency, block count and flags per carrier
@@ -170,11 +170,39 @@ Opening marker and descriptor
   An output carries the marker of its centre tap or of the odd input just after it, so the marked output is the one whose centre holds the marked sample, rounded down to the even input at each stage.
   A marked input n of a stage leaves on output n / 2 + 3 (integer division).
 * ``o_item.open`` is set on that output, ``o_item.cold`` repeats the request's cold bit, and ``o_desc`` holds the descriptor in the same clock.
-  The descriptor is kept until then, so one opening per carrier can be in flight.
+  The descriptor is kept in the carrier's register until then, so one opening per carrier can be in flight, and ``o_desc`` is read from that register while the marked item is at the output.
+  The carrier's next request is accepted once the marker has left the output queue, so it writes the register one clock after the marked output at the earliest.
+* The register keeps only the fields that the tuner, sd_mf and sd_det read (Descriptor store).
+  In ``o_desc`` the plan position (superframe, entry, bank), the enable and the NCO frequency are zero, and the carrier is {LANE, k}.
 * When the wait of a cold request ends, the carrier's partial block is dropped, so the marked sample starts a block.
   That block and every later one use the descriptor's nco_freq and d, its NCO phase is zero at the marked sample and its delay lines start from zero.
   Blocks of the previous burst still queued keep the old settings.
 * A warm request changes nothing else, so the phase and the lines continue.
+
+Descriptor store
+----------------
+
+Each carrier holds one descriptor in flops from its opening request to its marked output, 164 bits in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fields
+     - bits
+     - read
+   * - NCO frequency, symbol period
+     - 32 + 32
+     - by the dispatch of the cold opening's first block, the symbol period also by sd_mf at the marker
+   * - symbol increment, roll-off, timing loop gains
+     - 24 + 2 + 8
+     - by sd_mf at the marker
+   * - sequence number, modulation, length, UW index and length, aperture, carrier loop gains, window tan(m) and mode, LLR width
+     - 16 + 2 + 12 + 3 + 2 + 5 + 8 + 17 + 1
+     - by sd_det at the marker
+
+The fields are read once per opening, but eight words are too few for a macro.
+The 164 bits would take three ``RM_IHPSG13_1P_64x64_c2_bm_bist`` (151,467 um^2) or six ``RM_IHPSG13_2P_64x32_c2`` (315,725 um^2), each with 56 of its 64 words unused.
+The 1,312 enable flops are about 88,000 um^2 after synthesis (``sg13g2_dfrbpq_1`` and ``sg13g2_mux2_1``, 67.1 um^2) and 109,500 um^2 with one hold buffer each in layout, so the store stays in flops, as the RAM wrapper would keep it below 64 words.
 
 Special cases
 -------------
@@ -205,7 +233,7 @@ The testbench in ``dv/unit/tune`` drives a lane with sums of complex tones (one 
 It places each request's mark by the wait above, computed from the sd_chan timing and the request's ``late``, and holds back the samples of a channel whose cold request is waiting.
 ``check.py`` is the reference model: per carrier it cuts the taken samples into segments at cold openings, mixes each with exp(-j 2 pi n nco_freq / 2^32), runs the halfband cascade in floating point from zero state over the complete blocks and predicts every marker.
 It compares every item (at most 3 LSB per rail, SQNR at least 60 dB), the marker positions and cold bits, and the item count.
-The testbench checks ``o_desc`` and counts which state path each block took.
+The testbench checks ``o_desc`` against the request's descriptor with the fields above set to zero, and counts which state path each block took.
 
 .. list-table::
    :header-rows: 1
@@ -309,3 +337,31 @@ They stand for the hold buffers of enable loops, which we have not measured, bec
 
 The logs of all 19 unit tests (every sample taken, request and item) are identical with and without the enables, compared file by file outside make.
 Of the 1,886 holding loops that remain, 1,631 are the descriptor store (eight descriptors of 204 bits), 80 the ready queue and 34 the pending tags.
+
+The descriptor store was then cut to the fields that are read (Descriptor store), and the output descriptor register was removed.
+The second column below is ``make synth-sd_tune_rest`` on that RTL, counted as above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - whole descriptor
+     - fields read
+   * - cells
+     - 52,217
+     - 50,672
+   * - flops
+     - 7,761
+     - 7,237
+   * - area
+     - 865,647 um2
+     - 827,603 um2
+   * - worst setup slack
+     - 6.130 ns
+     - 6.118 ns
+   * - holding loops
+     - 1,886
+     - 1,533
+
+The store holds 1,312 of the 1,533 holding loops (1,056 descriptor bits and 256 NCO frequency bits).
+The logs of the 19 unit tests are identical before and after, compared file by file outside make.
