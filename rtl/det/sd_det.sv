@@ -27,8 +27,8 @@ module sd_det
   logic in_arm;
   logic [LANE_CH_W-1:0] open_channel;
   logic open_push;
-  logic [POSITION_W-1:0] in_position;
-  logic [POSITION_W-1:0] in_offset[SLOTS];
+  logic [OFFSET_W-1:0] in_position;
+  logic [OFFSET_W-1:0] in_offset[SLOTS];
   logic [SLOTS-1:0] in_hit;
   det_ctrl_t in_ctrl;
   det_slot_t in_slot;
@@ -67,16 +67,21 @@ module sd_det
   // that gives the burst its opening symbol.
   assign open_channel = i_desc.carrier[LANE_CH_W-1:0];
   assign open_push = i_open && i_active[open_channel];
-  assign in_position = {i_item.sym, i_item.mid};
+  assign in_position = {i_item.sym[S0_W-1:0], i_item.mid};
 
   // Correlate from the position before the window to the last one a search
-  // can reach, so the metrics either side of any peak exist.
+  // can reach, so the metrics either side of any peak exist. A slot is
+  // popped within six positions of its window end, so an item of its carrier
+  // lies less than 2^S0_W half symbols after 2*s0 and the low bits of the
+  // offset are exact (asserted).
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       in_offset[s] = in_position - {slot_r[in_channel][s].s0, 1'b0};
-      in_hit[s] = (count_r[in_channel] > COUNT_W'(s)) && !in_offset[s][POSITION_W-1] &&
-          in_offset[s] >= POSITION_W'(window_first(slot_r[in_channel][s].uw_length)) - 1'b1 &&
-          in_offset[s] <= POSITION_W'(slot_r[in_channel][s].last) + POSITION_W'(SEARCH_SAMPLES + 1);
+      in_hit[s] = (count_r[in_channel] > COUNT_W'(s)) && !in_offset[s][OFFSET_W-1] &&
+          in_offset[s] >= OFFSET_W'(window_first(slot_r[in_channel][s].uw_length)) - 1'b1 &&
+          in_offset[s] <= OFFSET_W'(window_last(slot_r[in_channel][s].uw_length,
+                                                slot_r[in_channel][s].aperture)) +
+          OFFSET_W'(SEARCH_SAMPLES + 1);
     end
 
     in_ctrl.channel = in_channel;
@@ -93,7 +98,7 @@ module sd_det
     end
 
     in_slot.s0 = '0;
-    in_slot.last = window_last(i_desc.uw_length, i_desc.aperture);
+    in_slot.aperture = i_desc.aperture;
     in_slot.uw_index = i_desc.uw_index;
     in_slot.uw_length = i_desc.uw_length;
     in_slot.seq = i_desc.seq;
@@ -169,9 +174,9 @@ module sd_det
       end
       if (arm) begin
         if (to_head) begin
-          slot_r[c][0].s0 <= i_item.sym;
+          slot_r[c][0].s0 <= i_item.sym[S0_W-1:0];
         end else begin
-          slot_r[c][1].s0 <= i_item.sym;
+          slot_r[c][1].s0 <= i_item.sym[S0_W-1:0];
         end
       end
     end
@@ -492,7 +497,9 @@ module sd_det
   // ---------------------------------------------------------------------------
   det_slot_t t_head;
   logic t_head_valid;
-  logic [POSITION_W-1:0] t_offset;
+  logic [OFFSET_W-1:0] t_offset;
+  logic [BOUND_W-1:0] t_first;
+  logic [BOUND_W-1:0] t_last;
   logic t_after;
   logic t_in_window;
   logic t_closed;
@@ -559,11 +566,12 @@ module sd_det
 
   assign t_channel = ctrl_r[STAGES].channel;
   assign t_head_valid = valid_r[STAGES] && head_queued;
-  assign t_offset = {ctrl_r[STAGES].sym, ctrl_r[STAGES].mid} - {t_head.s0, 1'b0};
-  assign t_after = !t_offset[POSITION_W-1];
-  assign t_in_window = t_after && t_offset >= POSITION_W'(window_first(t_head.uw_length)) &&
-      t_offset <= POSITION_W'(t_head.last);
-  assign t_closed = t_after && t_offset >= POSITION_W'(t_head.last);
+  assign t_offset = {ctrl_r[STAGES].sym[S0_W-1:0], ctrl_r[STAGES].mid} - {t_head.s0, 1'b0};
+  assign t_first = window_first(t_head.uw_length);
+  assign t_last = window_last(t_head.uw_length, t_head.aperture);
+  assign t_after = !t_offset[OFFSET_W-1];
+  assign t_in_window = t_after && t_offset >= OFFSET_W'(t_first) && t_offset <= OFFSET_W'(t_last);
+  assign t_closed = t_after && t_offset >= OFFSET_W'(t_last);
   assign t_pass = compute[STAGES] &&
       PASS_W'({metric_s8, THRESH_FRAC'(0)}) >= PASS_W'(thresh_prod_s8);
   assign t_count = search_count + 1'b1;
@@ -681,7 +689,7 @@ module sd_det
     t_desc.length_m1 = t_head.length_m1;
     t_desc.uw_index = t_head.uw_index;
     t_desc.uw_length = t_head.uw_length;
-    t_desc.aperture = window_aperture(t_head.uw_length, t_head.last);
+    t_desc.aperture = t_head.aperture;
     t_desc.cfg.sym_inc = t_chain.sym_inc;
     t_desc.cfg.car_kp_shift = t_head.car_kp_shift;
     t_desc.cfg.car_ki_shift = t_head.car_ki_shift;
@@ -697,7 +705,7 @@ module sd_det
       det_r.valid <= t_done;
     end
     if (t_done) begin
-      det_r.open_sym <= t_head.s0;
+      det_r.open_sym <= ctrl_r[STAGES].sym - sym_num_t'(t_offset[OFFSET_W-1:1]);
       det_r.peak_sym <= peak_sym;
       det_r.peak_mid <= peak_mid;
       det_r.seg_re <= peak_seg_re;
@@ -745,11 +753,11 @@ module sd_det
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [POSITION_W-1:0] t_peak_offset;
+  logic [OFFSET_W-1:0] t_peak_offset;
   logic [7:0] opened_r[LANE_CHANNELS];
   logic [7:0] closed_r[LANE_CHANNELS];
 
-  assign t_peak_offset = {best_sym_r[t_channel], best_mid_r[t_channel]} - {t_head.s0, 1'b0};
+  assign t_peak_offset = {best_sym_r[t_channel][S0_W-1:0], best_mid_r[t_channel]} - {t_head.s0, 1'b0};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -796,14 +804,58 @@ module sd_det
       t_start |-> t_in_window && compute[STAGES]);
   a_search_computed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      t_step |-> compute[STAGES] && t_after && t_offset <= POSITION_W'(t_head.last) + 
-      POSITION_W'(SEARCH_SAMPLES + 1));
+      t_step |-> compute[STAGES] && t_after && t_offset <= OFFSET_W'(t_last) +
+      OFFSET_W'(SEARCH_SAMPLES + 1));
   a_peak_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      t_done |-> t_peak_offset >= POSITION_W'(window_first(t_head.uw_length)) &&
-      t_peak_offset <= POSITION_W'(t_head.last) + POSITION_W'(SEARCH_SAMPLES));
+      t_done |-> t_peak_offset >= OFFSET_W'(t_first) &&
+      t_peak_offset <= OFFSET_W'(t_last) + OFFSET_W'(SEARCH_SAMPLES));
   a_pop_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) t_pop |-> t_head_valid);
+
+  // Full opening symbols, kept beside the low bits of the slots
+  sym_num_t s0_full_r[LANE_CHANNELS][SLOTS];
+  logic [POSITION_W-1:0] in_full_offset[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      logic arm;
+      logic pop;
+      arm = in_arm && in_channel == LANE_CH_W'(c) && wait_r[c];
+      pop = t_pop && write_select[c];
+      if (pop) begin
+        s0_full_r[c][0] <= s0_full_r[c][1];
+      end
+      if (arm) begin
+        if (count_r[c] == 2'd0 || (count_r[c] == 2'd1 && pop)) begin
+          s0_full_r[c][0] <= i_item.sym;
+        end else begin
+          s0_full_r[c][1] <= i_item.sym;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      in_full_offset[s] = {i_item.sym, i_item.mid} - {s0_full_r[in_channel][s], 1'b0};
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_offset_check
+    a_s0_low :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_accept && count_r[in_channel] > COUNT_W'(s) |->
+        slot_r[in_channel][s].s0 == s0_full_r[in_channel][s][S0_W-1:0]);
+    a_offset_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_accept && count_r[in_channel] > COUNT_W'(s) |->
+        in_full_offset[s] < POSITION_W'(2 ** (OFFSET_W - 1)));
+  end
+
+  a_open_sym :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t_done |-> ctrl_r[STAGES].sym - sym_num_t'(t_offset[OFFSET_W-1:1]) == s0_full_r[t_channel][0]);
   a_window_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (select_r & ~(load_r & ~clear_r)) == '0);
   a_one_event :

@@ -14,6 +14,8 @@ package sd_det_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned POSITION_W = SYM_W + 1;  // half-symbol position {sym, mid}
   localparam int unsigned BOUND_W = 8;  // window bounds in half symbols from 2*s0
+  localparam int unsigned S0_W = BOUND_W + 1;  // low bits of s0 kept in a slot
+  localparam int unsigned OFFSET_W = S0_W + 1;  // half symbols from 2*s0, modulo the low bits
   localparam int unsigned PHASES = 2;
   localparam int unsigned DET_SEGMENTS = `SD_DET_SEGMENTS;
   localparam int unsigned DET_DEPTH = DET_SEGMENTS * SEG_LEN;  // history samples per phase
@@ -66,11 +68,10 @@ package sd_det_pkg;
   } det_ctrl_t;
 
   // A queued burst. The window fields are read for every item, the others
-  // only by the outcome. The last armed position is kept in half symbols
-  // from 2*s0, and the first follows from the UW length.
+  // only by the outcome.
   typedef struct packed {
-    sym_num_t s0;
-    logic [BOUND_W-1:0] last;
+    logic [S0_W-1:0] s0;
+    logic [APERTURE_W-1:0] aperture;
     logic [UW_IDX_W-1:0] uw_index;
     uw_len_t uw_length;
     seq_t seq;
@@ -138,11 +139,6 @@ package sd_det_pkg;
                                                      input logic [APERTURE_W-1:0] aperture);
     return BOUND_W'(2 * (FILL_SYMBOLS - 1 + WINDOW_MARGIN) + 1) + {uw_symbols(length), 1'b0} +
         BOUND_W'({aperture, 2'b00});
-  endfunction
-
-  function automatic logic [APERTURE_W-1:0] window_aperture(input uw_len_t length,
-                                                           input logic [BOUND_W-1:0] last);
-    return APERTURE_W'((last - window_last(length, '0)) >> 2);
   endfunction
 
 endpackage
