@@ -94,8 +94,8 @@ The plan position (superframe, entry, bank), the enable and the tuner and matche
    * - field
      - bits
      - read
-   * - s0, last armed position (half symbols from 2 s0), UW index, UW length
-     - 16 + 8 + 3 + 2 per slot
+   * - low bits of s0, aperture, UW index, UW length
+     - 9 + 5 + 3 + 2 per slot
      - by every item of the carrier, for both slots, and by the decision stage
    * - sequence number, modulation, length, carrier loop gains, window tan(m) and mode, LLR width
      - 16 + 2 + 12 + 8 + 17 + 1 per slot
@@ -104,7 +104,9 @@ The plan position (superframe, entry, bank), the enable and the tuner and matche
      - 1 + 24 per carrier
      - once, by the outcome
 
-The first armed position follows from the UW length, and the aperture that sd_est reads is recovered from the last position at the outcome.
+The armed positions follow from the UW length and the aperture.
+A slot is popped at the latest six positions after its last armed position, which is at most 233 half symbols after 2 s0, so every item that tests the slot lies less than 512 half symbols after 2 s0.
+The low nine bits of s0 therefore give the exact offset, and the detection's ``open_sym`` is the finishing item's symbol number less half its offset.
 The last two fields are kept once per carrier rather than per slot.
 The carrier of a lane is fixed, and the symbol increment is a chain setting: sd_btp drops an entry whose chain settings differ from those of the carrier's last opened burst while the carrier is active, so a descriptor that meets a queued or waiting burst carries the same value (asserted).
 
@@ -234,8 +236,8 @@ Storage and power
      - 1,104
    * - carrier scale (item count, level, shift), 8 carriers
      - 248
-   * - descriptor queues, 8 x 2 slots of 85 bits, 25 bits and a waiting bit per carrier
-     - 1,568
+   * - descriptor queues, 8 x 2 slots of 75 bits, 25 bits and a waiting bit per carrier
+     - 1,408
    * - search state, 8 carriers
      - about 2,200
    * - history enables, carrier selects, window and pipeline registers
@@ -278,8 +280,8 @@ The reduced detector is laid out as two runs, ``sd_det_corr_lc2_uw32`` (the corr
 Up to clock tree synthesis the first took 3,955 hold buffers, 10.5 % of its cells, and 3,199 of them sit on the history's enable flops (``syn.rst``, Detector history).
 
 We synthesized ``sd_det_lc2_uw32_rest`` with ``make synth-sd_det_lc2_uw32_rest`` before and after the queue was cut to the fields that are read (Descriptor queue), and the flow has not been run on it.
-The run has two carriers, so its queue loses 550 bits (151 in each of four slots, less the 27 bits kept once per carrier) and the detection register 110 bits.
-At the chip's eight carriers the queue is 1,568 flops against 3,784 per lane, which we have counted from the RTL and not synthesized.
+The run has two carriers, so its queue loses 590 bits (161 in each of four slots, less the 27 bits kept once per carrier) and the detection register 110 bits.
+At the chip's eight carriers the queue is 1,408 flops against 3,784 per lane, which we have counted from the RTL and not synthesized.
 
 .. list-table:: ``sd_det_lc2_uw32_rest``, by ``make synth-sd_det_lc2_uw32_rest``
    :header-rows: 1
@@ -289,19 +291,21 @@ At the chip's eight carriers the queue is 1,568 flops against 3,784 per lane, wh
      - fields read
    * - cells
      - 46,934
-     - 45,491
+     - 45,545
    * - flops
      - 3,344
-     - 2,708
+     - 2,676
    * - two-input muxes
      - 2,927
-     - 1,852
+     - 1,803
    * - area (um^2)
      - 620,174
-     - 570,861
+     - 564,956
    * - worst setup slack, slow corner
      - 3.512 ns
-     - 3.521 ns
+     - 3.180 ns
+
+The worst path is the same in both, from the correlator's metric pin into the product C_new P_best of stage 7, whose logic did not change.
 
 The logs of the 14 unit tests are identical before and after the cut, apart from the simulator's speed lines, compared file by file outside make.
 
@@ -315,6 +319,7 @@ The module ends with concurrent assertions on these rules:
 * a cold opening finds the carrier's queue empty and no search running;
 * the carrier kept for the queue equals the flagged item's carrier;
 * a descriptor pushed while the carrier has a queued or waiting burst carries that burst's carrier bits and symbol increment;
+* every item that tests a queued slot lies less than 512 half symbols after the slot's 2 s0, and the detection's ``open_sym`` equals the full opening symbol, which the assertions keep beside the slots;
 * a search starts only on a pass inside the head burst's window, and every search step is a correlated position within five of the window end;
 * the reported peak lies between the first armed position and four past the last one;
 * the bursts opened minus the outcomes of each carrier equal its queue fill and never exceed two, so each opened burst gets exactly one outcome;

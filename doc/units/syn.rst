@@ -315,7 +315,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_det_lc2_uw32_rest``
      - ``sd_det`` without ``sd_det_corr``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
-     - 45,491
+     - 45,545
      - not run
      - not run
      - not run
@@ -419,7 +419,7 @@ Each run is made at most twice, and the table gives the later run.
 Every run was synthesized with ``make synth-<run>`` on the RTL of this revision, one at a time on a machine shared with layout and simulation jobs, except ``sd_regs``, ``sd_est_lc2uw4_rest``, ``sd_est_calc_lc2uw4_rest`` and ``sd_est_cubic_uw_lc2uw4``, whose RTL did not change since their last synthesis, and ``sd_fe`` and ``sd_tune_mix``, whose cells are those of their layout runs.
 Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of at least 2.848 ns after ``repair_design``, the figure of ``sd_det_lc2_uw32_rest`` before the history moved.
 Synthesized again after the history moved, ``sd_det_lc2_uw32_rest`` had 3.512 ns and ``sd_det_corr_lc2_uw32`` 3.883 ns.
-The rows of ``sd_tune_rest`` and ``sd_det_lc2_uw32_rest`` come from ``make synth-sd_tune_rest`` and ``make synth-sd_det_lc2_uw32_rest`` on the RTL in which the two units keep only the descriptor fields that are read (``tune.rst``, Descriptor store, and ``det.rst``, Descriptor queue), with 6.118 ns and 3.521 ns.
+The rows of ``sd_tune_rest`` and ``sd_det_lc2_uw32_rest`` come from ``make synth-sd_tune_rest`` and ``make synth-sd_det_lc2_uw32_rest`` on the RTL in which the two units keep only the descriptor fields that are read (``tune.rst``, Descriptor store, and ``det.rst``, Descriptor queue), with 6.118 ns and 3.180 ns.
 ``sd_trk_lc2_rest`` is 47,791 cells against 81,477 for ``sd_trk_lc2`` (synthesized in an earlier revision), although ``sd_trk_gain`` holds only 8,217 of those.
 In ``sd_trk_lc2`` ABC maps the top module with about 21,800 more buffers, and the flow removes the buffers of synthesis at global placement in any case.
 
