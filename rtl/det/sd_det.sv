@@ -757,7 +757,8 @@ module sd_det
   logic [7:0] opened_r[LANE_CHANNELS];
   logic [7:0] closed_r[LANE_CHANNELS];
 
-  assign t_peak_offset = {best_sym_r[t_channel][S0_W-1:0], best_mid_r[t_channel]} - {t_head.s0, 1'b0};
+  assign t_peak_offset = {best_sym_r[t_channel][S0_W-1:0], best_mid_r[t_channel]} -
+      {t_head.s0, 1'b0};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -798,7 +799,8 @@ module sd_det
       in_arm |-> {chain_r[in_channel].carrier_high, in_channel} == i_item.carrier);
   a_chain_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      open_push && (count_r[open_channel] != '0 || wait_r[open_channel]) |-> in_chain == chain_r[open_channel]);
+      open_push && (count_r[open_channel] != '0 || wait_r[open_channel]) |->
+      in_chain == chain_r[open_channel]);
   a_pass_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       t_start |-> t_in_window && compute[STAGES]);
@@ -855,7 +857,8 @@ module sd_det
 
   a_open_sym :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      t_done |-> ctrl_r[STAGES].sym - sym_num_t'(t_offset[OFFSET_W-1:1]) == s0_full_r[t_channel][0]);
+      t_done |->
+      ctrl_r[STAGES].sym - sym_num_t'(t_offset[OFFSET_W-1:1]) == s0_full_r[t_channel][0]);
   a_window_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (select_r & ~(load_r & ~clear_r)) == '0);
   a_one_event :
