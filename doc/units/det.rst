@@ -107,8 +107,9 @@ The plan position (superframe, entry, bank), the enable and the tuner and matche
 The armed positions follow from the UW length and the aperture.
 A slot is popped at the latest six positions after its last armed position, which is at most 233 half symbols after 2 s0, so every item that tests the slot lies less than 512 half symbols after 2 s0.
 The low nine bits of s0 therefore give the exact offset, and the detection's ``open_sym`` is the finishing item's symbol number less half its offset.
-The last two fields are kept once per carrier rather than per slot.
-The carrier of a lane is fixed, and the symbol increment is a chain setting: sd_btp drops an entry whose chain settings differ from those of the carrier's last opened burst while the carrier is active, so a descriptor that meets a queued or waiting burst carries the same value (asserted).
+The carrier bits and the symbol increment are kept once per carrier rather than per slot.
+The carrier of a channel is fixed, and the symbol increment is a chain setting.
+sd_btp drops an entry whose chain settings differ from those of the carrier's last opened burst while the carrier is active, so a descriptor that meets a queued or waiting burst carries the same value (asserted).
 
 The outcome fields are read once per burst and could sit in RAM.
 Sixteen slots of 56 bits are 896 enable flops, about 60,200 um^2 after synthesis (``sg13g2_dfrbpq_1`` and ``sg13g2_mux2_1``, 67.1 um^2) and 74,800 um^2 with one hold buffer each in layout.

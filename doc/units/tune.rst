@@ -195,14 +195,15 @@ Each carrier holds one descriptor in flops from its opening request to its marke
      - by the dispatch of the cold opening's first block, the symbol period also by sd_mf at the marker
    * - symbol increment, roll-off, timing loop gains
      - 24 + 2 + 8
-     - by sd_mf at the marker
+     - by sd_mf at the marker, the symbol increment also by sd_det
    * - sequence number, modulation, length, UW index and length, aperture, carrier loop gains, window tan(m) and mode, LLR width
      - 16 + 2 + 12 + 3 + 2 + 5 + 8 + 17 + 1
      - by sd_det at the marker
 
 The fields are read once per opening, but eight words are too few for a macro.
 The 164 bits would take three ``RM_IHPSG13_1P_64x64_c2_bm_bist`` (151,467 um^2) or six ``RM_IHPSG13_2P_64x32_c2`` (315,725 um^2), each with 56 of its 64 words unused.
-The 1,312 enable flops are about 88,000 um^2 after synthesis (``sg13g2_dfrbpq_1`` and ``sg13g2_mux2_1``, 67.1 um^2) and 109,500 um^2 with one hold buffer each in layout, so the store stays in flops, as the RAM wrapper would keep it below 64 words.
+The 1,312 enable flops are about 88,000 um^2 after synthesis (``sg13g2_dfrbpq_1`` and ``sg13g2_mux2_1``, 67.1 um^2) and 109,500 um^2 with one hold buffer each in layout, so the store stays in flops.
+The RAM wrapper would also keep a store of fewer than 64 words in flops.
 
 Special cases
 -------------
