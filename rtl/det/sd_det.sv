@@ -27,22 +27,37 @@ module sd_det
   logic in_arm;
   logic [LANE_CH_W-1:0] open_channel;
   logic open_push;
-  logic [POSITION_W-1:0] in_position;
-  logic [POSITION_W-1:0] in_offset[SLOTS];
+  logic [OFFSET_W-1:0] in_position;
+  logic [OFFSET_W-1:0] in_offset[SLOTS];
   logic [SLOTS-1:0] in_hit;
   det_ctrl_t in_ctrl;
   det_slot_t in_slot;
+  det_chain_t in_chain;
 
   logic [COUNT_W-1:0] count_r[LANE_CHANNELS];  // slots with their opening symbol
   logic [LANE_CHANNELS-1:0] wait_r;  // next slot waits for its flagged item
   det_slot_t slot_r[LANE_CHANNELS][SLOTS];
+  det_chain_t chain_r[LANE_CHANNELS];
 
   logic t_pop;
   logic [LANE_CH_W-1:0] t_channel;
   logic [LANE_CHANNELS-1:0] write_select;  // carrier of stage 8, one-hot
   logic unused_item_fields;  // seam and ticket serve sd_est
+  logic unused_desc_fields;  // read by sd_tune and sd_mf, or by no unit after sd_btp
 
   assign unused_item_fields = ^{i_item.seam, i_item.ticket};
+  assign unused_desc_fields = ^{
+    i_desc.superframe,
+    i_desc.entry,
+    i_desc.bank,
+    i_desc.cfg.enable,
+    i_desc.cfg.nco_freq,
+    i_desc.cfg.sym_period,
+    i_desc.cfg.rolloff,
+    i_desc.cfg.tim_kp_shift,
+    i_desc.cfg.tim_ki_shift,
+    i_desc.carrier[LANE_CH_W-1:0]
+  };
 
   assign in_channel = i_item.carrier[LANE_CH_W-1:0];
   assign in_accept = i_item.valid && i_active[in_channel];
@@ -52,16 +67,21 @@ module sd_det
   // that gives the burst its opening symbol.
   assign open_channel = i_desc.carrier[LANE_CH_W-1:0];
   assign open_push = i_open && i_active[open_channel];
-  assign in_position = {i_item.sym, i_item.mid};
+  assign in_position = {i_item.sym[S0_W-1:0], i_item.mid};
 
   // Correlate from the position before the window to the last one a search
-  // can reach, so the metrics either side of any peak exist.
+  // can reach, so the metrics either side of any peak exist. A slot is
+  // popped within six positions of its window end, so an item of its carrier
+  // lies less than 2^S0_W half symbols after 2*s0 and the low bits of the
+  // offset are exact (asserted).
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       in_offset[s] = in_position - {slot_r[in_channel][s].s0, 1'b0};
-      in_hit[s] = (count_r[in_channel] > COUNT_W'(s)) && !in_offset[s][POSITION_W-1] &&
-          in_offset[s] >= POSITION_W'(slot_r[in_channel][s].first) - 1'b1 &&
-          in_offset[s] <= POSITION_W'(slot_r[in_channel][s].last) + POSITION_W'(SEARCH_SAMPLES + 1);
+      in_hit[s] = (count_r[in_channel] > COUNT_W'(s)) && !in_offset[s][OFFSET_W-1] &&
+          in_offset[s] >= OFFSET_W'(window_first(slot_r[in_channel][s].uw_length)) - 1'b1 &&
+          in_offset[s] <= OFFSET_W'(window_last(slot_r[in_channel][s].uw_length,
+                                                slot_r[in_channel][s].aperture)) +
+          OFFSET_W'(SEARCH_SAMPLES + 1);
     end
 
     in_ctrl.channel = in_channel;
@@ -70,17 +90,28 @@ module sd_det
     in_ctrl.cold = i_item.open && i_item.cold;
     in_ctrl.compute = |in_hit;
     if (in_hit[0]) begin
-      in_ctrl.uw_index = slot_r[in_channel][0].desc.uw_index;
-      in_ctrl.length   = slot_r[in_channel][0].desc.uw_length;
+      in_ctrl.uw_index = slot_r[in_channel][0].uw_index;
+      in_ctrl.length   = slot_r[in_channel][0].uw_length;
     end else begin
-      in_ctrl.uw_index = slot_r[in_channel][1].desc.uw_index;
-      in_ctrl.length   = slot_r[in_channel][1].desc.uw_length;
+      in_ctrl.uw_index = slot_r[in_channel][1].uw_index;
+      in_ctrl.length   = slot_r[in_channel][1].uw_length;
     end
 
-    in_slot.desc = i_desc;
     in_slot.s0 = '0;
-    in_slot.first = window_first(i_desc.uw_length);
-    in_slot.last = window_last(i_desc.uw_length, i_desc.aperture);
+    in_slot.aperture = i_desc.aperture;
+    in_slot.uw_index = i_desc.uw_index;
+    in_slot.uw_length = i_desc.uw_length;
+    in_slot.seq = i_desc.seq;
+    in_slot.modulation = i_desc.modulation;
+    in_slot.length_m1 = i_desc.length_m1;
+    in_slot.car_kp_shift = i_desc.cfg.car_kp_shift;
+    in_slot.car_ki_shift = i_desc.cfg.car_ki_shift;
+    in_slot.win_tan = i_desc.cfg.win_tan;
+    in_slot.win_track = i_desc.cfg.win_track;
+    in_slot.llr6 = i_desc.cfg.llr6;
+
+    in_chain.carrier_high = i_desc.carrier[CARRIER_W-1:LANE_CH_W];
+    in_chain.sym_inc = i_desc.cfg.sym_inc;
   end
 
   // ---------------------------------------------------------------------------
@@ -88,7 +119,9 @@ module sd_det
   // ---------------------------------------------------------------------------
   // A push from the tuner waits in the slot after the counted ones until the
   // flagged item arms it with its opening symbol. A pop moves slot 1 to the
-  // head, and a push into a full queue is lost (asserted).
+  // head, and a push into a full queue is lost (asserted). The chain fields
+  // are written by every push, because a warm opening carries the same ones
+  // (sd_btp drops an entry with other chain settings as a plan conflict).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r <= '0;
@@ -132,6 +165,7 @@ module sd_det
         slot_r[c][0] <= slot_r[c][1];
       end
       if (push) begin
+        chain_r[c] <= in_chain;
         if (to_head) begin
           slot_r[c][0] <= in_slot;
         end else if (count_r[c] == 2'd1 || pop) begin
@@ -140,9 +174,9 @@ module sd_det
       end
       if (arm) begin
         if (to_head) begin
-          slot_r[c][0].s0 <= i_item.sym;
+          slot_r[c][0].s0 <= i_item.sym[S0_W-1:0];
         end else begin
-          slot_r[c][1].s0 <= i_item.sym;
+          slot_r[c][1].s0 <= i_item.sym[S0_W-1:0];
         end
       end
     end
@@ -463,7 +497,9 @@ module sd_det
   // ---------------------------------------------------------------------------
   det_slot_t t_head;
   logic t_head_valid;
-  logic [POSITION_W-1:0] t_offset;
+  logic [OFFSET_W-1:0] t_offset;
+  logic [BOUND_W-1:0] t_first;
+  logic [BOUND_W-1:0] t_last;
   logic t_after;
   logic t_in_window;
   logic t_closed;
@@ -490,6 +526,9 @@ module sd_det
   logic [METRIC_W-1:0] prev_metric_r[LANE_CHANNELS];
 
   localparam int unsigned SLOT_W = $bits(det_slot_t);
+  localparam int unsigned HEAD_W = SLOT_W + $bits(det_chain_t);
+
+  det_chain_t t_chain;
 
   logic head_queued;
   logic [SEARCH_COUNT_W-1:0] search_count;
@@ -498,14 +537,16 @@ module sd_det
 
   // STAGE-8 CARRIER STATE
   always_comb begin
-    logic [SLOT_W-1:0] head;
+    logic [HEAD_W-1:0] head;
+    logic [HEAD_W-1:0] source;
     head = '0;
     for (int c = 0; c < LANE_CHANNELS; c++) begin
-      for (int b = 0; b < SLOT_W; b++) begin
-        head[b] = head[b] | (select8[HEAD_SELECT+b*HEAD_COPIES/SLOT_W][c] && slot_r[c][0][b]);
+      source = {chain_r[c], slot_r[c][0]};
+      for (int b = 0; b < HEAD_W; b++) begin
+        head[b] = head[b] | (select8[HEAD_SELECT+b*HEAD_COPIES/HEAD_W][c] && source[b]);
       end
     end
-    t_head = head;
+    {t_chain, t_head} = head;
 
     head_queued = 1'b0;
     t_searching = 1'b0;
@@ -525,11 +566,12 @@ module sd_det
 
   assign t_channel = ctrl_r[STAGES].channel;
   assign t_head_valid = valid_r[STAGES] && head_queued;
-  assign t_offset = {ctrl_r[STAGES].sym, ctrl_r[STAGES].mid} - {t_head.s0, 1'b0};
-  assign t_after = !t_offset[POSITION_W-1];
-  assign t_in_window = t_after && t_offset >= POSITION_W'(t_head.first) &&
-      t_offset <= POSITION_W'(t_head.last);
-  assign t_closed = t_after && t_offset >= POSITION_W'(t_head.last);
+  assign t_offset = {ctrl_r[STAGES].sym[S0_W-1:0], ctrl_r[STAGES].mid} - {t_head.s0, 1'b0};
+  assign t_first = window_first(t_head.uw_length);
+  assign t_last = window_last(t_head.uw_length, t_head.aperture);
+  assign t_after = !t_offset[OFFSET_W-1];
+  assign t_in_window = t_after && t_offset >= OFFSET_W'(t_first) && t_offset <= OFFSET_W'(t_last);
+  assign t_closed = t_after && t_offset >= OFFSET_W'(t_last);
   assign t_pass = compute[STAGES] &&
       PASS_W'({metric_s8, THRESH_FRAC'(0)}) >= PASS_W'(thresh_prod_s8);
   assign t_count = search_count + 1'b1;
@@ -629,9 +671,32 @@ module sd_det
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  detection_t det_r;
-  outcome_t   miss_r;
-  det_note_t  note_r;
+  detection_t  det_r;
+  outcome_t    miss_r;
+  det_note_t   note_r;
+  carrier_t    t_carrier;
+  burst_desc_t t_desc;
+
+  // The detection carries the descriptor fields that sd_est and the later
+  // units read. The others are zero.
+  assign t_carrier = {t_chain.carrier_high, t_channel};
+
+  always_comb begin
+    t_desc = '0;
+    t_desc.seq = t_head.seq;
+    t_desc.carrier = t_carrier;
+    t_desc.modulation = t_head.modulation;
+    t_desc.length_m1 = t_head.length_m1;
+    t_desc.uw_index = t_head.uw_index;
+    t_desc.uw_length = t_head.uw_length;
+    t_desc.aperture = t_head.aperture;
+    t_desc.cfg.sym_inc = t_chain.sym_inc;
+    t_desc.cfg.car_kp_shift = t_head.car_kp_shift;
+    t_desc.cfg.car_ki_shift = t_head.car_ki_shift;
+    t_desc.cfg.win_tan = t_head.win_tan;
+    t_desc.cfg.win_track = t_head.win_track;
+    t_desc.cfg.llr6 = t_head.llr6;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -640,7 +705,7 @@ module sd_det
       det_r.valid <= t_done;
     end
     if (t_done) begin
-      det_r.open_sym <= t_head.s0;
+      det_r.open_sym <= ctrl_r[STAGES].sym - sym_num_t'(t_offset[OFFSET_W-1:1]);
       det_r.peak_sym <= peak_sym;
       det_r.peak_mid <= peak_mid;
       det_r.seg_re <= peak_seg_re;
@@ -649,7 +714,7 @@ module sd_det
       det_r.metric_peak <= peak_metric;
       det_r.metric_late <= t_late;
       det_r.power <= peak_power;
-      det_r.desc <= t_head.desc;
+      det_r.desc <= t_desc;
     end
   end
 
@@ -660,8 +725,8 @@ module sd_det
       miss_r.valid <= t_miss;
     end
     if (t_miss) begin
-      miss_r.carrier <= t_head.desc.carrier;
-      miss_r.seq <= t_head.desc.seq;
+      miss_r.carrier <= t_carrier;
+      miss_r.seq <= t_head.seq;
       miss_r.status <= STATUS_MISSED;
       miss_r.reason <= REASON_NONE;
     end
@@ -674,8 +739,8 @@ module sd_det
       note_r.valid <= t_pop;
     end
     if (t_pop) begin
-      note_r.carrier <= t_head.desc.carrier;
-      note_r.seq <= t_head.desc.seq;
+      note_r.carrier <= t_carrier;
+      note_r.seq <= t_head.seq;
       note_r.detected <= t_done;
     end
   end
@@ -688,11 +753,12 @@ module sd_det
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [POSITION_W-1:0] t_peak_offset;
+  logic [OFFSET_W-1:0] t_peak_offset;
   logic [7:0] opened_r[LANE_CHANNELS];
   logic [7:0] closed_r[LANE_CHANNELS];
 
-  assign t_peak_offset = {best_sym_r[t_channel], best_mid_r[t_channel]} - {t_head.s0, 1'b0};
+  assign t_peak_offset = {best_sym_r[t_channel][S0_W-1:0], best_mid_r[t_channel]} -
+      {t_head.s0, 1'b0};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -730,21 +796,69 @@ module sd_det
       in_arm && in_ctrl.cold |-> count_r[in_channel] == '0 && !search_r[in_channel]);
   a_desc_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_arm && count_r[in_channel] != COUNT_W'(SLOTS) |->
-      slot_r[in_channel][count_r[in_channel][0]].desc.carrier == i_item.carrier);
+      in_arm |-> {chain_r[in_channel].carrier_high, in_channel} == i_item.carrier);
+  a_chain_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_push && (count_r[open_channel] != '0 || wait_r[open_channel]) |->
+      in_chain == chain_r[open_channel]);
   a_pass_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       t_start |-> t_in_window && compute[STAGES]);
   a_search_computed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      t_step |-> compute[STAGES] && t_after && t_offset <= POSITION_W'(t_head.last) + 
-      POSITION_W'(SEARCH_SAMPLES + 1));
+      t_step |-> compute[STAGES] && t_after && t_offset <= OFFSET_W'(t_last) +
+      OFFSET_W'(SEARCH_SAMPLES + 1));
   a_peak_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      t_done |-> t_peak_offset >= POSITION_W'(t_head.first) &&
-      t_peak_offset <= POSITION_W'(t_head.last) + POSITION_W'(SEARCH_SAMPLES));
+      t_done |-> t_peak_offset >= OFFSET_W'(t_first) &&
+      t_peak_offset <= OFFSET_W'(t_last) + OFFSET_W'(SEARCH_SAMPLES));
   a_pop_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) t_pop |-> t_head_valid);
+
+  // Full opening symbols, kept beside the low bits of the slots
+  sym_num_t s0_full_r[LANE_CHANNELS][SLOTS];
+  logic [POSITION_W-1:0] in_full_offset[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < LANE_CHANNELS; c++) begin
+      logic arm;
+      logic pop;
+      arm = in_arm && in_channel == LANE_CH_W'(c) && wait_r[c];
+      pop = t_pop && write_select[c];
+      if (pop) begin
+        s0_full_r[c][0] <= s0_full_r[c][1];
+      end
+      if (arm) begin
+        if (count_r[c] == 2'd0 || (count_r[c] == 2'd1 && pop)) begin
+          s0_full_r[c][0] <= i_item.sym;
+        end else begin
+          s0_full_r[c][1] <= i_item.sym;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      in_full_offset[s] = {i_item.sym, i_item.mid} - {s0_full_r[in_channel][s], 1'b0};
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_offset_check
+    a_s0_low :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_accept && count_r[in_channel] > COUNT_W'(s) |->
+        slot_r[in_channel][s].s0 == s0_full_r[in_channel][s][S0_W-1:0]);
+    a_offset_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_accept && count_r[in_channel] > COUNT_W'(s) |->
+        in_full_offset[s] < POSITION_W'(2 ** (OFFSET_W - 1)));
+  end
+
+  a_open_sym :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t_done |->
+      ctrl_r[STAGES].sym - sym_num_t'(t_offset[OFFSET_W-1:1]) == s0_full_r[t_channel][0]);
   a_window_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (select_r & ~(load_r & ~clear_r)) == '0);
   a_one_event :

@@ -14,6 +14,8 @@ package sd_det_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned POSITION_W = SYM_W + 1;  // half-symbol position {sym, mid}
   localparam int unsigned BOUND_W = 8;  // window bounds in half symbols from 2*s0
+  localparam int unsigned S0_W = BOUND_W + 1;  // low bits of s0 kept in a slot
+  localparam int unsigned OFFSET_W = S0_W + 1;  // half symbols from 2*s0, modulo the low bits
   localparam int unsigned PHASES = 2;
   localparam int unsigned DET_SEGMENTS = `SD_DET_SEGMENTS;
   localparam int unsigned DET_DEPTH = DET_SEGMENTS * SEG_LEN;  // history samples per phase
@@ -65,13 +67,31 @@ package sd_det_pkg;
     uw_len_t length;
   } det_ctrl_t;
 
-  // A queued burst with its window in half symbols from 2*s0.
+  // A queued burst. The window fields are read for every item, the others
+  // only by the outcome.
   typedef struct packed {
-    burst_desc_t desc;
-    sym_num_t s0;
-    logic [BOUND_W-1:0] first;
-    logic [BOUND_W-1:0] last;
+    logic [S0_W-1:0] s0;
+    logic [APERTURE_W-1:0] aperture;
+    logic [UW_IDX_W-1:0] uw_index;
+    uw_len_t uw_length;
+    seq_t seq;
+    mod_t modulation;
+    logic [LEN_M1_W-1:0] length_m1;
+    logic [3:0] car_kp_shift;
+    logic [3:0] car_ki_shift;
+    logic [WIN_TAN_W-1:0] win_tan;
+    logic win_track;
+    logic llr6;
   } det_slot_t;
+
+  // Per-carrier fields that every burst of a warm chain shares: the upper
+  // carrier bits and a chain setting that sd_est reads.
+  localparam int unsigned CARRIER_HIGH_W = CARRIER_W - LANE_CH_W;
+
+  typedef struct packed {
+    logic [CARRIER_HIGH_W-1:0] carrier_high;
+    logic [SYM_INC_W-1:0] sym_inc;
+  } det_chain_t;
 
   // ---------------------------------------------------------------------------
   // HELPERS
