@@ -159,7 +159,9 @@ A carrier's state and every register at the head of a unit's pipeline load only 
   A first item leaves sd_map seven clocks after it arrives, so sd_map needs first items at least 8 clocks apart to find its header still there.
   ``o_hdr`` is thus valid in the clock of the first item on ``o_llr`` but not necessarily later, and sd_dma reads it in that clock.
   sd_trk and sd_map each pass on only the fields that the units after them read, as listed below.
-  The descriptor fields that end at sd_est (superframe, entry, bank, UW index, aperture and the carrier's enable, tuning, rolloff and timing-loop settings) are used by sd_btp and the front of the lane only, and a record takes its superframe, entry and bank from the ticket.
+  The descriptor's superframe, entry, bank and enable end at sd_tune, which passes them on as zero, as it does the NCO frequency after the cold opening's first block.
+  Its symbol period, rolloff and timing-loop settings end at sd_det, whose detection carries them as zero, and the UW index and aperture end at sd_est.
+  A record takes its superframe, entry and bank from the ticket.
 
 .. list-table:: Burst header between the lane units
    :header-rows: 1
