@@ -159,7 +159,7 @@ A carrier's state and every register at the head of a unit's pipeline load only 
   A first item leaves sd_map seven clocks after it arrives, so sd_map needs first items at least 8 clocks apart to find its header still there.
   ``o_hdr`` is thus valid in the clock of the first item on ``o_llr`` but not necessarily later, and sd_dma reads it in that clock.
   sd_trk and sd_map each pass on only the fields that the units after them read, as listed below.
-  The descriptor's superframe, entry, bank and enable end at sd_tune, which passes them on as zero, as it does the NCO frequency after the cold opening's first block.
+  The descriptor's superframe, entry, bank, enable and NCO frequency end at sd_tune, which passes them on as zero.
   Its symbol period, rolloff and timing-loop settings end at sd_det, whose detection carries them as zero, and the UW index and aperture end at sd_est.
   A record takes its superframe, entry and bank from the ticket.
 
