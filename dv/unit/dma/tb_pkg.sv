@@ -94,6 +94,20 @@ package tb_pkg;
     FATE_RUN
   } fate_t;
 
+  typedef struct packed {
+    burst_desc_t desc;
+    logic signed [15:0] freq;
+    logic signed [15:0] phase;
+    logic signed [15:0] phase_payload;
+    logic signed [15:0] timing;
+    logic [15:0] amplitude;
+    logic signed [15:0] snr_db;
+    logic [15:0] metric;
+    logic signed [15:0] start_offset;
+    logic [15:0] llr_mant;
+    logic [4:0] llr_exp;
+  } tb_hdr_t;
+
   class burst_job;
     carrier_t carrier;
     seq_t seq;
@@ -109,9 +123,10 @@ package tb_pkg;
     int length_m1;
     uw_len_t uw_length;
     int drop_at;  // item index of an upstream drop, -1 none
-    // Estimates in sd_est's layout. Verilator orders the $urandom draws into a
-    // packed struct by its layout, and this keeps each seed's stimulus.
-    sd_est_pkg::est_hdr_t hdr;
+    // Estimates in the header layout that sd_est once held. Verilator orders
+    // the $urandom draws into a packed struct by its layout, and this keeps
+    // each seed's stimulus.
+    tb_hdr_t hdr;
     logic [5:0] llrs[$];
     // filled by the model at the header
     bit header_sent;

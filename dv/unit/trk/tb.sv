@@ -1,7 +1,6 @@
 // Unit testbench of sd_trk.
 module tb;
   import sd_pkg::*;
-  import sd_est_pkg::*;
   import trk_model_pkg::*;
 
   localparam int unsigned OUT_LATENCY = 5;
@@ -154,7 +153,7 @@ module tb;
       if (!item.dropped) accept_queue[c].push_back(e);
       outstanding[c]++;
       active[c] <= 1'b1;
-      hdr_in <= item.first ? burst_hdr_of(b.hdr) : burst_hdr_t'({$urandom(), $urandom(), $urandom()});
+      hdr_in <= item.first ? header_of(b.hdr) : burst_hdr_t'({$urandom(), $urandom(), $urandom()});
       next_item[c]++;
       ready_at[c] = cycle + longint'($urandom_range(max_gap, min_gap));
       if (item.last) begin
@@ -169,7 +168,7 @@ module tb;
   // MONITOR
   // ---------------------------------------------------------------------------
   // Fields that sd_trk passes on to sd_map
-  function automatic bit header_passed(map_hdr_t out, est_hdr_t in);
+  function automatic bit header_passed(map_hdr_t out, tb_hdr_t in);
     return out.carrier == in.desc.carrier && out.desc.seq == in.desc.seq
         && out.desc.modulation == in.desc.modulation && out.desc.length_m1 == in.desc.length_m1
         && out.desc.uw_length == in.desc.uw_length && out.desc.llr6 == in.desc.cfg.llr6

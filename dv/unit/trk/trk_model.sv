@@ -1,7 +1,6 @@
 // Burst generator and real-valued carrier loop model for the tracker testbench.
 package trk_model_pkg;
   import sd_pkg::*;
-  import sd_est_pkg::*;
 
   localparam real PI = 3.14159265358979323846;
   localparam real TAN_SCALE = 16384.0;  // win_tan, unsigned 2.14
@@ -9,6 +8,52 @@ package trk_model_pkg;
   localparam int GEAR_END = 64;
   localparam int GEAR_P = 1;  // Kp 2^-(kp - 1)
   localparam int GEAR_I = 2;  // Ki 2^-(ki - 2)
+
+  // Header with the whole descriptor, in the layout that sd_est once held.
+  // The $urandom draws into a packed struct follow its layout in Verilator,
+  // and this keeps each seed's stimulus.
+  typedef struct packed {
+    burst_desc_t desc;
+    logic signed [15:0] freq;
+    logic signed [15:0] phase;
+    logic signed [15:0] phase_payload;
+    logic signed [15:0] timing;
+    logic [15:0] amplitude;
+    logic signed [15:0] snr_db;
+    logic [15:0] metric;
+    logic signed [15:0] start_offset;
+    logic [15:0] llr_mant;
+    logic [4:0] llr_exp;
+  } tb_hdr_t;
+
+  function automatic burst_hdr_t header_of(input tb_hdr_t hdr);
+    return '{
+        carrier: hdr.desc.carrier,
+        desc: '{
+            seq: hdr.desc.seq,
+            modulation: hdr.desc.modulation,
+            length_m1: hdr.desc.length_m1,
+            uw_length: hdr.desc.uw_length,
+            llr6: hdr.desc.cfg.llr6
+        },
+        trk: '{
+            car_kp_shift: hdr.desc.cfg.car_kp_shift,
+            car_ki_shift: hdr.desc.cfg.car_ki_shift,
+            win_tan: hdr.desc.cfg.win_tan,
+            win_track: hdr.desc.cfg.win_track
+        },
+        freq: hdr.freq,
+        phase: hdr.phase,
+        phase_payload: hdr.phase_payload,
+        timing: hdr.timing,
+        amplitude: hdr.amplitude,
+        snr_db: hdr.snr_db,
+        metric: hdr.metric,
+        start_offset: hdr.start_offset,
+        llr_mant: hdr.llr_mant,
+        llr_exp: hdr.llr_exp
+    };
+  endfunction
 
   function automatic real wrap_cycles(input real value);
     return value - $floor(value + 0.5);
@@ -84,7 +129,7 @@ package trk_model_pkg;
     real truth[];  // carrier phase per symbol, cycles
     int in_re[];
     int in_im[];
-    est_hdr_t hdr;  // as sd_est holds it, with the whole descriptor
+    tb_hdr_t hdr;
 
     // model
     real m_rotation[];  // derotation phase, cycles, with the pi/2-BPSK turn
