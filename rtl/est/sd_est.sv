@@ -79,8 +79,20 @@ module sd_est
     det_entry.metric_peak = i_det.metric_peak;
     det_entry.metric_late = i_det.metric_late;
     det_entry.power = i_det.power;
-    det_entry.desc = i_det.desc;
     det_entry.open_sym = i_det.open_sym;
+    det_entry.uw_index = i_det.desc.uw_index;
+    det_entry.aperture = i_det.desc.aperture;
+    det_entry.desc.seq = i_det.desc.seq;
+    det_entry.desc.carrier = i_det.desc.carrier;
+    det_entry.desc.modulation = i_det.desc.modulation;
+    det_entry.desc.length_m1 = i_det.desc.length_m1;
+    det_entry.desc.uw_length = i_det.desc.uw_length;
+    det_entry.desc.sym_inc = i_det.desc.cfg.sym_inc;
+    det_entry.desc.llr6 = i_det.desc.cfg.llr6;
+    det_entry.desc.trk.car_kp_shift = i_det.desc.cfg.car_kp_shift;
+    det_entry.desc.trk.car_ki_shift = i_det.desc.cfg.car_ki_shift;
+    det_entry.desc.trk.win_tan = i_det.desc.cfg.win_tan;
+    det_entry.desc.trk.win_track = i_det.desc.cfg.win_track;
   end
 
   // ---------------------------------------------------------------------------
@@ -211,6 +223,20 @@ module sd_est
     i_det.seg_re, i_det.seg_im, item_r.valid, item_r.open, item_r.cold, rd_sym[SYM_W-1:8]
   };
 
+  // Descriptor fields that sd_det sends as zero
+  logic unused_desc;
+  assign unused_desc = ^{
+    i_det.desc.superframe,
+    i_det.desc.entry,
+    i_det.desc.bank,
+    i_det.desc.cfg.enable,
+    i_det.desc.cfg.nco_freq,
+    i_det.desc.cfg.sym_period,
+    i_det.desc.cfg.rolloff,
+    i_det.desc.cfg.tim_kp_shift,
+    i_det.desc.cfg.tim_ki_shift
+  };
+
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
@@ -245,6 +271,22 @@ module sd_est
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_det.valid |-> i_active[i_det.desc.carrier[LANE_CH_W-1:0]])
   else $error("detection of an inactive carrier");
+
+  // The queue keeps only the fields that sd_est reads or sends on
+  a_detection_dropped_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_det.valid |-> {
+        i_det.desc.superframe,
+        i_det.desc.entry,
+        i_det.desc.bank,
+        i_det.desc.cfg.enable,
+        i_det.desc.cfg.nco_freq,
+        i_det.desc.cfg.sym_period,
+        i_det.desc.cfg.rolloff,
+        i_det.desc.cfg.tim_kp_shift,
+        i_det.desc.cfg.tim_ki_shift
+      } == '0)
+  else $error("detection carries a descriptor field that sd_est drops");
 
   a_correction_per_detection :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tcorr.valid |-> queued != 0)

@@ -194,7 +194,7 @@ module sd_est_calc
         tr_u0_r <= u0;
         tr_tau_r <= tau;
         tr_start_r <= 16'((t_u0_peak - t_entry.open_sym - sym_num_t'(FILL_SYMBOLS) -
-                           sym_num_t'(t_entry.desc.aperture)) << 1) + 16'(t_entry.peak_mid);
+                           sym_num_t'(t_entry.aperture)) << 1) + 16'(t_entry.peak_mid);
         tcorr_carrier_r <= t_entry.desc.carrier;
         tcorr_ticket_r <= t_entry.desc.seq;
         tcorr_step_r <= tau;
@@ -263,7 +263,7 @@ module sd_est_calc
     if (a_start) begin
       a_slot_r <= tr_slot_r;
       a_carrier_r <= queue_r[tr_slot_r].desc.carrier[LANE_CH_W-1:0];
-      a_uw_r <= queue_r[tr_slot_r].desc.uw_index;
+      a_uw_r <= queue_r[tr_slot_r].uw_index;
       a_len_r <= uw_symbols(queue_r[tr_slot_r].desc.uw_length);
       a_u0_r <= tr_u0_r;
       a_tau_r <= tr_tau_r;

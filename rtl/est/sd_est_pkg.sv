@@ -34,6 +34,18 @@ package sd_est_pkg;
     ring_sym_t first;
   } ring_pair_t;
 
+  // Descriptor fields read by the readout or sent on in the header
+  typedef struct packed {
+    seq_t seq;
+    carrier_t carrier;
+    mod_t modulation;
+    logic [LEN_M1_W-1:0] length_m1;
+    uw_len_t uw_length;
+    logic [SYM_INC_W-1:0] sym_inc;
+    logic llr6;
+    trk_cfg_t trk;
+  } est_desc_t;
+
   // Queued detection
   typedef struct packed {
     sym_num_t peak_sym;
@@ -43,13 +55,14 @@ package sd_est_pkg;
     logic [METRIC_W-1:0] metric_late;
     logic [POWER_W-1:0] power;
     sym_num_t open_sym;
-    burst_desc_t desc;
+    logic [UW_IDX_W-1:0] uw_index;
+    logic [APERTURE_W-1:0] aperture;
+    est_desc_t desc;
   } det_entry_t;
 
-  // Estimates with the whole descriptor, of which the readout keeps what
-  // the later units read
+  // Estimates with the descriptor fields of the readout and the header
   typedef struct packed {
-    burst_desc_t desc;
+    est_desc_t desc;
     logic signed [15:0] freq;
     logic signed [15:0] phase;
     logic signed [15:0] phase_payload;
@@ -79,14 +92,9 @@ package sd_est_pkg;
             modulation: hdr.desc.modulation,
             length_m1: hdr.desc.length_m1,
             uw_length: hdr.desc.uw_length,
-            llr6: hdr.desc.cfg.llr6
+            llr6: hdr.desc.llr6
         },
-        trk: '{
-            car_kp_shift: hdr.desc.cfg.car_kp_shift,
-            car_ki_shift: hdr.desc.cfg.car_ki_shift,
-            win_tan: hdr.desc.cfg.win_tan,
-            win_track: hdr.desc.cfg.win_track
-        },
+        trk: hdr.desc.trk,
         freq: hdr.freq,
         phase: hdr.phase,
         phase_payload: hdr.phase_payload,

@@ -352,7 +352,7 @@ module sd_est_post
       .o_busy     (scale_busy),
       .o_done     (scale_done),
       .i_len      (p_len_r),
-      .i_llr6     (p_entry.desc.cfg.llr6),
+      .i_llr6     (p_entry.desc.llr6),
       .i_log_amp  (log_amp),
       .i_log_noise(log_noise),
       .i_log_peak (log_peak),

@@ -121,7 +121,7 @@ module sd_est_readout
   assign res_ch = i_res.hdr.desc.carrier[LANE_CH_W-1:0];
   assign res_neg = i_res.hdr.timing < 0;
   assign res_straight = seam_passed(res_ch, i_res.hdr.desc.seq, i_res.first_sym);
-  assign res_in_gap = seam_in_gap(i_res.hdr.timing, i_res.hdr.desc.cfg.sym_inc);
+  assign res_in_gap = seam_in_gap(i_res.hdr.timing, i_res.hdr.desc.sym_inc);
   assign res_gap = res_in_gap && at_seam(res_ch, i_res.hdr.desc.seq, i_res.first_sym);
   assign res_ring = ring_state(res_ch, i_res.first_sym, (!res_straight && !res_neg) || res_gap);
   assign res_drop = i_res.dropped || res_ring[1];

@@ -363,7 +363,17 @@ module tb;
       d.metric_peak = METRIC_W'(b.metric_peak);
       d.metric_late = METRIC_W'(b.metric_late);
       d.power = POWER_W'(b.power);
+      // sd_det sends the fields that no later unit reads as zero
       d.desc = b.desc;
+      d.desc.superframe = '0;
+      d.desc.entry = '0;
+      d.desc.bank = 1'b0;
+      d.desc.cfg.enable = 1'b0;
+      d.desc.cfg.nco_freq = '0;
+      d.desc.cfg.sym_period = '0;
+      d.desc.cfg.rolloff = ROLLOFF_20;
+      d.desc.cfg.tim_kp_shift = '0;
+      d.desc.cfg.tim_ki_shift = '0;
       det <= d;
       b.det_cycle = cycle;
       if (aligned) begin
