@@ -160,7 +160,7 @@ A carrier's state and every register at the head of a unit's pipeline load only 
   ``o_hdr`` is thus valid in the clock of the first item on ``o_llr`` but not necessarily later, and sd_dma reads it in that clock.
   sd_trk and sd_map each pass on only the fields that the units after them read, as listed below.
   The descriptor's superframe, entry, bank, enable and NCO frequency end at sd_tune, which passes them on as zero.
-  Its symbol period, rolloff and timing-loop settings end at sd_det, whose detection carries them as zero, and the UW index and aperture end at sd_est.
+  Its symbol period, rolloff and timing-loop settings end at sd_det, whose detection carries them as zero, and the UW index, aperture and symbol increment end at sd_est.
   A record takes its superframe, entry and bank from the ticket.
 
 .. list-table:: Burst header between the lane units

@@ -26,6 +26,35 @@ The queue overflows only if more than 8 detections of a lane are queued or in wo
 A finished UW stage keeps its sums in its own accumulators until post-processing copies them, and starts the next detection in that clock.
 No copy sits in between, because post-processing copies the sums as soon as it is idle, so the slower of the two stages sets the pace either way.
 
+A queue entry keeps the detection's peak, metrics, power and s0 and, of its descriptor, only the fields that sd_est reads or sends on (``det_entry_t`` and ``est_desc_t`` in ``sd_est_pkg``).
+The UW index and aperture stay in the entry, and the estimate takes the other kept fields to the readout.
+The remaining descriptor fields (superframe, entry, bank, enable, NCO frequency, symbol period, roll-off and timing gains) arrive as zero from sd_det (``design.rst``, Burst header), which an assertion checks, and are not stored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fields
+     - bits
+     - read by
+   * - UW index, aperture
+     - 3 + 5
+     - timing and UW stages
+   * - symbol increment
+     - 24
+     - readout (seam in the gap)
+   * - carrier, sequence number, length
+     - 4 + 16 + 12
+     - timing stage (correction), readout and header
+   * - modulation, UW length, LLR width, carrier loop gains, window tan(m) and mode
+     - 2 + 2 + 1 + 8 + 16 + 1
+     - header (the UW length also by the timing and UW stages, the LLR width by post-processing)
+
+An entry thus holds 94 descriptor bits instead of the 204 of ``burst_desc_t``, and the estimate 86 instead of 204.
+In ``make synth-sd_est_calc_lc2uw4_rest``, which holds the 2-entry queue of the reduced run, the cells went from 40,322 to 39,155 (532,876 to 509,942 um2), the flops from 2,641 to 2,421 and the worst setup slack at the slow corner from 3.88 to 3.98 ns.
+In ``make synth-sd_est_post_lc2uw4_rest``, which holds the estimate, the flops went from 3,156 to 3,038 and the area from 518,270 to 511,364 um2, with 38,270 and 38,324 cells, so the 54 more cells are mapping noise of the run.
+``make synth-sd_est_lc2uw4_rest`` holds no descriptor and gives the same 42,158 cells and 1,838 flops before and after.
+Counted from the RTL, the chip's 8-entry queue saves 880 flops per lane and the estimate 118.
+
 .. list-table::
    :header-rows: 1
 
@@ -288,7 +317,7 @@ Readout
 
 A finished estimate is handed over when its carrier has no burst in readout, 14 clocks have passed since the carrier's last symbol and the first payload symbol can be read.
 The handoff issues the first symbol itself, together with the header, so the readout keeps only a small context per carrier (next symbol, index, last index, ticket, mu, the previous symbol's two samples and a 4-bit spacing counter).
-The estimate carries the whole descriptor (``est_hdr_t``), and the header sent with the first symbol keeps only the fields that sd_trk, sd_map and sd_dma read (``burst_hdr_t``, ``design.rst``).
+The estimate carries the kept descriptor fields (``est_hdr_t``), and the header sent with the first symbol leaves out the symbol increment and keeps the fields that sd_trk, sd_map and sd_dma read (``burst_hdr_t``, ``design.rst``).
 A handoff that must wait holds the estimator's last stage, while the timing stage and the UW stage go on with later detections.
 
 In every clock the readout takes, in this order: the handoff, the UW read of the estimator or a ready carrier (alternating when both wait), chosen round robin from the carrier after the last one served.
@@ -354,6 +383,7 @@ Assertions
 ----------
 
 * the detection queue never overflows and its pointers stay ordered,
+* a detection carries zero in every descriptor field that the queue does not keep,
 * every timed detection gives exactly one correction, and no correction leaves without one,
 * UW reads return at most every other clock and are granted only on request, and a UW read of an overwritten symbol marks the burst,
 * no readout read of an overwritten symbol, and no read in a write clock,

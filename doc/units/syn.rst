@@ -444,7 +444,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_est_lc2uw4_rest``
      - ``sd_est`` without ``sd_est_calc``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 42,156
+     - 42,158
      - not run
      - not run
      - not run
@@ -454,7 +454,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_est_calc_lc2uw4_rest``
      - ``sd_est_calc`` without ``sd_est_post``, ``sd_est_cubic``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 40,322
+     - 39,155
      - not run
      - not run
      - not run
@@ -474,7 +474,7 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_est_post_lc2uw4_rest``
      - ``sd_est_post`` without ``sd_est_post_rotation``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 38,270
+     - 38,324
      - not run
      - not run
      - not run
@@ -533,10 +533,11 @@ Each run is made at most twice, and the table gives the later run.
   It leaves out the skew of the tree and the wires, so the flow can count differently, and it gives no buffer count. On the netlist with the descriptor it counts 3,002 endpoints where the flow found 3,054 before repair, and at the flow's 1.26 buffers per endpoint the run would still be above 5 % (about 8 %, ``doc/units/mf.rst``, Hold endpoints of the reduced run).
 * The wall times were spent on a machine loaded to an average of 15 to 30 by the other runs and by simulation.
 
-Every run was synthesized with ``make synth-<run>`` on the RTL of this revision, one at a time on a machine shared with layout and simulation jobs, except ``sd_regs``, ``sd_est_lc2uw4_rest``, ``sd_est_calc_lc2uw4_rest`` and ``sd_est_cubic_uw_lc2uw4``, whose RTL did not change since their last synthesis, and ``sd_fe`` and ``sd_tune_mix``, whose cells are those of their layout runs.
+Every run was synthesized with ``make synth-<run>`` on the RTL of this revision, one at a time on a machine shared with layout and simulation jobs, except ``sd_regs`` and ``sd_est_cubic_uw_lc2uw4``, whose RTL did not change since their last synthesis, and ``sd_fe`` and ``sd_tune_mix``, whose cells are those of their layout runs.
 Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of at least 2.848 ns after ``repair_design``, the figure of ``sd_det_lc2_uw32_rest`` before the history moved.
 Synthesized again after the history moved, ``sd_det_lc2_uw32_rest`` had 3.512 ns and ``sd_det_corr_lc2_uw32`` 3.883 ns.
 The rows of ``sd_tune_rest`` and ``sd_det_lc2_uw32_rest`` come from ``make synth-sd_tune_rest`` and ``make synth-sd_det_lc2_uw32_rest`` on the RTL in which the two units keep only the descriptor fields that are read (``tune.rst``, Descriptor store, and ``det.rst``, Descriptor queue), with 6.118 ns and 3.180 ns.
+The rows of ``sd_est_lc2uw4_rest``, ``sd_est_calc_lc2uw4_rest`` and ``sd_est_post_lc2uw4_rest`` come from ``make synth-<run>`` on the RTL in which sd_est keeps only the descriptor fields it reads (``est.rst``, Estimator), with 4.375, 3.981 and 6.716 ns.
 ``sd_trk_lc2_rest`` is 47,791 cells against 81,477 for ``sd_trk_lc2`` (synthesized in an earlier revision), although ``sd_trk_gain`` holds only 8,217 of those.
 In ``sd_trk_lc2`` ABC maps the top module with about 21,800 more buffers, and the flow removes the buffers of synthesis at global placement in any case.
 

@@ -150,7 +150,7 @@ mkdir -p build/out/loop_trk_gains_2 && cd build/out/loop_trk_gains_2
 ../../bench/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=loop_trk +seed=2 +verilator+seed+2 +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12
 ```
 
-Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.76 million cells and 37.5 mm2 with 61 SRAM macros (4.8 mm2) (`make synth` before the two-adder weighting of sd_est's frequency step), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane. sd_tune and sd_det now keep only the burst descriptor fields that are read, which removes 524 flops per lane from sd_tune (`make synth-sd_tune_rest`) and, counted from the RTL, 2,486 from sd_det, about 6,000 flops for both lanes; `make synth` has not been rerun since (doc/units/tune.rst, Descriptor store, and doc/units/det.rst, Descriptor queue).
+Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.76 million cells and 37.5 mm2 with 61 SRAM macros (4.8 mm2) (`make synth` before the two-adder weighting of sd_est's frequency step), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane. sd_tune and sd_det now keep only the burst descriptor fields that are read, which removes 524 flops per lane from sd_tune (`make synth-sd_tune_rest`) and, counted from the RTL, 2,486 from sd_det, about 6,000 flops for both lanes; `make synth` has not been rerun since (doc/units/tune.rst, Descriptor store, and doc/units/det.rst, Descriptor queue). sd_est likewise keeps only the fields it reads in its detection queue and estimate, which removes 220 flops from `make synth-sd_est_calc_lc2uw4_rest` (2 queue entries) and 118 from `make synth-sd_est_post_lc2uw4_rest`, and counted from the RTL 998 per lane at the chip's 8 entries (doc/units/est.rst, Estimator).
 
 ## Known issues
 
