@@ -51,7 +51,7 @@ The remaining descriptor fields (superframe, entry, bank, enable, NCO frequency,
 
 An entry thus holds 94 descriptor bits instead of the 204 of ``burst_desc_t``, and the estimate 86 instead of 204.
 In ``make synth-sd_est_calc_lc2uw4_rest``, which holds the 2-entry queue of the reduced run, the cells went from 40,322 to 39,155 (532,876 to 509,942 um2), the flops from 2,641 to 2,421 and the worst setup slack at the slow corner from 3.88 to 3.98 ns.
-In ``make synth-sd_est_post_lc2uw4_rest``, which holds the estimate, the flops went from 3,156 to 3,038 and the area from 518,270 to 511,364 um2, with 38,270 and 38,324 cells, so the 54 more cells are mapping noise of the run.
+In ``make synth-sd_est_post_lc2uw4_rest``, which holds the estimate, the flops went from 3,156 to 3,038 and the area from 518,270 to 511,364 um2, with 38,270 and 38,324 cells. The RTL only lost flops there, so the 54 more cells come from ABC mapping the run differently.
 ``make synth-sd_est_lc2uw4_rest`` holds no descriptor and gives the same 42,158 cells and 1,838 flops before and after.
 Counted from the RTL, the chip's 8-entry queue saves 880 flops per lane and the estimate 118.
 
