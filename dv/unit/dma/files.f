@@ -1,5 +1,6 @@
 rtl/pkg/sd_pkg.sv
 rtl/est/sd_est_pkg.sv
+dv/common/sd_tb_hdr_pkg.sv
 rtl/common/sd_ram_sp.sv
 rtl/common/sd_ram_tp.sv
 rtl/common/sd_ram_model.sv

@@ -1,6 +1,7 @@
 // Reference model and AXI memory for the DMA testbench.
 package tb_pkg;
   import sd_pkg::*;
+  import sd_tb_hdr_pkg::*;
 
   // ---------------------------------------------------------------------------
   // AXI SLAVE MEMORY
@@ -93,20 +94,6 @@ package tb_pkg;
     FATE_ISSUE_DROP,
     FATE_RUN
   } fate_t;
-
-  typedef struct packed {
-    burst_desc_t desc;
-    logic signed [15:0] freq;
-    logic signed [15:0] phase;
-    logic signed [15:0] phase_payload;
-    logic signed [15:0] timing;
-    logic [15:0] amplitude;
-    logic signed [15:0] snr_db;
-    logic [15:0] metric;
-    logic signed [15:0] start_offset;
-    logic [15:0] llr_mant;
-    logic [4:0] llr_exp;
-  } tb_hdr_t;
 
   class burst_job;
     carrier_t carrier;

@@ -2,6 +2,7 @@
 module tb;
   import sd_pkg::*;
   import trk_model_pkg::*;
+  import sd_tb_hdr_pkg::*;
 
   localparam int unsigned OUT_LATENCY = 5;
   localparam int unsigned LOOP_SPACING = 14;

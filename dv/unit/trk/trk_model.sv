@@ -1,6 +1,7 @@
 // Burst generator and real-valued carrier loop model for the tracker testbench.
 package trk_model_pkg;
   import sd_pkg::*;
+  import sd_tb_hdr_pkg::*;
 
   localparam real PI = 3.14159265358979323846;
   localparam real TAN_SCALE = 16384.0;  // win_tan, unsigned 2.14
@@ -8,23 +9,6 @@ package trk_model_pkg;
   localparam int GEAR_END = 64;
   localparam int GEAR_P = 1;  // Kp 2^-(kp - 1)
   localparam int GEAR_I = 2;  // Ki 2^-(ki - 2)
-
-  // Header with the whole descriptor, in the layout that sd_est once held.
-  // The $urandom draws into a packed struct follow its layout in Verilator,
-  // and this keeps each seed's stimulus.
-  typedef struct packed {
-    burst_desc_t desc;
-    logic signed [15:0] freq;
-    logic signed [15:0] phase;
-    logic signed [15:0] phase_payload;
-    logic signed [15:0] timing;
-    logic [15:0] amplitude;
-    logic signed [15:0] snr_db;
-    logic [15:0] metric;
-    logic signed [15:0] start_offset;
-    logic [15:0] llr_mant;
-    logic [4:0] llr_exp;
-  } tb_hdr_t;
 
   function automatic burst_hdr_t header_of(input tb_hdr_t hdr);
     return '{

@@ -179,7 +179,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The 32-symbol UW detects 95.3% of bursts at Es/N0 2 dB at the model's threshold in the unit test (det_pd_uw32, 95.6% for the full-precision detector on the same bursts), below the 99% that the requirement sets for the 64-symbol UW. At the top it detects 92.3% (1,544 of 1,672, 95% interval 91.0 to 93.5%, top_detect_uw32), about 3 points below the unit figure. The difference is the sampling phase of the UW. The unit bench samples on the symbol instants, while at the top the nearer of sd_mf's two samples per symbol lies up to a quarter symbol from them, as the specification's on-time grid allows. In a full-precision model of the matched-filter stream the rate falls from 95.7% at the symbol instant to 82.1% at a quarter symbol (`scripts/detect_phase_mc.py`). At the top, bursts at a random sampling phase (after a cold opening or on a new grid) detect 90.2% (564 of 625) as in the model, and bursts that continue the grid of a detected burst 93.6% (980 of 1,047) against 94.6% in the model with a timing error that matches their spread. Over all bursts the model expects 1,554 detections, about one standard deviation above the block's count. The detector run on the tapped sd_mf items gives the block's outcome at all 2,392 openings, and the chain ahead of it shows no SNR loss, with a standard error of 0.05 dB (`scripts/detect_split.py` on a run with `+detect_dump`, doc/verification.rst, Detection of the shorter UWs). The 48-symbol UW detects 99.9% at the top (1,315 of 1,316, top_detect_uw48).
 - The d = 4 detection target is judged in three parts of one superframe (top_detect_d4_1 to top_detect_d4_3), and each part allows no false detection in its 693 noise-only apertures, where the whole set of 2,079 allows 2. At the model's expected 0.25 false detections per 2,000 apertures a part fails with a probability of about 8% on a new noise draw, although the whole set would pass. The first opening of each carrier in parts 2 and 3 is cold, where the single run opened it warm.
 - The testbench's port checker takes REC_BASE as written, while the hardware ignores its five low bits, so top_reg_rules checks those bits by read-back only.
-- Verilator 5.052 orders `$urandom` draws into a packed struct by the struct's layout, so changing a type that a bench draws into moves that bench's stimulus for a given seed. The sd_trk and sd_dma benches draw their headers into their own copy (`tb_hdr_t`) of the header layout that sd_est held with the whole descriptor, for this reason.
+- Verilator 5.052 orders `$urandom` draws into a packed struct by the struct's layout, so changing a type that a bench draws into moves that bench's stimulus for a given seed. The sd_trk and sd_dma benches draw their headers into a shared copy (`tb_hdr_t` in `dv/common/sd_tb_hdr_pkg.sv`) of the header layout that sd_est held with the whole descriptor, for this reason.
 - After a negative timing step the seam symbol is interpolated across the step from mid(n - 1), mid(n), on(n + 1) and mid(n + 1) with fixed least-squares weights. At 2.5 samples per symbol with 0.5 + tau near 0.4 symbol its design error is 4 to 7% RMS of the amplitude and its noise gain 2.3 (doc/units/est.rst, est_seam_step).
 - The pair sums of sd_est_post_rotation (`blk_pair_re_r`, `blk_pair_im_r`), its block energy `blk_sq_r` and the fit numerator `fit_num_r` of sd_est_post_amplitude are bounded by hand from the 16-bit saturation of the UW interpolator and the 18-bit frequency angle, for every input the ports can carry, to below 2^21 in 25 bits, 2^43 in 44 bits and 2^40 in 42 bits (doc/units/est.rst, Word lengths). Concurrent assertions check these bounds and those of the words before them in every simulation, and est_full_scale drives clipped UWs that reach 0.999 of the block-sum bound but only 0.32, 0.05 and 0.003 of these three, whose worst cases join full-scale samples and slopes to a frequency far outside the estimator's range. No proof covers them, so above what runs reach they rest on the derivation alone.
 - Above about 30 dB the Es/N0 estimate of sd_est carries more than 0.3 dB of rounding error, and above about 45 dB it says only that the burst is that clean or cleaner, because the block-loss term and 1/g^2 have 16 fraction bits. A noise estimate of zero or less reads 127.996 dB, as one clipped burst of est_full_scale does (doc/units/est.rst, Word lengths).
