@@ -856,6 +856,11 @@ The file list holds the fourteen packages of the RTL and no other RTL file, the 
 ``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536 and no error from the environment, the scoreboard or the bus checkers, and carried pi/2-BPSK, QPSK and 8PSK with 4-bit and 6-bit LLRs in both lanes.
 The build ran on the shared machine beside a layout run and CI, and Verilator's own peak of 13.9 GB sets the memory the build needs.
 
+Run G repeats run F on the whole-chip netlist of the later ``make synth`` above (The whole design), in which ``inline_cells.py --two-state`` inlined 1,002,659 cells and dropped 672,423 buffers.
+Verilation took 1,198 s and 13.5 GB, the C++ compile with two jobs 1,329 s (2.1 GB in all processes), and ``gate_mix`` 206 s and 74 MB.
+``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536, and every modulation with both LLR widths in both lanes.
+On the netlists of the same run ``make gate-reset`` passes for all twelve unit netlists, and ``make gate-chip`` passes on the whole chip (Icarus compile 86 s and 5.6 GB, run 42 s and 1.8 GB).
+
 RAM macros
 ----------
 
@@ -1196,6 +1201,11 @@ The joined chip is 2,758,614 cells, 195,034 flops and 37.5 mm2 of standard cells
 The joined chip has more slack than ``sd_det`` alone, because the worst path of ``sd_det`` starts at an input port, which the unit's run times with a quarter of the period outside the unit.
 
 An earlier single flow run of the whole ``sd_bdm`` (``ABC_AREA = 1``) was stopped after 2 h 15 min before ABC, and the unit-by-unit run of the previous revision did not reach the join.
+
+``make synth`` was run once more on this revision's RTL before the carrier loop's gear and the narrower descriptor stores and pipeline trims of ``sd_tune``, ``sd_det``, ``sd_est``, ``sd_mf`` and ``sd_dma`` (``JOBS = 2``, 67 min beside three layout runs).
+The joined chip is 2,678,448 cells, 190,252 flops and 36.8 mm2 of standard cells with 61 macros (4.8 mm2), with a worst setup slack of 2.377 ns over 193,284 endpoints, none failing, on a path inside ``sd_btp_fetch`` from ``sel_ptr_r`` into ``o_cand``.
+The worst unit after ``repair_design`` is ``sd_det`` at 2.006 ns, whose worst path starts at an input port.
+Before ``repair_design`` the netlist of ``sd_btp`` misses 15.625 ns on 6 endpoints by up to 0.143 ns, and after it has 2.377 ns.
 
 Layout
 ^^^^^^

@@ -77,14 +77,14 @@ Done:
 
 - Every feature of the requirements is built and reached from the ports. doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 - The BER, detection, phase and power targets, the line and branch coverage and the mutant target are met (Measured results).
-- Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth` of an earlier revision, not rerun on this one). Every layout run's own synthesis of this revision meets it too (`make synth-<run>`, doc/units/syn.rst, Runs), except that the gear of sd_trk's carrier loop came after those runs and has not been synthesized.
-- The whole chip's netlist of `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results). Its build took 24 minutes and 13.9 GB to Verilate and 36 minutes to compile with two jobs, and the test 331 s. On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
+- Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth` on this revision's RTL before the carrier loop's gear and the trims of sd_tune, sd_mf, sd_det, sd_est and sd_dma, 2,678,448 cells, worst setup slack 2.006 ns in sd_det and 2.377 ns joined). Every layout run's own synthesis meets it too (`make synth-<run>`, doc/units/syn.rst, Runs), except that the gear of sd_trk's carrier loop has not been synthesized.
+- The whole chip's netlist of that `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results). Its build took 20 minutes and 13.5 GB to Verilate and 22 minutes to compile with two jobs, and the test 206 s. On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
 
 Not done:
 
 - The invariant of no cycle slip on a detected burst at the target SNR is not met for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it). top_slip_qpsk_uw32 sends 2,168 such bursts and sees 1 slip (45 before the gear). In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
 - The layout is not complete: of the 20 layout runs of `syn/runs.txt`, three pass every check (sd_trk_gain, sd_mf_farrow, sd_map). sd_fe routes cleanly in both of its runs and fails on hold buffers (6.9 % in the second), and sd_tune_mix routes with 4.5 % hold buffers and misses hold at the fast corner on three output ports by up to 0.088 ns. sd_chan_lc4t2, sd_trk_lc2_rest and sd_regs were being laid out at the end of this revision, and the other 12 runs have not been started (Known issues, Layout).
-- The gate-level runs above used netlists from before this revision's changes to sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_est, sd_trk, sd_map, sd_btp, sd_dma and sd_regs, and were not rerun on its final RTL.
+- The synthesis and gate-level runs above predate this revision's changes to sd_trk (the carrier loop's gear), sd_tune, sd_det and sd_est (narrower descriptor stores), sd_mf and sd_dma (pipeline trims), and were not rerun on its final RTL.
 - Six tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
 - The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
@@ -129,12 +129,12 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | cycle slips of detected 96-symbol bursts at Es/N0 10 dB, UW 32 / 48 / 64 | none (the requirements' invariant) | QPSK 0 / 0 / 0 of 300 each, with the carrier loop's gear; 8PSK 27 of 295 / 1 of 300 / 0 of 295 (known issue) | top_est_acc_10 |
 | RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,575 of 4,626), 98.5% branches (5,576 of 5,661) | make coverage |
 | layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %) sd_mf_farrow passes (all 17,452 routed, 0, setup 4.066 / 8.197 ns, hold 0.437 / 0.100 ns, 3.3 %) and sd_map passes (all 20,199 routed, 0, setup 4.174 / 6.549 ns, hold 0.458 / 0.093 ns, 4.0 %); sd_fe routes (all 9,717, 0, setup 5.486 / 9.533 ns, hold 0.388 / 0.040 ns) and fails on 620 hold buffers (6.9 %); sd_tune_mix routes (all 21,507, 0, 4.5 %) and misses hold at the fast corner by 0.088 ns; 15 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
-| setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.098 ns worst unit (sd_det), 3.028 ns whole design | make synth |
+| setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.006 ns worst unit after buffering (sd_det), 2.377 ns whole design, on the RTL before the changes named under Not done. sd_btp's netlist misses by 0.143 ns on 6 endpoints before `repair_design` and meets it after (2.377 ns) | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
 | formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision. sd_btp has not changed since, and after the last change of sd_dma_seq `make formal-dma` passed again (its Verilator runs and the proof) | make formal |
 | equivalence of the surviving mutants | proved | M22 (sd_mf_loop, k-induction) and M23 (sd_regs, register correspondence and PDR) proved equivalent, again on the final RTL of this revision | make formal-equiv-M22, make formal-equiv-M23 |
 | record sequencing protocol, Murphi models of the messages and of the sequencer pipeline (doc/units/dma.rst) | no error, each model within 300 s | seq_msgs and seq_pipe pass, seq_pipe with a third record ring slot reaches two writes outstanding, and the two variants without the sticky run and with busy a clock late give their counterexamples; 116 s for the target with rumur at two threads on the loaded machine. The model files have not changed since that run | make model (outside CI) |
-| whole chip's netlist in a top-level test | passes one top-level test | passes top_gate_mix: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error. The netlist is that of `make synth` after sd_est_post was split and the burst header was cut, and it predates this revision's changes to sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_est, sd_trk, sd_map, sd_btp, sd_dma and sd_regs. Two later changes of sd_est_post (the two-adder weighting and the narrower words of the rotation step) were each proved equal to the RTL before them with Yosys `equiv_induct`, run outside make (doc/units/syn.rst, Gate-level checks). Not rerun on the final RTL of this revision | make gate-chip-top (outside CI) |
+| whole chip's netlist in a top-level test | passes one top-level test | passes top_gate_mix: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error. The netlist is that of `make synth` on this revision's RTL before the changes named under Not done (doc/units/syn.rst, Gate-level checks). Not rerun on the final RTL of this revision | make gate-chip-top (outside CI) |
 | corner case: bursts back to back on one carrier with no guard time | every record and LLR sign as predicted, cover point detected_back_to_back required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_b2b |
 | corner case: a burst that starts at the edge of its aperture | the same, detected_aperture_edge required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_edge |
 | corner case: a phase walk that crosses pi/M | the same, no slip and no bit error, detected_walk_past_pi_over_m and detected_window_fixed required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_walk |
