@@ -325,12 +325,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_regs``
      - none
      - 15,983
-     - 5,553 (34.7 %) at clock tree synthesis
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - stopped twice in detailed routing in an earlier revision, restarted at the end of this one
+     - 7,925 (49.6 %) at clock tree synthesis
+     - global routing failed (overflow 1 on Metal5)
+     - not reached
+     - not reached
+     - not reached
+     - 0.2 h
    * - ``sd_map``
      - ``sd_map``
      - none
@@ -375,12 +375,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_tune_mix``
      - none
      - 20,345
-     - 918 (4.5 %)
-     - 21,507 of 21,507
+     - 975 (4.8 %)
+     - 21,571 of 21,571
      - 0
-     - 2.124 / 0.442
-     - 7.426 / -0.088
-     - 2.9 h
+     - 2.128 / 0.409
+     - 7.442 / 0.186
+     - 1.3 h
    * - ``sd_dma_rest``
      - ``sd_dma`` without ``sd_dma_axi``
      - none
@@ -518,11 +518,11 @@ Each run is made at most twice, and the table gives the later run.
   The second run is the one in the table. Of its 620 buffers, about 240 sit on the 98 output ports and the rest on register pins.
 * ``sd_trk_gain``, ``sd_mf_farrow`` and ``sd_map`` pass every check of ``syn/pnr_check.py``, with 352, 564 and 771 hold buffers (4.5 %, 3.3 % and 4.0 % of their cells).
   ``sd_map`` passed in its first run after its pipeline enables were removed and its header FIFO was dropped.
-* ``sd_tune_mix`` (first run, RTL unchanged since) routes every net with no router DRC violation and 4.5 % hold buffers, but misses hold at the fast corner on three output ports after extraction: ``o_tag[17]`` by 0.088 ns, ``o_entry[32]`` by 0.075 ns and ``o_entry[20]`` by 0.007 ns.
-  Each carries the two delay cells of the repair at clock tree synthesis, and the repair after global routing found only 7 endpoints below its 0.2 ns margin, so on these ports the timing of the flow and the extracted timing of ``syn/pnr_sta.tcl`` differ by about 0.29 ns.
-  The cause is the platform's wire RC in the flow's estimates, which makes the tree and the hold delays slower than the extraction, and the flow now uses wire RC fitted to OpenRCX (Parasitic estimates).
-  ``sd_tune_mix`` has not been laid out again since.
-* ``sd_chan_lc4t2`` (first run, before its pipeline enables were removed), ``sd_trk_lc2_rest`` and ``sd_regs`` were still being laid out at the end of this revision, and ``sd_regs`` had not finished detailed routing in two starts of an earlier revision.
+* ``sd_tune_mix`` passes every check in its second run, the first with the fitted wire RC (Parasitic estimates), with 975 hold buffers (4.8 %) and fast-corner hold slack 0.186 ns, on RTL unchanged since its first run.
+  The first run (918 hold buffers, 4.5 %) missed hold at the fast corner on three output ports after extraction (``o_tag[17]`` by 0.088 ns, ``o_entry[32]`` by 0.075 ns, ``o_entry[20]`` by 0.007 ns), because the repair after global routing estimated them with the platform's wire RC and saw them above its 0.2 ns margin.
+* ``sd_regs`` (first run to finish, with the fitted wire RC) took 7,925 hold buffers at clock tree synthesis (49.6 % of 15,983 cells, against 5,553 with the platform's wire RC), and global routing then stopped with an overflow of one on Metal5.
+  In the earlier count about 5,050 of its buffers sat on output ports, and where the 2,372 more of this run sit was not traced.
+  We expect the ports: they are captured at the fixed latency of ``vclk`` (early 0.338 ns, late 0.670 ns, measured on ``sd_fe`` with the platform's wire RC), while the fitted estimate makes the unit's own tree faster, so every output asks for more delay.
 * The hold buffers of the runs not yet laid out come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, once per run on the RTL of this revision unless the row says otherwise).
   ``sd_trk_lc2_rest`` is under 5 % there, ``sd_chan_lc4t2`` just above it, and ``sd_det_corr_lc2_uw32``, ``sd_mf_lc2t3_rest``, ``sd_dma_rest`` and ``sd_regs`` well above it (``README.md``, Known issues, and the unit notes give where the buffers sit).
   ``sd_dma_rest`` lost 492 flops in this revision and was not run again.
