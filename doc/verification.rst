@@ -236,7 +236,7 @@ That state is two-state (random 0 and 1, never X), so it shows a state used befo
 It does not cover the failing case of R9, a run from unknown state, and no test opens a burst from X (``design_review.rst``, R9).
 The twin tests compare two blocks that start from different random states (Twin bench, below).
 The counts below are for the default plusargs and seed, and ``+frames=N`` scales most tests.
-Most tests take a minute of wall time or less on one core. ``dv/long_tests.list`` names the longest, which ``make test`` starts first (``top_ber_d4`` took 1,538 s with coverage in the last full run of ``.ci/run``).
+Most tests take a minute of wall time or less on one core. ``dv/long_tests.list`` names the longest, which ``make test`` starts first (``top_ber_d4`` took 1,178 s with coverage in the last full run of ``.ci/run``).
 
 .. list-table::
    :header-rows: 1

@@ -63,8 +63,7 @@ make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outsid
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage` and `make mutants`, so every test runs once.
 `make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
-On the shared 8-core machine, with three layout runs alongside (two cores each), the whole `.ci/run` of this revision's final RTL on a clean clone with an empty HOME took 83 minutes (4,957 s) and passed: lint, elaboration and formal took about 9 minutes, the test stage (`make test COVERAGE=1` at 8 jobs, 217 tests, 212 passed and 5 known failing) about 55 minutes, `make coverage` about a minute and `make mutants` about 19 minutes (28 killed, 2 proved equivalent). Its longest tests were top_ber_d4 (1,538 s) and the three parts of the d = 4 detection run (1,127 to 1,145 s each). It has not been timed on an idle machine.
-The six twin tests of the R9 check (top_twin_*) came after that run. They add one bench build (about 8 minutes on two cores) and 251 s of one core in `make test-top_twin` on the same machine under load.
+On the shared 8-core machine, with three layout or gate-level runs alongside (two cores each), the whole `.ci/run` of this revision's final RTL on a clean clone with an empty HOME took 62 minutes (3,746 s) and passed: lint, elaboration and formal took about 5 minutes, the test stage (`make test COVERAGE=1` at 8 jobs, 225 tests, 219 passed and 6 known failing) about 42 minutes, `make coverage` under a minute and `make mutants` about 16 minutes (28 killed, 2 proved equivalent). Its longest tests were top_ber_d4 (1,178 s), top_slip_qpsk_uw32 (1,126 s) and the parts of the d = 4 detection run (up to 931 s). It has not been timed on an idle machine.
 
 `make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. sd_bdm and sd_lane hold only instances and nets and have no run.
 `doc/units/syn.rst` gives the table of runs with their sizes and results.
@@ -127,19 +126,19 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | cycle slips of detected 96-symbol bursts at Es/N0 10 dB, UW 32 / 48 / 64 | none (the requirements' invariant) | QPSK 0 / 0 / 0 of 300 each, with the carrier loop's gear; 8PSK 27 of 295 / 1 of 300 / 0 of 295 (known issue) | top_est_acc_10 |
-| RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,575 of 4,626), 98.5% branches (5,576 of 5,661) | make coverage |
+| RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,683 of 4,737), 98.4% branches (5,670 of 5,760) | make coverage |
 | layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %) sd_mf_farrow passes (all 17,452 routed, 0, setup 4.066 / 8.197 ns, hold 0.437 / 0.100 ns, 3.3 %) and sd_map passes (all 20,199 routed, 0, setup 4.174 / 6.549 ns, hold 0.458 / 0.093 ns, 4.0 %); sd_fe routes (all 9,717, 0, setup 5.486 / 9.533 ns, hold 0.388 / 0.040 ns) and fails on 620 hold buffers (6.9 %); sd_tune_mix routes (all 21,507, 0, 4.5 %) and misses hold at the fast corner by 0.088 ns; 15 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.006 ns worst unit after buffering (sd_det), 2.377 ns whole design, on the RTL before the changes named under Not done. sd_btp's netlist misses by 0.143 ns on 6 endpoints before `repair_design` and meets it after (2.377 ns) | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
-| formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision. sd_btp has not changed since, and after the last change of sd_dma_seq `make formal-dma` passed again (its Verilator runs and the proof) | make formal |
+| formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision's final RTL | make formal |
 | equivalence of the surviving mutants | proved | M22 (sd_mf_loop, k-induction) and M23 (sd_regs, register correspondence and PDR) proved equivalent, again on the final RTL of this revision | make formal-equiv-M22, make formal-equiv-M23 |
 | record sequencing protocol, Murphi models of the messages and of the sequencer pipeline (doc/units/dma.rst) | no error, each model within 300 s | seq_msgs and seq_pipe pass, seq_pipe with a third record ring slot reaches two writes outstanding, and the two variants without the sticky run and with busy a clock late give their counterexamples; 116 s for the target with rumur at two threads on the loaded machine. The model files have not changed since that run | make model (outside CI) |
 | whole chip's netlist in a top-level test | passes one top-level test | passes top_gate_mix: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error. The netlist is that of `make synth` on this revision's RTL before the changes named under Not done (doc/units/syn.rst, Gate-level checks). Not rerun on the final RTL of this revision | make gate-chip-top (outside CI) |
-| corner case: bursts back to back on one carrier with no guard time | every record and LLR sign as predicted, cover point detected_back_to_back required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_b2b |
-| corner case: a burst that starts at the edge of its aperture | the same, detected_aperture_edge required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_edge |
-| corner case: a phase walk that crosses pi/M | the same, no slip and no bit error, detected_walk_past_pi_over_m and detected_window_fixed required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_walk |
-| corner case: an AXI stall that forces a drop while other carriers continue | the same, axi_stall_drop_while_others_detect required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_axi_drop, top_axi_stall_all |
-| corner case: a plan switch in the middle of a burst | the same, detected_across_plan_switch required | passed in the `.ci/run` of this revision, no run on the final RTL recorded | top_plan_switch, top_switch_mid |
+| corner case: bursts back to back on one carrier with no guard time | every record and LLR sign as predicted, cover point detected_back_to_back required | passed in the `.ci/run` of this revision's final RTL | top_b2b |
+| corner case: a burst that starts at the edge of its aperture | the same, detected_aperture_edge required | passed in the `.ci/run` of this revision's final RTL | top_edge |
+| corner case: a phase walk that crosses pi/M | the same, no slip and no bit error, detected_walk_past_pi_over_m and detected_window_fixed required | passed in the `.ci/run` of this revision's final RTL | top_walk |
+| corner case: an AXI stall that forces a drop while other carriers continue | the same, axi_stall_drop_while_others_detect required | passed in the `.ci/run` of this revision's final RTL | top_axi_drop, top_axi_stall_all |
+| corner case: a plan switch in the middle of a burst | the same, detected_across_plan_switch required | passed in the `.ci/run` of this revision's final RTL | top_plan_switch, top_switch_mid |
 | cover points of the test plan (doc/verification.rst, Cover points) | every point reached | every point reached in the cover-point audit, counted from the `COVER` lines of `make test-<name>` runs before sd_est's slope fit and seam interpolation; not counted on this revision. A test fails when a point that it requires is not reached, so the tests that passed in the `.ci/run` reached their own points | the top-level tests, `make test` |
 
 The row of top_loop_trk_N at carrier gains 2^-4 and 2^-9 comes from the testbench that `make test-top_loop_trk_N` builds, run with the runner's arguments and four more plusargs from a folder of its own, for N = 2, 3, 5, 6, 8 and 9:
