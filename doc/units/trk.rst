@@ -564,4 +564,20 @@ Over the other QPSK bursts with the 32-symbol UW the model stays within 2.43 deg
 sd_trk's outputs before that lie 12 degrees or more from a decision boundary, which points to a window test near its edge, but we did not locate the symbol.
 The test's error count falls from 29 to 28, the scoreboard's slip of that burst, and every estimate figure and 8PSK slip stays as it was: sd_trk slips on 27 of 295 and 1 of 300 8PSK bursts, and the model on 28 (27 of them with sd_trk) and 1.
 ``top_smoke``, whose QPSK bursts take UWs of every length, passes with and without the gear, and ``top_est_acc_18``, ``top_trk_phase`` and ``top_loop_trk_N`` print the same figures with and without it.
-No test of the chain sends long QPSK payloads after a 32-symbol UW, so the rate of 2 slips in 10,000 such payloads that the model gives with the gear is not measured there (README, Known issues).
+``top_slip_qpsk_uw32`` sends 2,168 QPSK bursts with 512-symbol payloads after the 32-symbol UW, half in each window mode, and sees 1 slip with the gear against 45 without it, all in fixed mode (``verification.rst``, Slips after the 32-symbol UW).
+
+The gear weakens outlier rejection while it acts.
+In the loop model at the gains and window of ``trk_walk`` (kp = 3, ki = 8, 21.8 degrees), a noiseless outlier walk of 70 degrees over 30 symbols that starts at payload symbol 0 or 16 after a 32-symbol UW moves the fixed-mode loop 96 degrees, and it ends a quarter cycle off, where without the gear it moves 16.5 degrees and returns.
+From payload symbol 32 on, and after a 64-symbol UW (``trk_walk``'s plan), the figures are those without the gear.
+No test sends such a walk inside the gear's span. We ran this with ``--walk`` in a version of ``scripts/trk_slip_mc.py`` that is not kept.
+
+The slips left in fixed mode come from the lag of its reference behind the tracked phase after a frequency pull-in.
+With the same version of the script we modelled changes of the fixed-mode reference, each on 160,000 QPSK bursts of 544 symbols after the 32-symbol UW at 10 dB with the gear, in fixed mode:
+
+* as built, 64 slips;
+* re-centred on the tracked phase every 32 symbols, 6 slips, outlier rejection as built, 7 stage flops per lane;
+* advanced also by half of each accepted proportional correction, 2 slips, no added logic, and the ``trk_walk`` outlier walk moves 27.2 degrees instead of 16.5 and returns;
+* advanced by a quarter of it, 0 slips, but the outlier walk is followed (98.7 degrees).
+
+Each keeps the RMS phase error after a 64-symbol UW between 2.38 and 2.48 degrees.
+Any of them changes the rule of the fixed mode, and none is built.

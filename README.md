@@ -166,6 +166,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The peak phase error of the tracker exceeds the plus or minus 6 degrees of the phase budget: 12.1 to 17.0 degrees on six seeds (top_loop_trk_N) and 14.9 in top_trk_phase. Between 2.7% and 4.0% of symbols (top_loop_trk_N) lie beyond 6 degrees, as Gaussian jitter of 2.9 degrees RMS gives. It is loop noise and the starting error, not a slip.
 - The phase target is met with a small margin at carrier gains 2^-5 and 2^-10 (top_loop_trk_N, Measured results). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip (doc/verification.rst, Loop gains). The GAINS word of a carrier reads 0 after reset, a gain of 2^0 in every loop and no working value, so software must write it. doc/interface.rst recommends 0x0000A5D4, the model's gains (SD_CFG_GAINS_RECOMMENDED in `sw/sd_bdm_regs.h`).
 - With the 32-symbol UW and sd_trk's gear, the carrier loop model (`python3 scripts/trk_slip_mc.py --uw 32 --modulation qpsk --length 544 --bursts 10000`) slips on 2 of 10,000 QPSK bursts at Es/N0 10 dB when the payload is 512 symbols long, both in the fixed window mode, against 143 without the gear (`--no-gear`). In that mode the window reference advances by the frequency integrator only, so after the loop has pulled in a UW frequency error df the reference stays about (kp/ki) df away from the tracked phase, and a large header error puts the tracked phase near the edge of a 30-degree window, where updates are rejected. The gear lowers kp/ki during the pull-in and with it this offset, from 11.5 to 6.7 degrees per 1e-3 cycles per symbol. top_slip_qpsk_uw32 sends such bursts and measures the chain's rate (below). Over those payloads the model's RMS phase error is 3.08 degrees, the two slipped bursts included, where the phase target is measured after 64-symbol UWs (doc/units/trk.rst, Wider gains at the start of the payload).
+- sd_trk's gear weakens outlier rejection while it acts: in the loop model at trk_walk's gains and window, an outlier walk of 70 degrees that starts in the first 32 payload symbols after a 32-symbol UW pulls the fixed-mode loop a quarter cycle off, where without the gear it moves 16.5 degrees and returns. trk_walk uses a 64-symbol UW, where the gear never acts, and no test sends such a walk inside the gear's span (doc/units/trk.rst, Wider gains at the start of the payload).
 - The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
 - Hold repair stays above 5 % of the cells in most runs under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin. A flop that feeds another flop directly (a delay line, a tag or valid pipeline, a plain copy) is also below the margin and takes about one buffer per bit whether it has an enable or not, an SRAM input driven straight from a unit input takes about four, and an output port one or two. Pipeline registers that need not hold now load in every clock in sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_trk, sd_map and sd_dma, and sd_map takes the burst header that sd_trk holds instead of keeping a FIFO of its own. At clock tree synthesis (the flow's `cts` target, run outside `make` once per run on the final RTL unless noted) this gives: sd_map 771 hold buffers (4.0 % of 19,422 cells), sd_trk_lc2_rest 1,908 (4.0 %), sd_tune_mix 911 (4.5 %, RTL unchanged), sd_chan_lc4t2 1,922 (5.4 %, before its adder trees were cut to 32 bits), sd_fe 620 (6.9 %), sd_det_corr_lc2_uw32 3,955 (10.5 %, 3,199 of them on the detector history's 2,304 enable flops), sd_mf_lc2t3_rest 3,855 (11.6 %, before sd_mf dropped its copy of the burst descriptor, and since then not run through the flow), sd_dma_rest 4,817 (17.2 %, 1,163 of them on SRAM inputs driven from unit inputs, on its RTL before it lost 492 flops in this revision, after which a proxy count of its hold endpoints fell from 4,477 to 4,068, doc/units/dma.rst) and sd_regs 5,553 (34.7 %, about 5,050 of them on output ports, 4,680 on the UW table and LLR ring settings). The remaining buffers sit on state that must hold (per-carrier settings, loop state, the detector history, the register bank), on direct flop-to-flop paths and on ports, so the RTL alone does not bring sd_fe, sd_det, sd_mf, sd_dma and sd_regs under 5 % (doc/units/syn.rst and the unit notes give the split of each run). sd_mf no longer carries the ticket, the full symbol number or copies of the Farrow taps and of the Gardner mid sample down its pipelines, which takes sd_mf_lc2t3_rest from 2,531 to 2,034 hold endpoints below the 0.2 ns margin (8.1 % to 6.5 % of 31,423 and 31,419 cells, `make synth-sd_mf_lc2t3_rest`). That figure is a proxy, not a buffer count: OpenSTA outside `make` on the synthesized netlist at the fast corner, with the SDC's tree latency on `vclk` and 0.36 ns standing in for the tree on `clk`. On the netlist with the descriptor it gave 3,002 endpoints where the flow found 3,054, and at the flow's 1.26 buffers per endpoint the run would still need about 8 % (doc/units/mf.rst, Hold endpoints of the reduced run). In sd_dma_rest a register fed from a unit input took about three buffers, so a register in front of an SRAM input saves at most one buffer per flop there, and one in front of the estimate tables was tried and not kept. A trial of clock gating in synthesis removed nearly every holding loop but left the runs above 5 %, because the deeper tree no longer matched the latency of `vclk` (doc/units/syn.rst, Hold endpoints before repair). The constraints are left as decided.
 - Layout (`make pnr`, doc/units/syn.rst, Runs): of the 20 layout runs of `syn/runs.txt` (the detector history now sits inside sd_det_corr_lc2_uw32 and has no run of its own), sd_trk_gain, sd_mf_farrow and sd_map pass every check of `syn/pnr_check.py` (352, 564 and 771 hold buffers, 4.5 %, 3.3 % and 4.0 % of their cells), sd_map in its first run after its pipeline enables were removed and its header FIFO dropped. sd_fe routes every net with no router DRC violation and no negative slack in both of its runs, and fails the 5 % limit on hold buffers in both (845, 8.4 %, and after its pipeline enables were removed 620, 6.9 %), so its two runs are spent with 6.9 % as its best figure. sd_tune_mix (first run) routes every net with no router DRC violation and 4.5 % hold buffers, but after extraction misses hold at the fast corner on three output ports (o_tag[17] by 0.088 ns, o_entry[32] by 0.075 ns, o_entry[20] by 0.007 ns), although the flow's repair after global routing saw them above its 0.2 ns margin. The cause is the platform's wire RC in the flow's parasitic estimates, about five times the resistance that OpenRCX extracts on Metal2 and Metal3, which makes the clock tree and the hold delays slower in the flow than at sign-off. An output port is captured at the fixed latency of `vclk`, so the whole error goes into its slack (on sd_trk_gain's ports 0.089 to 0.128 ns after global routing). The flow now estimates with `syn/layer_rc.tcl`, fitted to the extraction of sd_trk_gain by `syn/rc_fit.py`, which brings that difference to -0.018 to 0.029 ns on copies of the run's databases. sd_tune_mix has not been laid out again with it, the fit comes from that one run, and the `vclk` latency was measured with the old wire RC (doc/units/syn.rst, Parasitic estimates). sd_chan_lc4t2 (first run, on the RTL before its pipeline enables were removed), sd_trk_lc2_rest and sd_regs were being laid out at the end of this revision, and 12 runs have not been started. At clock tree synthesis (the flow's `cts` target outside `make`) sd_trk_lc2_rest is at 4.0 %, and the other runs measured there above 5 % (Hold repair above). The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
