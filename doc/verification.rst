@@ -1581,11 +1581,11 @@ The run starts no further test of a row after a failure, so the table names the 
    * - M01
      - killed by ``btp_window``
    * - M03
-     - killed by ``btp_plan``
+     - killed by ``btp_open_pile``
    * - M04
      - killed by ``btp_plan``
    * - M05
-     - killed by ``btp_switch``
+     - killed by ``btp_rate_switch``
    * - M06
      - killed by ``btp_feed_rate``
    * - M07
@@ -1601,7 +1601,7 @@ The run starts no further test of a row after a failure, so the table names the 
    * - M13
      - killed by ``dma_random``
    * - M14
-     - killed by ``est_accuracy``
+     - killed by ``est_opening``
    * - M15
      - killed by ``est_vertex``
    * - M17
@@ -1619,13 +1619,13 @@ The run starts no further test of a row after a failure, so the table names the 
    * - M24
      - killed by ``trk_phase_track``
    * - M25
-     - killed by ``trk_phase_fixed_s3``
+     - killed by ``trk_mods``
    * - M26
      - killed by ``tune_rate_d0``
    * - M27
-     - killed by ``tune_rate_d1``
+     - killed by ``tune_random``
    * - M28
-     - killed by ``tune_rate_d1``
+     - killed by ``tune_rate_d0``
    * - M29
      - killed by ``tune_rate_d0``
    * - M31
