@@ -385,12 +385,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_dma`` without ``sd_dma_axi``
      - none
      - 26,384
-     - not run on this RTL, 4,817 (17.2 %) at clock tree synthesis on the previous one (flow outside make); proxy count 4,068 hold endpoints below 0.2 ns against 4,477 before (OpenSTA on the netlist of ``make synth-sd_dma_rest``, fast corner, 0.36 ns for the tree, outside make, ``doc/units/dma.rst``)
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 4,024 (15.3 %) at clock tree synthesis
+     - global routing failed (overflow on every routing layer)
+     - not reached
+     - not reached
+     - not reached
+     - 1.2 h
    * - ``sd_dma_axi``
      - ``sd_dma_axi``
      - none
@@ -525,8 +525,9 @@ Each run is made at most twice, and the table gives the later run.
   We expect the ports: they are captured at the fixed latency of ``vclk`` (early 0.338 ns, late 0.670 ns, measured on ``sd_fe`` with the platform's wire RC), while the fitted estimate makes the unit's own tree faster, so every output asks for more delay.
 * The hold buffers of the runs not yet laid out come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, once per run on the RTL of this revision unless the row says otherwise).
   ``sd_trk_lc2_rest`` is under 5 % there, ``sd_chan_lc4t2`` just above it, and ``sd_det_corr_lc2_uw32``, ``sd_mf_lc2t3_rest``, ``sd_dma_rest`` and ``sd_regs`` well above it (``README.md``, Known issues, and the unit notes give where the buffers sit).
-  ``sd_dma_rest`` lost 492 flops in this revision and was not run again.
-  A proxy count of its hold endpoints fell from 4,477 to 4,068, nearly all of the difference on registers, and if the layout follows it the run stays near 17 % (``doc/units/dma.rst``, Hold buffers of sd_dma_rest).
+  ``sd_dma_rest`` lost 492 flops in this revision, and a proxy count of its hold endpoints fell from 4,477 to 4,068, nearly all of the difference on registers (``doc/units/dma.rst``, Hold buffers of sd_dma_rest).
+* ``sd_dma_rest`` (first run, with the fitted wire RC) took 4,024 hold buffers at clock tree synthesis (15.3 % of 26,384 cells, against 4,817 of 27,928 before the flops were removed, with the platform's wire RC), and global routing then stopped with overflow on every routing layer (12,013 on Metal2 and 18,420 on Metal4 in all, at most 13 in one tile).
+  Where the congestion sits was not traced.
 * ``sd_mf_lc2t3_rest`` has not been through the flow since sd_mf dropped its copy of the descriptor and its pipeline copies of the ticket, the symbol number, the Farrow taps and the Gardner mid sample.
   Its figure on this revision is a proxy count: OpenSTA, outside ``make``, reads the netlist of ``make synth-sd_mf_lc2t3_rest`` at the fast corner with ``SYNTH_FAST_LIBS``, sets ``sd_clock_tree`` before reading ``syn/constraint.sdc`` and gives ``clk`` a source latency of 0.36 ns in place of the tree, and counts the endpoints with hold slack below 0.2 ns.
   The count fell from 2,531 on the RTL before those copies were removed to 2,034 (252 output ports, 1,073 register pins with a holding mux loop, 709 fed from another register, none from an input port or on an SRAM input), with 31,423 and 31,419 cells.
