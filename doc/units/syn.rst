@@ -345,12 +345,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_chan``
      - ``SD_LANE_CHANNELS=4``, ``SD_CHAN_BRANCH_TAPS=2``
      - 35,652
-     - 2,392 (6.2 %) at clock tree synthesis of the first run, 1,922 (5.4 %) after the pipeline enables were removed (flow outside make)
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - first run, RTL before the pipeline enables were removed, in detailed routing at the end of this revision
+     - 1,973 (5.5 %)
+     - 37,893 of 37,893
+     - 0
+     - 4.813 / 0.458
+     - 9.803 / -0.069
+     - 3.9 h
    * - ``sd_btp_lc2``
      - ``sd_btp``
      - ``SD_LANE_CHANNELS=2``
@@ -520,6 +520,8 @@ Each run is made at most twice, and the table gives the later run.
   ``sd_map`` passed in its first run after its pipeline enables were removed and its header FIFO was dropped.
 * ``sd_tune_mix`` passes every check in its second run, the first with the fitted wire RC (Parasitic estimates), with 975 hold buffers (4.8 %) and fast-corner hold slack 0.186 ns, on RTL unchanged since its first run.
   The first run (918 hold buffers, 4.5 %) missed hold at the fast corner on three output ports after extraction (``o_tag[17]`` by 0.088 ns, ``o_entry[32]`` by 0.075 ns, ``o_entry[20]`` by 0.007 ns), because the repair after global routing estimated them with the platform's wire RC and saw them above its 0.2 ns margin.
+* ``sd_chan_lc4t2`` (first run to finish, on the RTL after its pipeline enables were removed, and with the platform's wire RC, because it started before the fitted RC) routes every net with no router DRC violation and fails on two checks: 1,973 hold buffers (5.5 %), and hold at the fast corner on ten output ports of ``o_lane`` by up to 0.069 ns (total -1.943 ns).
+  These are the port misses of the first ``sd_tune_mix`` run, from the same cause (Parasitic estimates).
 * ``sd_regs`` (first run to finish, with the fitted wire RC) took 7,925 hold buffers at clock tree synthesis (49.6 % of 15,983 cells, against 5,553 with the platform's wire RC), and global routing then stopped with an overflow of one on Metal5.
   In the earlier count about 5,050 of its buffers sat on output ports, and where the 2,372 more of this run sit was not traced.
   We expect the ports: they are captured at the fixed latency of ``vclk`` (early 0.338 ns, late 0.670 ns, measured on ``sd_fe`` with the platform's wire RC), while the fitted estimate makes the unit's own tree faster, so every output asks for more delay.
