@@ -405,12 +405,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_mf`` without ``sd_mf_farrow``
      - ``SD_LANE_CHANNELS=2``, ``SD_MF_TAPS=3``
      - 31,419
-     - 3,855 (11.6 %) at clock tree synthesis of 33,194 cells, before the descriptor left sd_mf (flow outside make); on this revision's netlist 2,034 hold endpoints below 0.2 ns (6.5 % of cells) by the proxy count below, not a buffer count
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 2,919 (9.3 %) at clock tree synthesis and global routing of a run stopped in detailed routing
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - stopped at the end of this revision
    * - ``sd_mf_farrow``
      - ``sd_mf_farrow``
      - none
@@ -425,12 +425,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_det`` without ``sd_det_corr``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
      - 45,545
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 4,066 (8.9 %) at clock tree synthesis of a run stopped in global routing
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - stopped at the end of this revision
    * - ``sd_det_corr_lc2_uw32``
      - ``sd_det_corr`` with ``sd_det_hist``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
@@ -494,13 +494,13 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_trk_lc2_rest``
      - ``sd_trk`` without ``sd_trk_gain``
      - ``SD_LANE_CHANNELS=2``
-     - 47,791
-     - 1,908 (4.0 %) at clock tree synthesis (flow outside make)
+     - 46,992
+     - 1,937 (4.1 %) at clock tree synthesis and global routing of a run stopped in detailed routing
      - not finished
      - not finished
      - not finished
      - not finished
-     - started at the end of this revision
+     - stopped at the end of this revision
    * - ``sd_trk_gain``
      - ``sd_trk_gain``
      - none
@@ -525,6 +525,9 @@ Each run is made at most twice, and the table gives the later run.
 * ``sd_regs`` (first run to finish, with the fitted wire RC) took 7,925 hold buffers at clock tree synthesis (49.6 % of 15,983 cells, against 5,553 with the platform's wire RC), and global routing then stopped with an overflow of one on Metal5.
   In the earlier count about 5,050 of its buffers sat on output ports, and where the 2,372 more of this run sit was not traced.
   We expect the ports: they are captured at the fixed latency of ``vclk`` (early 0.338 ns, late 0.670 ns, measured on ``sd_fe`` with the platform's wire RC), while the fitted estimate makes the unit's own tree faster, so every output asks for more delay.
+* ``sd_trk_lc2_rest`` (with the carrier loop's gear), ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` were being laid out with the fitted wire RC at the end of this revision, and their rows give the hold buffers that clock tree synthesis and global routing had inserted by then.
+  ``sd_trk_lc2_rest`` stays under 5 %, and ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` are near 9 %.
+  The cells of ``sd_trk_lc2_rest`` are those of its own flow synthesis, counted as ``syn/pnr_check.py`` counts them.
 * The hold buffers of the runs not yet laid out come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, once per run on the RTL of this revision unless the row says otherwise).
   ``sd_trk_lc2_rest`` is under 5 % there, ``sd_chan_lc4t2`` just above it, and ``sd_det_corr_lc2_uw32``, ``sd_mf_lc2t3_rest``, ``sd_dma_rest`` and ``sd_regs`` well above it (``README.md``, Known issues, and the unit notes give where the buffers sit).
   ``sd_dma_rest`` lost 492 flops in this revision, and a proxy count of its hold endpoints fell from 4,477 to 4,068, nearly all of the difference on registers (``doc/units/dma.rst``, Hold buffers of sd_dma_rest).
