@@ -528,8 +528,7 @@ Each run is made at most twice, and the table gives the later run.
 * ``sd_trk_lc2_rest`` (with the carrier loop's gear), ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` were being laid out with the fitted wire RC at the end of this revision, and their rows give the hold buffers that clock tree synthesis and global routing had inserted by then.
   ``sd_trk_lc2_rest`` stays under 5 %, and ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` are near 9 %.
   The cells of ``sd_trk_lc2_rest`` are those of its own flow synthesis, counted as ``syn/pnr_check.py`` counts them.
-* The hold buffers of the runs not yet laid out come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, once per run on the RTL of this revision unless the row says otherwise).
-  ``sd_trk_lc2_rest`` is under 5 % there, ``sd_chan_lc4t2`` just above it, and ``sd_det_corr_lc2_uw32``, ``sd_mf_lc2t3_rest``, ``sd_dma_rest`` and ``sd_regs`` well above it (``README.md``, Known issues, and the unit notes give where the buffers sit).
+* The hold buffers of ``sd_det_corr_lc2_uw32`` come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, with the platform's wire RC), which puts it well above 5 % (``README.md``, Known issues, and the unit notes give where the buffers sit).
   ``sd_dma_rest`` lost 492 flops in this revision, and a proxy count of its hold endpoints fell from 4,477 to 4,068, nearly all of the difference on registers (``doc/units/dma.rst``, Hold buffers of sd_dma_rest).
 * ``sd_dma_rest`` (first run, with the fitted wire RC) took 4,024 hold buffers at clock tree synthesis (15.3 % of 26,384 cells, against 4,817 of 27,928 before the flops were removed, with the platform's wire RC), and global routing then stopped with overflow on every routing layer (12,013 on Metal2 and 18,420 on Metal4 in all, at most 13 in one tile).
   Where the congestion sits was not traced.
