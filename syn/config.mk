@@ -84,5 +84,5 @@ export PLACE_DENSITY ?= 0.60
 export PDN_TCL = $(SD_ROOT)/syn/pdn.tcl
 export MACRO_PLACE_HALO = 20 20
 export TNS_END_PERCENT = 100
-export PRE_CTS_TCL = $(SD_ROOT)/syn/clock_tree.tcl
+export PRE_CTS_TCL = $(SD_ROOT)/syn/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SD_ROOT)/syn/repair_hold.tcl

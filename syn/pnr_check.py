@@ -9,7 +9,9 @@ SUMMARY_KEYS = (
     "ws_setup_slow", "tns_setup_slow", "ws_hold_slow", "tns_hold_slow",
     "ws_setup_fast", "tns_setup_fast", "ws_hold_fast", "tns_hold_fast",
     "std_cells", "flops", "std_area", "macros", "macro_area", "core_area", "utilization",
-    "routed_nets", "unrouted_nets", "vclk_latency_early", "vclk_latency_late",
+    "routed_nets", "unrouted_nets",
+    "ref_arrival_in_slow", "ref_arrival_out_slow", "tree_min_slow", "tree_max_slow",
+    "ref_arrival_in_fast", "ref_arrival_out_fast", "tree_min_fast", "tree_max_fast",
 )
 
 # Hold buffers above this share of the synthesized cells are fixed in the RTL
@@ -121,8 +123,9 @@ def check_run(build, name):
     row = {"seconds": int(run["flow_seconds"])}
     for key in SUMMARY_KEYS:
         if key not in summary:
-            if key.startswith("vclk_latency"):
-                raise Missing(f"the final SDC of {name} carries no source latency of vclk")
+            if key.startswith(("ref_arrival", "tree_")):
+                raise Missing(f"{run_dir}/pnr_summary.txt has no {key}: the final SDC of {name} times "
+                              "no port from a reference flop, or its paths were not reported")
             raise Missing(f"{run_dir}/pnr_summary.txt has no {key}")
         try:
             row[key] = float(summary[key])
@@ -142,6 +145,14 @@ def check_run(build, name):
     for key in ("ws_setup_slow", "ws_hold_slow", "ws_setup_fast", "ws_hold_fast"):
         if row[key] < 0:
             problems.append(f"{key} {row[key]:.3f} ns")
+    # ports are captured and launched at the corner's own tree
+    for corner in ("slow", "fast"):
+        low, high = row[f"tree_min_{corner}"], row[f"tree_max_{corner}"]
+        for side in ("in", "out"):
+            arrival = row[f"ref_arrival_{side}_{corner}"]
+            if not low <= arrival <= high:
+                problems.append(f"port clock at {arrival:.3f} ns on the {side}put paths, outside the "
+                                f"{corner} tree's {low:.3f} to {high:.3f} ns")
     if row["hold_share"] > HOLD_SHARE_LIMIT:
         problems.append(f"{row['hold_buffers']} hold buffers, {100 * row['hold_share']:.1f} % of "
                         f"{row['cells']} cells, over {100 * HOLD_SHARE_LIMIT:.0f} %")
@@ -175,7 +186,7 @@ def main():
     rows = []
     print(f"{'run':18} {'cells':>7} {'hold':>6} {'share':>6} {'nets':>7} {'drc':>4} {'unrouted':>8} "
           f"{'setup_s':>8} {'hold_s':>7} {'setup_f':>8} {'hold_f':>7} {'tns_hf':>7} "
-          f"{'vclk_e':>6} {'vclk_l':>6} {'util':>5} {'hours':>5}")
+          f"{'ref_s':>6} {'ref_f':>6} {'util':>5} {'hours':>5}")
     for name in sys.argv[2:]:
         if name not in runs:
             print(f"{name:18} FAIL: not a run of syn/runs.txt")
@@ -191,7 +202,7 @@ def main():
               f"{int(row['routed_nets']):7d} {row['drc']:4d} {int(row['unrouted_nets']):8d} "
               f"{row['ws_setup_slow']:8.3f} {row['ws_hold_slow']:7.3f} "
               f"{row['ws_setup_fast']:8.3f} {row['ws_hold_fast']:7.3f} {row['tns_hold_fast']:7.2f} "
-              f"{row['vclk_latency_early']:6.3f} {row['vclk_latency_late']:6.3f} "
+              f"{row['ref_arrival_in_slow']:6.3f} {row['ref_arrival_in_fast']:6.3f} "
               f"{row['utilization']:5.2f} {row['seconds'] / 3600:5.1f}")
         rows.append(table_row(name, runs[name], row))
         for problem in problems:

@@ -23,27 +23,45 @@ set_propagated_clock [all_clocks]
 set summary [open $out/pnr_summary.txt w]
 
 # PORT CLOCK LATENCY
-# From clock tree synthesis on, vclk carries the tree's insertion delay as
-# its source latency (syn/clock_tree.tcl). A final SDC without it leaves the
-# summary without these lines, which syn/pnr_check.py reports as a failure.
-set early {}
-set late {}
+# Every port is timed from the clock's arrival at the reference flop of the
+# SDC. Per corner, the summary gives that arrival, read from the worst hold
+# path of the inputs and of the outputs, and the range of the tree's
+# insertion delay over every flop. A missing line fails syn/pnr_check.py.
+set ref_pin {}
 set sdc [open $results/6_final.sdc]
 foreach line [split [read $sdc] "\n"] {
-  if {![regexp {^set_clock_latency .*-source.* ([-0-9.]+) \[get_clocks \{?vclk\}?\]$} $line -> value]} {
-    continue
-  }
-  if {[string first -late $line] < 0} {
-    lappend early $value
-  }
-  if {[string first -early $line] < 0} {
-    lappend late $value
+  if {[regexp {^set_(input|output)_delay .*-reference_pin \[get_pins \{?([^\}\]]+)\}?\]} $line -> kind pin]} {
+    set ref_pin $pin
+    break
   }
 }
 close $sdc
-if {[llength $early] > 0 && [llength $late] > 0} {
-  puts $summary "vclk_latency_early [format %.3f [tcl::mathfunc::min {*}$early]]"
-  puts $summary "vclk_latency_late [format %.3f [tcl::mathfunc::max {*}$late]]"
+set in_ports [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
+if {$ref_pin ne ""} {
+  set pattern "^\\s+\\S+\\s+(\\S+) \\^ [string map {\\ \\\\ [ \\[ ] \\] . \\.} $ref_pin] "
+  foreach corner {slow fast} {
+    foreach {side objects} [list in [list -from $in_ports] out [list -to [all_outputs]]] {
+      report_checks -path_delay min -corner $corner {*}$objects -format full_clock_expanded -digits 3 \
+        > $out/paths_port_${side}_$corner.txt
+      set file [open $out/paths_port_${side}_$corner.txt]
+      set path [read $file]
+      close $file
+      foreach line [split $path "\n"] {
+        if {[regexp $pattern $line -> arrival]} {
+          puts $summary "ref_arrival_${side}_$corner $arrival"
+          break
+        }
+      }
+    }
+    report_clock_latency -scenes $corner -digits 3 > $out/clock_latency_$corner.txt
+    set file [open $out/clock_latency_$corner.txt]
+    set latency [read $file]
+    close $file
+    if {[regexp {\n\s+(\S+)\s+(\S+) latency\n} $latency -> tree_min tree_max]} {
+      puts $summary "tree_min_$corner $tree_min"
+      puts $summary "tree_max_$corner $tree_max"
+    }
+  }
 }
 
 # TIMING PER CORNER
