@@ -42,7 +42,7 @@ Plan and apertures
   Software writes the shadow bank, its segment table and its carrier settings, then requests a switch.
   A carrier's settings (rate, NCO, roll-off, loop gains, window, LLR width) are banked with the plan, because a rate change must take effect for exactly the bursts that were planned with it.
 * The bank of a superframe is decided ``BANK_LEAD`` clocks before its start.
-  A switch requested before that instant takes effect at that superframe, and a later one at the following superframe.
+  A switch whose PLAN_SWITCH write has its access phase at least two clocks before that instant takes effect at that superframe, and a later one at the following superframe.
   A switch requested while RUN is clear applies from superframe 0.
   From the request until the switch the shadow bank refuses writes.
 * Entries of a carrier are stored in time order, and a segment table gives each carrier's first entry and count.
@@ -54,11 +54,12 @@ Plan and apertures
   The opening may lie in the previous superframe.
 * An entry whose t_S is at or beyond the start of the following superframe is not scheduled and counts as a plan error.
   An entry whose modulation or UW length is reserved, whose aperture exceeds 16, or whose carrier differs from its segment's carrier counts as a plan error too.
+  Every entry of carrier 8's segment counts as a plan error without being read, whatever the carrier's ENABLE.
 * When t_open is reached, the entry takes the carrier's next sequence number (its ticket) and its fate is decided at once.
   It is dropped with reason plan conflict if its start lies before the end (t_S + length * P) of the previous opened burst of its carrier, or if the carrier is still active and the entry's chain settings (NCO frequency, symbol period, symbol increment, roll-off, timing gains) differ from those of the burst in the chain, or if sd_btp reaches it 63 clocks or more after its t_open.
   It is dropped with reason payload rule if its length minus its UW length is below 32 symbols.
   It is dropped with reason queue full if the record sequencer reports the carrier busy (queue full or drop run pending).
-  A disabled carrier's entries are skipped without a ticket.
+  A disabled carrier's entries are skipped without a ticket and, but for carrier 8's, are not checked for plan errors.
   Otherwise the burst opens.
   Either way a ticket goes to the record sequencer.
 * An opening is cold when the carrier is inactive and warm when the carrier is still active from an earlier burst.

@@ -65,7 +65,7 @@ Ports
    * - o_irq
      - out
      - 1
-     - level interrupt, high while any enabled status bit is set
+     - level interrupt, high while any enabled status bit is set. It has no flop of its own and no path from an input: it is the OR of IRQ_STATUS and IRQ_ENABLE taken from their flops, so it changes in the same clock as they do, the clock after the access phase of a write to either
    * - o_carrier_active
      - out
      - 16
@@ -180,7 +180,7 @@ Global registers
      - FE_DC
      - RO
      - 0
-     - [15:0] DC estimate I, [31:16] DC estimate Q
+     - [15:0] I and [31:16] Q of floor(dc / 2^16), the estimates in use, two's complement in 16-bit LSBs (``units/fe.rst``, DC loop)
    * - 0x030
      - IRQ_STATUS
      - W1C
@@ -294,6 +294,9 @@ UW table
 UW entry u has eight words at 0x400 + 32 * u.
 Words 0 to 3 hold the 64 symbols, two bits each, symbol n in bits 2n+1:2n of the 128-bit value (word 0 holds symbols 0 to 15).
 Word 4 holds [1:0] LENGTH (0: 32, 1: 48, 2: 64 symbols) and [31:16] THRESHOLD T (unsigned 4.12).
+We recommend T = 0x0808, 0x041B and 0x0296 for UW lengths L = 32, 48 and 64.
+Noise then passes about once in 5.6e5 positions, and the detector window of an entry with aperture A tests 2 (2A + 3) positions.
+The README's detection and false-alarm figures were measured at these thresholds, and ``sw/sd_bdm_regs.h`` defines them as SD_UW_CTRL_THRESHOLD_RECOMMENDED_32, _48 and _64.
 Words 5 to 7 are reserved.
 The value v of a symbol is the QPSK point (1 - 2 v[0]) + j (1 - 2 v[1]).
 The table is not banked.
@@ -334,6 +337,7 @@ They take effect with the plan switch.
 The settings must be consistent.
 With d = 0 for SYM_PERIOD below 40, 1 below 80, 2 below 160, 3 below 320 and 4 at 320, SYM_INC must equal 16 * 2^d / SYM_PERIOD within 2^-20.
 The carrier's occupied band, Rs (1 + roll-off) wide around its offset, must lie within 2.4 MHz of the channel centre.
+The occupied bands of two carriers must not overlap.
 After reset every settings word of both banks reads 0 until it is written, and words 6 and 7 always read 0.
 Zero is no working value of SYM_PERIOD, SYM_INC or GAINS (every loop gain 2^0), so software writes all six words of every carrier that it enables.
 
@@ -445,6 +449,9 @@ Records
 Record k of the ring is written at REC_BASE + 32 * k as four 64-bit words, and REC_WR then advances modulo REC_SIZE.
 The ring is full when REC_WR + 1 equals REC_RD modulo REC_SIZE, and records then wait in the block.
 A record is written only after all LLR writes of its burst have been acknowledged.
+A carrier holds at most four tickets (the sequence numbers that entries take when their apertures open) whose records have not been selected for writing, besides those of a drop run.
+A ticket's place frees in the clock after its record is selected, before the record's write address is issued.
+A ticket that finds four, or a drop run pending, joins the drop run and is dropped with reason queue full, and the run stays pending until its last record is selected.
 
 .. list-table::
    :header-rows: 1

@@ -110,6 +110,11 @@
 #define SD_UW_LENGTH_32           0u
 #define SD_UW_LENGTH_48           1u
 #define SD_UW_LENGTH_64           2u
+/* thresholds T (unsigned 4.12) for UW lengths 32, 48 and 64, as field values to shift by
+   SD_UW_CTRL_THRESHOLD_SHIFT: noise passes about once in 5.6e5 positions */
+#define SD_UW_CTRL_THRESHOLD_RECOMMENDED_32 0x0808u
+#define SD_UW_CTRL_THRESHOLD_RECOMMENDED_48 0x041Bu
+#define SD_UW_CTRL_THRESHOLD_RECOMMENDED_64 0x0296u
 
 /* SHADOW CARRIER SETTINGS (take effect with the plan switch) */
 #define SD_CFG(c)                 (0x800u + 32u * (uint32_t)(c))
