@@ -65,7 +65,7 @@ A test named here that does not pass yet is listed in the README's known issues.
      - Enables above 35% on short bursts with a fixed 32-sample block and feeding to the latest end.
      - high
      - Fixed 8-sample tuner blocks (C2), detection lowers the feed end, the active bit falls when the last symbol leaves sd_map.
-     - top_power (active at most 0.262 of cycles against 0.35 with lengths and apertures over their full ranges, and 0.420 for the plan of 64-symbol bursts that is reported beside it)
+     - top_power: with 64-symbol bursts only, active on 42.0% of cycles against the target of 35%, not met (top_power_active_64sym_max), and with lengths and apertures over their full ranges on 26.2% (top_power_active_max, the only figure that the test checks)
    * - R11
      - A 27-clock tracker loop lets the ring overflow after about 950 payload symbols, and eight aligned bursts need an estimate every 160 clocks.
      - medium

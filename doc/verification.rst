@@ -774,9 +774,9 @@ The last column gives only figures that the README does not carry.
      - as ``top_detect`` at 0.2 Msym/s on all carriers, 70% of the apertures without signal, three superframes of 2,097,152 clocks, one per test (below). ``top_detect_d4_N_bursts`` and ``top_detect_d4_N_noise_apertures`` give the counts of the part, and ``top_detect_d4_N_noise_apertures_all`` those of the three superframes, where fewer than 2,000 fail
      - 327 of 327 and 0 false in 693 in each part, README for the three
    * - active bit on at most 35% of cycles at a 25% plan load
-     - ``top_power_active_max``, ``make test-top_power``
-     - seven carriers at 3.2 Msym/s with lengths drawn from 64 to 4,096 (one burst of each end included) and apertures from 0 to 16 (both ends included), each loading exactly 25% of one superframe of 524,288 clocks. The active cycles of that superframe's bursts, counted until the last active bit falls after the stop, over the superframe's length. Eight carriers at 2 Msym/s with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, reported without a target
-     - README
+     - ``top_power_active_64sym_max`` and ``top_power_active_max``, ``make test-top_power``
+     - seven carriers at 3.2 Msym/s with lengths drawn from 64 to 4,096 (one burst of each end included) and apertures from 0 to 16 (both ends included), each loading exactly 25% of one superframe of 524,288 clocks. The active cycles of that superframe's bursts, counted until the last active bit falls after the stop, over the superframe's length. Eight carriers at 2 Msym/s with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, measured against the same target, because the requirement names no burst length. The test fails only on ``top_power_active_max``
+     - README: ``top_power_active_64sym_max`` does not meet the target
 
 The LLRs of a QPSK burst at 10 dB sit at or near saturation in both widths, so the tracker's own phase error cannot be read from them at the ports.
 ``top_phase`` therefore measures the estimator, which sets the tracker's starting point, and not the tracker's loop jitter.

@@ -153,7 +153,7 @@ Every other register keeps its enable.
 The output item keeps its enable although it is fed by the output queue, because after the last pop the read pointer moves on to an older entry, and the item would take it.
 The landing word of a state RAM read is the slot clock minus three, so the stage keeps no copy of the read word.
 The mixer (``sd_tune_mix``) is not part of this table.
-The per-carrier enables that ``make test-top_power`` counts come from sd_btp and are unchanged, and with these registers that test counts them active on at most 26.15 % of cycles.
+The per-carrier enables that ``make test-top_power`` counts come from sd_btp and are unchanged, and with these registers that test counts its full-range carriers active on at most 26.15 % of cycles.
 
 Opening marker and descriptor
 -----------------------------
