@@ -65,7 +65,7 @@ Ports
    * - o_irq
      - out
      - 1
-     - level interrupt, high while any enabled status bit is set. It has no flop of its own and no path from an input: it is the OR of IRQ_STATUS and IRQ_ENABLE taken from their flops, so it changes in the same clock as they do, the clock after the access phase of a write to either
+     - level interrupt, high while any enabled status bit is set. It is formed from the IRQ_STATUS and IRQ_ENABLE flops without a flop of its own, so it changes in the same clock as they do (the clock after the access phase of a write to either)
    * - o_carrier_active
      - out
      - 16
