@@ -46,11 +46,11 @@ The glue itself is not buffered.
      - 0.3 ns, 0.1 ns
    * - clock transition
      - 0.15 ns
-   * - virtual clock ``vclk`` for the ports
-     - 15.625 ns, source latency 0 before clock tree synthesis, then early 0.338 ns and late 0.670 ns
-   * - input delay against ``vclk``, every input but ``i_clk``
+   * - port reference
+     - ``clk`` at the clock pin of the reference flop, the first standard-cell flop on ``clk`` by name: the ideal edge before clock tree synthesis, that flop's insertion delay at each corner afterwards
+   * - input delay against the port reference, every input but ``i_clk``
      - max 3.906 ns (a quarter period), min 0.5 ns
-   * - output delay against ``vclk``, every output
+   * - output delay against the port reference, every output
      - max 3.906 ns, min -0.3 ns
    * - input drive, output load
      - ``sg13g2_buf_4``, 6 fF
@@ -69,23 +69,24 @@ Their ``VDD!``, ``VDDARRAY!`` and ``VSS!`` straps on Metal4 are picked up by Met
 ``VDDARRAY!`` joins ``VDD``, because the chip has no separate array supply.
 
 Hold is repaired by the flow after clock tree synthesis and after global routing with a margin of 0.2 ns.
-The SDC gives hold an uncertainty of 0.1 ns of its own and times the ports against the virtual clock ``vclk``, whose source latency is set to the clock tree's insertion delay just before the tree is built (``syn/clock_tree.tcl``).
+The SDC gives hold an uncertainty of 0.1 ns of its own and times the ports from the clock's arrival at one of the run's own flops (``set_input_delay -reference_pin``).
 Every input-to-register path of a register bank needs a delay, so ``sd_regs`` can need more new buffers than the resizer's default limit of 20 %.
 ``syn/repair_hold.tcl`` raises the limit to 60 % through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks.
 Both repairs time the design with estimated parasitics, from the placement at clock tree synthesis and from the global routes after global routing.
 The wire RC of these estimates is ``syn/layer_rc.tcl`` (``LAYER_PARASITICS_FILE``), fitted to the extraction of OpenRCX (Parasitic estimates below).
 
 After the flow, ``syn/pnr_sta.tcl`` reads the final database with the parasitics extracted by OpenRCX, defines the slow and fast corners, and writes the worst slack and total negative slack for setup and hold at each corner, with propagated clocks.
-It also counts the cells, the area, the routed nets and the signal nets that have no wire, and it reads the source latency of ``vclk`` from the final SDC.
+It also counts the cells, the area, the routed nets and the signal nets that have no wire.
+At each corner it reports the worst hold path from the inputs and to the outputs with the clock paths expanded (``paths_port_in_<corner>.txt``, ``paths_port_out_<corner>.txt``), reads the clock's arrival at the reference flop from them, and reads the range of the tree's insertion delay from ``report_clock_latency``.
 ``syn/pnr_check.py`` reads these figures for every run, with the hold buffers that the repair logs of clock tree synthesis and global routing report (``Inserted N hold buffers``), the cells of the run's own flow synthesis, the router's log and its DRC report, and the wall time of the flow.
-It fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, a slack is negative at either corner, the final SDC carries no latency of ``vclk``, or the hold buffers exceed 5 % of the run's cells.
+It fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, a slack is negative at either corner, the ports are not timed from the reference flop or its arrival lies outside that corner's tree, or the hold buffers exceed 5 % of the run's cells.
 A run over that share is fixed in the RTL or the floorplan, not accepted.
 It writes the rows of the table of runs to ``build/pnr/syn_runs_table.rst``.
 
-The latency of ``vclk`` is the insertion delay of the ``sd_fe`` tree after clock tree synthesis with placement parasitics (``report_clock_latency`` on the flow's ``4_1_cts.odb``): 0.624 to 0.670 ns at the slow corner and 0.338 to 0.388 ns at the fast corner.
-The early latency is the smallest over both corners and the late one the largest, so a hold check at the fast corner captures an output against 0.670 ns while the unit's own flops launch at about 0.34 ns.
-These figures were measured with the platform's wire RC, which makes the tree slower than the extraction does (Parasitic estimates).
-The constraint is decided and stays as it is.
+The flops that drive and take the ports in the chip sit on the same tree as the unit's own and are fast or slow at the same corner.
+A port is therefore launched or captured at the reference flop's arrival in the corner being timed, and the spread between that flop and the unit's other leaves is the skew that the hold uncertainty covers.
+A single latency for every corner would put the difference between the slow and the fast tree (about 0.28 ns) into every port's hold check at the fast corner.
+No reference flop name is written into the SDC, because the SDC picks it from the netlist at every stage, and the flow's written SDC of each stage keeps the pin.
 
 Parasitic estimates
 ^^^^^^^^^^^^^^^^^^^
@@ -97,7 +98,7 @@ Global routing also counts about 40 % more wire than the detailed router lays.
 The estimates therefore put the clock tree and the hold delays later than sign-off does.
 
 In a register-to-register hold check the error of the tree lies on both clock paths, and most of it cancels.
-An output port is captured at the fixed source latency of ``vclk``, so the whole error of the launching tree and of the data path goes into its slack.
+Under the former SDC an output port was captured at a fixed source latency of a virtual clock ``vclk``, so the whole error of the launching tree and of the data path went into its slack.
 This is why the three ports of ``sd_tune_mix`` stayed above the 0.2 ns margin in the repair after global routing and failed after extraction.
 
 We timed the output ports of ``sd_trk_gain`` at the fast corner on copies of the databases of its ``make pnr`` run, each with the SDC that the flow wrote for that stage, in OpenROAD outside ``make``.
@@ -285,7 +286,7 @@ Where arithmetic that serves one item per clock dominates a unit, its smallest f
 A run in pieces leaves out submodules of its top, each laid out in a run of its own.
 The module is read as a black box (``SYNTH_BLACKBOXES``), and ``syn/leave_out.tcl``, run at the flow's ``SYNTH_CANONICALIZE_TCL`` hook, removes its instances with ``expose -evert`` in Yosys, so that their connections become ports of the run.
 Ports whose nets reach no cell of the run are then dropped: the clock and reset of the removed instances, and nets that only pass between a removed instance and a port or another removed instance.
-The pins are timed like the unit's own ports, with a quarter of the period outside the run against ``vclk``.
+The pins are timed like the unit's own ports, with a quarter of the period outside the run, from the run's reference flop.
 A path from the rest of a unit into a piece is therefore checked in two parts, each with 3.906 ns for the other side, and is timed as a whole only in the joined netlist of ``make synth``.
 The pieces are left out rather than placed as hard macros, because a macro needs the abstract of the piece's finished run.
 
