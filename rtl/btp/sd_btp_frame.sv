@@ -195,8 +195,10 @@ module sd_btp_frame
         wait_count_r <= wait_count_r - 1'b1;
       end
 
-      // switch request
-      if (i_switch_req) begin
+      // A request while one is pending is void. The clearing below wins in
+      // the clock before the switch, and a request in the switch clock is
+      // dropped here.
+      if (i_switch_req && !switched_r) begin
         pending_r <= 1'b1;
       end
 
@@ -314,6 +316,16 @@ module sd_btp_frame
   // a pending request stays until its switch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pending_r && !(switch_now || idle_switch) |=> pending_r);
+
+  // a request in the switch clock starts no new pending span, so each span
+  // ends in one switch
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (switch_now || idle_switch) |=> !pending_r ##1 !pending_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      pending_r
+  ) |-> $past(
+      i_switch_req && !switched_r
+  ));
 `endif
 
 endmodule

@@ -134,8 +134,9 @@ module sd_regs
     end
   end
 
-  // A request is pending for the status and the window lock from the clock
-  // after its write, one clock before sd_btp shows it.
+  // A request is pending for the status, the window lock and later
+  // PLAN_SWITCH writes from the clock after its write, one clock before
+  // sd_btp shows it.
   logic switch_pending;
 
   assign switch_pending = i_switch_pending || switch_req_r;
@@ -441,7 +442,7 @@ module sd_regs
               end
               ADDR_SF_LEN: sf_len_r <= merge_bytes(sf_len_r, req_wdata_r, req_strb_r);
               ADDR_SF_DELAY: sf_delay_r <= merge_bytes(sf_delay_r, req_wdata_r, req_strb_r);
-              ADDR_PLAN_SWITCH: switch_req_r <= req_wdata_r[0] && req_strb_r[0];
+              ADDR_PLAN_SWITCH: switch_req_r <= req_wdata_r[0] && req_strb_r[0] && !switch_pending;
               ADDR_FE_CTRL: begin
                 if (req_strb_r[0]) begin
                   fe_cfg_r.dc_shift  <= req_wdata_r[4:0];
@@ -625,6 +626,9 @@ module sd_regs
   // no window write while a switch is pending
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start && i_pwrite && area == AREA_WINDOW && switch_pending |=> !o_win.req);
+
+  // no switch request from a write whose access phase finds one pending
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) switch_pending |=> !o_switch_req);
 
   // window: a request holds its fields until acknowledged, and an
   // acknowledge only answers a request
