@@ -30,15 +30,14 @@ set summary [open $out/pnr_summary.txt w]
 set ref_pin {}
 set sdc [open $results/6_final.sdc]
 foreach line [split [read $sdc] "\n"] {
-  if {[regexp {^set_(input|output)_delay .*-reference_pin \[get_pins \{?([^\}\]]+)\}?\]} $line -> kind pin]} {
-    set ref_pin $pin
+  if {[regexp {^set_(input|output)_delay .*-reference_pin \[get_pins (\{[^\}]+\}|\S+)\]} $line -> kind pin]} {
+    set ref_pin [string trim $pin "{}"]
     break
   }
 }
 close $sdc
 set in_ports [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
 if {$ref_pin ne ""} {
-  set pattern "^\\s+\\S+\\s+(\\S+) \\^ [string map {\\ \\\\ [ \\[ ] \\] . \\.} $ref_pin] "
   foreach corner {slow fast} {
     foreach {side objects} [list in [list -from $in_ports] out [list -to [all_outputs]]] {
       report_checks -path_delay min -corner $corner {*}$objects -format full_clock_expanded -digits 3 \
@@ -47,7 +46,7 @@ if {$ref_pin ne ""} {
       set path [read $file]
       close $file
       foreach line [split $path "\n"] {
-        if {[regexp $pattern $line -> arrival]} {
+        if {[string first " ^ $ref_pin (" $line] > 0 && [regexp {^\s+\S+\s+(\S+) \^ } $line -> arrival]} {
           puts $summary "ref_arrival_${side}_$corner $arrival"
           break
         }
