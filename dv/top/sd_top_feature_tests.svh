@@ -801,6 +801,7 @@ class feature_tests extends lane_tests;
   `include "sd_top_plan_tests.svh"
   `include "sd_top_scale_tests.svh"
   `include "sd_top_slip_tests.svh"
+  `include "sd_top_power_tests.svh"
 
   virtual task automatic run();
     require_plan_covers(name);
@@ -833,6 +834,7 @@ class feature_tests extends lane_tests;
       "queue_fate": queue_fate();
       "full_scale": full_scale();
       "slip_qpsk_uw32": slip_qpsk_uw32();
+      "power_short": power_short();
       "b2b": begin
         require('{"detected_back_to_back"});
         super.run();
