@@ -283,6 +283,9 @@ Most tests take a minute of wall time or less on one core. ``dv/long_tests.list`
    * - ``top_power``
      - target, below
      - R10
+   * - ``top_power_short``
+     - target, below
+     - R10
    * - ``top_rates``
      - carrier c at rate c mod 8 of 3.2, 2.5, 1.6, 1.0, 0.8, 0.5, 0.3 and 0.2 Msym/s, so lane 0 holds all eight (d = 0 to 4) and lane 1 seven, every modulation, roll-off and UW length, 4-bit and 6-bit LLRs, odd carriers 10 dB up, gain steps, two superframes of 131,072 clocks
      - C3
@@ -775,8 +778,12 @@ The last column gives only figures that the README does not carry.
      - 327 of 327 and 0 false in 693 in each part, README for the three
    * - active bit on at most 35% of cycles at a 25% plan load
      - ``top_power_active_max``, ``make test-top_power``
-     - seven carriers at 3.2 Msym/s with lengths drawn from 64 to 4,096 (one burst of each end included) and apertures from 0 to 16 (both ends included), each loading exactly 25% of one superframe of 524,288 clocks. The active cycles of that superframe's bursts, counted until the last active bit falls after the stop, over the superframe's length. Eight carriers at 2 Msym/s with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, reported without a target
+     - seven carriers at 3.2 Msym/s with lengths drawn from 64 to 4,096 (one burst of each end included) and apertures from 0 to 16 (both ends included), each loading exactly 25% of one superframe of 524,288 clocks. The active cycles of that superframe's bursts, counted until the last active bit falls after the stop, over the superframe's length. Eight carriers at 2 Msym/s with 64-symbol bursts only at the same load give ``top_power_active_64sym_max``, reported beside it
      - README
+   * - active bit on at most 35% of cycles at a 25% plan load, 64-symbol bursts
+     - ``top_power_short_active_mean``, ``make test-top_power_short``
+     - all 15 carriers at rates drawn from 20 to 40 clocks per symbol in steps of 2 (3.2 to 1.6 Msym/s, d = 0 and 1), NCO 0, roll-off 0.2, 64-symbol bursts with the 32-symbol UW loading 24.4 to 25% of carrier time with random gaps, apertures drawn from 0 to 16, every modulation, Es/N0 20 dB with gain steps. Four plans of two superframes of 262,144 clocks each, every record checked by the scoreboard. Active cycles are counted as in ``top_power`` over both superframes, and their mean over the carriers of all four plans is held to the target. Each carrier's share and the split of the active time (below) are printed
+     - 41.3% (38.2 to 44.1% per carrier, 41.1 to 41.4% per plan), not met (known failing)
 
 The LLRs of a QPSK burst at 10 dB sit at or near saturation in both widths, so the tracker's own phase error cannot be read from them at the ports.
 ``top_phase`` therefore measures the estimator, which sets the tracker's starting point, and not the tracker's loop jitter.
@@ -799,6 +806,88 @@ A part may miss 3 of its 327 bursts, which gives the 9 of 981 that the whole set
 A part allows no false detection in its 693 apertures, where the whole set allowed 2 in 2,079.
 At the rate of about 0.25 false detections per 2,000 apertures that the model's threshold gives, a part fails this limit with a probability of about 8% on a new noise draw, so the split adds false failures that the single run would not have had.
 The count of at least 2,000 noise-only apertures is judged over the three superframes, and each part checks that its own records hold the apertures of its superframe.
+
+Power on short bursts
+^^^^^^^^^^^^^^^^^^^^^
+
+The requirement names no burst length, so ``top_power_short`` holds the target on the shortest bursts, where the fixed cost of each burst weighs most.
+It misses the target.
+The test splits the active time of every burst whose active bit rises at its own opening and falls before the next opening of its carrier (3,351 of the 4,346 bursts), in the burst's own symbols.
+The other bursts share part of their active time with a neighbour.
+
+.. list-table:: ``make test-top_power_short``
+   :header-rows: 1
+
+   * - rate (Msym/s)
+     - bursts
+     - opening to S - A
+     - S - A to the UW on air
+     - burst
+     - last symbol on air to the fall
+     - total
+   * - 3.20
+     - 312
+     - 19.95
+     - 7.59
+     - 64
+     - 21.91
+     - 113.46
+   * - 2.46
+     - 595
+     - 19.96
+     - 7.99
+     - 64
+     - 17.89
+     - 109.84
+   * - 2.00
+     - 195
+     - 19.97
+     - 7.73
+     - 64
+     - 15.36
+     - 107.06
+   * - 1.68
+     - 80
+     - 19.97
+     - 8.93
+     - 64
+     - 13.77
+     - 106.68
+   * - 1.60 (d = 1)
+     - 270
+     - 19.97
+     - 8.09
+     - 64
+     - 18.23
+     - 110.29
+   * - all 11 rates
+     - 3,351
+     - 19.96
+     - 7.97
+     - 64
+     - 17.91
+     - 109.84
+
+The tail was split further on the same run by a monitor of sd_btp's notes, burst ends and feed bits, added to a copy of the testbench outside ``make``:
+
+* The last LLR leaves sd_map 13.6 symbols after the last symbol on air on average, from 9.0 at 1.68 Msym/s to 18.9 at 3.2 Msym/s, and 13.4 at 1.6 Msym/s (d = 1).
+  This is the chain's own latency: 122 clocks of sd_fe and sd_chan, sd_tune's block (118 clocks at d = 0, 131 at d = 1), sd_mf's group delay and the readout.
+* The feed runs on for 4.3 symbols after that (3.0 at 3.2 Msym/s, 4.8 at 1.6 Msym/s), because a detection keeps it for the payload plus 4 symbols from the detection clock.
+  The active bit falls one clock after the feed.
+
+From the recorded events we replayed the active bits under changed rules to estimate what each change could reach, as the mean over carriers and plans against the 41.3% measured:
+
+* The feed ends when the last LLR leaves sd_map, a change of sd_btp alone: 39.8%.
+* The active bit rises when the marked sample reaches sd_tune, 117 to 124 clocks after a cold opening: 39.8%, and 38.4% together with the first.
+  sd_det takes the burst's descriptor at the opening only for an active carrier, so this needs sd_det to change as well.
+* A fill time that only settles sd_mf's filter and the Farrow history with one margin symbol either side (2 symbols plus 296 x 2^d clocks, 10 to 17 symbols) reaches 39.1% alone and 36.1% with both changes above.
+  It drops the detector's scale measurement (items 18 to 33) ahead of the window.
+  Keeping that measurement on settled samples needs at least 10 symbols plus 280 x 2^d clocks, which is more than 20 symbols at 3.2 and 1.6 Msym/s, where the fill stays at 20. That gives 41.1% alone and 38.2% with both changes above.
+* No fill time at all, with the feed ending at the last LLR, would give 32.7%.
+
+So no change that keeps the fill, the window from S - A and the chain's latency reaches 35% on this plan.
+The burst, the aperture before the UW (8.0 symbols on average) and the chain's latency after the last symbol (13.6) alone take 85.6 symbols, 1.34 times the burst, and a fill that settles sd_mf adds 7 to 14 more at d = 0.
+The enables are therefore unchanged, and ``top_power_short`` is listed as known failing.
 
 Loop gains
 ----------
@@ -1352,7 +1441,7 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - ``top_axi_drop``
      - one bus-error drop, CNT_BUS_ERROR 2, IRQ_STATUS.BUS_ERROR set
    * - per-carrier enables, at most 35% at 25% load
-     - ``top_power``
+     - ``top_power``, ``top_power_short``
      - testbench counter of active cycles per carrier (FIGURE), every active bit low after the stop
    * - CARRIER_ACTIVE
      - ``top_aperture_out``, ``top_reset_access``
@@ -1418,7 +1507,7 @@ A feature is listed with the test that checks it at the ports and with the kind 
      - ``top_trk_phase``, ``top_loop_trk_N``
      - FIGURE, sd_trk's output against the model's matched filter (lane tap)
    * - power target
-     - ``top_power``
+     - ``top_power``, ``top_power_short``
      - FIGURE of the active-cycle counter
 
 Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default plusargs:
