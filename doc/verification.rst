@@ -879,10 +879,12 @@ From the recorded events we replayed the active bits under changed rules to esti
 
 * The feed ends when the last LLR leaves sd_map, a change of sd_btp alone: 39.8%.
 * The active bit rises when the marked sample reaches sd_tune, 117 to 124 clocks after a cold opening: 39.8%, and 38.4% together with the first.
-  sd_det takes the burst's descriptor at the opening only for an active carrier, so this needs sd_det to change as well.
-* A fill time that only settles sd_mf's filter and the Farrow history with one margin symbol either side (2 symbols plus 296 x 2^d clocks, 10 to 17 symbols) reaches 39.1% alone and 36.1% with both changes above.
+  Nothing of a cold carrier enters the chain before its mark, so sd_btp could do this alone, but it would need sd_tune's mark delay (``CHAN_DELAY``, ``MARK_OFFSET`` and ``CHAN_SLOT``) and keep its own active state for the cold test and the plan conflict.
+* A fill time that only flushes sd_mf's delay line and the Farrow history (35 samples, 280 x 2^d clocks) ahead of the window margin (2 symbols), 9 to 16 symbols in all, reaches 38.8% alone and 35.9% with both changes above.
   It drops the detector's scale measurement (items 18 to 33) ahead of the window.
-  Keeping that measurement on settled samples needs at least 10 symbols plus 280 x 2^d clocks, which is more than 20 symbols at 3.2 and 1.6 Msym/s, where the fill stays at 20. That gives 41.1% alone and 38.2% with both changes above.
+  Keeping that measurement on settled samples needs at least 10 symbols plus 280 x 2^d clocks, which is more than 20 symbols at 3.2 and 1.6 Msym/s, where the fill stays at 20.
+  That gives 41.1% alone and 38.2% with both changes above.
+  The fill time also sets sd_det's armed positions and scale items and sd_est's start offset, so any change of it reaches those units too.
 * No fill time at all, with the feed ending at the last LLR, would give 32.7%.
 
 So no change that keeps the fill, the window from S - A and the chain's latency reaches 35% on this plan.
