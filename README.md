@@ -75,7 +75,7 @@ This revision is not release 1.0, and release 1.0 is not declared in it.
 Done:
 
 - Every feature of the requirements is built and reached from the ports. doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
-- The BER, detection, phase and power targets, the line and branch coverage and the mutant target are met (Measured results).
+- The BER, detection and phase targets, the line and branch coverage and the mutant target are met (Measured results). The power target is met for a plan with burst lengths and apertures over their full ranges and missed for a plan of 64-symbol bursts (Known issues).
 - Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth` on this revision's RTL before the carrier loop's gear and the trims of sd_tune, sd_mf, sd_det, sd_est and sd_dma, 2,678,448 cells, worst setup slack 2.006 ns in sd_det and 2.377 ns joined). Every layout run's own synthesis meets it too (`make synth-<run>`, doc/units/syn.rst, Runs), except that the gear of sd_trk's carrier loop has not been synthesized.
 - The whole chip's netlist of that `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results). Its build took 20 minutes and 13.5 GB to Verilate and 22 minutes to compile with two jobs, and the test 206 s. On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
 
@@ -116,8 +116,9 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | the same at Es/N0 18 dB | reported, limit 2 x sqrt(CRB) | 1.10 / 1.04 / 1.03 (QPSK), 1.14 / 1.12 / 1.07 (8PSK) | top_est_acc_18 |
 | sd_est phase error at the first UW symbol over the bound (which includes the frequency term), 10 and 18 dB | reported, limit 2 x sqrt(CRB) | 1.03 to 1.12 (4.95 degrees RMS at most at 10 dB) | top_est_acc_10, top_est_acc_18 |
 | uncoded 8PSK BER at Es/N0 12.06 dB and 14.78 dB (exact Gray theory 1.00e-2 and 1.00e-3), plan of top_ber | reported, loss at most 0.5 dB | 1.29e-2 (971 errors, loss 0.42 dB), 1.31e-3 (197 errors, loss 0.25 dB); QPSK loss of top_ber 0.23 dB | top_ber_8psk_1e2, top_ber_8psk_1e3 |
-| per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges | at most 35% | 26.2% | top_power |
-| the same with 64-symbol bursts only | reported | 42.0% | top_power |
+| per-carrier active cycles, plan at 25% load, lengths and apertures over their full ranges, 3.2 Msym/s | at most 35% | 26.2% | top_power |
+| the same with 64-symbol bursts only, 2 Msym/s | at most 35% | 42.0%, not met | top_power |
+| the same with 64-symbol bursts (UW 32) on all 15 carriers at 1.6 to 3.2 Msym/s, apertures 0 to 16, four plans | at most 35% | 41.3% mean (38.2 to 44.1% per carrier), not met | top_power_short |
 | detector word length: loss against 16-bit samples at 50% and 90% detection | at most 0.1 dB | 0.035 dB and 0.057 dB | det_curve |
 | channelizer SQNR against the floating-point model | at least 60 dB | 67.3 dB worst stimulus | chan_small |
 | channelizer prototype alias rejection, passband ripple to 2.4 MHz | at least 80 dB | 86.0 dB, 0.00035 dB | every test of `make test-unit/chan` (`dv/unit/chan/check.py` checks the committed prototype after each) |
@@ -167,7 +168,7 @@ Failing tests listed in `dv/known_failing.list` are reported by `make test` but 
 - The phase target is met with a small margin at carrier gains 2^-5 and 2^-10 (top_loop_trk_N, Measured results). Gains 2^-4 and 2^-9 miss 3 degrees on every seed, and 2^-5/2^-12 and 2^-6/2^-13 slip (doc/verification.rst, Loop gains). The GAINS word of a carrier reads 0 after reset, a gain of 2^0 in every loop and no working value, so software must write it. doc/interface.rst recommends 0x0000A5D4, the model's gains (SD_CFG_GAINS_RECOMMENDED in `sw/sd_bdm_regs.h`).
 - With the 32-symbol UW and sd_trk's gear, the carrier loop model (`python3 scripts/trk_slip_mc.py --uw 32 --modulation qpsk --length 544 --bursts 10000`) slips on 2 of 10,000 QPSK bursts at Es/N0 10 dB when the payload is 512 symbols long, both in the fixed window mode, against 143 without the gear (`--no-gear`). In that mode the window reference advances by the frequency integrator only, so after the loop has pulled in a UW frequency error df the reference stays about (kp/ki) df away from the tracked phase, and a large header error puts the tracked phase near the edge of a 30-degree window, where updates are rejected. The gear lowers kp/ki during the pull-in and with it this offset, from 11.5 to 6.7 degrees per 1e-3 cycles per symbol. top_slip_qpsk_uw32 sends such bursts and measures the chain's rate (below). Over those payloads the model's RMS phase error is 3.08 degrees, the two slipped bursts included, where the phase target is measured after 64-symbol UWs (doc/units/trk.rst, Wider gains at the start of the payload).
 - sd_trk's gear weakens outlier rejection while it acts: in the loop model at trk_walk's gains and window, an outlier walk of 70 degrees that starts in the first 32 payload symbols after a 32-symbol UW pulls the fixed-mode loop a quarter cycle off, where without the gear it moves 16.5 degrees and returns. trk_walk uses a 64-symbol UW, where the gear never acts, and no test sends such a walk inside the gear's span (doc/units/trk.rst, Wider gains at the start of the payload).
-- The power plan of 64-symbol bursts only keeps carriers active on 42.0% of cycles (top_power). The requirement's figure of 35% is for a plan with lengths over their full range, which reaches 26.2%.
+- The power target is missed on short bursts. With 64-symbol bursts at 25% load the active bits are high on 41.3% of cycles on average (top_power_short, known failing) and on 42.0% in the 64-symbol carriers of top_power, against 35%. With burst lengths and apertures over their full ranges the figure is 26.2% (top_power). Besides its own 64 symbols a burst keeps its chain running for the fill time of 20 symbols, about 8 symbols of aperture before its UW, the chain's latency of 9 to 19 symbols until its last LLR leaves sd_map, and about 4 more until its feed ends (109.9 symbols in all on average). The burst, the aperture and the latency alone take 1.34 times the burst, and no change that keeps the fill time, the window from S - A and the chain's latency reaches 35%: ending the feed at the last LLR and raising the active bit when the opening reaches sd_tune would give about 38.4% (estimated from the test's recorded events, not built) (doc/verification.rst, Power on short bursts).
 - Hold repair stays above 5 % of the cells in most runs under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin. A flop that feeds another flop directly (a delay line, a tag or valid pipeline, a plain copy) is also below the margin and takes about one buffer per bit whether it has an enable or not, an SRAM input driven straight from a unit input takes about four, and an output port one or two. Pipeline registers that need not hold now load in every clock in sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_trk, sd_map and sd_dma, and sd_map takes the burst header that sd_trk holds instead of keeping a FIFO of its own. At clock tree synthesis (the flow's `cts` target, run outside `make` once per run on the final RTL unless noted) this gives: sd_map 771 hold buffers (4.0 % of 19,422 cells), sd_trk_lc2_rest 1,908 (4.0 %), sd_tune_mix 911 (4.5 %, RTL unchanged), sd_chan_lc4t2 1,922 (5.4 %, before its adder trees were cut to 32 bits), sd_fe 620 (6.9 %), sd_det_corr_lc2_uw32 3,955 (10.5 %, 3,199 of them on the detector history's 2,304 enable flops), sd_mf_lc2t3_rest 3,855 (11.6 %, before sd_mf dropped its copy of the burst descriptor, and since then not run through the flow), sd_dma_rest 4,817 (17.2 %, 1,163 of them on SRAM inputs driven from unit inputs, on its RTL before it lost 492 flops in this revision, after which a proxy count of its hold endpoints fell from 4,477 to 4,068, doc/units/dma.rst) and sd_regs 5,553 (34.7 %, about 5,050 of them on output ports, 4,680 on the UW table and LLR ring settings). The remaining buffers sit on state that must hold (per-carrier settings, loop state, the detector history, the register bank), on direct flop-to-flop paths and on ports, so the RTL alone does not bring sd_fe, sd_det, sd_mf, sd_dma and sd_regs under 5 % (doc/units/syn.rst and the unit notes give the split of each run). sd_mf no longer carries the ticket, the full symbol number or copies of the Farrow taps and of the Gardner mid sample down its pipelines, which takes sd_mf_lc2t3_rest from 2,531 to 2,034 hold endpoints below the 0.2 ns margin (8.1 % to 6.5 % of 31,423 and 31,419 cells, `make synth-sd_mf_lc2t3_rest`). That figure is a proxy, not a buffer count: OpenSTA outside `make` on the synthesized netlist at the fast corner, with the SDC's tree latency on `vclk` and 0.36 ns standing in for the tree on `clk`. On the netlist with the descriptor it gave 3,002 endpoints where the flow found 3,054, and at the flow's 1.26 buffers per endpoint the run would still need about 8 % (doc/units/mf.rst, Hold endpoints of the reduced run). In sd_dma_rest a register fed from a unit input took about three buffers, so a register in front of an SRAM input saves at most one buffer per flop there, and one in front of the estimate tables was tried and not kept. A trial of clock gating in synthesis removed nearly every holding loop but left the runs above 5 %, because the deeper tree no longer matched the latency of `vclk` (doc/units/syn.rst, Hold endpoints before repair). The constraints are left as decided.
 - Layout (`make pnr`, doc/units/syn.rst, Runs): of the 20 layout runs of `syn/runs.txt` (the detector history now sits inside sd_det_corr_lc2_uw32 and has no run of its own), sd_trk_gain, sd_mf_farrow and sd_map pass every check of `syn/pnr_check.py` (352, 564 and 771 hold buffers, 4.5 %, 3.3 % and 4.0 % of their cells), sd_map in its first run after its pipeline enables were removed and its header FIFO dropped. sd_fe routes every net with no router DRC violation and no negative slack in both of its runs, and fails the 5 % limit on hold buffers in both (845, 8.4 %, and after its pipeline enables were removed 620, 6.9 %), so its two runs are spent with 6.9 % as its best figure. sd_tune_mix (first run) routes every net with no router DRC violation and 4.5 % hold buffers, but after extraction misses hold at the fast corner on three output ports (o_tag[17] by 0.088 ns, o_entry[32] by 0.075 ns, o_entry[20] by 0.007 ns), although the flow's repair after global routing saw them above its 0.2 ns margin. The cause is the platform's wire RC in the flow's parasitic estimates, about five times the resistance that OpenRCX extracts on Metal2 and Metal3, which makes the clock tree and the hold delays slower in the flow than at sign-off. An output port is captured at the fixed latency of `vclk`, so the whole error goes into its slack (on sd_trk_gain's ports 0.089 to 0.128 ns after global routing). The flow now estimates with `syn/layer_rc.tcl`, fitted to the extraction of sd_trk_gain by `syn/rc_fit.py`, which brings that difference to -0.018 to 0.029 ns on copies of the run's databases. With it sd_tune_mix passes every check in its second run (975 hold buffers, 4.8 %, fast hold slack 0.186 ns). The fit comes from that one run, and the `vclk` latency was measured with the old wire RC (doc/units/syn.rst, Parasitic estimates). Because the fitted estimate makes each unit's own tree faster while `vclk` keeps that latency, output ports ask for more delay: sd_regs took 7,925 hold buffers at clock tree synthesis (49.6 % of 15,983 cells, against 5,553 with the platform's RC) and then stopped in global routing with an overflow of one on Metal5. sd_dma_rest took 4,024 (15.3 % of 26,384) and stopped in global routing with overflow on every routing layer, not traced. sd_chan_lc4t2, laid out with the platform's wire RC, routes every net with no router DRC violation and fails on 1,973 hold buffers (5.5 %) and on hold at the fast corner on ten output ports of o_lane (up to 0.069 ns), the same port misses. sd_trk_lc2_rest, sd_mf_lc2t3_rest and sd_det_lc2_uw32_rest were being laid out at the end of this revision, and 9 runs have not been started. In those runs, stopped with the session, clock tree synthesis and global routing had inserted 1,937 hold buffers in sd_trk_lc2_rest (4.1 % of 46,992 cells, with the gear), 2,919 in sd_mf_lc2t3_rest (9.3 %) and 4,066 in sd_det_lc2_uw32_rest (8.9 %). The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. Every harness, the ticket banks included (`make formal-btp-switch-sim`), also runs its properties as concurrent assertions in Verilator under random stimulus, where the 24-bit superframe number and the 48-bit time base never wrap. The unit testbench of sd_btp checks the bank of every ticket against its model.
