@@ -833,7 +833,7 @@ Run E is the build of run A with ``gate_mix`` (``make gate-top GATE_UNITS=sd_cha
 Verilation took 175 s and 1.65 GB, and the C++ compile with two jobs 795 s (0.51 GB in the largest process, 0.98 GB in all).
 ``gate_mix`` passed in 12.6 s with 16 MB: 12 records, 12 detected with no bit error in 1,536, and every modulation with both LLR widths in both lanes.
 ``top_smoke`` passed on the same build in 42 s.
-``gate_mix`` has not been run with any other unit netlist.
+Apart from the run of ``sd_regs`` and ``sd_btp`` below, ``gate_mix`` has not been run with any other unit netlist.
 
 ``make gate-chip-top`` passes ``gate_mix`` on the whole chip's netlist (run F).
 The netlist is that of ``make synth`` on the RTL after ``sd_est_post`` was split and the header was cut, the run whose figures are given under The joined chip above, and the testbench is that of ``gate_mix``.
@@ -866,6 +866,43 @@ Run G repeats run F on the whole-chip netlist of the later ``make synth`` above 
 Verilation took 1,198 s and 13.5 GB, the C++ compile with two jobs 1,329 s (2.1 GB in all processes), and ``gate_mix`` 206 s and 74 MB.
 ``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536, and every modulation with both LLR widths in both lanes.
 On the netlists of the same run ``make gate-reset`` passes for all twelve unit netlists, and ``make gate-chip`` passes on the whole chip (Icarus compile 86 s and 5.6 GB, run 42 s and 1.8 GB).
+
+The netlists of ``make synth-sd_regs`` and ``make synth-sd_btp`` on commit ce0a64c of main (Plan switch rule, below) were checked on their own, with the rest of the design in RTL of the same commit.
+The buffered netlists hold 15,904 cells (``sd_regs``) and 152,090 cells and 3 macros (``sd_btp``).
+
+.. list-table:: ``sd_regs`` and ``sd_btp`` from their netlists, commit ce0a64c
+   :header-rows: 1
+
+   * - make target
+     - step
+     - wall time, peak memory
+     - result
+   * - ``make gate-reset GATE_X_UNITS="sd_regs sd_btp"``
+     - ``sd_regs``, Icarus compile and run
+     - 3.2 s, 0.18 GB and 1.5 s, 0.07 GB
+     - pass
+   * -
+     - ``sd_btp``, Icarus compile and run
+     - 13 s, 1.30 GB and 11.5 s, 0.46 GB
+     - pass
+   * - ``make gate-top GATE_UNITS="sd_regs sd_btp" GATE_JOBS=2``
+     - Verilation
+     - 89 s, 1.14 GB
+     -
+   * -
+     - C++ compile, two jobs
+     - 240 s, 0.50 GB (0.95 GB in all)
+     -
+   * -
+     - ``gate_mix``
+     - 4.5 s, 12 MB
+     - pass
+
+Both units leave reset from X with every control output known at the end of reset and on each of the 64 clocks after it.
+The data of ``o_win`` in ``sd_regs``, and of ``o_open``, ``o_ticket`` and ``o_win`` in ``sd_btp``, stay unknown while their valid is low, and are only reported.
+``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536, no error from the environment, the scoreboard or the bus checkers, and every modulation with both LLR widths in both lanes.
+The whole ``make gate-top`` took 346 s on the shared machine, beside three layout runs and other simulations.
+``gate_mix`` writes ``PLAN_SWITCH`` once, to start its plan, so no request meets a pending switch in this run.
 
 RAM macros
 ----------
@@ -1212,6 +1249,50 @@ An earlier single flow run of the whole ``sd_bdm`` (``ABC_AREA = 1``) was stoppe
 The joined chip is 2,678,448 cells, 190,252 flops and 36.8 mm2 of standard cells with 61 macros (4.8 mm2), with a worst setup slack of 2.377 ns over 193,284 endpoints, none failing, on a path inside ``sd_btp_fetch`` from ``sel_ptr_r`` into ``o_cand``.
 The worst unit after ``repair_design`` is ``sd_det`` at 2.006 ns, whose worst path starts at an input port.
 Before ``repair_design`` the netlist of ``sd_btp`` misses 15.625 ns on 6 endpoints by up to 0.143 ns, and after it has 2.377 ns.
+
+Plan switch rule
+^^^^^^^^^^^^^^^^
+
+``sd_regs`` and ``sd_btp_frame`` give a ``PLAN_SWITCH`` request no effect when it meets a pending switch or the clock of the switch.
+Both units were synthesized again on commit ce0a64c of main, with the SDC that times the ports from the reference flop.
+The SDC loads without an error or a warning in OpenSTA (``syn/sta.tcl``) and in OpenROAD (``syn/buffer_sta.tcl``), and ``check_setup`` lists no unconstrained endpoint and no port without a delay.
+Before clock tree synthesis the reference flop's arrival is the ideal edge, so the paths from and to the ports carry the 3.906 ns external delay from that edge.
+
+.. list-table:: ``sd_regs`` and ``sd_btp`` on commit ce0a64c (slow corner, 15.625 ns)
+   :header-rows: 1
+
+   * - unit
+     - make target
+     - cells
+     - flops
+     - cell area (um2)
+     - macros (um2)
+     - slack unbuffered / buffered (ns)
+     - buffers of ``repair_design``
+     - wall time
+   * - sd_regs
+     - ``make synth-sd_regs``
+     - 15,884
+     - 2,764
+     - 281,678
+     - 0
+     - 9.184 / 9.044
+     - 20
+     - 40 s
+   * - sd_btp
+     - ``make synth-sd_btp``
+     - 151,895
+     - 14,583
+     - 2,108,486
+     - 3 (578,381)
+     - -0.143 / 2.377
+     - 195
+     - 199 s
+
+The worst path of ``sd_regs`` runs from ``i_paddr`` into the read data register ``prdata_r``.
+Before buffering, ``sd_btp`` misses 15.625 ns on 6 endpoints by up to 0.143 ns (total -0.821 ns), on paths inside ``sd_btp_fetch`` from ``sel_ptr_r[15]``, whose 343 loads are unbuffered, into ``o_cand``.
+After ``repair_design`` the same path has 2.377 ns and no endpoint fails.
+``sd_btp`` had the same slacks in the ``make synth`` run above.
 
 Layout
 ^^^^^^
