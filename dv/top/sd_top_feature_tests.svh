@@ -833,6 +833,8 @@ class feature_tests extends lane_tests;
       "queue_fate": queue_fate();
       "full_scale": full_scale();
       "slip_qpsk_uw32": slip_qpsk_uw32();
+      "switch_again_int": switch_again(1'b0);
+      "switch_again_ext": switch_again(1'b1);
       "b2b": begin
         require('{"detected_back_to_back"});
         super.run();

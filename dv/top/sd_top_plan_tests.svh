@@ -425,3 +425,359 @@
         env.error($sformatf("%s: drop-run record with ID_VALID set", r.describe()));
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // REPEATED SWITCH REQUESTS
+  // ---------------------------------------------------------------------------
+  localparam int SWITCH_LEAD = 200;  // first request ahead of the bank decision
+  localparam int STROBE_SPACING = 20001;  // external mode, one clock past each start
+  localparam int EXT_DELAY = 20000;
+
+  typedef enum int {
+    OP_REQUEST,
+    OP_STATUS,
+    OP_FLAG,
+    OP_CLEAR,
+    OP_START
+  } switch_op_e;
+
+  // Expected switches. A request is the access phase of a PLAN_SWITCH write
+  // with bit 0 taken.
+  longint request_at[$];  // requests that take effect
+  longint switch_clock[$];  // the switch each of them makes
+  longint flag_cleared[$];  // access phases of the PLAN_SWITCHED clears
+  longint frame_start[$];  // superframe starts of the run
+  bit run_in_effect;
+  int start_bank;
+  int ignored_requests;
+  int flags_seen;
+  int switch_reads;
+
+  // Planned accesses of one sequence, by setup phase
+  longint op_setup[$];
+  switch_op_e op_kind[$];
+
+  function longint switch_for(longint request);
+    if (!run_in_effect) return request + 3;
+    foreach (frame_start[n]) if (request < frame_start[n] - BANK_LEAD) return frame_start[n];
+    $fatal(1, "no superframe planned for a request in clock %0d", request);
+    return -1;
+  endfunction
+
+  function bit pending_in(longint t);
+    foreach (request_at[i]) if (t > request_at[i] && t < switch_clock[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void take_request(longint request);
+    if (pending_in(request)) begin
+      ignored_requests++;
+      return;
+    end
+    request_at.push_back(request);
+    switch_clock.push_back(switch_for(request));
+  endfunction
+
+  // STATUS.BANK and IRQ_STATUS.PLAN_SWITCHED in a read set up in clock t
+  function int bank_in(longint t);
+    int bank = start_bank;
+    foreach (switch_clock[i]) if (switch_clock[i] <= t) bank ^= 1;
+    return bank;
+  endfunction
+
+  function bit flag_in(longint t);
+    longint cleared = -1;
+    foreach (flag_cleared[i]) if (flag_cleared[i] < t) cleared = flag_cleared[i];
+    foreach (switch_clock[i]) if (switch_clock[i] < t && switch_clock[i] >= cleared) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit slot_free(longint setup);
+    foreach (op_setup[i]) if (op_setup[i] > setup - 2 && op_setup[i] < setup + 2) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit add_op(longint setup, switch_op_e kind);
+    int at = op_setup.size();
+    if (!slot_free(setup)) return 1'b0;
+    foreach (op_setup[i])
+    if (op_setup[i] > setup) begin
+      at = i;
+      break;
+    end
+    op_setup.insert(at, setup);
+    op_kind.insert(at, kind);
+    return 1'b1;
+  endfunction
+
+  // First free setup phase at or after clock t
+  function longint add_first(longint t, switch_op_e kind);
+    while (!add_op(t, kind)) t++;
+    return t;
+  endfunction
+
+  // One access with its setup phase in clock setup, started on a falling edge
+  task automatic access_in(longint setup, switch_op_e kind);
+    int unsigned v;
+    bit slverr;
+    longint t_done;
+    bit write = kind == OP_REQUEST || kind == OP_CLEAR;
+    int addr = (kind == OP_REQUEST) ? REG_PLAN_SWITCH :
+        (kind == OP_STATUS || kind == OP_START) ? REG_STATUS : REG_IRQ_STATUS;
+    int unsigned data = (kind == OP_REQUEST) ? 32'h1 : 32'h1 << IRQ_PLAN_SWITCHED;
+    int bank;
+    bit pending;
+    bit flag;
+    string history;
+    while (env.top.now < setup) @(negedge env.top.clk);
+    if (env.top.now != setup)
+      env.error($sformatf("access meant for clock %0d set up in clock %0d", setup, env.top.now));
+    env.apb.access(write, addr, data, write ? 4'hf : 4'h0, v, slverr, t_done, 1'b0);
+    if (slverr) env.error($sformatf("PSLVERR on the access to 0x%03x in clock %0d", addr, setup));
+    if (t_done != setup + 1)
+      env.error($sformatf("access to 0x%03x set up in %0d done in %0d", addr, setup, t_done));
+
+    bank = bank_in(setup);
+    pending = pending_in(setup);
+    flag = flag_in(setup);
+    history = describe_switches(setup);
+    case (kind)
+      OP_REQUEST: take_request(t_done);
+      OP_CLEAR:   flag_cleared.push_back(t_done);
+      // A sequence after a failed one starts from the bank that the block
+      // shows, so that each sequence gets a verdict of its own
+      OP_START: begin
+        if (v[1] != bank || v[2]) begin
+          env.error($sformatf(
+                    "STATUS 0x%0x in clock %0d ahead of a sequence, expected BANK %0d, none pending",
+                    v,
+                    setup,
+                    bank
+                    ));
+          if (v[1] != bank) start_bank ^= 1;
+        end
+      end
+      OP_STATUS: begin
+        if (v[1] != bank || v[2] != pending)
+          env.error($sformatf(
+                    "STATUS 0x%0x set up in clock %0d, expected BANK %0d, SWITCH_PENDING %0d (%s)",
+                    v,
+                    setup,
+                    bank,
+                    pending,
+                    history
+                    ));
+        foreach (switch_clock[i]) if (switch_clock[i] == setup) switch_reads++;
+      end
+      default: begin
+        if (v[IRQ_PLAN_SWITCHED] != flag)
+          env.error($sformatf(
+                    "IRQ_STATUS.PLAN_SWITCHED %0d set up in clock %0d, expected %0d (%s)",
+                    v[IRQ_PLAN_SWITCHED],
+                    setup,
+                    flag,
+                    history
+                    ));
+        if (v[IRQ_PLAN_SWITCHED]) flags_seen++;
+      end
+    endcase
+  endtask
+
+  function string describe_switches(longint t);
+    string s = "no switch";
+    foreach (request_at[i]) begin
+      string one = $sformatf("request %0d switch %0d", request_at[i], switch_clock[i]);
+      if (switch_clock[i] < t - 100000) continue;
+      s = (s == "no switch") ? one : {s, ", ", one};
+    end
+    return s;
+  endfunction
+
+  task automatic run_ops();
+    @(negedge env.top.clk);
+    foreach (op_setup[i]) access_in(op_setup[i], op_kind[i]);
+    op_setup.delete();
+    op_kind.delete();
+  endtask
+
+  // A first request in clock first and further ones in the clocks of
+  // others, with STATUS reads around each switch that the rules give, a
+  // PLAN_SWITCHED read and clear after each, and later reads at the clocks of
+  // checks
+  task automatic switch_sequence(longint first, longint others[$], longint checks[$]);
+    longint switches[$];
+    longint last;
+    longint s;
+    bit close;
+    int switches_before = switch_clock.size();
+    int flags_before = flags_seen;
+    int switches_after;
+    string list = "";
+    void'(add_op(first - 16, OP_START));
+    void'(add_op(first - 1, OP_REQUEST));
+    foreach (others[i]) begin
+      if (!add_op(others[i] - 1, OP_REQUEST)) $fatal(1, "request %0d placed twice", others[i]);
+    end
+
+    // Switches that the requests make, first come first
+    s = switch_for(first);
+    switches.push_back(s);
+    last = first;
+    foreach (others[i]) begin
+      list = {list, $sformatf(" %0d", others[i] - first)};
+      if (others[i] >= s) begin
+        last = others[i];
+        s = switch_for(last);
+        switches.push_back(s);
+      end
+    end
+    $display(
+        "sequence at %0d: further requests at%s clocks after the first, switches expected at %0d%s",
+        first, list, switches[0], (switches.size() > 1) ? $sformatf(" and %0d", switches[1]) : "");
+
+    // Reads in the switch clocks first, then a clear between the two switches
+    foreach (switches[i]) void'(add_op(switches[i], OP_STATUS));
+    close = switches.size() > 1 && switches[1] - switches[0] < 64;
+    if (close) begin
+      for (longint t = switches[0]; t < switches[1] - 1; t++) if (add_op(t, OP_CLEAR)) break;
+    end
+    foreach (switches[i]) begin
+      void'(add_op(switches[i] - 1, OP_STATUS));
+      void'(add_op(switches[i] + 1, OP_STATUS));
+      void'(add_op(switches[i] + 2, OP_STATUS));
+    end
+    void'(add_op(first + 1, OP_STATUS));
+    if (switches.size() > 1 && !close) begin
+      s = add_first(switches[0] + 8, OP_FLAG);
+      void'(add_first(s + 2, OP_CLEAR));
+    end
+    s = add_first(switches[$] + 1, OP_FLAG);
+    s = add_first(s + 2, OP_CLEAR);
+    s = add_first(s + 2, OP_STATUS);
+    void'(add_first(s + 2, OP_FLAG));
+
+    // No further switch
+    foreach (checks[i]) begin
+      s = add_first(checks[i], OP_STATUS);
+      s = add_first(s + 2, OP_FLAG);
+      void'(add_first(s + 2, OP_CLEAR));
+    end
+    run_ops();
+    switches_after = switch_clock.size() - switches_before;
+    $display(
+        "sequence at %0d: %0d switches expected, PLAN_SWITCHED set in %0d reads, bank %0d after it",
+        first, switches_after, flags_seen - flags_before, bank_in(env.top.now));
+  endtask
+
+  // RUN clear: a switch in clock w + 3 of each request, and a second
+  // request with its access phase in every clock from w + 2 to w + 6
+  task automatic switch_again_stopped();
+    longint w;
+    longint others[$];
+    longint checks[$];
+    for (int gap = 2; gap <= 6; gap++) begin
+      w = env.top.now + 32;
+      others = '{w + gap};
+      checks = '{w + 40, w + 80};
+      switch_sequence(w, others, checks);
+    end
+  endtask
+
+  // RUN set: the first request SWITCH_LEAD clocks ahead of the decision of
+  // superframe m, so the switch is at the start s of m, and further requests
+  // near it. Each sequence takes four superframes.
+  task automatic switch_again_running(int first_frame);
+    int offsets[$] = '{-5, -4, -3, -2, -1, 0, 1, 2, 3};
+    int m = first_frame;
+    longint w;
+    longint s;
+    longint others[$];
+    longint checks[$];
+
+    // One further request after the first, near the switch and early
+    for (int i = 0; i < offsets.size() + 3; i++) begin
+      s = frame_start[m];
+      w = s - BANK_LEAD - SWITCH_LEAD;
+      others.delete();
+      if (i < offsets.size()) others.push_back(s + offsets[i]);
+      else if (i == offsets.size()) others.push_back(w + 2);
+      else if (i == offsets.size() + 1) others.push_back(w + 3);
+      else others.push_back(w + (s - w) / 2);
+      checks = '{frame_start[m+1] + 8, frame_start[m+2] + 8, frame_start[m+3] - 400};
+      switch_sequence(w, others, checks);
+      m += 4;
+    end
+
+    // Further requests back to back over the whole pending span, every
+    // second clock, odd and even distances from the first
+    for (int parity = 0; parity < 2; parity++) begin
+      s = frame_start[m];
+      w = s - BANK_LEAD - SWITCH_LEAD;
+      others.delete();
+      for (longint a = w + 2 + parity; a < s; a += 2) others.push_back(a);
+      checks = '{frame_start[m+1] + 8, frame_start[m+2] + 8, frame_start[m+3] - 400};
+      switch_sequence(w, others, checks);
+      m += 4;
+    end
+  endtask
+
+  task automatic drive_strobes();
+    foreach (frame_start[n]) begin
+      longint strobe = frame_start[n] - EXT_DELAY;
+      while (env.top.now < strobe) @(negedge env.top.clk);
+      env.top.sf_strobe = 1'b1;
+      @(negedge env.top.clk);
+      env.top.sf_strobe = 1'b0;
+    end
+  endtask
+
+  // Second PLAN_SWITCH requests with RUN clear and with RUN set, in internal
+  // or external superframe mode
+  task automatic switch_again(bit external);
+    int frames = 4 * 14 + 2;
+    int bank;
+    int unsigned v;
+    bit slverr;
+    longint t_done;
+    env.reset(8, 1'b1);
+    run_in_effect = 1'b0;
+    start_bank = 0;
+    env.apb.wr(REG_SF_LEN, 16384);
+    env.apb.wr(REG_SF_DELAY, EXT_DELAY);
+    env.apb.wr(REG_CTRL, external ? 32'h2 : 32'h0);
+    env.apb.wr(REG_IRQ_ENABLE, 32'h1 << IRQ_PLAN_SWITCHED);
+    env.apb.rd(REG_STATUS, v);
+    if (v != 32'h1) env.error($sformatf("STATUS 0x%0x after reset", v));
+
+    switch_again_stopped();
+
+    // RUN and the superframe starts
+    env.clocks(64);
+    env.apb.access(1'b1, REG_CTRL, external ? 32'h3 : 32'h1, 4'hf, v, slverr, t_done);
+    if (slverr) env.error("CTRL write refused");
+    run_in_effect = 1'b1;
+    for (int n = 0; n < frames; n++) begin
+      longint t_run = t_done + 1;
+      if (external) frame_start.push_back(t_run + 100 + EXT_DELAY + longint'(n) * STROBE_SPACING);
+      else frame_start.push_back(t_run + BANK_LEAD + longint'(n) * 16384);
+    end
+    if (external) begin
+      fork
+        drive_strobes();
+      join_none
+    end
+    switch_again_running(1);
+
+    // RUN cleared with nothing pending, then the bank holds
+    env.wait_time(frame_start[frames-1] + 64);
+    env.apb.access(1'b1, REG_CTRL, external ? 32'h2 : 32'h0, 4'hf, v, slverr, t_done);
+    run_in_effect = 1'b0;
+    env.clocks(64);
+    env.apb.rd(REG_STATUS, v);
+    bank = bank_in(env.top.now);
+    if (v[2:1] != 2'(bank))
+      env.error($sformatf("STATUS 0x%0x after RUN was cleared, expected BANK %0d", v, bank));
+    $display(
+        "%0d switches expected, %0d requests ignored while pending, %0d STATUS reads in a switch clock",
+        switch_clock.size(), ignored_requests, switch_reads);
+  endtask
