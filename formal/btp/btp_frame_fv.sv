@@ -183,7 +183,8 @@ module btp_frame_fv
 
   // Banks: a request before a decision flips the bank of that decision's
   // superframe unless a flip is already decided, and the switch clears the
-  // request at that superframe's start.
+  // request at that superframe's start. A request while one is pending or in
+  // the clock of the switch has no effect.
   logic ref_pending = 1'b0;
   logic ref_flip = 1'b0;  // the request has its decision
   logic ref_active = 1'b0;
@@ -194,14 +195,16 @@ module btp_frame_fv
   logic ref_switch;
   logic idle_switch;
   logic idle_q = 1'b0;
+  logic ref_switched_q = 1'b0;  // clock of the switch
 
   assign ref_switch  = ref_start && ref_dec_bank != ref_active;
   assign idle_switch = !run_in && ref_pending;
 
   always_ff @(posedge clk) begin
     idle_q <= idle_switch;
+    ref_switched_q <= !first && (idle_switch || ref_switch);
     if (!first) begin
-      if (switch_in && !ref_pending) ref_pending <= 1'b1;
+      if (switch_in && !ref_pending && !ref_switched_q) ref_pending <= 1'b1;
       if (!run_in) begin
         ref_dec_bank <= ref_active;
         if (idle_switch) begin
@@ -241,6 +244,17 @@ module btp_frame_fv
     switch_q <= !first && ref_switch;
   end
 
+  // A request is taken when no switch is pending and the switch is not in
+  // this clock. Every switch must use up one taken request.
+  logic taken_r = 1'b0;
+  logic switched_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    switched_q <= !first && switched;
+    if (!first && switched) taken_r <= 1'b0;
+    if (!first && switch_in && !pending && !switched) taken_r <= 1'b1;
+  end
+
   logic refused;
   logic written;
 
@@ -270,6 +284,11 @@ module btp_frame_fv
       assert (switched == (idle_q || switch_q));
       if (switched && !idle_q) assert (sf_count == target_sf);
 
+      // one switch per taken request, and no pending span starts in the
+      // clock of a switch
+      if (switched) assert (taken_r);
+      if (switched_q) assert (!pending);
+
       // the shadow bank takes no write while a switch is pending
       if (written) assert (!pending_q);
 
@@ -280,6 +299,7 @@ module btp_frame_fv
       cover (switched && !idle_q && ext_in && delay_in > 4'(LEAD));
       cover (switched && !idle_q && !ext_in && len_in > 4'(LEAD));
       cover (switched && idle_q);
+      cover (switched && switch_in);
       cover (strobe_error);
       cover (refused);
     end
@@ -297,6 +317,8 @@ module btp_frame_fv
       ref_decided |-> sf_table[ref_dec_sf[SF_TAG_W-1:0]].bank == ref_dec_bank);
   assert property (@(posedge clk) disable iff (first) switched == (idle_q || switch_q));
   assert property (@(posedge clk) disable iff (first) switched && !idle_q |-> sf_count == target_sf);
+  assert property (@(posedge clk) disable iff (first) switched |-> taken_r);
+  assert property (@(posedge clk) disable iff (first) switched |=> !pending);
   assert property (@(posedge clk) disable iff (first) written |-> !pending_q);
   assert property (@(posedge clk) disable iff (first) strobe_error == strobe_bad_q);
 `endif

@@ -187,6 +187,7 @@ class btp_model;
     bit strobe_ok;
     bit bank_k;
     bit pending_n;
+    bit switch_clock;
     int unsigned k;
     longint len_c;
     longint delay_c;
@@ -194,8 +195,10 @@ class btp_model;
     len_c = (sf_len < lead) ? lead : sf_len;
     delay_c = (sf_delay < lead) ? lead : sf_delay;
     run_rise = run && !run_prev;
+    // a request while one is pending or in the clock of the switch has no effect
+    switch_clock = switched;
     switched = 0;
-    pending_n = pending || request;
+    pending_n = pending || (request && !switch_clock);
 
     if (!run) begin
       lead_on = 0;

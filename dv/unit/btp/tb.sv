@@ -3,7 +3,7 @@ module tb;
 
   `include "btp_model.svh"
 
-  localparam int unsigned WATCHDOG = 3_000_000;
+  localparam longint WATCHDOG = 3_000_000;
   localparam longint WRAP = 64'd1 << TIME_W;
 
   logic clk = 1'b0;
@@ -93,6 +93,7 @@ module tb;
   longint delay_max = 0;  // largest presentation delay after the opening instant
   int late_drops = 0;  // entries dropped for a delay of 63 clocks or more
   int follow_tickets[NUM_CARRIERS];
+  longint watchdog = WATCHDOG;
 
   function void fail(string msg);
     errors++;
@@ -275,7 +276,7 @@ module tb;
         if (active[c]) active_cycles[c]++;
       end
       cycles++;
-      if (cycles > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycles);
+      if (cycles > watchdog) $fatal(1, "watchdog: %0d cycles", cycles);
       tb_time++;
     end
   end
@@ -304,6 +305,30 @@ module tb;
       if (switch_pending !== model.pending) fail("switch_pending");
       if (plan_switched !== model.switched) fail("plan_switched");
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SWITCH REQUESTS AT GIVEN CLOCKS
+  // ---------------------------------------------------------------------------
+  bit drive_requests = 1'b0;
+  longint request_clocks[$];  // ascending
+  longint switch_log[$];  // clocks with o_plan_switched high
+
+  always @(negedge clk) begin
+    if (drive_requests) begin
+      switch_req = 1'b0;
+      while (request_clocks.size() > 0 && request_clocks[0] <= tb_time) begin
+        if (request_clocks[0] < tb_time)
+          fail($sformatf("request clock %0d missed", request_clocks[0]));
+        else switch_req = 1'b1;
+        void'(request_clocks.pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    #2;
+    if (rst_n && plan_switched === 1'b1) switch_log.push_back(tb_time);
   end
 
   // ---------------------------------------------------------------------------
@@ -1059,6 +1084,154 @@ module tb;
     if (late_max < 15) fail("no opening was presented more than 14 clocks late");
   endtask
 
+  // Second switch request at every spacing from the first one to three
+  // clocks past its switch. A request while the first is pending or in the
+  // clock of its switch has no effect, and a later one switches again. The
+  // clocks of the switches come from the decision times (RUN rise and
+  // SF_LEN, or the strobes and SF_DELAY), checked besides the model.
+  longint decision_base;
+  longint decision_period;
+  int pairs_run = 0;
+  int second_switches = 0;
+
+  function automatic longint next_decision(input longint t);
+    longint k;
+    k = (t <= decision_base) ? 0 : (t - decision_base + decision_period - 1) / decision_period;
+    return decision_base + k * decision_period;
+  endfunction
+
+  task automatic check_switches(input longint expected[$], input string what);
+    if (switch_log.size() != expected.size()) begin
+      fail($sformatf(
+           "%s: %0d switches at %p, expected %p", what, switch_log.size(), switch_log, expected));
+      return;
+    end
+    foreach (expected[i]) begin
+      if (switch_log[i] != expected[i]) begin
+        fail($sformatf("%s: switches at %p, expected %p", what, switch_log, expected));
+        return;
+      end
+    end
+  endtask
+
+  // First request `ahead` clocks before a decision and the second `spacing`
+  // clocks after it. With `hold` the request is repeated in every clock up to
+  // the switch, which must still give one switch.
+  task automatic switch_pair(input int ahead, input int spacing, input bit hold = 1'b0);
+    longint first;
+    longint second;
+    longint switch_at;
+    longint expected  [$];
+    first = next_decision(tb_time + ahead + 8) - ahead;
+    switch_at = next_decision(first + 1) + BANK_LEAD;
+    second = first + spacing;
+    expected.push_back(switch_at);
+    if (second > switch_at) begin
+      expected.push_back(next_decision(second + 1) + BANK_LEAD);
+      second_switches++;
+    end
+    switch_log.delete();
+    request_clocks.push_back(first);
+    if (hold) begin
+      for (longint t = first + 1; t <= switch_at; t++) request_clocks.push_back(t);
+    end else begin
+      request_clocks.push_back(second);
+    end
+    while (tb_time <= expected[$] + 2) @(negedge clk);
+    check_switches(expected, $sformatf(
+                   "first request %0d before the decision, second %0d later%s",
+                   ahead,
+                   spacing,
+                   hold ? " and held" : ""
+                   ));
+    pairs_run++;
+  endtask
+
+  task automatic scenario_switch_again(input bit external);
+    plan_line_t lines[$];
+    longint span;
+    watchdog = 24_000_000;
+    sf_len   = BANK_LEAD;
+    sf_ext   = external;
+    sf_delay = 20000;
+    write_cfg(9, 1, period_of(50.0), 32'h0100_0000, 16'h1234);
+    lines.push_back('{carrier: 9, start: 20, length: 64, modulation: 1, uw: 0, aperture: 4});
+    write_plan(lines, 0);
+    pulse_switch();
+    clocks(4);
+    write_cfg(9, 1, period_of(50.0), 32'h0100_0000, 16'h1234);
+    lines[0].modulation = 2;
+    write_plan(lines, 10);
+    win_wait();
+    drive_requests = 1'b1;
+
+    // RUN clear: the switch comes two clocks after the request
+    for (int spacing = 1; spacing <= 5; spacing++) begin
+      longint first;
+      longint expected[$];
+      first = tb_time + 4;
+      expected.push_back(first + 2);
+      if (spacing > 2) expected.push_back(first + spacing + 2);
+      switch_log.delete();
+      request_clocks.push_back(first);
+      request_clocks.push_back(first + spacing);
+      clocks(spacing + 10);
+      check_switches(expected, $sformatf("RUN clear, second request %0d later", spacing));
+    end
+
+    // running
+    clocks(4);
+    decision_base   = tb_time;
+    decision_period = external ? longint'(sf_delay) : longint'(sf_len);
+    if (external) begin
+      decision_base += 10 + longint'(sf_delay) - BANK_LEAD;
+      fork
+        begin
+          longint next_strobe;
+          next_strobe = tb_time + 10;
+          while (drive_requests) begin
+            while (drive_requests && tb_time < next_strobe) @(negedge clk);
+            if (!drive_requests) break;
+            sf_strobe = 1'b1;
+            @(negedge clk);
+            sf_strobe = 1'b0;
+            next_strobe += longint'(sf_delay);
+          end
+        end
+      join_none
+    end
+    run  = 1'b1;
+
+    // first request in the last clock before its decision
+    span = BANK_LEAD + 1;
+    for (int spacing = 1; spacing <= 64; spacing++) switch_pair(1, spacing);
+    for (int spacing = int'(span) - 64; spacing <= int'(span) + 3; spacing++)
+      switch_pair(1, spacing);
+    switch_pair(1, 1, 1'b1);
+
+    // first request 200 clocks before its decision
+    span = BANK_LEAD + 200;
+    for (int spacing = 1; spacing <= 8; spacing++) switch_pair(200, spacing);
+    for (int spacing = 184; spacing <= 216; spacing++) switch_pair(200, spacing);
+    for (int spacing = int'(span) - 16; spacing <= int'(span) + 3; spacing++)
+      switch_pair(200, spacing);
+
+    // first request in the decision clock, so it waits for the next decision
+    span = decision_period + BANK_LEAD;
+    for (int spacing = 1; spacing <= 8; spacing++) switch_pair(0, spacing);
+    for (int spacing = int'(decision_period) - 8; spacing <= int'(decision_period) + 8; spacing++)
+      switch_pair(0, spacing);
+    for (int spacing = int'(span) - 16; spacing <= int'(span) + 3; spacing++)
+      switch_pair(0, spacing);
+
+    drive_requests = 1'b0;
+    @(negedge clk);
+    run = 1'b0;
+    drain();
+    $display("switch_again: %0d request pairs while running, %0d with a second switch", pairs_run,
+             second_switches);
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -1094,6 +1267,8 @@ module tb;
       "feed_rate": scenario_feed_rate();
       "open_late": scenario_open_late();
       "open_pile": scenario_open_pile();
+      "switch_again": scenario_switch_again(1'b0);
+      "switch_again_ext": scenario_switch_again(1'b1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     clocks(10);

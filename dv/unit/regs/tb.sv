@@ -545,6 +545,42 @@ module tb;
     join
     if (pulses != 2) fail($sformatf("PLAN_SWITCH pulses %0d", pulses));
 
+    // no request from a write whose access phase finds a switch pending,
+    // whatever the setup phase showed
+    for (int k = 0; k < 4; k++) begin
+      bit setup_pending;
+      bit access_pending;
+      setup_pending = k[0];
+      access_pending = k[1];
+      pulses = 0;
+      @(negedge clk);
+      fork
+        wr(16'h018, 32'h1);
+        begin
+          switch_pending = setup_pending;
+          @(negedge clk);
+          switch_pending = access_pending;
+          @(negedge clk);
+          switch_pending = 1'b0;
+        end
+        begin
+          repeat (4) begin
+            @(posedge clk);
+            #1;
+            if (switch_req) pulses++;
+          end
+        end
+      join
+      if (pulses != (access_pending ? 0 : 1)) begin
+        fail($sformatf(
+             "PLAN_SWITCH pulses %0d with the pending input %0b in setup, %0b in access",
+             pulses,
+             setup_pending,
+             access_pending
+             ));
+      end
+    end
+
     // SWITCH_PENDING and the window lock from the clock after the request,
     // before sd_btp shows the request
     wr(16'h018, 32'h1);

@@ -1,9 +1,10 @@
 module tb;
   import sd_pkg::*;
 
-  localparam int unsigned WATCHDOG = 400_000;
+  localparam longint WATCHDOG = 400_000;
   localparam logic [15:0] REG_CTRL = 16'h004;
   localparam logic [15:0] REG_STATUS = 16'h008;
+  localparam logic [15:0] REG_SF_LEN = 16'h00C;
   localparam logic [15:0] REG_SF_DELAY = 16'h010;
   localparam logic [15:0] REG_SF_COUNT = 16'h014;
   localparam logic [15:0] REG_PLAN_SWITCH = 16'h018;
@@ -12,6 +13,7 @@ module tb;
   localparam logic [15:0] REG_SEGMENT = 16'hC00;
   localparam logic [15:0] REG_PLAN = 16'h2000;
   localparam int unsigned SF_DELAY = 20_000;
+  localparam longint BANK_LEAD = 16_384;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -131,6 +133,7 @@ module tb;
 
   int errors = 0;
   longint cycle = 0;  // clock number, counted at each rising edge
+  longint watchdog = WATCHDOG;
 
   function void fail(string msg);
     errors++;
@@ -140,7 +143,7 @@ module tb;
 
   always @(posedge clk) begin
     cycle++;
-    if (cycle > WATCHDOG) $fatal(1, "watchdog");
+    if (cycle > watchdog) $fatal(1, "watchdog");
   end
 
   // clock of each superframe start, as the count shows it
@@ -149,6 +152,15 @@ module tb;
   always @(posedge clk) begin
     if (rst_n && sf_count != sf_count_q && sf_count != '1) sf_start[int'(sf_count)] = cycle;
     sf_count_q <= sf_count;
+  end
+
+  // clocks in which the active bank changed, which STATUS.BANK shows from
+  // its setup phase on
+  longint bank_changes  [$];
+  logic   bank_q = 1'b0;
+  always @(negedge clk) begin
+    if (rst_n && bank !== bank_q) bank_changes.push_back(cycle + 1);
+    bank_q = bank;
   end
 
   // ---------------------------------------------------------------------------
@@ -200,6 +212,16 @@ module tb;
     logic err;
     apb(1'b0, address, 32'h0, 4'h0, data, err, gap);
     if (err) fail($sformatf("read %h: PSLVERR", address));
+  endtask
+
+  // write with its access phase in the given clock
+  task automatic wr_at(input logic [15:0] address, input logic [31:0] data, input longint clock);
+    while (cycle + 2 < clock) @(negedge clk);
+    wr(address, data);
+    if (access_clock != clock) begin
+      fail($sformatf("write %h: access phase in clock %0d, wanted %0d", address, access_clock, clock
+           ));
+    end
   endtask
 
   // strobe high in the given clock
@@ -367,13 +389,124 @@ module tb;
     wr(REG_CTRL, 32'h0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // SECOND PLAN_SWITCH WRITE
+  // ---------------------------------------------------------------------------
+  // A second PLAN_SWITCH write whose access phase a lies in the pending span
+  // of the first (a STATUS read set up in a would show SWITCH_PENDING) has no
+  // effect. From the clock of the switch on, a write switches again. Every
+  // second write is followed at once by a STATUS read set up in a + 1. The
+  // decisions are BANK_LEAD clocks before each start, at RUN plus a multiple
+  // of SF_LEN or at a strobe plus SF_DELAY - BANK_LEAD.
+  longint decision_base;
+  longint decision_period;
+  int pairs_run = 0;
+
+  function automatic longint next_decision(input longint t);
+    longint k;
+    k = (t <= decision_base) ? 0 : (t - decision_base + decision_period - 1) / decision_period;
+    return decision_base + k * decision_period;
+  endfunction
+
+  task automatic check_bank_changes(input longint expected[$], input string what);
+    bit same;
+    same = bank_changes.size() == expected.size();
+    foreach (expected[i]) if (same && bank_changes[i] != expected[i]) same = 0;
+    if (!same) fail($sformatf("%s: switches at %p, expected %p", what, bank_changes, expected));
+  endtask
+
+  // First write `ahead` clocks before a decision, or with RUN clear at once,
+  // and the second write `spacing` clocks after it.
+  task automatic write_pair(input bit running, input int ahead, input int spacing);
+    logic [31:0] status;
+    logic old_bank;
+    longint first;
+    longint second;
+    longint switch_at;
+    longint expected[$];
+    bit again;
+    string what;
+    rd(REG_STATUS, status);
+    old_bank = status[1];
+    if (status[2]) fail("a switch is pending before the first write");
+    first = running ? next_decision(cycle + ahead + 8) - ahead : cycle + 3;
+    switch_at = running ? next_decision(first + 2) + BANK_LEAD : first + 3;
+    second = first + spacing;
+    again = second >= switch_at;
+    what = $sformatf(
+        "%s, first write %0d before the decision, second %0d later",
+        running ? "running" : "RUN clear",
+        ahead,
+        spacing
+    );
+    expected.push_back(switch_at);
+    if (again) expected.push_back(running ? next_decision(second + 2) + BANK_LEAD : second + 3);
+    bank_changes.delete();
+    wr_at(REG_PLAN_SWITCH, 32'h1, first);
+    wr_at(REG_PLAN_SWITCH, 32'h1, second);
+    rd(REG_STATUS, status);
+    if (status[2] != (again || second + 1 < switch_at) ||
+        status[1] != (second + 1 >= switch_at ? !old_bank : old_bank)) begin
+      fail($sformatf("%s: STATUS %h in clock %0d", what, status, second + 1));
+    end
+    while (cycle < expected[$] + 4) @(negedge clk);
+    rd(REG_STATUS, status);
+    if (status[2] || status[1] != (again ? old_bank : !old_bank)) begin
+      fail($sformatf("%s: STATUS %h after the switches", what, status));
+    end
+    check_bank_changes(expected, what);
+    pairs_run++;
+  endtask
+
+  task automatic test_switch_again(input bit external);
+    watchdog = 12_000_000;
+    reset_block();
+    wr(REG_SF_LEN, 32'(BANK_LEAD));
+    wr(REG_SF_DELAY, SF_DELAY);
+
+    // RUN clear: the switch in clock w + 3
+    for (int spacing = 2; spacing <= 6; spacing++) write_pair(1'b0, 0, spacing);
+
+    // running
+    wr(REG_CTRL, external ? 32'h3 : 32'h1);
+    decision_base   = access_clock + 1;
+    decision_period = external ? SF_DELAY : BANK_LEAD;
+    if (external) begin
+      decision_base += 10 + SF_DELAY - BANK_LEAD;
+      fork
+        begin
+          longint next_strobe;
+          next_strobe = access_clock + 11;
+          forever begin
+            strobe_at(next_strobe);
+            next_strobe += SF_DELAY;
+          end
+        end
+      join_none
+    end
+    for (int spacing = 2; spacing <= 40; spacing++) write_pair(1'b1, 200, spacing);
+    for (int spacing = 192; spacing <= 208; spacing++) write_pair(1'b1, 200, spacing);
+    for (longint spacing = BANK_LEAD + 160; spacing <= BANK_LEAD + 203; spacing++)
+      write_pair(1'b1, 200, int'(spacing));
+    $display("switch_again: %0d write pairs", pairs_run);
+  endtask
+
   initial begin
-    test_strobe_run();
-    test_idle_switch();
-    test_run_switch();
+    string test_name;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "regs_btp";
+    case (test_name)
+      "regs_btp": begin
+        test_strobe_run();
+        test_idle_switch();
+        test_run_switch();
+      end
+      "switch_again": test_switch_again(1'b0);
+      "switch_again_ext": test_switch_again(1'b1);
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
     repeat (5) @(negedge clk);
-    if (errors == 0) $display("TEST PASSED regs_btp");
-    else $display("TEST FAILED regs_btp with %0d errors", errors);
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s with %0d errors", test_name, errors);
     $finish;
   end
 
