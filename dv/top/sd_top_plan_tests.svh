@@ -606,7 +606,6 @@
   // checks
   task automatic switch_sequence(longint first, longint others[$], longint checks[$]);
     longint switches[$];
-    longint last;
     longint s;
     bit close;
     int switches_before = switch_clock.size();
@@ -622,12 +621,10 @@
     // Switches that the requests make, first come first
     s = switch_for(first);
     switches.push_back(s);
-    last = first;
     foreach (others[i]) begin
       list = {list, $sformatf(" %0d", others[i] - first)};
       if (others[i] >= s) begin
-        last = others[i];
-        s = switch_for(last);
+        s = switch_for(others[i]);
         switches.push_back(s);
       end
     end
@@ -665,7 +662,7 @@
     run_ops();
     switches_after = switch_clock.size() - switches_before;
     $display(
-        "sequence at %0d: %0d switches expected, PLAN_SWITCHED set in %0d reads, bank %0d after it",
+        "sequence at %0d: switches expected %0d, PLAN_SWITCHED set in %0d reads, bank %0d after it",
         first, switches_after, flags_seen - flags_before, bank_in(env.top.now));
   endtask
 
@@ -734,7 +731,7 @@
   // Second PLAN_SWITCH requests with RUN clear and with RUN set, in internal
   // or external superframe mode
   task automatic switch_again(bit external);
-    int frames = 4 * 14 + 2;
+    int frames = 4 * 14 + 2;  // fourteen sequences after superframe 0, one to spare
     int bank;
     int unsigned v;
     bit slverr;
