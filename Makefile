@@ -10,7 +10,7 @@ LINT_WAIVERS := dv/lint_waivers.vlt
 
 .PHONY: all lint elab test test-% coverage model formal formal-btp formal-btp-frame formal-btp-frame-sim \
   formal-btp-frame-prove formal-btp-switch-sim formal-btp-timer formal-btp-adv formal-btp-switch formal-dma \
-  formal-dma-sim formal-dma-prove formal-equiv mutants clean
+  formal-dma-sim formal-dma-prove formal-equiv mutants known-check clean
 
 all: lint elab test
 
@@ -47,8 +47,22 @@ $(COV_BUILD)/results.txt: $(TEST_SOURCES)
 coverage: $(COV_BUILD)/results.txt
 	@test -f $< || { echo 'coverage: the test run did not finish'; exit 1; }
 	verilator_coverage --write-info $(COV_BUILD)/merged.info $$(find $(COV_BUILD)/out -name coverage.dat)
-	@# a shortfall listed in dv/known_failing.list is reported but does not fail the target
-	python3 scripts/coverage_report.py $(COV_BUILD)/merged.info dv/coverage_exclusions.list || grep -q '^coverage ' dv/known_failing.list
+	@# a shortfall recorded under coverage in dv/known_failing.list is reported but does not fail the target
+	python3 scripts/coverage_report.py $(COV_BUILD)/merged.info dv/coverage_exclusions.list > $(COV_BUILD)/coverage.txt 2>&1; \
+	  status=$$?; cat $(COV_BUILD)/coverage.txt; \
+	  [ $$status -eq 0 ] || bash dv/bin/known_failure coverage $(COV_BUILD)/coverage.txt
+
+# A listed test that fails with one error more than its entry records must
+# fail: top_reg_rules with a deliberately wrong expectation of the write at w + 3
+KNOWN_CHECK := $(BUILD)/known_check
+KNOWN_CHECK_ERROR := ERROR: plan write set up at w + 3 of a switch request taken
+
+known-check:
+	rm -rf $(KNOWN_CHECK)/logs $(KNOWN_CHECK)/results.txt
+	bash dv/bin/run_tests $(KNOWN_CHECK) dv/known_check.d 1 || true
+	grep -q '^FAIL top_reg_rules .*not as recorded' $(KNOWN_CHECK)/results.txt
+	test "$$(grep '^not recorded' $(KNOWN_CHECK)/logs/top_reg_rules.known)" = 'not recorded: $(KNOWN_CHECK_ERROR)'
+	@echo 'known-check: top_reg_rules fails on its one unrecorded error'
 
 formal: formal-btp formal-dma formal-equiv
 

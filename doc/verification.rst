@@ -719,6 +719,25 @@ The model runs alone in ``dv/model_selftest`` (``make test``, no RTL).
    * - ``model_plan``
      - 300 rate and offset draws of four kinds are spectrally clean, and 20 power plans load every carrier to 25% with lengths in range, the payload rule kept, no overlap, no opening in the quiet start and no burst past the superframe
 
+Known failures
+^^^^^^^^^^^^^^
+
+A failing test that stays in the suite is listed in ``dv/known_failing.list`` with its reason and the lines of its log that record the failure.
+``dv/bin/run_tests`` reports it as KNOWN, and ``make test`` passes with it, only when all of these hold:
+
+* the test ran to its own verdict and printed ``TEST FAILED``,
+* every error line of its log (one that starts with ``ERROR`` or ``FAIL``, or holds ``%Error`` or ``%Fatal``) matches a recorded line, and at least one recorded error line occurs,
+* every other recorded line occurs.
+
+A recorded line matches exactly, except that ``*`` stands for any text.
+The top-level entries record the scoreboard's error lines up to the modulation, so the carrier, sequence number, check and figures must be the same, and they record the lines that count failed checks by kind and errors by source, so an error past the scoreboard's 30 printed lines still changes a count.
+Any other error line, a changed count, a missing verdict, a build error or a time-out makes the test FAIL, as for a test that is not listed.
+The tests run on fixed seeds, so the recorded lines come from the last run of the test, and a change that moves a listed failure needs a new entry.
+A mutant's run stops at its first failure that is not recorded (``scripts/run_mutants``), so a mutant that breaks another check of a listed test counts as killed.
+
+``make known-check``, which ``.ci/run`` calls, runs ``top_reg_rules`` with ``+expect_w3_refused`` from ``dv/known_check.d``.
+That plusarg is a deliberate test bug, which expects the plan write at w + 3 of a switch request to be refused, and the target passes only when the runner reports FAIL for the test with that line as its one unrecorded error.
+
 Targets
 -------
 

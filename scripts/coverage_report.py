@@ -35,7 +35,6 @@ def main():
         rel = path[path.find("rtl/"):] if "rtl/" in path else None
         if rel is None:
             continue
-        where = f"{rel}:*"
         skip = [
             (p, r) for p, r in excluded if fnmatch.fnmatch(rel, p)
         ]
@@ -53,12 +52,14 @@ def main():
     ok = True
     for kind, (covered, count) in total.items():
         if count == 0:
-            print(f"coverage: no {kind} points found")
+            print(f"ERROR: no {kind} points found")
             ok = False
             continue
         share = 100.0 * covered / count
         print(f"coverage {kind}: {share:.1f}% ({covered} of {count}), goal {GOAL:.0f}%")
-        ok &= share >= GOAL
+        if share < GOAL:
+            print(f"ERROR: {kind} {share:.1f}% ({covered} of {count}), below the goal of {GOAL:.0f}%")
+            ok = False
     sys.exit(0 if ok else 1)
 
 

@@ -944,7 +944,11 @@
     check_reg(x, word_a, "plan word after refused writes");
     env.apb.wr(REG_PLAN_SWITCH, 1);
     access_after(3, 1'b1, x, word_b, 4'hf, v, slverr, t);
-    if (slverr) env.error("plan write set up at w + 3 of a switch request refused");
+    // +expect_w3_refused is a deliberate test bug that turns this expectation
+    // around, so make known-check sees one new error in a listed test
+    if ($test$plusargs("expect_w3_refused")) begin
+      if (!slverr) env.error("plan write set up at w + 3 of a switch request taken");
+    end else if (slverr) env.error("plan write set up at w + 3 of a switch request refused");
     bank ^= 1;
     check_reg(x, word_b, "plan word written at w + 3");
     env.apb.wr(REG_PLAN_SWITCH, 1);
