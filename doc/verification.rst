@@ -957,6 +957,20 @@ At 6 and 12 the instant swings by about 0.04 symbols either way with a period of
 The BER of 512-symbol payloads hardly depends on the timing gains, because the loop tracks for under 500 symbols there.
 We therefore set TIM_KP 4 and TIM_KI 13.
 
+Line and branch coverage
+------------------------
+
+``make coverage`` merges the ``coverage.dat`` files of ``make test COVERAGE=1`` (Verilator ``--coverage-line``) with ``verilator_coverage --write-info``, and ``scripts/coverage_report.py`` counts the line and branch points of every file under ``rtl``.
+The goal is 90% of the lines and 90% of the branches.
+A point counts as reached when any instance of its line reaches it.
+``dv/coverage_exclusions.list`` may leave out whole files, each with a reason, and it names none.
+A figure below the goal prints an ``ERROR`` line and fails the target, unless the entry ``coverage`` of ``dv/known_failing.list`` records that line (Known failures).
+
+Verilator 5.052 places no line or branch point in the functions of ``sd_pkg`` (``decim_of``, ``uw_symbols``, ``lane_of``, ``map_hdr_of`` and ``dma_hdr_of``), nor in those of ``sd_btp_pkg``, ``sd_det_pkg`` and ``sd_mf_pkg``, and none in type or constant declarations.
+These functions therefore do not enter the figure, although their files are measured, and they are checked only through the units that call them.
+The two functions of ``sd_tune_pkg`` do carry points, and ``chan_slots`` never counts a hit, because it only sets a constant.
+We found this on a coverage build of ``top_reg_rules``, ``tune_rate_d0``, ``btp_plan``, ``dma_random``, ``est_accuracy``, ``mf_gardner`` and ``trk_mods`` (``SD_COVERAGE=1 dv/bin/run_tests``), whose merged data hold no record of those package files, and on small test designs that call ``decim_of`` from ``sd_pkg``. We have not found why the functions of ``sd_tune_pkg`` differ.
+
 Cover points
 ------------
 
