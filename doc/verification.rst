@@ -730,9 +730,10 @@ A failing test that stays in the suite is listed in ``dv/known_failing.list`` wi
 * every other recorded line occurs.
 
 A recorded line matches exactly, except that ``*`` stands for any text.
-The top-level entries record the scoreboard's error lines up to the modulation, so the carrier, sequence number, check and figures must be the same, and they record the lines that count failed checks by kind and errors by source, so an error past the scoreboard's 30 printed lines still changes a count.
+The entries of the top-level tests record each error line up to the modulation of its burst, so the carrier, sequence number, check and figures must stay the same.
+They also record the lines that count failed checks by kind and errors by source, so an error beyond the 30 that the scoreboard prints still changes a count.
 Any other error line, a changed count, a missing verdict, a build error or a time-out makes the test FAIL, as for a test that is not listed.
-The tests run on fixed seeds, so the recorded lines come from the last run of the test, and a change that moves a listed failure needs a new entry.
+Each run is repeatable on its fixed seed, so a change of the RTL or the testbench that moves a listed failure needs its entry recorded again.
 A mutant's run stops at its first failure that is not recorded (``scripts/run_mutants``), so a mutant that breaks another check of a listed test counts as killed.
 
 ``make known-check``, which ``.ci/run`` calls, runs ``top_reg_rules`` with ``+expect_w3_refused`` from ``dv/known_check.d``.
