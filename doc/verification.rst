@@ -725,6 +725,26 @@ The model runs alone in ``dv/model_selftest`` (``make test``, no RTL).
    * - ``model_plan``
      - 300 rate and offset draws of four kinds are spectrally clean, and 20 power plans load every carrier to 25% with lengths in range, the payload rule kept, no overlap, no opening in the quiet start and no burst past the superframe
 
+Known failures
+^^^^^^^^^^^^^^
+
+A failing test that stays in the suite is listed in ``dv/known_failing.list`` with its reason and the lines of its log that record the failure.
+``dv/bin/run_tests`` reports it as KNOWN, and ``make test`` passes with it, only when all of these hold:
+
+* the test ran to its own verdict and printed ``TEST FAILED``,
+* every error line of its log (one that starts with ``ERROR`` or ``FAIL``, or holds ``%Error`` or ``%Fatal``) matches a recorded line, and at least one recorded error line occurs,
+* every other recorded line occurs.
+
+A recorded line matches exactly, except that ``*`` stands for any text.
+The entries of the top-level tests record each error line up to the modulation of its burst, so the carrier, sequence number, check and figures must stay the same.
+They also record the lines that count failed checks by kind and errors by source, so an error beyond the 30 that the scoreboard prints still changes a count.
+Any other error line, a changed count, a missing verdict, a build error or a time-out makes the test FAIL, as for a test that is not listed.
+Each run is repeatable on its fixed seed, so a change of the RTL or the testbench that moves a listed failure needs its entry recorded again.
+A mutant's run stops at its first failure that is not recorded (``scripts/run_mutants``), so a mutant that breaks another check of a listed test counts as killed.
+
+``make known-check``, which ``.ci/run`` calls, runs ``top_reg_rules`` with ``+expect_w3_refused`` from ``dv/known_check.d``.
+That plusarg is a deliberate test bug, which expects the plan write at w + 3 of a switch request to be refused, and the target passes only when the runner reports FAIL for the test with that line as its one unrecorded error.
+
 Targets
 -------
 
@@ -1031,6 +1051,20 @@ The spread is taken from payload symbol 256 on.
 At 6 and 12 the instant swings by about 0.04 symbols either way with a period of 2,000 to 2,500 symbols on most bursts, which is the poorly damped loop that the unit notes predict. At 4 and 13 it wanders less and more slowly.
 The BER of 512-symbol payloads hardly depends on the timing gains, because the loop tracks for under 500 symbols there.
 We therefore set TIM_KP 4 and TIM_KI 13.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` merges the ``coverage.dat`` files of ``make test COVERAGE=1`` (Verilator ``--coverage-line``) with ``verilator_coverage --write-info``, and ``scripts/coverage_report.py`` counts the line and branch points of every file under ``rtl``.
+The goal is 90% of the lines and 90% of the branches.
+A point counts as reached when any instance of its line reaches it.
+``dv/coverage_exclusions.list`` may leave out whole files, each with a reason, and it names none.
+A figure below the goal prints an ``ERROR`` line and fails the target, unless the entry ``coverage`` of ``dv/known_failing.list`` records that line (Known failures).
+
+Verilator 5.052 places no line or branch point in the functions of ``sd_pkg`` (``decim_of``, ``uw_symbols``, ``lane_of``, ``map_hdr_of`` and ``dma_hdr_of``), nor in those of ``sd_btp_pkg``, ``sd_det_pkg`` and ``sd_mf_pkg``, and none in type or constant declarations.
+These functions therefore do not enter the figure, although their files are measured, and they are checked only through the units that call them.
+The two functions of ``sd_tune_pkg`` do carry points, and ``chan_slots`` never counts a hit, because it only sets a constant.
+We found this on a coverage build of ``top_reg_rules``, ``tune_rate_d0``, ``btp_plan``, ``dma_random``, ``est_accuracy``, ``mf_gardner`` and ``trk_mods`` (``SD_COVERAGE=1 dv/bin/run_tests``), whose merged data hold no record of those package files, and on small test designs that call ``decim_of`` from ``sd_pkg``. We have not found why the functions of ``sd_tune_pkg`` differ.
 
 Cover points
 ------------
