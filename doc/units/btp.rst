@@ -51,11 +51,15 @@ Plan switch
 -----------
 
 A request sets the pending flag in the next clock and locks the shadow bank.
-A decision flips the bank of its superframe when the flag was set before the decision clock and no flip is already waiting.
+A decision flips the bank of its superframe when the flag is set in the decision clock and no flip is already waiting.
 The switch happens at that superframe's start, which clears the flag.
-A request in the clock of the switch, or while one is pending, has no effect.
 While RUN is clear a pending request switches in the next clock, because no superframe is running.
 When RUN is cleared between a decision and its start, the decided flip is dropped and the request stays pending.
+
+A request in the clock of the switch, or while one is pending, has no effect, so every switch uses up one request.
+In the clock before the switch the clearing of the flag wins over a request.
+In the clock of the switch ``o_plan_switched`` is high and a request is dropped, because a request in that clock comes from a PLAN_SWITCH write whose access phase was still in the pending span.
+sd_regs itself sends no request while a switch is pending (sd_regs notes, Registers), so the unit's own rule only matters for another source of requests.
 
 Banks and window
 ----------------
@@ -200,7 +204,7 @@ All of these are registered, so a change made by the events of clock t shows fro
 Assertions
 ----------
 
-Concurrent assertions check: the second count two clocks ahead of the time base, one superframe at most between decision and start, the start exactly 16,384 clocks after its decision, the active bank changing only at a switch, no window write while locked, every window request answered within 3 clocks of its acceptance, no engine settings read while the window or the second word holds the settings port, one pipeline entry per carrier, one-hot selects that follow their carrier numbers, a picked job that still holds its carrier's pointer, a presented slot that is due, consecutive sequence numbers per carrier, one opening per ticket that is not dropped, no opening whose ``late`` saturates, the active-bit rise and fall rules, no feed shortening, and the note queue bounds.
+Concurrent assertions check: the second count two clocks ahead of the time base, one superframe at most between decision and start, the start exactly 16,384 clocks after its decision, the active bank changing only at a switch, a pending flag that rises only after a request outside the switch clock and is clear in the switch clock and the clock after, no window write while locked, every window request answered within 3 clocks of its acceptance, no engine settings read while the window or the second word holds the settings port, one pipeline entry per carrier, one-hot selects that follow their carrier numbers, a picked job that still holds its carrier's pointer, a presented slot that is due, consecutive sequence numbers per carrier, one opening per ticket that is not dropped, no opening whose ``late`` saturates, the active-bit rise and fall rules, no feed shortening, and the note queue bounds.
 
 Area and timing
 ---------------
@@ -267,6 +271,12 @@ Each test prints the enable duty of every carrier (share of clocks with the acti
    * - btp_switch
      - switch requested in superframe 0 with a burst straddling the switch (its ticket and its successor's conflict carry the old and new bank), a request after the decision of superframe 2 that switches at superframe 3, refused writes to the three window areas while pending, readback, write after the switch
      - pass
+   * - btp_switch_again
+     - internal mode at SF_LEN 16,384, a second request after a first one, see below
+     - pass
+   * - btp_switch_again_ext
+     - the same in external mode, SF_DELAY 20,000 and a strobe in every start clock
+     - pass
    * - btp_rate_switch
      - rate and NCO change with the plan switch, an entry with the new settings that opens while the old burst is active (plan conflict), later bursts open cold with the new settings
      - pass
@@ -304,6 +314,15 @@ Each test prints the enable duty of every carrier (share of clocks with the acti
      - btp_open_late with RUN rising 20,000 clocks before the wrap
      - pass
 
+The two ``switch_again`` tests first send pairs of requests with RUN clear, the second 1 to 5 clocks after the first, so it falls into the pending clock, the switch clock and the three clocks after.
+While running they place the first request 1 clock, 200 clocks and 0 clocks before a decision, and the second one clock after it up to three clocks past the switch.
+The pending span is about 16,400 clocks long there, and every pair takes one to three superframes, so the spacings are swept clock by clock at the edges of the span only.
+With the first request 1 clock ahead they are 1 to 64 and the last 64 before the switch clock.
+With 200 and 0 clocks ahead they are 1 to 8, the 33 or 17 spacings around the decision that flips the bank, and the last 16 before the switch clock.
+Every placement adds the switch clock and the three clocks after it.
+One more pair repeats the request in every clock from the first request to the switch clock.
+Besides the model's per-clock compare, the clocks of ``o_plan_switched`` must equal those that the spacing gives from the decision times (RUN rise plus a multiple of SF_LEN, or a strobe plus SF_DELAY minus the lead).
+
 The tests run with ``make test-<name> BUILD=<dir>``.
 For the wrap tests the testbench writes the time base registers of ``sd_btp_frame`` from outside (``+time_start``) just before RUN rises, because the unit has no port that loads the time base and the TIME registers are read-only.
 The model keeps counting past 2^48, so its instants never wrap, and each wrap test fails unless it sees tickets on both sides of the wrap.
@@ -325,9 +344,10 @@ It checks against its own model of the decisions, starts and banks:
 * the active bank, the pending flag, the decided superframe and bank, and the bank in its table entry equal the model's in every clock,
 * a switch lands on the superframe of the first decision after the request, or happens at once while RUN is clear,
 * no write is accepted while the switch is pending, so the shadow bank does not change,
+* every switch uses up one request that came while no switch was pending and outside the clock of a switch, and the pending flag is clear in the clock after a switch,
 * a strobe while a superframe is announced is a strobe error.
 
-The task ``cover`` reaches a switch in each mode, a switch while RUN is clear, a strobe error and a refused write.
+The task ``cover`` reaches a switch in each mode, a switch while RUN is clear, a request in the clock of a switch, a strobe error and a refused write.
 
 ``formal/btp/btp_switch.sby`` checks on the whole ``sd_btp``, in both modes, that every ticket carries the bank decided for its superframe.
 The bank lead is 64 clocks, carriers 0 and 1 are enabled with at most two entries per superframe, the other 14 are disabled, and every width is the unit's own.

@@ -55,7 +55,7 @@ Registers
 
 * Writable registers keep only their defined fields, and byte strobes select the bytes written.
   The alignment bits of the ring registers (REC_BASE[4:0], LLR_BASE, LLR_SIZE and LLR_RD [2:0]) have no flops and read 0.
-  PLAN_SWITCH needs bit 0 and its strobe, and gives a one-clock ``o_switch_req`` in the clock after the write.
+  PLAN_SWITCH needs bit 0 and its strobe, and gives a one-clock ``o_switch_req`` in the clock after the write, unless a switch is pending (below).
 * The counters (CNT_DETECTED, CNT_MISSED, CNT_DROPPED, CNT_PLAN_ERROR, CNT_LATE_CORR, CNT_BUS_ERROR) count their events (below) and saturate at 2^32 - 1.
   Any write clears a counter, whatever its data and strobes, and an event in the clock of the clearing write leaves it at 1.
 * IRQ_STATUS bits are set by their events and cleared by writing 1 with the byte strobe.
@@ -64,6 +64,8 @@ Registers
 * STATUS.IDLE (``i_dma_idle`` and not ``i_plan_busy``) and BANK follow the inputs of the same clock.
   SWITCH_PENDING is ``i_switch_pending`` or ``o_switch_req``, because sd_btp sets its flag one clock after the request.
   The same signal locks the windows, so a window write is refused exactly when a STATUS read in its setup clock shows SWITCH_PENDING, and sd_btp never sees a write while its own flag is set.
+  A PLAN_SWITCH write whose access phase finds the signal set makes no request, so sd_btp never sees a request while a switch is pending or in the clock of the switch.
+  sd_btp clears its flag in the clock of the switch, so a write with its access phase in that clock or later requests a new switch.
   STATUS.RUNNING is set once sd_btp shows a superframe number other than 2^24 - 1 in a clock after RUN was set, and it is cleared with RUN, so it follows the first superframe start by two clocks.
 * The UW table and the ring registers are flops with reset value 0 and drive ``o_uw_table``, ``o_llr_ring`` and ``o_rec_ring`` directly.
 
@@ -110,7 +112,7 @@ The count is loaded in every clock, because it is zero whenever its total is, so
 Assertions
 ----------
 
-Concurrent assertions check the APB protocol (access phase after setup, address, direction, data and strobes stable while waiting, PREADY only in an access phase, every access answered within 12 clocks), the request stage (a register write only in the access phase of a write without error, with the address, data and strobes still on the ports, for one clock, and the registered address stable while a transfer is under way and equal to PADDR while a window request is out), the window handshake (fields stable until acknowledged, an acknowledge only for a request, an answer within 8 clocks, no write request while a switch is pending), that an IRQ status bit only falls by its own clearing write, that the late corrections not yet counted fit their count (``a_late_pending``), and that a detection or a drop comes only with its record and never both (``a_missed_record``).
+Concurrent assertions check the APB protocol (access phase after setup, address, direction, data and strobes stable while waiting, PREADY only in an access phase, every access answered within 12 clocks), the request stage (a register write only in the access phase of a write without error, with the address, data and strobes still on the ports, for one clock, and the registered address stable while a transfer is under way and equal to PADDR while a window request is out), the window handshake (fields stable until acknowledged, an acknowledge only for a request, an answer within 8 clocks, no write request while a switch is pending), no switch request after a PLAN_SWITCH write whose access phase finds a switch pending, that an IRQ status bit only falls by its own clearing write, that the late corrections not yet counted fit their count (``a_late_pending``), and that a detection or a drop comes only with its record and never both (``a_missed_record``).
 
 Synthesis
 ---------
@@ -182,8 +184,22 @@ Expected values come from the register list of the interface note and from a ref
      - case
      - status
    * - regs_map
-     - reset value of every register, three rounds of random writes with random strobes and readback of every register and output (all 32 bits of SF_LEN and SF_DELAY, alignment bits of the rings reading 0), status inputs, TIME latch, STATUS.IDLE for each state of ``i_dma_idle`` and ``i_plan_busy``, holes in the map with PSLVERR, PLAN_SWITCH pulses and its strobe, SWITCH_PENDING and the window lock in the clock after PLAN_SWITCH, 300 clocks of random event sources (a detection or drop only with its record, late corrections of both lanes within what the count holds) with the counters and IRQ_STATUS compared in every clock against a reference in the testbench, late corrections of both lanes in one clock and back to back counted one per clock, records written alone, detected and dropped against CNT_MISSED, IRQ_STATUS cleared byte by byte, every IRQ bit and every counter cleared in the clock of an event, counters cleared with PSTRB = 0, interrupt masking, saturation from a value placed at 2^32 - 3, window reads and writes with wait states, merged partial plan write, dropped partial segment write, refused writes while a switch is pending, refusal by the window passed on, RUNNING, an access in the first clock after reset, reset during a window access and during a register write, an access phase across the end of reset
+     - reset value of every register, three rounds of random writes with random strobes and readback of every register and output (all 32 bits of SF_LEN and SF_DELAY, alignment bits of the rings reading 0), status inputs, TIME latch, STATUS.IDLE for each state of ``i_dma_idle`` and ``i_plan_busy``, holes in the map with PSLVERR, PLAN_SWITCH pulses and its strobe, no pulse when the pending input is high in the access phase (each of the four combinations of the pending input in setup and access phase), SWITCH_PENDING and the window lock in the clock after PLAN_SWITCH, 300 clocks of random event sources (a detection or drop only with its record, late corrections of both lanes within what the count holds) with the counters and IRQ_STATUS compared in every clock against a reference in the testbench, late corrections of both lanes in one clock and back to back counted one per clock, records written alone, detected and dropped against CNT_MISSED, IRQ_STATUS cleared byte by byte, every IRQ bit and every counter cleared in the clock of an event, counters cleared with PSTRB = 0, interrupt masking, saturation from a value placed at 2^32 - 3, window reads and writes with wait states, merged partial plan write, dropped partial segment write, refused writes while a switch is pending, refusal by the window passed on, RUNNING, an access in the first clock after reset, reset during a window access and during a register write, an access phase across the end of reset
      - pass
    * - regs_btp
      - ``dv/unit/regs/btp``, sd_regs joined to sd_btp as in sd_bdm with idle lanes: strobes while RUN is clear, in clock w of the CTRL write that sets RUN, in clock w + 1 of the write that clears it and in internal mode are ignored and not counted, a strobe in clock w + 1 of the setting write starts superframe 0 SF_DELAY clocks later, STATUS and IRQ_STATUS read in clocks w + 1 to w + 6 of a PLAN_SWITCH write while RUN is clear, window writes in clocks w + 1 to w + 4, SWITCH_PENDING in clock w + 1 while running, RUN cleared with a switch pending and STATUS read in clocks w + 1 to w + 3
      - pass
+   * - regs_btp_switch_again
+     - the joined bench, internal mode at SF_LEN 16,384: two PLAN_SWITCH writes, each second write followed at once by a STATUS read, see below
+     - pass
+   * - regs_btp_switch_again_ext
+     - the same in external mode, SF_DELAY 20,000 and a strobe in every start clock
+     - pass
+
+In the two ``switch_again`` tests the first write has its access phase in clock w, and the second one in clock a.
+With RUN clear, a runs from w + 2 to w + 6, across the switch in w + 3.
+While running, w lies 200 clocks before a decision, and a runs over w + 2 to w + 40, the 17 clocks around the decision and the last 40 clocks before the switch, then the switch clock and the three clocks after it.
+The other spacings of the pending span, about 16,400 clocks long, are not run, because each pair takes one to three superframes.
+A write with a before the switch must leave one switch, and a later one must switch again at the start of the first superframe decided at least two clocks after a.
+The STATUS read set up in a + 1 must show SWITCH_PENDING and BANK as the interface note gives them, and so must a read after the last switch.
+The clocks in which the active bank changes must equal the expected switch clocks, which come from the decision times (RUN plus a multiple of SF_LEN, or a strobe plus SF_DELAY minus 16,384).
