@@ -484,10 +484,20 @@ module tb;
         end
       join_none
     end
-    for (int spacing = 2; spacing <= 40; spacing++) write_pair(1'b1, 200, spacing);
-    for (int spacing = 192; spacing <= 208; spacing++) write_pair(1'b1, 200, spacing);
-    for (longint spacing = BANK_LEAD + 160; spacing <= BANK_LEAD + 203; spacing++)
-      write_pair(1'b1, 200, int'(spacing));
+    // +every_spacing runs the whole pending span, about 16,400 pairs of two
+    // superframes each
+    if ($test$plusargs("every_spacing")) begin
+      watchdog = 1_200_000_000;
+      for (longint spacing = 2; spacing <= BANK_LEAD + 203; spacing++) begin
+        write_pair(1'b1, 200, int'(spacing));
+      end
+    end else begin
+      for (int spacing = 2; spacing <= 40; spacing++) write_pair(1'b1, 200, spacing);
+      for (int spacing = 192; spacing <= 208; spacing++) write_pair(1'b1, 200, spacing);
+      for (longint spacing = BANK_LEAD + 160; spacing <= BANK_LEAD + 203; spacing++) begin
+        write_pair(1'b1, 200, int'(spacing));
+      end
+    end
     $display("switch_again: %0d write pairs", pairs_run);
   endtask
 
