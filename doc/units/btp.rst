@@ -59,7 +59,7 @@ When RUN is cleared between a decision and its start, the decided flip is droppe
 A request in the clock of the switch, or while one is pending, has no effect, so every switch uses up one request.
 In the clock before the switch the clearing of the flag wins over a request.
 In the clock of the switch ``o_plan_switched`` is high and a request is dropped, because a request in that clock comes from a PLAN_SWITCH write whose access phase was still in the pending span.
-sd_regs itself sends no request while a switch is pending (sd_regs notes, Registers), so the unit's own rule only matters for another source of requests.
+sd_regs already holds back such requests (sd_regs notes, Registers), and the unit keeps the rule whatever drives ``i_switch_req``.
 
 Banks and window
 ----------------

@@ -199,7 +199,9 @@ Expected values come from the register list of the interface note and from a ref
 In the two ``switch_again`` tests the first write has its access phase in clock w, and the second one in clock a.
 With RUN clear, a runs from w + 2 to w + 6, across the switch in w + 3.
 While running, w lies 200 clocks before a decision, and a runs over w + 2 to w + 40, the 17 clocks around the decision and the last 40 clocks before the switch, then the switch clock and the three clocks after it.
-The other spacings of the pending span, about 16,400 clocks long, are not run, because each pair takes one to three superframes.
+The pending span is about 16,400 clocks long, and each pair takes one to three superframes, so the test list runs only these edges.
+The plusarg ``+every_spacing`` runs every a from w + 2 to three clocks past the switch instead (16,586 pairs while running).
+Run directly with the bench's binary on this RTL, both modes passed, in 1,152 s (internal) and 724 s (external) of wall-clock time on the shared 8-core machine.
 A write with a before the switch must leave one switch, and a later one must switch again at the start of the first superframe decided at least two clocks after a.
 The STATUS read set up in a + 1 must show SWITCH_PENDING and BANK as the interface note gives them, and so must a read after the last switch.
 The clocks in which the active bank changes must equal the expected switch clocks, which come from the decision times (RUN plus a multiple of SF_LEN, or a strobe plus SF_DELAY minus 16,384).
