@@ -1592,9 +1592,9 @@ Every proof below is unbounded, except the ticket-bank check itself, which ``mak
      - run time
    * - plan switch (``formal/btp/btp_frame.sby``, task ``prove``)
      - ``sd_btp_frame`` and ``sd_btp_bank``, both modes, bank lead of 4 clocks instead of 16,384, SF_LEN and SF_DELAY free below 16, plan and settings RAMs with free read data
-     - decisions and starts at the reference's clocks, active bank, request flag, decided superframe and bank and its table entry equal to the reference's, a switch only at the superframe of the first decision after the request (or at once while RUN is clear), no accepted window write while the switch is pending, one announced superframe at a time
+     - decisions and starts at the reference's clocks, active bank, request flag, decided superframe and bank and its table entry equal to the reference's, a switch only at the superframe of the first decision after the request (or at once while RUN is clear), every switch using up one request made outside a pending span (a request in the switch clock has no effect), the flag clear in the clock after a switch, no accepted window write while the switch is pending, one announced superframe at a time
      - PDR (abc pdr)
-     - 93 s
+     - 34 s (the ``make formal-btp`` run after the switch-clock rule)
    * - ticket banks (``formal/btp/btp_switch.sby``, tasks ``timer``, ``adv`` and ``bmc``; ``prove`` is open)
      - the whole ``sd_btp`` at full widths, both modes, bank lead of 64 clocks, SF_LEN and SF_DELAY free 8-bit values, carriers 0 and 1 enabled with at most two entries per superframe and the other 14 disabled in both banks, plan and settings RAMs with free read data
      - every ticket carries the bank decided for its superframe, a pointer of a used carrier trails the latest decision by two superframes at most, and the invariants listed below
