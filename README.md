@@ -50,6 +50,7 @@ make test      # every unit and top-level test on fixed seeds, from random initi
 make test COVERAGE=1  # the same with coverage on, in build/cov, as CI runs it
 make formal    # SymbiYosys: plan switch and record ordering, equivalence of mutants M22 and M23
 make coverage  # line and branch coverage of the RTL over every test, from the last make test COVERAGE=1 if no file of rtl or dv is newer
+make known-check  # a listed known-failing test with one unrecorded error must fail
 make mutants   # the deliberate test bugs of dv/mutants.tsv, each on a copy
 make model     # Murphi models of the record sequencing (outside CI)
 make synth     # unit-by-unit synthesis, buffered timing, the joined chip timed as a whole (outside CI)
@@ -61,7 +62,7 @@ make gate-chip-top  # the top-level test top_gate_mix on the whole chip's netlis
 make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outside CI)
 ```
 
-CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage` and `make mutants`, so every test runs once.
+CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage`, `make known-check` and `make mutants`, so every test runs once (top_reg_rules twice).
 `make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
 On the shared 8-core machine, with three layout or gate-level runs alongside (two cores each), the whole `.ci/run` of this revision's final RTL on a clean clone with an empty HOME took 62 minutes (3,746 s) and passed: lint, elaboration and formal took about 5 minutes, the test stage (`make test COVERAGE=1` at 8 jobs, 225 tests, 219 passed and 6 known failing) about 42 minutes, `make coverage` under a minute and `make mutants` about 16 minutes (28 killed, 2 proved equivalent). Its longest tests were top_ber_d4 (1,178 s), top_slip_qpsk_uw32 (1,126 s) and the parts of the d = 4 detection run (up to 931 s). It has not been timed on an idle machine.
 
@@ -84,7 +85,7 @@ Not done:
 - The invariant of no cycle slip on a detected burst at the target SNR is not met for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it). top_slip_qpsk_uw32 sends 2,168 such bursts and sees 1 slip (45 before the gear). In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
 - The layout is not complete: of the 20 layout runs of `syn/runs.txt`, four pass every check (sd_trk_gain, sd_mf_farrow, sd_map, sd_tune_mix). sd_fe routes cleanly in both of its runs and fails on hold buffers (6.9 % in the second), and sd_regs and sd_dma_rest stop in global routing after 7,925 and 4,024 hold buffers (49.6 % and 15.3 %). sd_chan_lc4t2 routes cleanly and fails on 5.5 % hold buffers and on hold at the fast corner on ten output ports by up to 0.069 ns (laid out before the flow's wire RC was fitted). sd_trk_lc2_rest, sd_mf_lc2t3_rest and sd_det_lc2_uw32_rest were being laid out at the end of this revision, and the other 9 runs have not been started (Known issues, Layout).
 - The synthesis and gate-level runs above predate this revision's changes to sd_trk (the carrier loop's gear), sd_tune, sd_det and sd_est (narrower descriptor stores), sd_mf and sd_dma (pipeline trims), and were not rerun on its final RTL.
-- Six tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW) and top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0).
+- Seven tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW), top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0) and top_power_short (the power target on 64-symbol bursts).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
 - The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
 
@@ -154,7 +155,7 @@ Synthesis figures per unit, before and after the area and timing work, are in `d
 
 ## Known issues
 
-Failing tests listed in `dv/known_failing.list` are reported by `make test` but do not fail it, as long as they run to their own verdict. A listed test that does not build, runs past the time-out or stops without a verdict fails `make test`.
+A test listed in `dv/known_failing.list` is reported by `make test` as known failing, and does not fail it, only when it fails as recorded there: every error line of its log matches one of the entry's recorded lines, and its recorded counts (the scoreboard's failed checks and the error totals) occur as written. Any other error line, a changed count, a build failure, a time-out or a run without a verdict fails `make test`. `make known-check` runs top_reg_rules with one deliberately wrong expectation in the testbench (`+expect_w3_refused`) and passes only when the runner reports that run as a failure.
 
 - top_reg_rules: at the model's carrier loop gains (2^-5 and 2^-10) one 8PSK bit is wrong in carrier 13's seventh burst at 18.6 dB (UW 32), against none allowed. Its register checks all pass. The wrong bit is in payload symbol 23, not at the seam. The model's matched filter puts that symbol 19.1 degrees off (four standard deviations of the noise), and sd_trk 22.9 degrees, past the 22.5-degree decision boundary, with the tracker still pulling in the estimator's frequency error of 4.9e-4 cycles per symbol (sd_est's output is 27.2 degrees off). The maximum-likelihood estimate on the same UW samples is 4.9e-4 off as well, 1.9 times the bound's deviation, so the error comes from the noise of this UW and not from sd_est. sd_trk pulls it in as the linear loop predicts (time constant about 64 symbols). Before sd_est moved to weighted block cross products the frequency error was 5.6e-4 and sd_trk 23.3 degrees off (doc/units/est.rst, doc/units/trk.rst).
 - top_b2b_102: carrier 11's first burst (8PSK at Es/N0 19.0 dB, 2 Msym/s, UW 32, offset -0.94% of Rs) has 3 bit errors in 192 against none allowed, while the model's matched filter on the same ADC samples decides every bit right. sd_chan, sd_tune and sd_mf match their floating-point models on this burst (59.9 to 64.9 dB), the neighbours lie 39 dB below it and sd_det's scale is measured on noise. The UW metric of this burst peaks 0.070 symbols late at its frequency offset (0.010 without the offset), so sd_est's timing is 0.08 symbols late. The UW samples' ISI then takes the frequency estimate 1.0e-3 cycles per symbol off, and the payload symbols after the seam keep the timing error, so sd_trk sees a phase ramp past the 22.5-degree boundary. Over random 32-symbol UWs at 0.94% of Rs the metric's peak lies 0.025 symbols RMS off, and 1% of bursts reach 0.07 (doc/units/est.rst, Timing at a large frequency offset).
