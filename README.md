@@ -172,6 +172,7 @@ A test listed in `dv/known_failing.list` is reported by `make test` as known fai
 - The power target is missed on short bursts. With 64-symbol bursts at 25% load the active bits are high on 41.3% of cycles on average (top_power_short, known failing) and on 42.0% in the 64-symbol carriers of top_power, against 35%. With burst lengths and apertures over their full ranges the figure is 26.2% (top_power). Besides its own 64 symbols a burst keeps its chain running for the fill time of 20 symbols, about 8 symbols of aperture before its UW, the chain's latency of 9 to 19 symbols until its last LLR leaves sd_map, and about 4 more until its feed ends (109.9 symbols in all on average). The burst, the aperture and the latency alone take 1.34 times the burst, and no change that keeps the fill time, the window from S - A and the chain's latency reaches 35%: ending the feed at the last LLR and raising the active bit when the opening reaches sd_tune would give about 38.4% (estimated from the test's recorded events, not built) (doc/verification.rst, Power on short bursts).
 - Hold repair stays above 5 % of the cells in most runs under the SDC of this revision (hold uncertainty 0.1 ns, ports against `vclk` with the `sd_fe` tree's insertion delay as source latency, early 0.338 ns and late 0.670 ns, and the flow's 0.2 ns margin). SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin. A flop that feeds another flop directly (a delay line, a tag or valid pipeline, a plain copy) is also below the margin and takes about one buffer per bit whether it has an enable or not, an SRAM input driven straight from a unit input takes about four, and an output port one or two. Pipeline registers that need not hold now load in every clock in sd_fe, sd_chan, sd_tune, sd_mf, sd_det, sd_trk, sd_map and sd_dma, and sd_map takes the burst header that sd_trk holds instead of keeping a FIFO of its own. At clock tree synthesis (the flow's `cts` target, run outside `make` once per run on the final RTL unless noted) this gives: sd_map 771 hold buffers (4.0 % of 19,422 cells), sd_trk_lc2_rest 1,908 (4.0 %), sd_tune_mix 911 (4.5 %, RTL unchanged), sd_chan_lc4t2 1,922 (5.4 %, before its adder trees were cut to 32 bits), sd_fe 620 (6.9 %), sd_det_corr_lc2_uw32 3,955 (10.5 %, 3,199 of them on the detector history's 2,304 enable flops), sd_mf_lc2t3_rest 3,855 (11.6 %, before sd_mf dropped its copy of the burst descriptor, and since then not run through the flow), sd_dma_rest 4,817 (17.2 %, 1,163 of them on SRAM inputs driven from unit inputs, on its RTL before it lost 492 flops in this revision, after which a proxy count of its hold endpoints fell from 4,477 to 4,068, doc/units/dma.rst) and sd_regs 5,553 (34.7 %, about 5,050 of them on output ports, 4,680 on the UW table and LLR ring settings). The remaining buffers sit on state that must hold (per-carrier settings, loop state, the detector history, the register bank), on direct flop-to-flop paths and on ports, so the RTL alone does not bring sd_fe, sd_det, sd_mf, sd_dma and sd_regs under 5 % (doc/units/syn.rst and the unit notes give the split of each run). sd_mf no longer carries the ticket, the full symbol number or copies of the Farrow taps and of the Gardner mid sample down its pipelines, which takes sd_mf_lc2t3_rest from 2,531 to 2,034 hold endpoints below the 0.2 ns margin (8.1 % to 6.5 % of 31,423 and 31,419 cells, `make synth-sd_mf_lc2t3_rest`). That figure is a proxy, not a buffer count: OpenSTA outside `make` on the synthesized netlist at the fast corner, with the SDC's tree latency on `vclk` and 0.36 ns standing in for the tree on `clk`. On the netlist with the descriptor it gave 3,002 endpoints where the flow found 3,054, and at the flow's 1.26 buffers per endpoint the run would still need about 8 % (doc/units/mf.rst, Hold endpoints of the reduced run). In sd_dma_rest a register fed from a unit input took about three buffers, so a register in front of an SRAM input saves at most one buffer per flop there, and one in front of the estimate tables was tried and not kept. A trial of clock gating in synthesis removed nearly every holding loop but left the runs above 5 %, because the deeper tree no longer matched the latency of `vclk` (doc/units/syn.rst, Hold endpoints before repair). The constraints are left as decided.
 - Layout (`make pnr`, doc/units/syn.rst, Runs): of the 20 layout runs of `syn/runs.txt` (the detector history now sits inside sd_det_corr_lc2_uw32 and has no run of its own), sd_trk_gain, sd_mf_farrow and sd_map pass every check of `syn/pnr_check.py` (352, 564 and 771 hold buffers, 4.5 %, 3.3 % and 4.0 % of their cells), sd_map in its first run after its pipeline enables were removed and its header FIFO dropped. sd_fe routes every net with no router DRC violation and no negative slack in both of its runs, and fails the 5 % limit on hold buffers in both (845, 8.4 %, and after its pipeline enables were removed 620, 6.9 %), so its two runs are spent with 6.9 % as its best figure. sd_tune_mix (first run) routes every net with no router DRC violation and 4.5 % hold buffers, but after extraction misses hold at the fast corner on three output ports (o_tag[17] by 0.088 ns, o_entry[32] by 0.075 ns, o_entry[20] by 0.007 ns), although the flow's repair after global routing saw them above its 0.2 ns margin. The cause is the platform's wire RC in the flow's parasitic estimates, about five times the resistance that OpenRCX extracts on Metal2 and Metal3, which makes the clock tree and the hold delays slower in the flow than at sign-off. An output port is captured at the fixed latency of `vclk`, so the whole error goes into its slack (on sd_trk_gain's ports 0.089 to 0.128 ns after global routing). The flow now estimates with `syn/layer_rc.tcl`, fitted to the extraction of sd_trk_gain by `syn/rc_fit.py`, which brings that difference to -0.018 to 0.029 ns on copies of the run's databases. With it sd_tune_mix passes every check in its second run (975 hold buffers, 4.8 %, fast hold slack 0.186 ns). The fit comes from that one run, and the `vclk` latency was measured with the old wire RC (doc/units/syn.rst, Parasitic estimates). Because the fitted estimate makes each unit's own tree faster while `vclk` keeps that latency, output ports ask for more delay: sd_regs took 7,925 hold buffers at clock tree synthesis (49.6 % of 15,983 cells, against 5,553 with the platform's RC) and then stopped in global routing with an overflow of one on Metal5. sd_dma_rest took 4,024 (15.3 % of 26,384) and stopped in global routing with overflow on every routing layer, not traced. sd_chan_lc4t2, laid out with the platform's wire RC, routes every net with no router DRC violation and fails on 1,973 hold buffers (5.5 %) and on hold at the fast corner on ten output ports of o_lane (up to 0.069 ns), the same port misses. sd_trk_lc2_rest, sd_mf_lc2t3_rest and sd_det_lc2_uw32_rest were being laid out at the end of this revision, and 9 runs have not been started. In those runs, stopped with the session, clock tree synthesis and global routing had inserted 1,937 hold buffers in sd_trk_lc2_rest (4.1 % of 46,992 cells, with the gear), 2,919 in sd_mf_lc2t3_rest (9.3 %) and 4,066 in sd_det_lc2_uw32_rest (8.9 %). The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
+- The line and branch figure does not measure the functions of the packages `sd_pkg` (`decim_of`, `uw_symbols`, `lane_of`, `map_hdr_of`, `dma_hdr_of`), `sd_btp_pkg`, `sd_det_pkg` and `sd_mf_pkg`, because Verilator 5.052 places no coverage point in them, although no file is excluded. They are exercised only through the units that call them (doc/verification.rst, Line and branch coverage).
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. Every harness, the ticket banks included (`make formal-btp-switch-sim`), also runs its properties as concurrent assertions in Verilator under random stimulus, where the 24-bit superframe number and the 48-bit time base never wrap. The unit testbench of sd_btp checks the bank of every ticket against its model.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, above). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
