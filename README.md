@@ -174,7 +174,7 @@ A test listed in `dv/known_failing.list` is reported by `make test` as known fai
 - Layout (`make pnr`, doc/units/syn.rst, Runs): of the 20 layout runs of `syn/runs.txt` (the detector history now sits inside sd_det_corr_lc2_uw32 and has no run of its own), sd_trk_gain, sd_mf_farrow and sd_map pass every check of `syn/pnr_check.py` (352, 564 and 771 hold buffers, 4.5 %, 3.3 % and 4.0 % of their cells), sd_map in its first run after its pipeline enables were removed and its header FIFO dropped. sd_fe routes every net with no router DRC violation and no negative slack in both of its runs, and fails the 5 % limit on hold buffers in both (845, 8.4 %, and after its pipeline enables were removed 620, 6.9 %), so its two runs are spent with 6.9 % as its best figure. sd_tune_mix (first run) routes every net with no router DRC violation and 4.5 % hold buffers, but after extraction misses hold at the fast corner on three output ports (o_tag[17] by 0.088 ns, o_entry[32] by 0.075 ns, o_entry[20] by 0.007 ns), although the flow's repair after global routing saw them above its 0.2 ns margin. The cause is the platform's wire RC in the flow's parasitic estimates, about five times the resistance that OpenRCX extracts on Metal2 and Metal3, which makes the clock tree and the hold delays slower in the flow than at sign-off. An output port is captured at the fixed latency of `vclk`, so the whole error goes into its slack (on sd_trk_gain's ports 0.089 to 0.128 ns after global routing). The flow now estimates with `syn/layer_rc.tcl`, fitted to the extraction of sd_trk_gain by `syn/rc_fit.py`, which brings that difference to -0.018 to 0.029 ns on copies of the run's databases. With it sd_tune_mix passes every check in its second run (975 hold buffers, 4.8 %, fast hold slack 0.186 ns). The fit comes from that one run, and the `vclk` latency was measured with the old wire RC (doc/units/syn.rst, Parasitic estimates). Because the fitted estimate makes each unit's own tree faster while `vclk` keeps that latency, output ports ask for more delay: sd_regs took 7,925 hold buffers at clock tree synthesis (49.6 % of 15,983 cells, against 5,553 with the platform's RC) and then stopped in global routing with an overflow of one on Metal5. sd_dma_rest took 4,024 (15.3 % of 26,384) and stopped in global routing with overflow on every routing layer, not traced. sd_chan_lc4t2, laid out with the platform's wire RC, routes every net with no router DRC violation and fails on 1,973 hold buffers (5.5 %) and on hold at the fast corner on ten output ports of o_lane (up to 0.069 ns), the same port misses. sd_trk_lc2_rest, sd_mf_lc2t3_rest and sd_det_lc2_uw32_rest were being laid out at the end of this revision, and 9 runs have not been started. In those runs, stopped with the session, clock tree synthesis and global routing had inserted 1,937 hold buffers in sd_trk_lc2_rest (4.1 % of 46,992 cells, with the gear), 2,919 in sd_mf_lc2t3_rest (9.3 %) and 4,066 in sd_det_lc2_uw32_rest (8.9 %). The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
 - The line and branch figure does not measure the functions of the packages `sd_pkg` (`decim_of`, `uw_symbols`, `lane_of`, `map_hdr_of`, `dma_hdr_of`), `sd_btp_pkg`, `sd_det_pkg` and `sd_mf_pkg`, because Verilator 5.052 places no coverage point in them, although no file is excluded. They are exercised only through the units that call them (doc/verification.rst, Line and branch coverage).
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. Every harness, the ticket banks included (`make formal-btp-switch-sim`), also runs its properties as concurrent assertions in Verilator under random stimulus, where the 24-bit superframe number and the 48-bit time base never wrap. The unit testbench of sd_btp checks the bank of every ticket against its model.
-- sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, above). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain.
+- sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, above). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain. At 2.5 samples per symbol (3.2 Msym/s, and 1.6 Msym/s at d = 1) the items of that measurement start before sd_mf's delay line, cleared at the cold opening, has filled (35 input samples, 14 symbols), so the scale is taken partly on a filter that is still filling. This was found by reading the unit notes and has not been simulated. The detection figures at 3.2 and 1.6 Msym/s (top_detect) include its effect.
 - sd_mf normalizes its timing error by the burst's level measured with noise, so the loop gain scales with S/(S+N) and is half of nominal at Es/N0 0 dB. Payloads shorter than about 34 symbols after the seam end before tracking starts. Timing gains 6 and 12 ring (sampling instant 0.024 to 0.028 symbols RMS on 4,096-symbol bursts), so the model uses 4 and 13 (0.017 to 0.018, top_loop_gardner_N).
 - An entry that sd_btp reaches 63 clocks or more after its opening instant is dropped with reason plan conflict. Only many entries opening at nearly the same instant cause this, because each dropped entry or plan error costs its carrier a conversion of 11 clocks and the conversion engine serves one read every two clocks (doc/units/btp.rst, Delay of piled entries). btp_open_pile piles 1,020 entries on the same openings, holds an entry back by up to 741 clocks and drops 2,145 entries for their delay. Before this revision the delay was formed from the low 8 bits of the two instants, so such a plan misplaced openings. The ticket-bank proof holds at most two entries per superframe on a carrier, so no proof covers the pile.
 - Design review finding R9 (recursive state never initialized, so a run from unknown state stays unknown) is checked in two-state form only, and its failing case, a run from unknown state, is not covered. The twin tests (top_twin_miss, top_twin_b2b, top_twin_plan_switch, top_twin_axi_drop, top_twin_drop_run, top_twin_gate_mix) run a second block beside the DUT on the same inputs from its own random initial state and pass with every output equal where it is defined, so no output of those runs depends on state that was not set. Both starts are random 0 and 1, never X, so a dependence shows only where the two random values differ in a way that reaches an output, on one seed per test in `make test` (seeds 31 and 101 also passed, run by hand), and no twin test has ring-overflow drops. No run opens a burst from X in the lane units that hold recursive state (sd_tune, sd_mf, sd_det, sd_est, sd_trk), and `make gate-reset` and `make gate-chip` check only the control outputs after reset with the inputs at zero (doc/design_review.rst, R9; doc/verification.rst, Twin bench).
