@@ -316,12 +316,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_fe``
      - none
      - 8,981
-     - 620 (6.9 %)
-     - 9,717 of 9,717
+     - 522 (5.8 %)
+     - 9,620 of 9,620
      - 0
-     - 5.486 / 0.388
-     - 9.533 / 0.040
-     - 2.1 h
+     - 5.837 / 0.537
+     - 10.176 / 0.181
+     - 0.5 h
    * - ``sd_regs``
      - ``sd_regs``
      - none
@@ -336,12 +336,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_map``
      - none
      - 19,422
-     - 771 (4.0 %)
-     - 20,199 of 20,199
+     - 576 (3.0 %)
+     - 20,006 of 20,006
      - 0
-     - 4.174 / 0.458
-     - 6.549 / 0.093
-     - 2.0 h
+     - 3.866 / 0.346
+     - 7.143 / 0.171
+     - 0.8 h
    * - ``sd_chan_lc4t2``
      - ``sd_chan``
      - ``SD_LANE_CHANNELS=4``, ``SD_CHAN_BRANCH_TAPS=2``
@@ -506,12 +506,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_trk_gain``
      - none
      - 7,836
-     - 352 (4.5 %)
-     - 8,083 of 8,083
+     - 270 (3.4 %)
+     - 7,996 of 7,996
      - 0
-     - 6.913 / 0.613
-     - 9.608 / 0.184
-     - 1.3 h
+     - 7.143 / 0.614
+     - 10.053 / 0.187
+     - 0.3 h
 
 Each run is made at most twice, and the table gives the later run.
 
