@@ -376,12 +376,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_tune_mix``
      - none
      - 20,345
-     - 975 (4.8 %)
-     - 21,571 of 21,571
+     - 865 (4.3 %)
+     - 21,461 of 21,461
      - 0
-     - 2.128 / 0.409
-     - 7.442 / 0.186
-     - 1.3 h
+     - 2.141 / 0.608
+     - 7.768 / 0.182
+     - 0.7 h
    * - ``sd_dma_rest``
      - ``sd_dma`` without ``sd_dma_axi``
      - none
@@ -416,12 +416,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_mf_farrow``
      - none
      - 17,136
-     - 564 (3.3 %)
-     - 17,452 of 17,452
+     - 575 (3.4 %)
+     - 17,457 of 17,457
      - 0
-     - 4.066 / 0.437
-     - 8.197 / 0.100
-     - 1.1 h
+     - 4.224 / 0.589
+     - 8.627 / 0.152
+     - 0.4 h
    * - ``sd_det_lc2_uw32_rest``
      - ``sd_det`` without ``sd_det_corr``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``

@@ -64,7 +64,7 @@ make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outsid
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage`, `make known-check` and `make mutants`, so every test runs once (top_reg_rules twice).
 `make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
-On the shared 8-core machine, with three layout or gate-level runs alongside (two cores each), the whole `.ci/run` of this revision's final RTL on a clean clone with an empty HOME took 62 minutes (3,746 s) and passed: lint, elaboration and formal took about 5 minutes, the test stage (`make test COVERAGE=1` at 8 jobs, 225 tests, 219 passed and 6 known failing) about 42 minutes, `make coverage` under a minute and `make mutants` about 16 minutes (28 killed, 2 proved equivalent). Its longest tests were top_ber_d4 (1,178 s), top_slip_qpsk_uw32 (1,126 s) and the parts of the d = 4 detection run (up to 931 s). It has not been timed on an idle machine.
+On the shared 8-core machine, with three layout runs alongside (three cores each), the whole `.ci/run` of this revision's RTL on a clean clone with an empty HOME took 33 minutes (2,000 s) and passed: lint, elaboration and formal took about 3 minutes, the test stage (`make test COVERAGE=1` at 8 jobs, 232 tests, 225 passed and 7 known failing) about 24 minutes, `make coverage` under a minute, `make known-check` about a minute and `make mutants` about 5 minutes (28 killed, 2 proved equivalent). Its longest tests were top_slip_qpsk_uw32 (543 s), top_ber_d4 (514 s) and the parts of the d = 4 detection run (up to 387 s). It has not been timed on an idle machine.
 
 `make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. sd_bdm and sd_lane hold only instances and nets and have no run.
 `doc/units/syn.rst` gives the table of runs with their sizes and results.
