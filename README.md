@@ -84,7 +84,7 @@ Not done:
 
 - The invariant of no cycle slip on a detected burst at the target SNR is not met for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it). top_slip_qpsk_uw32 sends 2,168 such bursts and sees 1 slip (45 before the gear). In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
 - The layout is not complete: of the 20 layout runs of `syn/runs.txt`, four pass every check (sd_trk_gain, sd_mf_farrow, sd_map, sd_tune_mix). sd_fe routes cleanly in both of its runs and fails on hold buffers (6.9 % in the second), and sd_regs and sd_dma_rest stop in global routing after 7,925 and 4,024 hold buffers (49.6 % and 15.3 %). sd_chan_lc4t2 routes cleanly and fails on 5.5 % hold buffers and on hold at the fast corner on ten output ports by up to 0.069 ns (laid out before the flow's wire RC was fitted). sd_trk_lc2_rest, sd_mf_lc2t3_rest and sd_det_lc2_uw32_rest were being laid out at the end of this revision, and the other 9 runs have not been started (Known issues, Layout).
-- The synthesis and gate-level runs above predate this revision's changes to sd_trk (the carrier loop's gear), sd_tune, sd_det and sd_est (narrower descriptor stores), sd_mf and sd_dma (pipeline trims), and were not rerun on its final RTL.
+- The whole-chip synthesis and gate-level runs above predate the carrier loop's gear of sd_trk, the narrower descriptor stores of sd_tune, sd_det and sd_est, the pipeline trims of sd_mf and sd_dma, and the plan switch rule of sd_regs and sd_btp, and were not rerun. sd_regs and sd_btp were synthesized again on their own with this revision's RTL and SDC (`make synth-sd_regs`, `make synth-sd_btp`, worst setup slack after `repair_design` 9.044 ns and 2.377 ns), leave reset from X with every control output known (`make gate-reset`), and pass top_gate_mix with both taken from their netlists and the rest from RTL (`make gate-top`, doc/units/syn.rst, Gate-level checks). top_gate_mix writes PLAN_SWITCH once, so no gate-level run exercises a request that meets a pending switch.
 - Seven tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW), top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0) and top_power_short (the power target on 64-symbol bursts).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
 - The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
