@@ -26,7 +26,9 @@ set in_min 0.5
 set out_min -0.3
 set in_ports [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 
-# The first standard-cell flop by name, so that every stage picks the same one
+# The first standard-cell flop by name whose output has a load, so that every
+# stage picks the same one. A flop without a load is removed at floorplan,
+# and a reference pin that has gone stops the timer.
 set ref_names {}
 foreach pin [all_registers -clock clk -edge_triggered -clock_pins] {
   set cell [get_cells -of_objects $pin]
@@ -34,10 +36,25 @@ foreach pin [all_registers -clock clk -edge_triggered -clock_pins] {
     lappend ref_names [get_full_name $pin]
   }
 }
-if {[llength $ref_names] == 0} {
-  error "constraint.sdc: no standard-cell flop on clk to time the ports from"
+set ref_pin {}
+foreach name [lsort $ref_names] {
+  set cell [get_cells -of_objects [get_pins $name]]
+  set loads 0
+  foreach out [get_pins -of_objects $cell -filter "direction == output"] {
+    set net [get_nets -quiet -of_objects $out]
+    if {$net ne "" && $net ne "NULL"} {
+      incr loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+      incr loads [llength [get_ports -quiet [get_full_name $net]]]
+    }
+  }
+  if {$loads > 0} {
+    set ref_pin [get_pins $name]
+    break
+  }
 }
-set ref_pin [get_pins [lindex [lsort $ref_names] 0]]
+if {$ref_pin eq ""} {
+  error "constraint.sdc: no standard-cell flop on clk with a load to time the ports from"
+}
 
 set_input_delay -clock clk -reference_pin $ref_pin -max $io_max $in_ports
 set_input_delay -clock clk -reference_pin $ref_pin -min $in_min $in_ports
