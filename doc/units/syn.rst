@@ -325,13 +325,13 @@ The pieces are left out rather than placed as hard macros, because a macro needs
    * - ``sd_regs``
      - ``sd_regs``
      - none
-     - 15,983
-     - 7,925 (49.6 %) at clock tree synthesis
-     - global routing failed (overflow 1 on Metal5)
-     - not reached
-     - not reached
-     - not reached
-     - 0.2 h
+     - 15,884
+     - 5,450 (34.3 %)
+     - 28,128 of 28,128
+     - 0
+     - 2.562 / 0.569
+     - 7.945 / 0.155
+     - 1.2 h
    * - ``sd_map``
      - ``sd_map``
      - none
@@ -513,19 +513,58 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - 10.053 / 0.187
      - 0.3 h
 
-Each run is made at most twice, and the table gives the later run.
+The table gives the latest run of each. Runs of this revision time every port from the run's reference flop at each corner (Layout, above), and the rows of ``sd_fe``, ``sd_regs``, ``sd_map``, ``sd_tune_mix``, ``sd_mf_farrow`` and ``sd_trk_gain`` come from them. The other rows come from earlier revisions, whose SDC timed the ports against ``vclk`` with one latency for both corners (early 0.338 ns, late 0.670 ns).
 
-* ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner in both of its runs, and ``syn/pnr_check.py`` fails both on hold buffers: 845 (8.4 % of 10,080 cells) in the first, and 620 (6.9 % of 8,981) in the second, after its pipeline registers lost their enables.
-  The second run is the one in the table. Of its 620 buffers, about 240 sit on the 98 output ports and the rest on register pins.
-* ``sd_trk_gain``, ``sd_mf_farrow`` and ``sd_map`` pass every check of ``syn/pnr_check.py``, with 352, 564 and 771 hold buffers (4.5 %, 3.3 % and 4.0 % of their cells).
-  ``sd_map`` passed in its first run after its pipeline enables were removed and its header FIFO was dropped.
-* ``sd_tune_mix`` passes every check in its second run, the first with the fitted wire RC (Parasitic estimates), with 975 hold buffers (4.8 %) and fast-corner hold slack 0.186 ns, on RTL unchanged since its first run.
-  The first run (918 hold buffers, 4.5 %) missed hold at the fast corner on three output ports after extraction (``o_tag[17]`` by 0.088 ns, ``o_entry[32]`` by 0.075 ns, ``o_entry[20]`` by 0.007 ns), because the repair after global routing estimated them with the platform's wire RC and saw them above its 0.2 ns margin.
+* ``sd_trk_gain``, ``sd_mf_farrow``, ``sd_map`` and ``sd_tune_mix`` pass every check of ``syn/pnr_check.py``, with 270, 575, 576 and 865 hold buffers (3.4 %, 3.4 %, 3.0 % and 4.3 % of their cells).
+  Under the former SDC they took 352, 564, 771 and 975.
+* ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner in each of its three runs, and ``syn/pnr_check.py`` fails each on hold buffers: 845 (8.4 % of 10,080 cells) in the first, 620 (6.9 % of 8,981) in the second, after its pipeline registers lost their enables, and 522 (5.8 %) in the third, the first with the ports timed at each corner's tree.
+  Of the 620 buffers of the second run, about 240 sat on the 98 output ports and the rest on register pins. The split of the third was not traced.
+* ``sd_regs`` (RTL with the plan switch rule of this revision) routes every net with no router DRC violation and no negative slack at either corner, and fails on hold buffers only: 5,450 (34.3 % of 15,884 cells), 5,360 of them at clock tree synthesis.
+  The run before (former SDC, fitted wire RC) took 7,925 at clock tree synthesis and stopped in global routing with an overflow of one on Metal5.
+  An output driven straight from a flop still needs about 0.3 ns of delay at the fast corner, and about 0.5 ns with the flow's margin, because the minimum output delay of -0.3 ns and the hold uncertainty of 0.1 ns exceed a flop's clock-to-output delay of about 0.11 ns. sd_regs has 2,673 output bits, most of them register settings. Where the buffers of this run sit was not traced.
+* The ports of every run above are timed from the reference flop's arrival at the corner being timed. At each corner that arrival lies inside the range of the run's own tree, as ``syn/pnr_check.py`` checks, for example on ``sd_trk_gain`` 0.415 ns within 0.395 to 0.436 ns at the slow corner and 0.192 ns within 0.177 to 0.203 ns at the fast corner (``paths_port_in_<corner>.txt`` and ``paths_port_out_<corner>.txt`` of ``make pnr``, which show the expanded clock path to that flop in the worst hold path from an input and to an output).
+
+.. list-table:: Port clock at each corner (``make pnr``, ns)
+   :header-rows: 1
+
+   * - run
+     - reference flop, slow
+     - tree, slow
+     - reference flop, fast
+     - tree, fast
+   * - ``sd_trk_gain``
+     - 0.415
+     - 0.395 to 0.436
+     - 0.192
+     - 0.177 to 0.203
+   * - ``sd_fe``
+     - 0.488
+     - 0.463 to 0.504
+     - 0.230
+     - 0.206 to 0.241
+   * - ``sd_mf_farrow``
+     - 0.506
+     - 0.491 to 0.562
+     - 0.237
+     - 0.227 to 0.299
+   * - ``sd_map``
+     - 0.623
+     - 0.579 to 0.669
+     - 0.301
+     - 0.262 to 0.320
+   * - ``sd_tune_mix``
+     - 0.655
+     - 0.612 to 0.681
+     - 0.340
+     - 0.296 to 0.356
+   * - ``sd_regs``
+     - 0.762
+     - 0.706 to 0.778
+     - 0.359
+     - 0.322 to 0.373
+
 * ``sd_chan_lc4t2`` (first run to finish, on the RTL after its pipeline enables were removed, and with the platform's wire RC, because it started before the fitted RC) routes every net with no router DRC violation and fails on two checks: 1,973 hold buffers (5.5 %), and hold at the fast corner on ten output ports of ``o_lane`` by up to 0.069 ns (total -1.943 ns).
   These are the port misses of the first ``sd_tune_mix`` run, from the same cause (Parasitic estimates).
-* ``sd_regs`` (first run to finish, with the fitted wire RC) took 7,925 hold buffers at clock tree synthesis (49.6 % of 15,983 cells, against 5,553 with the platform's wire RC), and global routing then stopped with an overflow of one on Metal5.
-  In the earlier count about 5,050 of its buffers sat on output ports, and where the 2,372 more of this run sit was not traced.
-  We expect the ports: they are captured at the fixed latency of ``vclk`` (early 0.338 ns, late 0.670 ns, measured on ``sd_fe`` with the platform's wire RC), while the fitted estimate makes the unit's own tree faster, so every output asks for more delay.
 * ``sd_trk_lc2_rest`` (with the carrier loop's gear), ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` were being laid out with the fitted wire RC at the end of this revision, and their rows give the hold buffers that clock tree synthesis and global routing had inserted by then.
   ``sd_trk_lc2_rest`` stays under 5 %, and ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` are near 9 %.
   The cells of ``sd_trk_lc2_rest`` are those of its own flow synthesis, counted as ``syn/pnr_check.py`` counts them.
