@@ -26,9 +26,10 @@ set in_min 0.5
 set out_min -0.3
 set in_ports [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 
-# The first standard-cell flop by name whose output has a load, so that every
-# stage picks the same one. A flop without a load is removed at floorplan,
-# and a reference pin that has gone stops the timer.
+# The reference flop is the first flop by name that drives an output port,
+# because dead logic removal at floorplan keeps it and every stage then picks
+# the same one. A unit without such a flop takes the first flop whose output
+# has a load.
 set ref_names {}
 foreach pin [all_registers -clock clk -edge_triggered -clock_pins] {
   set cell [get_cells -of_objects $pin]
@@ -37,18 +38,26 @@ foreach pin [all_registers -clock clk -edge_triggered -clock_pins] {
   }
 }
 set ref_pin {}
-foreach name [lsort $ref_names] {
-  set cell [get_cells -of_objects [get_pins $name]]
-  set loads 0
-  foreach out [get_pins -of_objects $cell -filter "direction == output"] {
-    set net [get_nets -quiet -of_objects $out]
-    if {$net ne "" && $net ne "NULL"} {
-      incr loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+foreach rule {port load} {
+  foreach name [lsort $ref_names] {
+    set cell [get_cells -of_objects [get_pins $name]]
+    set loads 0
+    foreach out [get_pins -of_objects $cell -filter "direction == output"] {
+      set net [get_nets -quiet -of_objects $out]
+      if {$net eq "" || $net eq "NULL"} {
+        continue
+      }
       incr loads [llength [get_ports -quiet [get_full_name $net]]]
+      if {$rule eq "load"} {
+        incr loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+      }
+    }
+    if {$loads > 0} {
+      set ref_pin [get_pins $name]
+      break
     }
   }
-  if {$loads > 0} {
-    set ref_pin [get_pins $name]
+  if {$ref_pin ne ""} {
     break
   }
 }

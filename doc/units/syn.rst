@@ -47,7 +47,7 @@ The glue itself is not buffered.
    * - clock transition
      - 0.15 ns
    * - port reference
-     - ``clk`` at the clock pin of the reference flop, the first standard-cell flop on ``clk`` by name whose output has a load: the ideal edge before clock tree synthesis, that flop's insertion delay at each corner afterwards
+     - ``clk`` at the clock pin of the reference flop, the first standard-cell flop on ``clk`` by name that drives an output port (or else whose output has a load): the ideal edge before clock tree synthesis, that flop's insertion delay at each corner afterwards
    * - input delay against the port reference, every input but ``i_clk``
      - max 3.906 ns (a quarter period), min 0.5 ns
    * - output delay against the port reference, every output

@@ -83,7 +83,7 @@ Done:
 Not done:
 
 - The invariant of no cycle slip on a detected burst at the target SNR is not met for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it). top_slip_qpsk_uw32 sends 2,168 such bursts and sees 1 slip (45 before the gear). In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
-- The layout is not complete: of the 20 layout runs of `syn/runs.txt`, four pass every check (sd_trk_gain, sd_mf_farrow, sd_map, sd_tune_mix). sd_fe routes cleanly in both of its runs and fails on hold buffers (6.9 % in the second), and sd_regs and sd_dma_rest stop in global routing after 7,925 and 4,024 hold buffers (49.6 % and 15.3 %). sd_chan_lc4t2 routes cleanly and fails on 5.5 % hold buffers and on hold at the fast corner on ten output ports by up to 0.069 ns (laid out before the flow's wire RC was fitted). sd_trk_lc2_rest, sd_mf_lc2t3_rest and sd_det_lc2_uw32_rest were being laid out at the end of this revision, and the other 9 runs have not been started (Known issues, Layout).
+- The layout is not complete. This revision times every port from the clock's arrival at one of the run's own flops at each corner (syn/constraint.sdc), and six runs were laid out under it: sd_trk_gain, sd_mf_farrow, sd_map and sd_tune_mix pass every check, and sd_fe and sd_regs route every net with no router DRC violation and no negative slack at either corner and fail only on hold buffers (5.8 % and 34.3 % against the layout plan's 5 %). The other 14 runs of `syn/runs.txt` have no complete run under this SDC: sd_chan_lc4t2, sd_dma_rest and sd_btp_lc2 were being laid out at the end of this revision, and the rows of the others come from the former SDC or from runs that did not finish (Known issues, Layout).
 - The whole-chip synthesis and gate-level runs above predate the carrier loop's gear of sd_trk, the narrower descriptor stores of sd_tune, sd_det and sd_est, the pipeline trims of sd_mf and sd_dma, and the plan switch rule of sd_regs and sd_btp, and were not rerun. sd_regs and sd_btp were synthesized again on their own with this revision's RTL and SDC (`make synth-sd_regs`, `make synth-sd_btp`, worst setup slack after `repair_design` 9.044 ns and 2.377 ns), leave reset from X with every control output known (`make gate-reset`), and pass top_gate_mix with both taken from their netlists and the rest from RTL (`make gate-top`, doc/units/syn.rst, Gate-level checks). top_gate_mix writes PLAN_SWITCH once, so no gate-level run exercises a request that meets a pending switch.
 - Seven tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW), top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0) and top_power_short (the power target on 64-symbol bursts).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
@@ -129,7 +129,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | cycle slips of detected 96-symbol bursts at Es/N0 10 dB, UW 32 / 48 / 64 | none (the requirements' invariant) | QPSK 0 / 0 / 0 of 300 each, with the carrier loop's gear; 8PSK 27 of 295 / 1 of 300 / 0 of 295 (known issue) | top_est_acc_10 |
 | RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,683 of 4,737), 98.4% branches (5,670 of 5,760) | make coverage |
-| layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met: sd_trk_gain passes (all 8,083 routed, 0, setup 6.913 / 9.608 ns, hold 0.613 / 0.184 ns, 4.5 %) sd_mf_farrow passes (all 17,452 routed, 0, setup 4.066 / 8.197 ns, hold 0.437 / 0.100 ns, 3.3 %) and sd_map passes (all 20,199 routed, 0, setup 4.174 / 6.549 ns, hold 0.458 / 0.093 ns, 4.0 %); sd_fe routes (all 9,717, 0, setup 5.486 / 9.533 ns, hold 0.388 / 0.040 ns) and fails on 620 hold buffers (6.9 %); sd_tune_mix passes in its second run (all 21,571 routed, 0, setup 2.128 / 7.442 ns, hold 0.409 / 0.186 ns, 4.8 %); sd_regs and sd_dma_rest stop in global routing (overflow) after 7,925 and 4,024 hold buffers (49.6 % and 15.3 %); sd_chan_lc4t2 routes (all 37,893, 0, setup 4.813 / 9.803 ns, hold 0.458 / -0.069 ns) and fails on 1,973 hold buffers (5.5 %) and on fast hold at ten output ports; 12 runs unfinished or not started (doc/units/syn.rst, Runs) | make pnr |
+| layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met. Under this revision's SDC: sd_trk_gain passes (all 7,996 routed, 0, setup 7.143 / 10.053 ns, hold 0.614 / 0.187 ns, 3.4 %), sd_mf_farrow passes (all 17,457, 0, 4.224 / 8.627, 0.589 / 0.152, 3.4 %), sd_map passes (all 20,006, 0, 3.866 / 7.143, 0.346 / 0.171, 3.0 %), sd_tune_mix passes (all 21,461, 0, 2.141 / 7.768, 0.608 / 0.182, 4.3 %); sd_fe (all 9,620, 0, 5.837 / 10.176, 0.537 / 0.181) fails on 522 hold buffers (5.8 %); sd_regs (all 28,128, 0, 2.562 / 7.945, 0.569 / 0.155) fails on 5,450 hold buffers (34.3 %); 14 runs have no complete run under this SDC (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.006 ns worst unit after buffering (sd_det), 2.377 ns whole design, on the RTL before the changes named under Not done. sd_btp's netlist misses by 0.143 ns on 6 endpoints before `repair_design` and meets it after (2.377 ns) | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
 | formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision's final RTL | make formal |
