@@ -524,6 +524,9 @@ The table gives the latest run of each. Runs of this revision time every port fr
   An output driven straight from a flop still needs about 0.3 ns of delay at the fast corner, and about 0.5 ns with the flow's margin, because the minimum output delay of -0.3 ns and the hold uncertainty of 0.1 ns exceed a flop's clock-to-output delay of about 0.11 ns. sd_regs has 2,673 output bits, most of them register settings. Where the buffers of this run sit was not traced.
 * The ports of every run above are timed from the reference flop's arrival at the corner being timed. At each corner that arrival lies inside the range of the run's own tree, as ``syn/pnr_check.py`` checks, for example on ``sd_trk_gain`` 0.415 ns within 0.395 to 0.436 ns at the slow corner and 0.192 ns within 0.177 to 0.203 ns at the fast corner (``paths_port_in_<corner>.txt`` and ``paths_port_out_<corner>.txt`` of ``make pnr``, which show the expanded clock path to that flop in the worst hold path from an input and to an output).
 
+The six runs of this table took the first flop by name as the reference, which had a load and stayed in the design in each of them.
+The rule now prefers a flop that drives an output port, because in ``sd_chan_lc4t2`` the first flop by name fed only logic that the floorplan's dead logic removal takes away, and the timer stopped at the missing reference pin.
+
 .. list-table:: Port clock at each corner (``make pnr``, ns)
    :header-rows: 1
 
