@@ -346,22 +346,22 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_chan``
      - ``SD_LANE_CHANNELS=4``, ``SD_CHAN_BRANCH_TAPS=2``
      - 35,652
-     - 1,973 (5.5 %)
-     - 37,893 of 37,893
+     - 1,998 (5.6 %)
+     - 37,892 of 37,892
      - 0
-     - 4.813 / 0.458
-     - 9.803 / -0.069
-     - 3.9 h
+     - 5.230 / 0.537
+     - 10.089 / 0.179
+     - 0.8 h
    * - ``sd_btp_lc2``
      - ``sd_btp``
      - ``SD_LANE_CHANNELS=2``
-     - 53,928
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 54,177
+     - 5,998 (11.1 %)
+     - 57,330 of 57,330
+     - 0
+     - 3.598 / 0.359
+     - 6.220 / 0.176
+     - 1.2 h
    * - ``sd_tune_rest``
      - ``sd_tune`` without ``sd_tune_mix``
      - none
@@ -386,12 +386,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_dma`` without ``sd_dma_axi``
      - none
      - 26,384
-     - 4,024 (15.3 %) at clock tree synthesis
-     - global routing failed (overflow on every routing layer)
+     - 3,369 (12.8 %) at clock tree synthesis
+     - global routing failed (congestion, overflow on every layer)
      - not reached
      - not reached
      - not reached
-     - 1.2 h
+     - 0.9 h
    * - ``sd_dma_axi``
      - ``sd_dma_axi``
      - none
@@ -486,12 +486,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_est_post_rotation``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
      - 36,281
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 2,127 (5.9 %)
+     - 34,112 of 34,112
+     - 0
+     - 1.485 / 0.496
+     - 5.800 / 0.142
+     - 0.7 h
    * - ``sd_trk_lc2_rest``
      - ``sd_trk`` without ``sd_trk_gain``
      - ``SD_LANE_CHANNELS=2``
@@ -513,18 +513,23 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - 10.053 / 0.187
      - 0.3 h
 
-The table gives the latest run of each. Runs of this revision time every port from the run's reference flop at each corner (Layout, above), and the rows of ``sd_fe``, ``sd_regs``, ``sd_map``, ``sd_tune_mix``, ``sd_mf_farrow`` and ``sd_trk_gain`` come from them. The other rows come from earlier revisions, whose SDC timed the ports against ``vclk`` with one latency for both corners (early 0.338 ns, late 0.670 ns).
+The table gives the latest run of each. Runs of this revision time every port from the run's reference flop at each corner (Layout, above), and the rows of ``sd_fe``, ``sd_regs``, ``sd_map``, ``sd_chan_lc4t2``, ``sd_btp_lc2``, ``sd_tune_mix``, ``sd_dma_rest``, ``sd_mf_farrow``, ``sd_est_post_rotation_lc2uw4`` and ``sd_trk_gain`` come from them. The other rows come from earlier revisions, whose SDC timed the ports against ``vclk`` with one latency for both corners (early 0.338 ns, late 0.670 ns).
 
 * ``sd_trk_gain``, ``sd_mf_farrow``, ``sd_map`` and ``sd_tune_mix`` pass every check of ``syn/pnr_check.py``, with 270, 575, 576 and 865 hold buffers (3.4 %, 3.4 %, 3.0 % and 4.3 % of their cells).
   Under the former SDC they took 352, 564, 771 and 975.
 * ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner in each of its three runs, and ``syn/pnr_check.py`` fails each on hold buffers: 845 (8.4 % of 10,080 cells) in the first, 620 (6.9 % of 8,981) in the second, after its pipeline registers lost their enables, and 522 (5.8 %) in the third, the first with the ports timed at each corner's tree.
   Of the 620 buffers of the second run, about 240 sat on the 98 output ports and the rest on register pins. The split of the third was not traced.
+* ``sd_chan_lc4t2`` routes every net with no router DRC violation and no negative slack at either corner, and fails on hold buffers only (1,998, 5.6 %).
+  Its former run missed hold at the fast corner on ten output ports of ``o_lane`` (up to 0.069 ns), and this run has 0.179 ns there.
+  The hold buffers at clock tree synthesis are the same as under the former SDC (1,923 against 1,922), so they do not sit on its ports.
+* ``sd_btp_lc2`` (first run, RTL with the plan switch rule) and ``sd_est_post_rotation_lc2uw4`` (first run) route every net with no router DRC violation and no negative slack at either corner, and fail on hold buffers only: 5,998 (11.1 % of 54,177 cells) and 2,127 (5.9 % of 36,281). Where they sit was not traced.
+* ``sd_dma_rest`` took 3,369 hold buffers at clock tree synthesis (12.8 %, against 4,024 under the former SDC), and global routing then stopped with congestion again, with overflow on every layer at an average usage of 10 to 40 % per layer (Metal2 11,562, Metal3 2,490, Metal4 18,876, Metal5 2,268). Where the congestion sits was not traced.
 * ``sd_regs`` (RTL with the plan switch rule of this revision) routes every net with no router DRC violation and no negative slack at either corner, and fails on hold buffers only: 5,450 (34.3 % of 15,884 cells), 5,360 of them at clock tree synthesis.
   The run before (former SDC, fitted wire RC) took 7,925 at clock tree synthesis and stopped in global routing with an overflow of one on Metal5.
   An output driven straight from a flop still needs about 0.3 ns of delay at the fast corner, and about 0.5 ns with the flow's margin, because the minimum output delay of -0.3 ns and the hold uncertainty of 0.1 ns exceed a flop's clock-to-output delay of about 0.11 ns. sd_regs has 2,673 output bits, most of them register settings. Where the buffers of this run sit was not traced.
-* The ports of every run above are timed from the reference flop's arrival at the corner being timed. At each corner that arrival lies inside the range of the run's own tree, as ``syn/pnr_check.py`` checks, for example on ``sd_trk_gain`` 0.415 ns within 0.395 to 0.436 ns at the slow corner and 0.192 ns within 0.177 to 0.203 ns at the fast corner (``paths_port_in_<corner>.txt`` and ``paths_port_out_<corner>.txt`` of ``make pnr``, which show the expanded clock path to that flop in the worst hold path from an input and to an output).
+* The ports of every run laid out under this SDC are timed from the reference flop's arrival at the corner being timed. At each corner that arrival lies inside the range of the run's own tree, as ``syn/pnr_check.py`` checks, for example on ``sd_trk_gain`` 0.415 ns within 0.395 to 0.436 ns at the slow corner and 0.192 ns within 0.177 to 0.203 ns at the fast corner (``paths_port_in_<corner>.txt`` and ``paths_port_out_<corner>.txt`` of ``make pnr``, which show the expanded clock path to that flop in the worst hold path from an input and to an output).
 
-The six runs of this table took the first flop by name as the reference, which had a load and stayed in the design in each of them.
+The first six runs of this table took the first flop by name as the reference, which had a load and stayed in the design in each of them, and ``sd_btp_lc2`` took the first flop by name with a load.
 The rule now prefers a flop that drives an output port, because in ``sd_chan_lc4t2`` the first flop by name fed only logic that the floorplan's dead logic removal takes away, and the timer stopped at the missing reference pin.
 
 .. list-table:: Port clock at each corner (``make pnr``, ns)
@@ -565,21 +570,32 @@ The rule now prefers a flop that drives an output port, because in ``sd_chan_lc4
      - 0.706 to 0.778
      - 0.359
      - 0.322 to 0.373
+   * - ``sd_chan_lc4t2``
+     - 0.757
+     - 0.686 to 0.766
+     - 0.373
+     - 0.317 to 0.374
+   * - ``sd_btp_lc2``
+     - 1.031
+     - 0.924 to 1.123
+     - 0.517
+     - 0.454 to 0.581
+   * - ``sd_est_post_rotation_lc2uw4``
+     - 0.697
+     - 0.623 to 0.727
+     - 0.339
+     - 0.285 to 0.359
 
-* ``sd_chan_lc4t2`` (first run to finish, on the RTL after its pipeline enables were removed, and with the platform's wire RC, because it started before the fitted RC) routes every net with no router DRC violation and fails on two checks: 1,973 hold buffers (5.5 %), and hold at the fast corner on ten output ports of ``o_lane`` by up to 0.069 ns (total -1.943 ns).
-  These are the port misses of the first ``sd_tune_mix`` run, from the same cause (Parasitic estimates).
 * ``sd_trk_lc2_rest`` (with the carrier loop's gear), ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` were being laid out with the fitted wire RC at the end of this revision, and their rows give the hold buffers that clock tree synthesis and global routing had inserted by then.
   ``sd_trk_lc2_rest`` stays under 5 %, and ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` are near 9 %.
   The cells of ``sd_trk_lc2_rest`` are those of its own flow synthesis, counted as ``syn/pnr_check.py`` counts them.
 * The hold buffers of ``sd_det_corr_lc2_uw32`` come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, with the platform's wire RC), which puts it well above 5 % (``README.md``, Known issues, and the unit notes give where the buffers sit).
-  ``sd_dma_rest`` lost 492 flops in this revision, and a proxy count of its hold endpoints fell from 4,477 to 4,068, nearly all of the difference on registers (``doc/units/dma.rst``, Hold buffers of sd_dma_rest).
-* ``sd_dma_rest`` (first run, with the fitted wire RC) took 4,024 hold buffers at clock tree synthesis (15.3 % of 26,384 cells, against 4,817 of 27,928 before the flops were removed, with the platform's wire RC), and global routing then stopped with overflow on every routing layer (12,013 on Metal2 and 18,420 on Metal4 in all, at most 13 in one tile).
-  Where the congestion sits was not traced.
+  ``sd_dma_rest`` lost 492 flops in an earlier revision, and a proxy count of its hold endpoints fell from 4,477 to 4,068, nearly all of the difference on registers (``doc/units/dma.rst``, Hold buffers of sd_dma_rest).
 * ``sd_mf_lc2t3_rest`` has not been through the flow since sd_mf dropped its copy of the descriptor and its pipeline copies of the ticket, the symbol number, the Farrow taps and the Gardner mid sample.
   Its figure on this revision is a proxy count: OpenSTA, outside ``make``, reads the netlist of ``make synth-sd_mf_lc2t3_rest`` at the fast corner with ``SYNTH_FAST_LIBS``, sets ``sd_clock_tree`` before reading ``syn/constraint.sdc`` and gives ``clk`` a source latency of 0.36 ns in place of the tree, and counts the endpoints with hold slack below 0.2 ns.
   The count fell from 2,531 on the RTL before those copies were removed to 2,034 (252 output ports, 1,073 register pins with a holding mux loop, 709 fed from another register, none from an input port or on an SRAM input), with 31,423 and 31,419 cells.
   It leaves out the skew of the tree and the wires, so the flow can count differently, and it gives no buffer count. On the netlist with the descriptor it counts 3,002 endpoints where the flow found 3,054 before repair, and at the flow's 1.26 buffers per endpoint the run would still be above 5 % (about 8 %, ``doc/units/mf.rst``, Hold endpoints of the reduced run).
-* The wall times were spent on a machine loaded to an average of 15 to 30 by the other runs and by simulation.
+* The wall times of this revision's runs were spent with two to three other runs and, for part of them, simulation on the same 8-core machine (load averages of 2 to 27).
 
 Every run was synthesized with ``make synth-<run>`` on the RTL of this revision, one at a time on a machine shared with layout and simulation jobs, except ``sd_regs`` and ``sd_est_cubic_uw_lc2uw4``, whose RTL did not change since their last synthesis, and ``sd_fe`` and ``sd_tune_mix``, whose cells are those of their layout runs.
 Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of at least 2.848 ns after ``repair_design``, the figure of ``sd_det_lc2_uw32_rest`` before the history moved.
