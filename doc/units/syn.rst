@@ -436,12 +436,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_det_corr`` with ``sd_det_hist``
      - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
      - 37,571
-     - 3,955 (10.5 %) at clock tree synthesis (flow outside make)
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 4,488 (11.9 %) at clock tree synthesis and global routing of a run unfinished at the end of this revision
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - in detailed routing at the end of this revision
    * - ``sd_est_lc2uw4_rest``
      - ``sd_est`` without ``sd_est_calc``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
@@ -456,12 +456,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_est_calc`` without ``sd_est_post``, ``sd_est_cubic``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
      - 39,155
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 4,023 (10.3 %) at clock tree synthesis and global routing of a run unfinished at the end of this revision
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - in detailed routing at the end of this revision
    * - ``sd_est_cubic_uw_lc2uw4``
      - ``sd_est_cubic``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``, ``TAG_W=6``, ``SLOPE=1``
@@ -476,12 +476,12 @@ The pieces are left out rather than placed as hard macros, because a macro needs
      - ``sd_est_post`` without ``sd_est_post_rotation``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
      - 38,324
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 3,354 (8.8 %) at clock tree synthesis and global routing of a run unfinished at the end of this revision
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - in detailed routing at the end of this revision
    * - ``sd_est_post_rotation_lc2uw4``
      - ``sd_est_post_rotation``
      - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
@@ -589,8 +589,9 @@ The rule now prefers a flop that drives an output port, because in ``sd_chan_lc4
 * ``sd_trk_lc2_rest`` (with the carrier loop's gear), ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` were being laid out with the fitted wire RC at the end of this revision, and their rows give the hold buffers that clock tree synthesis and global routing had inserted by then.
   ``sd_trk_lc2_rest`` stays under 5 %, and ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` are near 9 %.
   The cells of ``sd_trk_lc2_rest`` are those of its own flow synthesis, counted as ``syn/pnr_check.py`` counts them.
-* The hold buffers of ``sd_det_corr_lc2_uw32`` come from the flow up to clock tree synthesis (its ``cts`` target, outside ``make``, with the platform's wire RC), which puts it well above 5 % (``README.md``, Known issues, and the unit notes give where the buffers sit).
-  ``sd_dma_rest`` lost 492 flops in an earlier revision, and a proxy count of its hold endpoints fell from 4,477 to 4,068, nearly all of the difference on registers (``doc/units/dma.rst``, Hold buffers of sd_dma_rest).
+* ``sd_det_corr_lc2_uw32``, ``sd_est_post_lc2uw4_rest`` and ``sd_est_calc_lc2uw4_rest`` were in detailed routing under this SDC at the end of this revision, and their rows give the hold buffers that clock tree synthesis and global routing had inserted by then.
+  Under the former SDC and the platform's wire RC the flow up to clock tree synthesis (its ``cts`` target, outside ``make``) had inserted 3,955 in ``sd_det_corr_lc2_uw32`` (10.5 %), 3,199 of them on the detector history's enable flops, against 4,092 at clock tree synthesis in this run.
+* ``sd_dma_rest`` lost 492 flops in an earlier revision, and a proxy count of its hold endpoints fell from 4,477 to 4,068, nearly all of the difference on registers (``doc/units/dma.rst``, Hold buffers of sd_dma_rest).
 * ``sd_mf_lc2t3_rest`` has not been through the flow since sd_mf dropped its copy of the descriptor and its pipeline copies of the ticket, the symbol number, the Farrow taps and the Gardner mid sample.
   Its figure on this revision is a proxy count: OpenSTA, outside ``make``, reads the netlist of ``make synth-sd_mf_lc2t3_rest`` at the fast corner with ``SYNTH_FAST_LIBS``, sets ``sd_clock_tree`` before reading ``syn/constraint.sdc`` and gives ``clk`` a source latency of 0.36 ns in place of the tree, and counts the endpoints with hold slack below 0.2 ns.
   The count fell from 2,531 on the RTL before those copies were removed to 2,034 (252 output ports, 1,073 register pins with a holding mux loop, 709 fed from another register, none from an input port or on an SRAM input), with 31,423 and 31,419 cells.

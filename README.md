@@ -170,8 +170,8 @@ A test listed in `dv/known_failing.list` is reported by `make test` as known fai
 - With the 32-symbol UW and sd_trk's gear, the carrier loop model (`python3 scripts/trk_slip_mc.py --uw 32 --modulation qpsk --length 544 --bursts 10000`) slips on 2 of 10,000 QPSK bursts at Es/N0 10 dB when the payload is 512 symbols long, both in the fixed window mode, against 143 without the gear (`--no-gear`). In that mode the window reference advances by the frequency integrator only, so after the loop has pulled in a UW frequency error df the reference stays about (kp/ki) df away from the tracked phase, and a large header error puts the tracked phase near the edge of a 30-degree window, where updates are rejected. The gear lowers kp/ki during the pull-in and with it this offset, from 11.5 to 6.7 degrees per 1e-3 cycles per symbol. top_slip_qpsk_uw32 sends such bursts and measures the chain's rate (below). Over those payloads the model's RMS phase error is 3.08 degrees, the two slipped bursts included, where the phase target is measured after 64-symbol UWs (doc/units/trk.rst, Wider gains at the start of the payload).
 - sd_trk's gear weakens outlier rejection while it acts: in the loop model at trk_walk's gains and window, an outlier walk of 70 degrees that starts in the first 32 payload symbols after a 32-symbol UW pulls the fixed-mode loop a quarter cycle off, where without the gear it moves 16.5 degrees and returns. trk_walk uses a 64-symbol UW, where the gear never acts, and no test sends such a walk inside the gear's span (doc/units/trk.rst, Wider gains at the start of the payload).
 - The power target is missed on short bursts. With 64-symbol bursts at 25% load the active bits are high on 41.3% of cycles on average (top_power_short, known failing) and on 42.0% in the 64-symbol carriers of top_power, against 35%. With burst lengths and apertures over their full ranges the figure is 26.2% (top_power). Besides its own 64 symbols a burst keeps its chain running for the fill time of 20 symbols, about 8 symbols of aperture before its UW, the chain's latency of 9 to 19 symbols until its last LLR leaves sd_map, and about 4 more until its feed ends (109.9 symbols in all on average). The burst, the aperture and the latency alone take 1.34 times the burst, and no change that keeps the fill time, the window from S - A and the chain's latency reaches 35%: ending the feed at the last LLR and raising the active bit when the opening reaches sd_tune would give about 38.4% (estimated from the test's recorded events, not built) (doc/verification.rst, Power on short bursts).
-- Hold repair stays above the layout plan's 5 % of the cells in several runs. The SDC gives hold an uncertainty of 0.1 ns and times every port from the clock's arrival at one of the run's own flops at the corner being timed, and the flow repairs hold with a margin of 0.2 ns. SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin. A flop that feeds another flop directly takes about one buffer per bit, an SRAM input driven straight from a unit input about four, and an output driven from a flop about 0.5 ns of delay, because the minimum output delay of -0.3 ns and the hold uncertainty exceed a flop's clock-to-output delay of about 0.11 ns. Under this SDC sd_chan_lc4t2 takes 1,998 hold buffers (5.6 %), sd_fe 522 (5.8 %), sd_est_post_rotation_lc2uw4 2,127 (5.9 %), sd_btp_lc2 5,998 (11.1 %), sd_dma_rest 3,369 at clock tree synthesis (12.8 %) and sd_regs 5,450 (34.3 %, with 2,673 output bits, most of them register settings). Runs not yet laid out under it took, at clock tree synthesis under the former SDC, sd_det_corr_lc2_uw32 3,955 (10.5 %, 3,199 of them on the detector history's enable flops) and sd_mf_lc2t3_rest 3,855 (11.6 %, before sd_mf dropped its copies of the descriptor, the ticket and the Farrow taps, which a proxy count of its hold endpoints puts at about 8 % after). That SDC gave every port one latency for both corners (early 0.338 ns, late 0.670 ns), which put about 0.28 ns of the slow corner's tree into every port's hold check at the fast corner, so those two counts are high by their ports' share (doc/units/syn.rst, Runs, and the unit notes give the split of each run). Clock gating in synthesis, which removes the holding loops, was tried under the former SDC and not kept, because the deeper tree no longer matched that fixed latency. The reference flop follows the run's own tree, and clock gating has not been tried again.
-- Layout (`make pnr`, doc/units/syn.rst, Runs): under this revision's SDC sd_trk_gain, sd_mf_farrow, sd_map and sd_tune_mix pass every check of `syn/pnr_check.py`, and sd_fe (its third run) and sd_regs route every net with no router DRC violation and no negative slack at either corner and fail on hold buffers only. Under the former SDC sd_regs had stopped in global routing. sd_fe's runs are spent, with 5.8 % as its best figure. At each corner the clock's arrival at the reference flop lies inside that corner's tree in all nine runs that finished (sd_trk_gain: 0.415 ns within 0.395 to 0.436 ns slow, 0.192 ns within 0.177 to 0.203 ns fast), as `syn/pnr_check.py` checks. sd_chan_lc4t2, sd_btp_lc2 (its first run) and sd_est_post_rotation_lc2uw4 (its first run) also route every net with no router DRC violation and no negative slack and fail on hold buffers only (5.6 %, 11.1 % and 5.9 %), and the fast-corner hold misses of sd_chan_lc4t2's output ports under the former SDC are gone (0.179 ns). sd_dma_rest took 3,369 hold buffers at clock tree synthesis (12.8 %) and stopped in global routing with congestion again, not traced. The other 10 runs have no complete run under this SDC. Under the former SDC sd_trk_lc2_rest, sd_mf_lc2t3_rest and sd_det_lc2_uw32_rest did not finish (4.1 %, 9.3 % and 8.9 % hold buffers by then), and sd_det_corr_lc2_uw32, sd_tune_rest, sd_dma_axi and four runs of sd_est have never been laid out. The flow estimates parasitics with `syn/layer_rc.tcl`, fitted to the extraction of one run (sd_trk_gain) by `syn/rc_fit.py`, because the platform's wire RC is about five times the resistance that OpenRCX extracts on Metal2 and Metal3 and left output ports under the hold margin after extraction (doc/units/syn.rst, Parasitic estimates). The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
+- Hold repair stays above the layout plan's 5 % of the cells in several runs. The SDC gives hold an uncertainty of 0.1 ns and times every port from the clock's arrival at one of the run's own flops at the corner being timed, and the flow repairs hold with a margin of 0.2 ns. SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin. A flop that feeds another flop directly takes about one buffer per bit, an SRAM input driven straight from a unit input about four, and an output driven from a flop about 0.5 ns of delay, because the minimum output delay of -0.3 ns and the hold uncertainty exceed a flop's clock-to-output delay of about 0.11 ns. Under this SDC sd_chan_lc4t2 takes 1,998 hold buffers (5.6 %), sd_fe 522 (5.8 %), sd_est_post_rotation_lc2uw4 2,127 (5.9 %), sd_btp_lc2 5,998 (11.1 %), sd_dma_rest 3,369 at clock tree synthesis (12.8 %) and sd_regs 5,450 (34.3 %, with 2,673 output bits, most of them register settings). Three runs unfinished at the end of this revision had taken 4,488 (sd_det_corr_lc2_uw32, 11.9 %), 3,354 (sd_est_post_lc2uw4_rest, 8.8 %) and 4,023 (sd_est_calc_lc2uw4_rest, 10.3 %) by global routing. Under the former SDC sd_mf_lc2t3_rest took 3,855 (11.6 %, before sd_mf dropped its copies of the descriptor, the ticket and the Farrow taps, which a proxy count of its hold endpoints puts at about 8 % after). That SDC gave every port one latency for both corners (early 0.338 ns, late 0.670 ns), which put about 0.28 ns of the slow corner's tree into every port's hold check at the fast corner, so that count is high by its ports' share (doc/units/syn.rst, Runs, and the unit notes give the split of each run). Clock gating in synthesis, which removes the holding loops, was tried under the former SDC and not kept, because the deeper tree no longer matched that fixed latency. The reference flop follows the run's own tree, and clock gating has not been tried again.
+- Layout (`make pnr`, doc/units/syn.rst, Runs): under this revision's SDC sd_trk_gain, sd_mf_farrow, sd_map and sd_tune_mix pass every check of `syn/pnr_check.py`, and sd_fe (its third run) and sd_regs route every net with no router DRC violation and no negative slack at either corner and fail on hold buffers only. Under the former SDC sd_regs had stopped in global routing. sd_fe's runs are spent, with 5.8 % as its best figure. At each corner the clock's arrival at the reference flop lies inside that corner's tree in all nine runs that finished (sd_trk_gain: 0.415 ns within 0.395 to 0.436 ns slow, 0.192 ns within 0.177 to 0.203 ns fast), as `syn/pnr_check.py` checks. sd_chan_lc4t2, sd_btp_lc2 (its first run) and sd_est_post_rotation_lc2uw4 (its first run) also route every net with no router DRC violation and no negative slack and fail on hold buffers only (5.6 %, 11.1 % and 5.9 %), and the fast-corner hold misses of sd_chan_lc4t2's output ports under the former SDC are gone (0.179 ns). sd_dma_rest took 3,369 hold buffers at clock tree synthesis (12.8 %) and stopped in global routing with congestion again, not traced. The other 10 runs have no complete run under this SDC. sd_det_corr_lc2_uw32, sd_est_post_lc2uw4_rest and sd_est_calc_lc2uw4_rest were in detailed routing at the end of this revision, after 4,488, 3,354 and 4,023 hold buffers (11.9 %, 8.8 % and 10.3 %). Under the former SDC sd_trk_lc2_rest, sd_mf_lc2t3_rest and sd_det_lc2_uw32_rest did not finish (4.1 %, 9.3 % and 8.9 % hold buffers by then), and sd_det_corr_lc2_uw32, sd_tune_rest, sd_dma_axi and four runs of sd_est have never been laid out. The flow estimates parasitics with `syn/layer_rc.tcl`, fitted to the extraction of one run (sd_trk_gain) by `syn/rc_fit.py`, because the platform's wire RC is about five times the resistance that OpenRCX extracts on Metal2 and Metal3 and left output ports under the hold margin after extraction (doc/units/syn.rst, Parasitic estimates). The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
 - The line and branch figure does not measure the functions of the packages `sd_pkg` (`decim_of`, `uw_symbols`, `lane_of`, `map_hdr_of`, `dma_hdr_of`), `sd_btp_pkg`, `sd_det_pkg` and `sd_mf_pkg`, because Verilator 5.052 places no coverage point in them, although no file is excluded. They are exercised only through the units that call them (doc/verification.rst, Line and branch coverage).
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. Every harness, the ticket banks included (`make formal-btp-switch-sim`), also runs its properties as concurrent assertions in Verilator under random stimulus, where the 24-bit superframe number and the 48-bit time base never wrap. The unit testbench of sd_btp checks the bank of every ticket against its model.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, above). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain. At 2.5 samples per symbol (3.2 Msym/s, and 1.6 Msym/s at d = 1) the items of that measurement start before sd_mf's delay line, cleared at the cold opening, has filled (35 input samples, 14 symbols), so the scale is taken partly on a filter that is still filling. This was found by reading the unit notes and has not been simulated. The detection figures at 3.2 and 1.6 Msym/s (top_detect) include its effect.
