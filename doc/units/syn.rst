@@ -6,7 +6,7 @@ It runs outside CI and writes everything under ``build/synth``.
 The flow reads the RTL through Yosys's slang frontend with ``SYNTHESIS`` defined, so the RAM wrappers build on the IHP SRAM macros and the assertion blocks drop out.
 The configuration is ``syn/config.mk`` with the constraints in ``syn/constraint.sdc``, and the same pair drives the layout (``SD_TOP`` picks the top, ``sd_bdm`` by default).
 
-A single flow run of ``sd_bdm`` maps the modules with ABC one after another and has not finished within the time of a working session on this machine.
+A single flow run of ``sd_bdm`` maps the modules with ABC one after another and does not finish within a working session on this machine (one such run, with ``ABC_AREA = 1``, was stopped after 2 h 15 min before ABC).
 ``make synth`` therefore synthesizes bottom-up, from the same config and SDC.
 Each unit is a run of its own, in parallel (``syn/synth_unit.sh``), and so is the second lane's ``sd_tune`` (``LANE = 1``).
 A last run synthesizes the glue, that is ``sd_bdm`` and both ``sd_lane`` modules with every unit left as a black box (``SYNTH_BLACKBOXES``).
@@ -47,7 +47,7 @@ The glue itself is not buffered.
    * - clock transition
      - 0.15 ns
    * - port reference
-     - ``clk`` at the clock pin of the reference flop, the first standard-cell flop on ``clk`` by name that drives an output port (or else whose output has a load): the ideal edge before clock tree synthesis, that flop's insertion delay at each corner afterwards
+     - ``clk`` at the clock pin of the reference flop (Port timing below): the ideal edge before clock tree synthesis, that flop's insertion delay at each corner afterwards
    * - input delay against the port reference, every input but ``i_clk``
      - max 3.906 ns (a quarter period), min 0.5 ns
    * - output delay against the port reference, every output
@@ -68,101 +68,51 @@ The SRAM macros are placed by the flow's macro placer with a 20 um halo.
 Their ``VDD!``, ``VDDARRAY!`` and ``VSS!`` straps on Metal4 are picked up by Metal5 stripes over each macro, which meet the TopMetal1 stripes (``syn/pdn.tcl``).
 ``VDDARRAY!`` joins ``VDD``, because the chip has no separate array supply.
 
-Hold is repaired by the flow after clock tree synthesis and after global routing with a margin of 0.2 ns.
-The SDC gives hold an uncertainty of 0.1 ns of its own and times the ports from the clock's arrival at one of the run's own flops (``set_input_delay -reference_pin``).
-Every input-to-register path of a register bank needs a delay, so ``sd_regs`` can need more new buffers than the resizer's default limit of 20 %.
-``syn/repair_hold.tcl`` raises the limit to 60 % through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks.
-Both repairs time the design with estimated parasitics, from the placement at clock tree synthesis and from the global routes after global routing.
-The wire RC of these estimates is ``syn/layer_rc.tcl`` (``LAYER_PARASITICS_FILE``), fitted to the extraction of OpenRCX (Parasitic estimates below).
-
-After the flow, ``syn/pnr_sta.tcl`` reads the final database with the parasitics extracted by OpenRCX, defines the slow and fast corners, and writes the worst slack and total negative slack for setup and hold at each corner, with propagated clocks.
-It also counts the cells, the area, the routed nets and the signal nets that have no wire.
-At each corner it reports the worst hold path from the inputs and to the outputs with the clock paths expanded (``paths_port_in_<corner>.txt``, ``paths_port_out_<corner>.txt``), reads the clock's arrival at the reference flop from them, and reads the range of the tree's insertion delay from ``report_clock_latency``.
-``syn/pnr_check.py`` reads these figures for every run, with the hold buffers that the repair logs of clock tree synthesis and global routing report (``Inserted N hold buffers``), the cells of the run's own flow synthesis, the router's log and its DRC report, and the wall time of the flow.
-It fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, a slack is negative at either corner, the ports are not timed from the reference flop or its arrival lies outside that corner's tree, or the hold buffers exceed 5 % of the run's cells.
+A run passes when every net is routed, the router reports no DRC violation and no setup or hold slack is negative at the slow or the fast corner, as the requirements ask.
+The layout plan adds its own rule that hold buffers stay within 5 % of the run's cells.
 A run over that share is fixed in the RTL or the floorplan, not accepted.
-It writes the rows of the table of runs to ``build/pnr/syn_runs_table.rst``.
 
-The flops that drive and take the ports in the chip sit on the same tree as the unit's own and are fast or slow at the same corner.
-A port is therefore launched or captured at the reference flop's arrival in the corner being timed, and the spread between that flop and the unit's other leaves is the skew that the hold uncertainty covers.
-A single latency for every corner would put the difference between the slow and the fast tree (about 0.28 ns) into every port's hold check at the fast corner.
-No reference flop name is written into the SDC, because the SDC picks it from the netlist at every stage, and the flow's written SDC of each stage keeps the pin.
+Port timing
+^^^^^^^^^^^
+
+In the chip, the flops that drive and take a unit's ports are on the same clock tree as the unit's own flops, so they are fast or slow at the same corner.
+The SDC therefore times every port from the clock's arrival at one of the run's own flops, the reference flop (``set_input_delay`` and ``set_output_delay`` with ``-reference_pin``).
+Before clock tree synthesis that arrival is the ideal edge.
+Afterwards it is the reference flop's insertion delay at the corner being timed, so a hold check at the fast corner launches or captures the port with the fast tree and a setup check at the slow corner with the slow tree.
+The spread between the reference flop and the unit's other leaves is skew, which the hold uncertainty of 0.1 ns covers.
+One latency for both corners would instead put the difference between the slow and the fast tree (about 0.28 ns) into every port's hold check at the fast corner.
+
+The reference flop is the first standard-cell flop on ``clk``, by name, that drives an output port.
+A unit without such a flop takes the first one whose output has a load.
+A flop whose loads are all dead logic is removed by the dead logic removal at floorplan, and the timer then stops at a missing reference pin, while a flop that drives a port stays and every stage picks the same one.
+No flop name is written into the SDC, because the SDC picks the flop from the netlist at every stage, and the SDC that the flow writes for each stage keeps the pin.
 
 Parasitic estimates
 ^^^^^^^^^^^^^^^^^^^
 
-The flow repairs timing with estimated parasitics, while ``syn/pnr_sta.tcl`` signs off with the parasitics that OpenRCX extracts from the routed layout.
-Until this revision the estimates used the wire RC of the flow's IHP platform (its ``setRC.tcl``).
-That file gives Metal2 and Metal3 2.5 and 1.5 Ohm per um, about five times the 0.44 Ohm per um that OpenRCX extracts (the tech LEF's 0.103 Ohm per square at the 0.2 um width is 0.52), 2 Ohm per via against 20, and 10 to 30 % more capacitance per um.
+The flow repairs timing with estimated parasitics, from the placement at clock tree synthesis and from the global routes after global routing, while ``syn/pnr_sta.tcl`` signs off with the parasitics that OpenRCX extracts from the routed layout.
+The wire RC of the estimates is ``syn/layer_rc.tcl`` (``LAYER_PARASITICS_FILE``), fitted to that extraction, in place of the RC of the flow's IHP platform (its ``setRC.tcl``).
+
+The platform's file gives Metal2 and Metal3 2.5 and 1.5 Ohm per um, about five times the 0.44 Ohm per um that OpenRCX extracts (the tech LEF's 0.103 Ohm per square at the 0.2 um width is 0.52), 2 Ohm per via against 20, and 10 to 30 % more capacitance per um.
 Global routing also counts about 40 % more wire than the detailed router lays.
-The estimates therefore put the clock tree and the hold delays later than sign-off does.
+With the platform's values the estimates put the clock tree and the hold delays later than sign-off does, so the repair stops short of the delay that sign-off needs.
+In a register-to-register hold check most of that error lies on both clock paths and cancels, but less of it cancels at an output port, and three output ports of ``sd_tune_mix`` met the margin in the repair and missed it after extraction.
 
-In a register-to-register hold check the error of the tree lies on both clock paths, and most of it cancels.
-Under the former SDC an output port was captured at a fixed source latency of a virtual clock ``vclk``, so the whole error of the launching tree and of the data path went into its slack.
-This is why the three ports of ``sd_tune_mix`` stayed above the 0.2 ns margin in the repair after global routing and failed after extraction.
+We compared the estimates with sign-off on the output ports of one ``make pnr`` run of ``sd_trk_gain``, on copies of its databases in OpenROAD outside ``make``, each timed with the SDC that the flow wrote for its stage.
+That run captured the ports at a fixed latency of a virtual clock, so the figures compare parasitics and not port timing.
 
-We timed the output ports of ``sd_trk_gain`` at the fast corner on copies of the databases of its ``make pnr`` run, each with the SDC that the flow wrote for that stage, in OpenROAD outside ``make``.
-Columns (a) to (d) use the platform's wire RC or no estimate, and (a') and (b') repeat (a) and (b) with ``syn/layer_rc.tcl``.
-
-.. list-table:: Hold slack at the fast corner of the worst output ports of ``sd_trk_gain`` (ns)
+.. list-table:: Fast-corner hold slack of the 46 output ports of ``sd_trk_gain``, estimate minus sign-off (ns)
    :header-rows: 1
 
-   * - port
-     - (a) ``4_1_cts.odb``, placement estimate
-     - (b) ``5_1_grt.odb``, global-route estimate
-     - (c) ``6_final.odb``, no parasitics
-     - (d) ``6_final.odb`` with the SPEF (``syn/pnr_sta.tcl``)
-     - (a') as (a), fitted RC
-     - (b') as (b), fitted RC
-   * - ``o_gain_odd[8]``
-     - 0.339
-     - 0.358
-     - 0.206
-     - 0.258
-     - 0.282
-     - 0.280
-   * - ``o_gain_odd[9]``
-     - 0.351
-     - 0.374
-     - 0.206
-     - 0.262
-     - 0.293
-     - 0.288
-   * - ``o_gain_odd[11]``
-     - 0.352
-     - 0.378
-     - 0.206
-     - 0.262
-     - 0.293
-     - 0.291
-   * - ``o_gain_even[2]``
-     - 0.357
-     - 0.382
-     - 0.207
-     - 0.263
-     - 0.287
-     - 0.289
-   * - clock at the flop of ``o_gain_odd[8]``
-     - 0.245
-     - 0.239
-     - 0.147
-     - 0.178
-     - 0.190
-     - 0.183
-   * - (d) minus this column, 46 ports
-     - -0.103 to -0.076
-     - -0.128 to -0.089
-     - 0.052 to 0.134
-     - 0
-     - -0.032 to -0.006
-     - -0.029 to 0.018
-
-The SDC of every stage carries the latency of ``vclk`` (early 0.338 ns, late 0.670 ns), propagated clocks and the 6 fF port load.
-The 352 hold cells of clock tree synthesis (``sg13g2_dlygate4sd3_1``) and the 46 output buffers reach the final database with the same masters, and the repair after global routing added none.
-Without any parasitics (c) the ports are lower still, because the wires then carry no load.
-On ``o_gain_odd[8]`` the launching clock arrives 0.061 ns earlier after extraction than in the global-route estimate, and the data path is 0.039 ns shorter.
-The error grows with wire length, so the larger ``sd_tune_mix`` (21,507 nets against 8,083) can lose more than the 0.11 ns of ``sd_trk_gain``.
-Its databases were not kept, so its 0.29 ns was not measured again.
+   * - estimate
+     - platform RC
+     - fitted RC (``syn/layer_rc.tcl``)
+   * - placement (``4_1_cts.odb``)
+     - 0.076 to 0.103
+     - 0.006 to 0.032
+   * - global routes (``5_1_grt.odb``)
+     - 0.089 to 0.128
+     - -0.018 to 0.029
 
 ``syn/layer_rc.tcl`` is generated by ``syn/rc_fit.py`` from a routed run.
 The script fits the extracted capacitance and resistance of every net to its routed length per layer and its vias, and scales the layer values by the ratio of routed to global-routed length (0.707 here).
@@ -180,108 +130,68 @@ The present file was made from the ``sd_trk_gain`` run above:
    python3 syn/rc_fit.py $RESULTS/6_final.def $RESULTS/6_final.spef \
      placement_lengths.txt global_route_lengths.txt > syn/layer_rc.tcl
 
-We tested the file on copies of the run's databases only, without a new layout run.
+The fit has these limits:
 
-* The repair step of global routing (``repair_timing`` with the flow's arguments) on ``5_1_grt.odb`` finds no endpoint below the margin with the platform's wire RC, as the run's log shows, and 5 with the fitted RC, 4 of them among the 12 register pins that are below 0.2 ns at sign-off. It inserts 4 buffers.
-* Clock tree synthesis and its repair on ``3_place.odb``, with the commands of the flow's ``cts`` stage, build 22 clock buffers instead of 24 and insert 352 hold buffers, as the run did. The tree's fastest flop is at 0.183 ns in the fitted estimate against 0.234 ns with the platform's RC.
-
-Neither step was routed afterwards, so there is no sign-off figure of the fitted flow yet.
-The following limits remain.
-
-* The fit comes from one run. A larger run can have another ratio of routed to global-routed length.
+* It comes from one run. A larger run can have another ratio of routed to global-routed length.
 * Both estimates stay slightly optimistic on the ports of ``sd_trk_gain``, by 0.020 ns on average at placement and 0.009 ns after global routing.
 * The placement estimate times the leaf clock nets with the signal RC, whose capacitance per um is about a third above the extracted one on those nets.
-* Output ports now get the hold delay that sign-off needs and the old estimates hid, so a run close to the 5 % limit on hold buffers can move over it.
 
-Hold endpoints before repair
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Hold repair
+^^^^^^^^^^^
 
-To see what the hold buffers are for, we ran clock tree synthesis again on the placed databases of the first three runs of this revision without its repair (``SKIP_CTS_REPAIR_TIMING=1``, outside ``make``) and counted the endpoints whose hold slack is below the flow's 0.2 ns margin.
+The flow repairs hold after clock tree synthesis and after global routing, with a margin of 0.2 ns (``HOLD_SLACK_MARGIN``) on top of the SDC's hold uncertainty of 0.1 ns.
+Every input-to-register path of a register bank needs a delay, so ``sd_regs`` can need more new buffers than the resizer's default limit of 20 %.
+``syn/repair_hold.tcl`` raises the limit to 60 % through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks.
 
-.. list-table:: Hold endpoints below 0.2 ns after clock tree synthesis, before repair
-   :header-rows: 1
+The hold buffers sit on four kinds of path:
 
-   * - run
-     - output ports, fast corner (negative)
-     - register pins, fast corner (negative)
-     - endpoints at the slow corner (negative)
-     - hold buffers of the repair
-   * - ``sd_fe``
-     - 98 (94)
-     - 523 (0)
-     - 65 ports (2)
-     - 839
-   * - ``sd_map``
-     - 386 (386)
-     - 2,018 (0)
-     - 606 register pins (0)
-     - 3,132
-   * - ``sd_regs``
-     - 2,524 (2,515)
-     - 2,574 (0)
-     - 45 register pins (0)
-     - 5,666
+* Registers that hold their value.
+  SG13G2 has no flop with an enable, so Yosys builds a register that holds as a plain flop with a mux from its own output.
+  At the fast corner that loop (clock to Q, ``a21oi``, ``nor2``) takes about 0.18 ns, which leaves about 0.10 ns of hold slack after the uncertainty, and the repair buffers every such flop up to the margin.
+* Registers loaded straight from another register, about one buffer per bit.
+* SRAM data inputs, whose hold time is 0.3 to 0.45 ns at the fast corner.
+  A pin driven straight from a unit input takes about four buffers and one driven from a register about one.
+* Output ports driven from a flop.
+  The minimum output delay of -0.3 ns and the hold uncertainty of 0.1 ns exceed a flop's clock-to-output delay of about 0.11 ns, so such a port needs about 0.3 ns of delay at the fast corner, and about 0.5 ns with the margin.
 
-No register-to-register or input-to-register path has negative hold slack at either corner.
-Every negative endpoint is an output port at the fast corner, whose capture is timed with the late latency of the slow corner, and the remaining endpoints have positive slack below the 0.2 ns margin.
+Clock gating is not built.
+The flow does not map enable flops onto the PDK's clock gate (``sg13g2_lgcp_1``), although the architecture notes plan it (Clock, reset and time), so every register that holds keeps its mux and its hold buffers.
+The units therefore keep an enable only where a register must hold, and pipeline registers whose inputs stand still while the lane is idle load in every clock (the Registers sections of the unit notes).
 
-Nearly all of those register pins are self loops: 2,570 of 2,574 in ``sd_regs``, 1,898 of 2,018 in ``sd_map`` and 488 of 523 in ``sd_fe`` have their own flop as startpoint.
-SG13G2 has no flop with an enable, so Yosys builds a flop that holds its value as a plain flop with a mux from its own output.
-At the fast corner that loop (clock to Q, ``a21oi``, ``nor2``) takes about 0.18 ns, which leaves about 0.10 ns of hold slack after the 0.1 ns uncertainty, and the repair buffers every such flop up to the 0.2 ns margin.
-The hold buffers therefore come from two causes: the output ports under the latency of ``vclk``, and the enable flops under the margin.
+Flow runs up to clock tree synthesis without the repair (``SKIP_CTS_REPAIR_TIMING=1``, outside ``make``) show how far the holding loops dominate.
+Of the register pins below the margin, 2,570 of 2,574 in ``sd_regs``, 1,898 of 2,018 in ``sd_map`` and 488 of 523 in ``sd_fe`` had their own flop as startpoint.
+These counts were taken on earlier RTL of the three units.
 
-Clock gating removes the second cause, because a gated flop has no feedback mux.
-We tried it outside ``make``, with the ``clockgate`` pass of Yosys placing ``sg13g2_lgcp_1`` gates on groups of at least four flops just before the flops are mapped (enable flops with a synchronous reset get the enable "enable or reset"), and ran the flow up to clock tree synthesis on the three units.
-The netlists passed ``make gate-reset`` and ``make gate-top`` (``smoke``) with all three units from their gated netlists.
+Sign-off and checks
+^^^^^^^^^^^^^^^^^^^
 
-.. list-table:: Trial with clock gating, flow up to clock tree synthesis
-   :header-rows: 1
+After the flow, ``syn/pnr_sta.tcl`` reads the final database with the parasitics extracted by OpenRCX, defines the slow and fast corners, and writes the worst slack and total negative slack for setup and hold at each corner, with propagated clocks.
+It also counts the cells, the area, the routed nets and the signal nets that have no wire.
+At each corner it reports the worst hold path from the inputs and to the outputs with the clock paths expanded (``paths_port_in_<corner>.txt``, ``paths_port_out_<corner>.txt``), reads the clock's arrival at the reference flop from them, and reads the range of the tree's insertion delay from ``report_clock_latency``.
 
-   * - run
-     - cells, without / with gates
-     - hold buffers with gates
-     - self loops below 0.2 ns, with gates
-     - clock insertion delay with gates (ns), fast minimum / slow maximum
-   * - ``sd_fe``
-     - 10,080 / 8,562
-     - 677 (7.9 %)
-     - 74
-     - 0.434 / 1.080
-   * - ``sd_regs``
-     - 15,657 / 10,197
-     - 4,805 (47 %)
-     - 1,367
-     - 0.570 / 1.577
-   * - ``sd_map``
-     - 23,007 / 20,910
-     - 1,361 (6.5 %)
-     - 1
-     - 0.549 / 1.399
+``syn/pnr_check.py`` reads these figures for every run, with the hold buffers that the repair logs of clock tree synthesis and global routing report (``Inserted N hold buffers``), the cells of the run's own flow synthesis, the router's log and its DRC report, and the wall time of the flow.
+It fails when a report or a figure is missing or cannot be parsed, a net is unrouted, the router reports a DRC violation, a slack is negative at either corner, the ports are not timed from the reference flop or its arrival lies outside that corner's tree, or the hold buffers exceed 5 % of the run's cells.
+It prints one line per run and writes the figures of each finished run as list-table rows to ``build/pnr/syn_runs_table.rst``, with the nets routed and the router's violation count, and with the slacks grouped by corner.
 
-The gates take 11 to 35 % of the cells away, and nearly every self loop with them.
-The 1,367 loops left in ``sd_regs`` are mostly the LLR ring settings and ``rec_base_r``, whose byte lanes are written as ``(q & ~mask) | (data & mask)``, a form in which Yosys sees no enable.
-Every run still stays above 5 %, because the deeper tree (a balanced tree to the gates, the gate, a tree below it) raised the insertion delay at the slow corner by 0.33 to 0.57 ns and the skew to up to 0.52 ns.
-Direct register-to-register paths under different gates then fall below the margin, and the latency of ``vclk``, measured on the ungated ``sd_fe`` tree, no longer matches the tree.
-Measured again on the gated tree, its late latency would be 1.080 ns against a fast tree starting at 0.434 ns, which adds about 0.4 ns to the hold requirement of every output port.
-The flow of this revision therefore has no clock gating, and the runs table gives the ungated figures.
-
-Runs
-^^^^
+Layout runs
+^^^^^^^^^^^
 
 Routing takes about an hour per 30,000 cells on this machine, so every run holds at most about 60,000 cells after flow synthesis and routes within a working session.
 ``syn/runs.txt`` lists the runs, one line each: name, top module, size defines, top parameters and the modules left out.
 ``make synth-<run>`` synthesizes one run and ``make pnr PNR_UNITS=<run>`` lays it out.
-``PNR_UNITS`` names every layout run, smallest first.
+By default ``PNR_UNITS`` names all 20 layout runs.
 
 * ``sd_fe``, ``sd_regs`` and ``sd_map`` are laid out whole.
 * ``sd_chan`` and ``sd_btp`` are laid out in reduced forms.
 * ``sd_tune`` and ``sd_dma`` are laid out whole, and ``sd_mf``, ``sd_det``, ``sd_est`` and ``sd_trk`` in their reduced forms, each in pieces.
 * ``sd_bdm`` and ``sd_lane`` hold only the instances of the units and the nets between them, so they have no run.
+* The second lane's ``sd_tune`` differs from the laid-out one by its ``LANE`` parameter only and has no run of its own.
 
 A reduced form sets size defines whose defaults are the chip's sizes, so it keeps every module and pipeline stage of the unit and shrinks only what is replicated: channels per lane (``SD_LANE_CHANNELS``, read by ``sd_pkg``), taps, history depth, UW blocks and plan slots.
 Word widths are never reduced.
 The reduced forms are linted and elaborated with their defines, but not simulated, because the unit testbenches are built for the chip's sizes.
 Where arithmetic that serves one item per clock dominates a unit, its smallest form stays above 60,000 cells, and the unit is laid out in pieces.
+The lines under ``SYNTHESIS ONLY`` in ``syn/runs.txt`` are reduced forms above the size of a layout run, or replaced by a smaller form, and are kept for ``make synth-<run>``.
 
 A run in pieces leaves out submodules of its top, each laid out in a run of its own.
 The module is read as a black box (``SYNTH_BLACKBOXES``), and ``syn/leave_out.tcl``, run at the flow's ``SYNTH_CANONICALIZE_TCL`` hook, removes its instances with ``expose -evert`` in Yosys, so that their connections become ports of the run.
@@ -290,247 +200,260 @@ The pins are timed like the unit's own ports, with a quarter of the period outsi
 A path from the rest of a unit into a piece is therefore checked in two parts, each with 3.906 ns for the other side, and is timed as a whole only in the joined netlist of ``make synth``.
 The pieces are left out rather than placed as hard macros, because a macro needs the abstract of the piece's finished run.
 
-* The run ``sd_bdm_rest`` was removed because ``sd_bdm`` no longer has logic of its own.
-  It laid out the late-correction counter and the interrupt events, which now sit in ``sd_regs``, their only reader.
-  Its 27 cells took 16 hold buffers, one or two on each output pin, so it failed the 5 % limit.
-* The second lane's ``sd_tune`` differs from the laid-out one by its ``LANE`` parameter only and has no run of its own.
 * The UW interpolator of ``sd_est_calc`` is ``sd_est_cubic`` with its slope output (``TAG_W = 6``, ``SLOPE = 1``) and is a run of its own, while the readout's interpolator stays in ``sd_est_lc2uw4_rest``.
-* ``sd_trk_sincos`` is combinational between two registers of ``sd_trk``, so it stays in ``sd_trk_lc2_rest``.
-* The history of ``sd_det`` (``sd_det_hist``) is instantiated in ``sd_det_corr`` and laid out with it in ``sd_det_corr_lc2_uw32``, because its window to the correlator is 576 bits wide in the reduced form and would otherwise be output ports of a run (Detector history).
 * ``sd_est_post`` is left out of ``sd_est_calc_lc2uw4_rest`` and laid out in ``sd_est_post_lc2uw4_rest``, which in turn leaves out its rotation step (``sd_est_post_rotation``).
+* ``sd_trk_sincos`` is combinational between two registers of ``sd_trk``, so it stays in ``sd_trk_lc2_rest``.
+* The history of ``sd_det`` (``sd_det_hist``) is instantiated in ``sd_det_corr`` and laid out with it in ``sd_det_corr_lc2_uw32``, because its window to the correlator is 576 bits wide in the reduced form and would otherwise be output ports of a run.
 
-.. list-table:: Layout runs (cells after flow synthesis, ``make synth-<run>``; layout figures from ``make pnr``, slack in ns)
+.. list-table:: Layout runs (``syn/runs.txt``)
    :header-rows: 1
 
    * - run
      - modules
      - defines and parameters
-     - cells
-     - hold buffers
-     - nets routed
-     - router DRC
-     - setup / hold, slow
-     - setup / hold, fast
-     - wall time
    * - ``sd_fe``
      - ``sd_fe``
      - none
-     - 8,981
-     - 522 (5.8 %)
-     - 9,620 of 9,620
-     - 0
-     - 5.837 / 0.537
-     - 10.176 / 0.181
-     - 0.5 h
    * - ``sd_regs``
      - ``sd_regs``
      - none
-     - 15,884
-     - 5,450 (34.3 %)
-     - 28,128 of 28,128
-     - 0
-     - 2.562 / 0.569
-     - 7.945 / 0.155
-     - 1.2 h
    * - ``sd_map``
      - ``sd_map``
      - none
-     - 19,422
-     - 576 (3.0 %)
-     - 20,006 of 20,006
-     - 0
-     - 3.866 / 0.346
-     - 7.143 / 0.171
-     - 0.8 h
    * - ``sd_chan_lc4t2``
      - ``sd_chan``
      - ``SD_LANE_CHANNELS=4``, ``SD_CHAN_BRANCH_TAPS=2``
-     - 35,652
-     - 1,998 (5.6 %)
-     - 37,892 of 37,892
-     - 0
-     - 5.230 / 0.537
-     - 10.089 / 0.179
-     - 0.8 h
    * - ``sd_btp_lc2``
      - ``sd_btp``
      - ``SD_LANE_CHANNELS=2``
-     - 54,177
-     - 5,998 (11.1 %)
-     - 57,330 of 57,330
-     - 0
-     - 3.598 / 0.359
-     - 6.220 / 0.176
-     - 1.2 h
    * - ``sd_tune_rest``
      - ``sd_tune`` without ``sd_tune_mix``
      - none
-     - 50,672
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
    * - ``sd_tune_mix``
      - ``sd_tune_mix``
      - none
-     - 20,345
-     - 865 (4.3 %)
-     - 21,461 of 21,461
-     - 0
-     - 2.141 / 0.608
-     - 7.768 / 0.182
-     - 0.7 h
    * - ``sd_dma_rest``
      - ``sd_dma`` without ``sd_dma_axi``
      - none
+   * - ``sd_dma_axi``
+     - ``sd_dma_axi``
+     - none
+   * - ``sd_mf_lc2t3_rest``
+     - ``sd_mf`` without ``sd_mf_farrow``
+     - ``SD_LANE_CHANNELS=2``, ``SD_MF_TAPS=3``
+   * - ``sd_mf_farrow``
+     - ``sd_mf_farrow``
+     - none
+   * - ``sd_trk_lc2_rest``
+     - ``sd_trk`` without ``sd_trk_gain``
+     - ``SD_LANE_CHANNELS=2``
+   * - ``sd_trk_gain``
+     - ``sd_trk_gain``
+     - none
+   * - ``sd_det_lc2_uw32_rest``
+     - ``sd_det`` without ``sd_det_corr``
+     - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
+   * - ``sd_det_corr_lc2_uw32``
+     - ``sd_det_corr`` with ``sd_det_hist``
+     - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
+   * - ``sd_est_lc2uw4_rest``
+     - ``sd_est`` without ``sd_est_calc``
+     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
+   * - ``sd_est_calc_lc2uw4_rest``
+     - ``sd_est_calc`` without ``sd_est_post``, ``sd_est_cubic``
+     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
+   * - ``sd_est_cubic_uw_lc2uw4``
+     - ``sd_est_cubic``
+     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``, ``TAG_W=6``, ``SLOPE=1``
+   * - ``sd_est_post_lc2uw4_rest``
+     - ``sd_est_post`` without ``sd_est_post_rotation``
+     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
+   * - ``sd_est_post_rotation_lc2uw4``
+     - ``sd_est_post_rotation``
+     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
+
+``make synth-<run>`` meets 15.625 ns at the slow corner on every run after flow synthesis, before layout.
+``make synth-sd_trk_lc2_rest`` has not been run with the gear of the carrier loop (``trk.rst``, Loop).
+
+Runs
+^^^^
+
+The table gives the latest ``make pnr`` run of every layout run under the present SDC, in the order of ``syn/runs.txt``.
+A run that passes meets every check of ``syn/pnr_check.py``.
+A run that fails only the 5 % rule has every net routed, no router DRC violation and no negative slack at either corner, so it meets the requirements' checks, but its hold buffers exceed the layout plan's 5 % of its cells.
+Rows that read "not laid out under this SDC" wait for their runs.
+
+.. list-table:: Layout runs (``make pnr``, slack in ns)
+   :header-rows: 1
+
+   * - run
+     - cells
+     - result
+     - hold buffers
+     - setup slack, slow / fast
+     - hold slack, slow / fast
+     - wall time
+   * - ``sd_fe``
+     - 8,981
+     - fails only the 5 % rule
+     - 522 (5.8 %)
+     - 5.837 / 10.176
+     - 0.537 / 0.181
+     - 0.5 h
+   * - ``sd_regs``
+     - 15,884
+     - fails only the 5 % rule
+     - 5,450 (34.3 %)
+     - 2.562 / 7.945
+     - 0.569 / 0.155
+     - 1.2 h
+   * - ``sd_map``
+     - 19,422
+     - pass
+     - 576 (3.0 %)
+     - 3.866 / 7.143
+     - 0.346 / 0.171
+     - 0.8 h
+   * - ``sd_chan_lc4t2``
+     - 35,652
+     - fails only the 5 % rule
+     - 1,998 (5.6 %)
+     - 5.230 / 10.089
+     - 0.537 / 0.179
+     - 0.8 h
+   * - ``sd_btp_lc2``
+     - 54,177
+     - fails only the 5 % rule
+     - 5,998 (11.1 %)
+     - 3.598 / 6.220
+     - 0.359 / 0.176
+     - 1.2 h
+   * - ``sd_tune_rest``
+     - 50,672
+     - not laid out under this SDC
+     -
+     -
+     -
+     -
+   * - ``sd_tune_mix``
+     - 20,345
+     - pass
+     - 865 (4.3 %)
+     - 2.141 / 7.768
+     - 0.608 / 0.182
+     - 0.7 h
+   * - ``sd_dma_rest``
      - 26,384
+     - stopped in global routing (congestion)
      - 3,369 (12.8 %) at clock tree synthesis
-     - global routing failed (congestion, overflow on every layer)
-     - not reached
      - not reached
      - not reached
      - 0.9 h
    * - ``sd_dma_axi``
-     - ``sd_dma_axi``
-     - none
      - 45,497
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - not laid out under this SDC
+     -
+     -
+     -
+     -
    * - ``sd_mf_lc2t3_rest``
-     - ``sd_mf`` without ``sd_mf_farrow``
-     - ``SD_LANE_CHANNELS=2``, ``SD_MF_TAPS=3``
      - 31,419
-     - 2,919 (9.3 %) at clock tree synthesis and global routing of a run stopped in detailed routing
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - stopped at the end of this revision
+     - not laid out under this SDC
+     -
+     -
+     -
+     -
    * - ``sd_mf_farrow``
-     - ``sd_mf_farrow``
-     - none
      - 17,136
+     - pass
      - 575 (3.4 %)
-     - 17,457 of 17,457
-     - 0
-     - 4.224 / 0.589
-     - 8.627 / 0.152
+     - 4.224 / 8.627
+     - 0.589 / 0.152
      - 0.4 h
-   * - ``sd_det_lc2_uw32_rest``
-     - ``sd_det`` without ``sd_det_corr``
-     - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
-     - 45,545
-     - 4,066 (8.9 %) at clock tree synthesis of a run stopped in global routing
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - stopped at the end of this revision
-   * - ``sd_det_corr_lc2_uw32``
-     - ``sd_det_corr`` with ``sd_det_hist``
-     - ``SD_LANE_CHANNELS=2``, ``SD_DET_SEGMENTS=2``
-     - 37,571
-     - 4,488 (11.9 %) at clock tree synthesis and global routing of a run unfinished at the end of this revision
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - in detailed routing at the end of this revision
-   * - ``sd_est_lc2uw4_rest``
-     - ``sd_est`` without ``sd_est_calc``
-     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 42,158
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-   * - ``sd_est_calc_lc2uw4_rest``
-     - ``sd_est_calc`` without ``sd_est_post``, ``sd_est_cubic``
-     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 39,155
-     - 4,023 (10.3 %) at clock tree synthesis and global routing of a run unfinished at the end of this revision
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - in detailed routing at the end of this revision
-   * - ``sd_est_cubic_uw_lc2uw4``
-     - ``sd_est_cubic``
-     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``, ``TAG_W=6``, ``SLOPE=1``
-     - 43,207
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-   * - ``sd_est_post_lc2uw4_rest``
-     - ``sd_est_post`` without ``sd_est_post_rotation``
-     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 38,324
-     - 3,354 (8.8 %) at clock tree synthesis and global routing of a run unfinished at the end of this revision
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - in detailed routing at the end of this revision
-   * - ``sd_est_post_rotation_lc2uw4``
-     - ``sd_est_post_rotation``
-     - ``SD_LANE_CHANNELS=2``, ``SD_EST_UW_BLOCKS=4``
-     - 36,281
-     - 2,127 (5.9 %)
-     - 34,112 of 34,112
-     - 0
-     - 1.485 / 0.496
-     - 5.800 / 0.142
-     - 0.7 h
    * - ``sd_trk_lc2_rest``
-     - ``sd_trk`` without ``sd_trk_gain``
-     - ``SD_LANE_CHANNELS=2``
      - 46,992
-     - 1,937 (4.1 %) at clock tree synthesis and global routing of a run stopped in detailed routing
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - stopped at the end of this revision
+     - not laid out under this SDC
+     -
+     -
+     -
+     -
    * - ``sd_trk_gain``
-     - ``sd_trk_gain``
-     - none
      - 7,836
+     - pass
      - 270 (3.4 %)
-     - 7,996 of 7,996
-     - 0
-     - 7.143 / 0.614
-     - 10.053 / 0.187
+     - 7.143 / 10.053
+     - 0.614 / 0.187
      - 0.3 h
+   * - ``sd_det_lc2_uw32_rest``
+     - 45,545
+     - not laid out under this SDC
+     -
+     -
+     -
+     -
+   * - ``sd_det_corr_lc2_uw32``
+     - 37,571
+     - not laid out under this SDC
+     -
+     -
+     -
+     -
+   * - ``sd_est_lc2uw4_rest``
+     - 42,158
+     - not laid out under this SDC
+     -
+     -
+     -
+     -
+   * - ``sd_est_calc_lc2uw4_rest``
+     - 39,155
+     - not laid out under this SDC
+     -
+     -
+     -
+     -
+   * - ``sd_est_cubic_uw_lc2uw4``
+     - 43,207
+     - not laid out under this SDC
+     -
+     -
+     -
+     -
+   * - ``sd_est_post_lc2uw4_rest``
+     - 38,324
+     - not laid out under this SDC
+     -
+     -
+     -
+     -
+   * - ``sd_est_post_rotation_lc2uw4``
+     - 36,281
+     - fails only the 5 % rule
+     - 2,127 (5.9 %)
+     - 1.485 / 5.800
+     - 0.496 / 0.142
+     - 0.7 h
 
-The table gives the latest run of each. Runs of this revision time every port from the run's reference flop at each corner (Layout, above), and the rows of ``sd_fe``, ``sd_regs``, ``sd_map``, ``sd_chan_lc4t2``, ``sd_btp_lc2``, ``sd_tune_mix``, ``sd_dma_rest``, ``sd_mf_farrow``, ``sd_est_post_rotation_lc2uw4`` and ``sd_trk_gain`` come from them. The other rows come from earlier revisions, whose SDC timed the ports against ``vclk`` with one latency for both corners (early 0.338 ns, late 0.670 ns).
+Cells are the standard cells of the run's own flow synthesis, as ``syn/pnr_check.py`` counts them.
+A row not laid out under this SDC gives the cells of an earlier synthesis of the run, by ``make synth-<run>`` or by the flow itself, and the count of ``sd_trk_lc2_rest`` includes the gear of the carrier loop.
+Hold buffers are the sum of both repairs, as a share of the cells.
+The runs shared the 8-core machine with two or three other runs and, for part of their time, with simulation (load averages of 2 to 27), so the wall times are not those of an idle machine.
 
-* ``sd_trk_gain``, ``sd_mf_farrow``, ``sd_map`` and ``sd_tune_mix`` pass every check of ``syn/pnr_check.py``, with 270, 575, 576 and 865 hold buffers (3.4 %, 3.4 %, 3.0 % and 4.3 % of their cells).
-  Under the former SDC they took 352, 564, 771 and 975.
-* ``sd_fe`` routes every net with no router DRC violation and no negative slack at either corner in each of its three runs, and ``syn/pnr_check.py`` fails each on hold buffers: 845 (8.4 % of 10,080 cells) in the first, 620 (6.9 % of 8,981) in the second, after its pipeline registers lost their enables, and 522 (5.8 %) in the third, the first with the ports timed at each corner's tree.
-  Of the 620 buffers of the second run, about 240 sat on the 98 output ports and the rest on register pins. The split of the third was not traced.
-* ``sd_chan_lc4t2`` routes every net with no router DRC violation and no negative slack at either corner, and fails on hold buffers only (1,998, 5.6 %).
-  Its former run missed hold at the fast corner on ten output ports of ``o_lane`` (up to 0.069 ns), and this run has 0.179 ns there.
-  The hold buffers at clock tree synthesis are the same as under the former SDC (1,923 against 1,922), so they do not sit on its ports.
-* ``sd_btp_lc2`` (first run, RTL with the plan switch rule) and ``sd_est_post_rotation_lc2uw4`` (first run) route every net with no router DRC violation and no negative slack at either corner, and fail on hold buffers only: 5,998 (11.1 % of 54,177 cells) and 2,127 (5.9 % of 36,281). Where they sit was not traced.
-* ``sd_dma_rest`` took 3,369 hold buffers at clock tree synthesis (12.8 %, against 4,024 under the former SDC), and global routing then stopped with congestion again, with overflow on every layer at an average usage of 10 to 40 % per layer (Metal2 11,562, Metal3 2,490, Metal4 18,876, Metal5 2,268). Where the congestion sits was not traced.
-* ``sd_regs`` (RTL with the plan switch rule of this revision) routes every net with no router DRC violation and no negative slack at either corner, and fails on hold buffers only: 5,450 (34.3 % of 15,884 cells), 5,360 of them at clock tree synthesis.
-  The run before (former SDC, fitted wire RC) took 7,925 at clock tree synthesis and stopped in global routing with an overflow of one on Metal5.
-  An output driven straight from a flop still needs about 0.3 ns of delay at the fast corner, and about 0.5 ns with the flow's margin, because the minimum output delay of -0.3 ns and the hold uncertainty of 0.1 ns exceed a flop's clock-to-output delay of about 0.11 ns. sd_regs has 2,673 output bits, most of them register settings. Where the buffers of this run sit was not traced.
-* The ports of every run laid out under this SDC are timed from the reference flop's arrival at the corner being timed. At each corner that arrival lies inside the range of the run's own tree, as ``syn/pnr_check.py`` checks, for example on ``sd_trk_gain`` 0.415 ns within 0.395 to 0.436 ns at the slow corner and 0.192 ns within 0.177 to 0.203 ns at the fast corner (``paths_port_in_<corner>.txt`` and ``paths_port_out_<corner>.txt`` of ``make pnr``, which show the expanded clock path to that flop in the worst hold path from an input and to an output).
+* ``sd_dma_rest`` stops in global routing with overflow on every layer at an average usage of 10 to 40 % per layer (Metal2 11,562, Metal3 2,490, Metal4 18,876, Metal5 2,268).
+  Where the congestion sits has not been traced.
+* ``sd_regs`` takes 5,360 of its hold buffers at clock tree synthesis.
+  It has 2,673 output bits, most of them register settings driven straight from flops, and each needs about 0.5 ns of delay (Hold repair).
+* ``sd_chan_lc4t2`` takes 1,923 hold buffers at clock tree synthesis, as many as with its ports captured at one fixed latency (1,922), so they sit on registers and not on its ports (``chan.rst``, Reduced form).
+* Where the hold buffers of ``sd_fe``, ``sd_btp_lc2`` and ``sd_est_post_rotation_lc2uw4`` sit has not been traced.
+* The detailed router spends most of a run's time on Metal2 and Metal3, which carry nearly all the wire, while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing).
 
-The first six runs of this table took the first flop by name as the reference, which had a load and stayed in the design in each of them, and ``sd_btp_lc2`` took the first flop by name with a load.
-The rule now prefers a flop that drives an output port, because in ``sd_chan_lc4t2`` the first flop by name fed only logic that the floorplan's dead logic removal takes away, and the timer stopped at the missing reference pin.
+Earlier runs of ``sd_det_corr_lc2_uw32``, ``sd_est_calc_lc2uw4_rest`` and ``sd_est_post_lc2uw4_rest`` under this SDC reached detailed routing and did not finish.
+Their hold repair was complete by then, with 4,488 buffers (11.9 %), 4,023 (10.3 %) and 3,354 (8.8 %), so each of them exceeded the 5 % rule.
+Runs of ``sd_trk_lc2_rest``, ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` with the ports captured at one virtual-clock latency for both corners took 1,937 (4.1 %) and 2,919 (9.3 %) hold buffers by global routing and 4,066 (8.9 %) at clock tree synthesis before they were stopped.
+That port timing put part of the slow tree into every port's hold check at the fast corner, so these three counts are high by their ports' share.
+
+At each corner the clock's arrival at the reference flop lies inside the range of the run's own tree in every run that finished, as ``syn/pnr_check.py`` checks.
+``paths_port_in_<corner>.txt`` and ``paths_port_out_<corner>.txt`` show the expanded clock path to that flop in the worst hold path from an input and to an output.
 
 .. list-table:: Port clock at each corner (``make pnr``, ns)
    :header-rows: 1
@@ -586,77 +509,8 @@ The rule now prefers a flop that drives an output port, because in ``sd_chan_lc4
      - 0.339
      - 0.285 to 0.359
 
-* ``sd_trk_lc2_rest`` (with the carrier loop's gear), ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` were being laid out with the fitted wire RC at the end of this revision, and their rows give the hold buffers that clock tree synthesis and global routing had inserted by then.
-  ``sd_trk_lc2_rest`` stays under 5 %, and ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` are near 9 %.
-  The cells of ``sd_trk_lc2_rest`` are those of its own flow synthesis, counted as ``syn/pnr_check.py`` counts them.
-* ``sd_det_corr_lc2_uw32``, ``sd_est_post_lc2uw4_rest`` and ``sd_est_calc_lc2uw4_rest`` were in detailed routing under this SDC at the end of this revision, and their rows give the hold buffers that clock tree synthesis and global routing had inserted by then.
-  Under the former SDC and the platform's wire RC the flow up to clock tree synthesis (its ``cts`` target, outside ``make``) had inserted 3,955 in ``sd_det_corr_lc2_uw32`` (10.5 %), 3,199 of them on the detector history's enable flops, against 4,092 at clock tree synthesis in this run.
-* ``sd_dma_rest`` lost 492 flops in an earlier revision, and a proxy count of its hold endpoints fell from 4,477 to 4,068, nearly all of the difference on registers (``doc/units/dma.rst``, Hold buffers of sd_dma_rest).
-* ``sd_mf_lc2t3_rest`` has not been through the flow since sd_mf dropped its copy of the descriptor and its pipeline copies of the ticket, the symbol number, the Farrow taps and the Gardner mid sample.
-  Its figure on this revision is a proxy count: OpenSTA, outside ``make``, reads the netlist of ``make synth-sd_mf_lc2t3_rest`` at the fast corner with ``SYNTH_FAST_LIBS``, sets ``sd_clock_tree`` before reading ``syn/constraint.sdc`` and gives ``clk`` a source latency of 0.36 ns in place of the tree, and counts the endpoints with hold slack below 0.2 ns.
-  The count fell from 2,531 on the RTL before those copies were removed to 2,034 (252 output ports, 1,073 register pins with a holding mux loop, 709 fed from another register, none from an input port or on an SRAM input), with 31,423 and 31,419 cells.
-  It leaves out the skew of the tree and the wires, so the flow can count differently, and it gives no buffer count. On the netlist with the descriptor it counts 3,002 endpoints where the flow found 3,054 before repair, and at the flow's 1.26 buffers per endpoint the run would still be above 5 % (about 8 %, ``doc/units/mf.rst``, Hold endpoints of the reduced run).
-* The wall times of this revision's runs were spent with two to three other runs and, for part of them, simulation on the same 8-core machine (load averages of 2 to 27).
-
-Every run was synthesized with ``make synth-<run>`` on the RTL of this revision, one at a time on a machine shared with layout and simulation jobs, except ``sd_regs`` and ``sd_est_cubic_uw_lc2uw4``, whose RTL did not change since their last synthesis, and ``sd_fe`` and ``sd_tune_mix``, whose cells are those of their layout runs.
-Each of these runs meets 15.625 ns at the slow corner after flow synthesis, before layout, with a worst setup slack of at least 2.848 ns after ``repair_design``, the figure of ``sd_det_lc2_uw32_rest`` before the history moved.
-Synthesized again after the history moved, ``sd_det_lc2_uw32_rest`` had 3.512 ns and ``sd_det_corr_lc2_uw32`` 3.883 ns.
-The rows of ``sd_tune_rest`` and ``sd_det_lc2_uw32_rest`` come from ``make synth-sd_tune_rest`` and ``make synth-sd_det_lc2_uw32_rest`` on the RTL in which the two units keep only the descriptor fields that are read (``tune.rst``, Descriptor store, and ``det.rst``, Descriptor queue), with 6.118 ns and 3.180 ns.
-The rows of ``sd_est_lc2uw4_rest``, ``sd_est_calc_lc2uw4_rest`` and ``sd_est_post_lc2uw4_rest`` come from ``make synth-<run>`` on the RTL in which sd_est keeps only the descriptor fields it reads (``est.rst``, Estimator), with 4.375, 3.981 and 6.716 ns.
-``sd_trk_lc2_rest`` is 47,791 cells against 81,477 for ``sd_trk_lc2`` (synthesized in an earlier revision), although ``sd_trk_gain`` holds only 8,217 of those.
-In ``sd_trk_lc2`` ABC maps the top module with about 21,800 more buffers, and the flow removes the buffers of synthesis at global placement in any case.
-
-Detector history
-^^^^^^^^^^^^^^^^
-
-The history of ``sd_det`` (``sd_det_hist``) was laid out on its own in an earlier revision, as ``sd_det_hist_lc2_uw32`` (10,771 cells).
-That run routed with no router DRC violation, but it took 4,853 hold buffers (45 %), and with extracted parasitics it missed hold at the fast corner by 0.046 ns (``make pnr``), which was not traced.
-Its window was a set of output ports, so the platform's wire RC (Parasitic estimates) may be the cause here as well, but that run was not analysed again.
-Its window to the correlator (576 bits in the reduced form) was a set of output ports, each timed against the late latency of ``vclk``.
-The history now sits inside ``sd_det_corr``, which reads the window, and the window and leaving-sample registers load on every clock without an enable (``doc/units/det.rst``, Pipeline).
-
-We ran the flow up to clock tree synthesis once for ``sd_det_corr_lc2_uw32`` (its ``cts`` target, outside ``make``, on one core).
-It inserted 3,955 hold buffers, 10.5 % of the 37,571 cells of its flow synthesis.
-We then read the database after clock tree synthesis in OpenROAD and followed each chain of hold buffers to the flops and output ports that it reaches through at most two further cells.
-A chain that reaches several kinds is counted in the first row that it reaches.
-
-.. list-table:: Hold buffers of ``sd_det_corr_lc2_uw32`` at clock tree synthesis, by endpoint
-   :header-rows: 1
-
-   * - endpoint
-     - hold buffers
-     - endpoints reached
-   * - history flops
-     - 3,199
-     - 2,304 of 2,304
-   * - window flops
-     - 293
-     - 397 of 558
-   * - output ports
-     - 145
-     - 115
-   * - other correlator registers
-     - 291
-     - 325
-   * - none within two cells
-     - 27
-     -
-   * - all
-     - 3,955
-     -
-
-The buffers sit on register pins, not on ports.
-Every history flop has at least one, about 1.4 on average, and the history's buffers alone are 8.5 % of the run's cells.
-Each history flop holds its value through a mux from its own output, and its shift path from the flop before it passes only the clear gate and that mux.
-Of the history's 3,199 buffers, 2,221 sit on chains that lead from a flop back to its own mux, and 872 between the mux and the D pin, where they serve the self loop and the shift path together.
-The output ports take 145 buffers (3.7 %), 49 of them on chains that also return to the output register's own mux.
-The window register has no self loop, but in the reduced form its path from a history flop through the row read is two cells long, so 293 buffers remain on it.
-The other correlator registers are its stage registers (sums of eight, squares, magnitudes and outputs), nearly all loaded under the stage enables, and 237 of their 291 buffers sit on their self loops.
-
-The joined run therefore stays above 5 %, and without the history's buffers it would take 756 (2.0 %).
-Clock gating would remove the self loops but not the shift paths, which would then pass the clear gate only.
-A history written in place (one word per item at a write pointer of its carrier and phase, with the row rotated at the read) has no shift path, so together with clock gating it would need no hold buffer in the history.
-Without clock gating it would still need about one buffer per flop for the self loops, and we estimate the rotation at six levels of two-input muxes over the 1,152-bit row (about 6,900 per lane at the chip's size), so it is not built.
+The runs of ``sd_trk_gain``, ``sd_fe``, ``sd_mf_farrow``, ``sd_map``, ``sd_tune_mix`` and ``sd_regs`` took the first flop by name as the reference flop, and ``sd_btp_lc2`` the first flop by name with a load.
+In each of them that flop has a load and stays in the design, and its arrival lies inside the tree as above.
 
 Gate-level checks
 -----------------
@@ -682,7 +536,7 @@ Top-level test on netlists
 
 ``gate-top`` runs one top-level test (``GATE_TEST``) in Verilator with the units in ``GATE_UNITS`` taken from their buffered netlists and the rest from RTL (``dv/gate/run_top.sh``).
 The default is ``gate_mix`` (``top_gate_mix``), which carries pi/2-BPSK, QPSK and 8PSK bursts with 4-bit and 6-bit LLRs through both lanes in about 35,000 clocks, a quarter of the clocks of ``top_smoke``.
-``GATE_TEST=smoke`` runs ``top_smoke``, the QPSK-only test of the earlier runs below.
+``GATE_TEST=smoke`` runs ``top_smoke``, which carries QPSK only.
 ``sd_bdm`` and ``sd_lane`` stay RTL, so the lane tap of the testbench still sees the unit boundaries.
 ``sd_tune`` takes the netlists of both lanes, and a small wrapper picks one by ``LANE``.
 
@@ -722,15 +576,46 @@ The X behaviour is the PDK's own:
 * the specify blocks are dropped, as ``-gno-specify`` does, so the delayed nets of the timing checks are the pins themselves and the notifier is a register that is never written;
 * a dropped buffer passes 0, 1 and X unchanged, and its input is always driven, so no Z is turned into a known value.
 
-Both forms of each unit netlist passed the same reset check on the previous revision's netlists, which is a cross-check of the inlining.
+Both forms of each unit netlist passed the same reset check on the netlists of an earlier ``make synth``, which cross-checks the inlining.
+
 
 Results
 ^^^^^^^
 
-The netlists are those of ``make synth`` on this revision (Results below), before the size defines and the estimator changes at its end, except where a row says otherwise.
-The times were taken on a machine shared with layout runs and other simulations.
+The whole-chip checks run on the netlists of the latest ``make synth`` (Synthesis results, The whole design), whose RTL predates the changes listed there.
+``sd_regs`` and ``sd_btp`` were synthesized again on this RTL and checked on their own, with the rest of the design in RTL.
 
-.. list-table:: Reset from X per unit (``make gate-reset``), PDK cell models, Icarus compile and run with peak memory
+.. list-table:: Gate-level checks, latest run of each
+   :header-rows: 1
+
+   * - make target
+     - netlists
+     - result
+   * - ``make gate-reset``
+     - the eleven units and the second lane's ``sd_tune``, latest ``make synth``
+     - pass
+   * - ``make gate-chip``
+     - whole chip, latest ``make synth``
+     - pass
+   * - ``make gate-chip-top``
+     - whole chip, latest ``make synth``
+     - ``gate_mix`` passes
+   * - ``make gate-reset GATE_X_UNITS="sd_regs sd_btp"``
+     - ``make synth-sd_regs`` and ``make synth-sd_btp``, this RTL
+     - pass
+   * - ``make gate-top GATE_UNITS="sd_regs sd_btp" GATE_JOBS=2``
+     - ``make synth-sd_regs`` and ``make synth-sd_btp``, this RTL
+     - ``gate_mix`` passes
+
+``make gate-chip`` finds every checked output known at the end of reset and on every clock after it.
+The values of the two APB reads are printed, not compared.
+Icarus compiled the whole chip in 86 s with a peak of 5.6 GB and ran it in 42 s with 1.8 GB.
+
+The compile and run times per unit below were taken on the netlists of an earlier ``make synth``, whose cells the table gives before buffering, and the netlists run are the buffered ones.
+The times of ``make gate-reset`` on the latest netlists were not recorded.
+All times were taken on a machine shared with layout runs and other simulations.
+
+.. list-table:: Reset from X per unit (``make gate-reset``, netlists of an earlier ``make synth``), PDK cell models, Icarus compile and run with peak memory
    :header-rows: 1
 
    * - unit
@@ -794,142 +679,32 @@ The times were taken on a machine shared with layout runs and other simulations.
      - 53 s, 0.81 GB
      - pass
 
-Cells are counted before buffering (``make synth``); the netlists run here are the buffered ones.
-The netlists of ``sd_chan``, ``sd_mf``, ``sd_det``, ``sd_est`` and ``sd_btp`` synthesized again at the end of this revision (The whole design, below) pass the same check (compiled in 28 to 35 s with at most 2.96 GB, run in 12 to 43 s).
-So does the netlist of ``sd_est`` with its post-processing split into steps and the block cross products weighted (260,734 cells buffered, the netlist of run D below), compiled in 35 s with 2.24 GB and run in 27 s with 0.80 GB.
-The inlined form (``GATE_INLINE=1``) passed the same check on the previous revision's netlists and was not run again.
-Earlier, the one finding of this check was ``o_wlast`` of ``sd_dma``, which stays unknown after reset while ``o_wvalid`` is low.
-AXI allows that, so the check treats ``o_wlast`` as write payload.
+``make gate-chip-top`` inlines 1,002,659 cells of the whole chip and drops 672,423 buffers.
+``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536, and carried pi/2-BPSK, QPSK and 8PSK with 4-bit and 6-bit LLRs in both lanes.
+Verilator's own peak of 13.5 GB sets the memory that the build needs.
 
-``make gate-chip`` passes on this revision's whole-chip netlist (2,795,278 cells before buffering, both lanes): every checked output is known at the end of reset and on every clock after it, and both APB reads return the reset values (``ID`` 0x53440100, ``STATUS`` 1).
-Icarus compiled it in 727 s with a peak of 5.68 GB and ran it in 145 s with 1.87 GB.
-The joined chip of the end of this revision (2,830,820 cells, The whole design below) passes the same check, compiled in 311 s with a peak of 5.73 GB and run in 81 s with 1.89 GB.
-The joined chip of ``make synth`` after ``sd_est_post`` was split and the header was cut (2,758,614 cells, the netlist of run F) passes it too, compiled in 328 s with a peak of 5.72 GB and run in 83 s with 1.89 GB.
-On the unit netlists of that run, ``make gate-reset`` passes for all twelve (every unit and the second lane's ``sd_tune``).
-
-.. list-table:: Top-level test on netlists (``make gate-top``, ``top_smoke``), the other units from RTL, earlier builds (``-j 4``, with Verilator's default output groups)
-   :header-rows: 1
-
-   * - units from netlists
-     - build
-     - run
-     - result
-   * - sd_fe, sd_regs, sd_map, sd_dma
-     - 26 min, 1.23 GB
-     - 68 s, 14 MB
-     - pass
-   * - sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk
-     - 45 min, 2.84 GB
-     - 244 s, 22 MB
-     - pass
-   * - sd_fe, sd_regs, sd_map, sd_dma, sd_btp, sd_trk, sd_tune (both lanes)
-     - 37 min, 4.08 GB
-     - 402 s, 27 MB
-     - pass
-   * - the same and sd_chan
-     - stopped in the C++ compile after 40 min (5.5 GB in Verilator's front end), to free memory for ``make gate-chip``
-     - not run
-     - not run
-
-Each passing run wrote and checked 100 records (100 detected, no bit error in 31,756) over 2 ms of simulated time.
-The first run with ``sd_dma`` stopped at the port checker's assertion on the AW fields.
-``inline_cells.py --two-state`` had folded each buffer from a tie cell into a constant inside the cell, so nothing drove ``o_awburst``, ``o_awsize``, ``o_awcache``, ``o_awprot`` and ``o_awid``, which Verilator read as 0.
-A pin fed by a constant is now driven by an ``assign``, and the runs above are with that fix.
-The earlier pass with ``sd_fe``, ``sd_regs`` and ``sd_map`` alone predates it.
-
-The large units were then run one build at a time, with the C++ split and compiled file by file with three jobs, each beside the RTL of every other unit.
-Their netlists are those of ``make synth-<unit>`` on this revision, from sources that the later narrowing of the burst header did not touch.
-Run D is on the sources after ``sd_est_post`` was split into its steps and the block cross products were weighted, with the rest of the design in RTL of the same revision.
-Cells are counted in the buffered netlist that the run reads.
-The machine was shared with three layout runs and other builds (load average 17 to 33 on 8 cores), which accounts for most of the spread in build time.
-
-.. list-table:: Top-level test on netlists, split C++ with three compile jobs (``make gate-top GATE_UNITS=<unit>``, ``top_smoke``)
-   :header-rows: 1
-
-   * - run
-     - units from netlists
-     - cells
-     - Verilation
-     - C++ compile (largest process, all processes)
-     - test
-     - result
-   * - A
-     - sd_chan
-     - 292,720
-     - 494 s, 1.64 GB
-     - 1,314 s, 0.50 GB, 1.23 GB
-     - 224 s, 16 MB
-     - pass
-   * - B
-     - sd_mf (both lanes)
-     - 295,855
-     - 732 s, 2.65 GB
-     - 1,537 s, 0.51 GB, 1.20 GB
-     - 460 s, 23 MB
-     - pass
-   * - C
-     - sd_det (both lanes)
-     - 362,686
-     - 438 s, 3.03 GB
-     - 890 s, 0.50 GB, 1.23 GB
-     - 124 s, 20 MB
-     - pass
-   * - D
-     - sd_est (both lanes)
-     - 260,734
-     - 299 s, 2.75 GB
-     - 593 s, 0.51 GB, 1.14 GB
-     - 110 s, 23 MB
-     - pass
-
-Each run wrote and checked 100 records (100 detected, none missed or dropped, no bit error in 31,756), with no error from the environment, the scoreboard or the bus checkers.
-
-Between them, the runs have taken every unit from its netlist at least once, and the lane units in both lanes.
-The other seven units ran together in the earlier builds, on the netlists of the full ``make synth``, before the burst header was narrowed in ``sd_trk``, ``sd_map`` and ``sd_dma``, and were not run again.
-Runs A to D carried QPSK only.
-
-Run E is the build of run A with ``gate_mix`` (``make gate-top GATE_UNITS=sd_chan GATE_JOBS=2``, the same ``sd_chan`` netlist of 292,720 cells, the rest of the design in RTL of this revision).
-Verilation took 175 s and 1.65 GB, and the C++ compile with two jobs 795 s (0.51 GB in the largest process, 0.98 GB in all).
-``gate_mix`` passed in 12.6 s with 16 MB: 12 records, 12 detected with no bit error in 1,536, and every modulation with both LLR widths in both lanes.
-``top_smoke`` passed on the same build in 42 s.
-Apart from the run of ``sd_regs`` and ``sd_btp`` below, ``gate_mix`` has not been run with any other unit netlist.
-
-``make gate-chip-top`` passes ``gate_mix`` on the whole chip's netlist (run F).
-The netlist is that of ``make synth`` on the RTL after ``sd_est_post`` was split and the header was cut, the run whose figures are given under The joined chip above, and the testbench is that of ``gate_mix``.
-Two later changes of ``sd_est_post`` (the two-adder weighting of the frequency step and the narrower words of the rotation step) are not in that netlist, and each was proved equal to the RTL before it, register for register, with Yosys' ``equiv_induct``.
-The file list holds the fourteen packages of the RTL and no other RTL file, the inlined netlist, the SRAM models and the testbench without the lane tap, which has no ``sd_lane`` module to bind to in the netlist.
-
-.. list-table:: Whole-chip top-level test in Verilator (run F, ``make gate-chip-top GATE_JOBS=2``)
+.. list-table:: Whole-chip top-level test in Verilator (``make gate-chip-top GATE_JOBS=2``, latest ``make synth``)
    :header-rows: 1
 
    * - step
      - wall time
      - peak memory
-   * - inlining (``inline_cells.py --two-state``, 1,033,209 cells, 696,230 buffers dropped)
-     - 88 s
-     - 0.80 GB
+   * - inlining (``inline_cells.py --two-state``)
+     - not recorded
+     - not recorded
    * - Verilation
-     - 1,441 s
-     - 13.9 GB
+     - 1,198 s
+     - 13.5 GB
    * - C++ compile, two jobs
-     - 2,187 s
-     - 1.85 GB in all
+     - 1,329 s
+     - 2.1 GB in all
    * - ``gate_mix``
-     - 331 s
-     - 76 MB
+     - 206 s
+     - 74 MB
 
-``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536 and no error from the environment, the scoreboard or the bus checkers, and carried pi/2-BPSK, QPSK and 8PSK with 4-bit and 6-bit LLRs in both lanes.
-The build ran on the shared machine beside a layout run and CI, and Verilator's own peak of 13.9 GB sets the memory the build needs.
+The netlists of ``make synth-sd_regs`` and ``make synth-sd_btp`` on this RTL (commit ce0a64c) hold 15,904 cells (``sd_regs``) and 152,090 cells and 3 macros (``sd_btp``) after buffering.
 
-Run G repeats run F on the whole-chip netlist of the later ``make synth`` above (The whole design), in which ``inline_cells.py --two-state`` inlined 1,002,659 cells and dropped 672,423 buffers.
-Verilation took 1,198 s and 13.5 GB, the C++ compile with two jobs 1,329 s (2.1 GB in all processes), and ``gate_mix`` 206 s and 74 MB.
-``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536, and every modulation with both LLR widths in both lanes.
-On the netlists of the same run ``make gate-reset`` passes for all twelve unit netlists, and ``make gate-chip`` passes on the whole chip (Icarus compile 86 s and 5.6 GB, run 42 s and 1.8 GB).
-
-The netlists of ``make synth-sd_regs`` and ``make synth-sd_btp`` on commit ce0a64c of main (Plan switch rule, below) were checked on their own, with the rest of the design in RTL of the same commit.
-The buffered netlists hold 15,904 cells (``sd_regs``) and 152,090 cells and 3 macros (``sd_btp``).
-
-.. list-table:: ``sd_regs`` and ``sd_btp`` from their netlists, commit ce0a64c
+.. list-table:: ``sd_regs`` and ``sd_btp`` from their netlists, this RTL
    :header-rows: 1
 
    * - make target
@@ -1035,341 +810,149 @@ An add or subtract counts once when its result is 32 bits or wider after width r
 A sum of three terms counts as two adds here, although Yosys may build it as a carry-save stage and one adder.
 Every chain that counts two or more is listed in ``build/synth/arith_paths.txt``.
 
-Results
--------
 
-Each unit was synthesized on its own with ``syn/synth_unit.sh`` (flow synthesis, unbuffered netlist, OpenSTA at the slow corner, 15.625 ns), before and after this revision's area and timing work.
-"Before" is the design as it stood before that work, and "after" is the unit's sources at the end of its own changes.
-Later merges touched two of them (the opening delay in ``sd_btp`` and ``sd_tune``, the seam rule in ``sd_est``) and were not synthesized again.
+Synthesis results
+-----------------
+
+Each unit is synthesized on its own with ``syn/synth_unit.sh`` (flow synthesis, OpenSTA at the slow corner, 15.625 ns), before and after ``repair_design``.
 Cells and area are for one instance, so the lane units (``sd_tune`` to ``sd_map``) appear twice in the chip.
 Area is standard-cell area only, and the macro column gives the Liberty area of the unit's SRAM macros.
-The run of ``make synth`` that joins and times the whole chip did not finish on this machine (see below), so no row here includes paths between units.
 
-.. list-table:: Cells, flops, area and slack per unit, before and after (``syn/synth_unit.sh``, slow corner, unbuffered)
+The table gives the latest figures of each unit in these notes.
+Only the rows of ``sd_regs`` and ``sd_btp`` are from this RTL (``make synth-sd_regs`` and ``make synth-sd_btp`` on commit ce0a64c, and the RTL has not changed since).
+The other rows come from the earlier runs named in the last column and were not repeated on this RTL.
+"make synth, five units" is ``make synth`` with ``SYNTH_RUNS`` set to ``sd_chan``, ``sd_mf``, ``sd_det``, ``sd_est`` and ``sd_btp``.
+
+.. list-table:: Cells, flops, area and slack per unit (slow corner, 15.625 ns)
    :header-rows: 1
 
    * - unit
-     - cells
-     - flops
-     - cell area (um2)
-     - macros (um2)
-     - worst setup slack (ns)
-   * - sd_fe
-     - 9,430 / 10,080
-     - 505 / 658
-     - 116,438 / 128,210
-     - 0
-     - 8.99 / 8.39
-   * - sd_chan
-     - 316,212 / 291,420
-     - 11,880 / 11,944
-     - 3,383,199 / 3,179,402
-     - 0
-     - -31.56 / 2.74
-   * - sd_tune
-     - 73,726 / 73,390
-     - 8,651 / 8,651
-     - 1,109,978 / 1,105,735
-     - 16 (841,934)
-     - 6.86 / 6.86
-   * - sd_mf
-     - 351,022 / 296,937
-     - 18,934 / 18,401
-     - 4,579,614 / 3,953,103
-     - 0
-     - 2.79 / 3.88
-   * - sd_det
-     - 654,442 / 350,308
-     - 48,517 / 29,243
-     - 7,773,856 / 5,295,616
-     - 0
-     - -333.03 / -18.16
-   * - sd_est
-     - 277,677 / 266,390
-     - 14,889 / 12,665
-     - 3,307,507 / 3,068,027
-     - 2 (527,892)
-     - -39.44 / -5.01
-   * - sd_trk
-     - 104,762 / 98,230
-     - 4,675 / 3,965
-     - 1,292,771 / 1,220,123
-     - 0
-     - 2.56 / 3.13
-   * - sd_map
-     - 33,847 / 31,041
-     - 3,554 / 2,149
-     - 494,061 / 405,185
-     - 0
-     - 5.80 / 6.94
-   * - sd_btp
-     - 188,604 / 148,666
-     - 17,330 / 14,560
-     - 2,514,234 / 2,076,812
-     - 2 (527,892) / 3 (578,381)
-     - -55.81 / 3.08
-   * - sd_dma
-     - 166,844 / 74,386
-     - 22,535 / 10,209
-     - 2,732,490 / 1,183,791
-     - 10 (875,375) / 22 (1,506,825)
-     - 3.14 / 4.59
-   * - sd_regs
-     - 16,126
-     - 2,905
-     - 287,863
-     - 0
-     - 9.08
-
-Counting the lane units twice, the standard cells went from 3.69 million cells, 254,000 flops and 46.1 mm2 to 2.77 million cells, 190,000 flops and 37.0 mm2.
-The "before" row of ``sd_est`` is our own rerun of the sources before the change, and it differs from the earlier figure of 223,719 cells and 0.55 ns that an older revision gave.
-
-Where the area went:
-
-* ``sd_det`` correlates on 9-bit samples with a per-carrier scale instead of 16-bit samples, and reads its history through a one-hot select (``doc/units/det.rst``).
-* ``sd_dma`` keeps its pack entry tables in macros and forms the LLR address at issue, so 12,000 flops left it for 12 more 2P 64x32 macros.
-* ``sd_btp`` keeps both banks' carrier settings in a 64x64 macro.
-* ``sd_mf`` takes its offset reciprocal from the symbol period and uses 14-bit taps.
-* ``sd_trk`` and ``sd_map`` carry a one-bit tag down their pipelines. ``sd_trk`` keeps the burst header in a two-entry FIFO, and ``sd_map`` passes on the header that ``sd_trk`` holds.
-
-Timing closure
-^^^^^^^^^^^^^^
-
-The table above left two units failing setup before buffering, and buffered timing had been run on three units only.
-``sd_det`` failed by 18.16 ns from its decision-stage channel register, whose fanout of 1,009 was unbuffered, and ``sd_est`` by 5.01 ns where a multiplexer indexed by ``rot_count_r`` fed a multiply.
-Both are fixed in the RTL.
-
-* ``sd_det`` decodes the channel one stage early into registered one-hot copies (1 for stage 7, 10 for stage 8), and the history's shift, clear and row selects and the stage enables are kept register copies per group of 8 samples (``sd_reg_copy``, one instance per copy, because synthesis merges identical flops of one module).
-* ``sd_est`` shifts its eight UW blocks through fixed registers and steps the block angle by -omega / 2, so no index multiplexer sits in front of the CORDIC or a multiply.
-  The load and step enables of the four block arrays (1,536 flops) are registered copies, one per word.
-  A first version drove them from one decode gate, 2,768 loads that ``repair_design`` left unbuffered (-21.59 ns after buffering).
-
-The table gives every unit at the start of this revision and now, each synthesized on its own by ``make synth`` (``syn/synth_unit.sh``), with the worst setup slack at the slow corner before and after ``repair_design``.
-The "start" figures of ``sd_det`` and ``sd_est`` are those of the table above, because their runs at the start of this revision were stopped, and they were not timed after buffering.
-Both runs of this revision were made on a machine shared with layout and simulation jobs.
-
-.. list-table:: Cells, flops, area and slack per unit, start of this revision / now (``make synth``, slow corner, 15.625 ns)
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - flops
-     - cell area (um2)
-     - slack unbuffered (ns)
-     - slack buffered (ns)
-   * - sd_fe
-     - 10,080 / 10,080
-     - 658 / 658
-     - 128,210 / 128,210
-     - 8.391 / 8.391
-     - 8.071 / 8.071
-   * - sd_chan
-     - 291,420 / 291,420
-     - 11,944 / 11,944
-     - 3,179,402 / 3,179,402
-     - 2.744 / 2.744
-     - 3.166 / 3.166
-   * - sd_tune
-     - 72,546 / 73,666
-     - 8,651 / 8,651
-     - 1,113,790 / 1,121,919
-     - 6.920 / 7.286
-     - 6.925 / 6.990
-   * - sd_mf
-     - 296,937 / 296,937
-     - 18,401 / 18,401
-     - 3,953,103 / 3,953,103
-     - 3.877 / 3.877
-     - 3.877 / 3.877
-   * - sd_det
-     - 350,308 / 361,772
-     - 29,243 / 29,726
-     - 5,295,616 / 5,373,106
-     - -18.160 / 1.646
-     - not run / 1.646
-   * - sd_est
-     - 266,390 / 274,721
-     - 12,665 / 13,126
-     - 3,068,027 / 3,148,638
-     - -5.010 / 2.326
-     - not run / 2.373
-   * - sd_trk
-     - 98,230 / 93,940
-     - 3,965 / 3,979
-     - 1,220,123 / 1,205,885
-     - 3.132 / 3.940
-     - 3.132 / 3.940
-   * - sd_map
-     - 31,041 / 24,322
-     - 2,149 / 2,149
-     - 405,185 / 348,706
-     - 6.944 / 8.267
-     - 6.928 / 7.964
-   * - sd_btp
-     - 149,489 / 151,440
-     - 14,566 / 14,583
-     - 2,105,555 / 2,115,120
-     - 4.410 / 4.416
-     - 4.492 / 4.416
-   * - sd_dma
-     - 74,386 / 75,948
-     - 10,209 / 10,209
-     - 1,183,791 / 1,195,127
-     - 4.591 / 4.591
-     - 4.447 / 4.447
-   * - sd_regs
-     - 16,540 / 15,657
-     - 2,906 / 2,762
-     - 291,074 / 277,737
-     - 8.987 / 9.194
-     - 8.384 / 9.031
-
-Counting the lane units twice and both ``sd_tune`` lanes, the standard cells went from 2.77 to 2.80 million cells, 190,000 to 192,000 flops and 37.0 to 37.2 mm2.
-Every unit now meets 15.625 ns at the slow corner before and after buffering.
-
-The worst path of ``sd_det`` starts at its UW table input, whose 3.906 ns input delay stands for the clock-to-output and wiring of ``sd_regs``, and runs through the symbol select into the UW products.
-The worst paths of the other large units run between registers: a coefficient into a product in ``sd_chan``, the channel register into the delay-line write select in ``sd_mf``, a squarer in ``sd_est`` and a multiply of the period pipeline in ``sd_btp``.
-``sd_map`` went from 31,041 to 24,322 cells when the header FIFO of ``sd_trk`` and ``sd_map`` became one module (``sd_hdr_fifo``), and ``sd_btp`` grew by 1,500 cells for its wrap-safe instant compares.
-
-After the table was made, the burst header was cut to the fields that the units after sd_est read (``doc/design.rst``, Burst header).
-The header FIFO holds two entries and the output register, so it lost 3 x 183 flops in ``sd_trk`` and 3 x 208 in ``sd_map``.
-``make synth-sd_trk`` went from 93,940 cells, 3,979 flops and 1,205,885 um2 to 92,567 cells, 3,430 flops and 1,154,284 um2, and ``make synth-sd_map`` from 24,322 cells, 2,149 flops and 348,706 um2 to 23,007 cells, 1,525 flops and 301,026 um2.
-Counting both lanes, that is 2,346 flops and 0.20 mm2 less.
-The worst setup slack before buffering moved from 3.940 to 3.028 ns in ``sd_trk``, where the worst path is now the tan(m) multiply at S10, whose RTL did not change, and from 8.267 to 7.935 ns in ``sd_map``.
-
-The whole design
-^^^^^^^^^^^^^^^^
-
-At the end of this revision ``sd_chan``, ``sd_mf``, ``sd_det``, ``sd_est`` and ``sd_btp`` were synthesized again, after their size defines and the estimator's slope fit, shared multiplier and seam interpolation, and joined with the netlists of the other units from the run of ``make synth`` before those changes, whose sources did not change (``make synth`` with ``SYNTH_RUNS`` set to the five, the other unit folders taken over).
-
-.. list-table:: Units synthesized again at the end of this revision (slow corner, unbuffered / after ``repair_design``)
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - flops
-     - cell area (um2)
-     - worst setup slack (ns)
-     - before these changes
-   * - sd_chan
-     - 290,505
-     - 11,944
-     - 3,172,321
-     - 3.022 / 3.693
-     - 291,420 cells, 2.744 / 3.166 ns
-   * - sd_mf
-     - 295,598
-     - 18,401
-     - 3,997,343
-     - 3.589 / 4.045
-     - 296,937 cells, 3.877 / 3.877 ns
-   * - sd_det
-     - 362,133
-     - 29,726
-     - 5,363,431
-     - 2.098 / 2.098
-     - 361,772 cells, 1.646 / 1.646 ns
-   * - sd_est
-     - 293,732
-     - 15,828
-     - 3,663,797
-     - 1.626 / 1.626
-     - 274,721 cells, 3,148,638 um2, 2.326 / 2.373 ns
-   * - sd_btp
-     - 151,831
-     - 14,583
-     - 2,132,118
-     - 4.600 / 4.601
-     - 151,440 cells, 4.416 / 4.416 ns
-
-The size defines leave the chip-size logic of ``sd_chan``, ``sd_mf``, ``sd_det`` and ``sd_btp`` as it was, and their figures moved by less than 1 % of cells, as ABC's mapping does between runs.
-``sd_est`` grew by 19,011 cells and 16 % of cell area per lane.
-Post-processing shrank from 153,630 to 101,379 cells with its shared multiplier, but the calculation stage grew from 32,306 to 81,925 cells with the slope sums of the noise fit, the UW interpolator from 28,820 to 43,198 cells with its slope output, and the readout's interpolator from 29,376 to 37,658 cells with the seam weights.
-Its worst path is now in post-processing, from ``omega_pi_r`` into the block cross products, at 1.626 ns.
-
-The joined chip, timed as one design at the slow corner with ideal clocks:
-
-* Worst setup slack is 1.626 ns, with none of the 200,803 endpoints failing, over 2,830,820 cells, 197,626 flops and 38.3 mm2 of standard cells and 61 macros (4.8 mm2), both lanes counted.
-  The worst path is the one of ``sd_est`` above, so no path between units or through the glue is worse than the units' own.
-* Worst hold slack with ideal clocks is -0.908 ns, from a register of ``sd_est`` into the data input of its sample-ring macro, whose hold time is longer than a flop's.
-  Hold is repaired in layout, as in the unit runs.
-* The word-level check finds no chain through more than one multiply or 32-bit add.
-
-Before these changes the joined chip was 2,795,278 cells, 192,222 flops and 37.2 mm2, with a worst setup slack of 2.373 ns (``make synth`` from 00:22 to 01:35 of the same revision, ``JOBS = 5``).
-
-``make synth`` was run again on the RTL after ``sd_est_post`` was split into its step modules and the burst header was cut (``JOBS = 3``, 90 min on the shared machine, 6.1 GB at most, before the two-adder weighting of the frequency step).
-``sd_est`` is 260,317 cells and 15,705 flops with a worst setup slack of 3.232 ns, and the worst unit is now ``sd_det`` at 2.098 ns.
-The joined chip is 2,758,614 cells, 195,034 flops and 37.5 mm2 of standard cells with 61 macros (4.8 mm2), with a worst setup slack of 3.028 ns in ``sd_trk`` over 198,211 endpoints, none failing.
-The joined chip has more slack than ``sd_det`` alone, because the worst path of ``sd_det`` starts at an input port, which the unit's run times with a quarter of the period outside the unit.
-
-An earlier single flow run of the whole ``sd_bdm`` (``ABC_AREA = 1``) was stopped after 2 h 15 min before ABC, and the unit-by-unit run of the previous revision did not reach the join.
-
-``make synth`` was run once more on this revision's RTL before the carrier loop's gear and the narrower descriptor stores and pipeline trims of ``sd_tune``, ``sd_det``, ``sd_est``, ``sd_mf`` and ``sd_dma`` (``JOBS = 2``, 67 min beside three layout runs).
-The joined chip is 2,678,448 cells, 190,252 flops and 36.8 mm2 of standard cells with 61 macros (4.8 mm2), with a worst setup slack of 2.377 ns over 193,284 endpoints, none failing, on a path inside ``sd_btp_fetch`` from ``sel_ptr_r`` into ``o_cand``.
-The worst unit after ``repair_design`` is ``sd_det`` at 2.006 ns, whose worst path starts at an input port.
-Before ``repair_design`` the netlist of ``sd_btp`` misses 15.625 ns on 6 endpoints by up to 0.143 ns, and after it has 2.377 ns.
-
-Plan switch rule
-^^^^^^^^^^^^^^^^
-
-``sd_regs`` and ``sd_btp_frame`` give a ``PLAN_SWITCH`` request no effect when it meets a pending switch or the clock of the switch.
-Both units were synthesized again on commit ce0a64c of main, with the SDC that times the ports from the reference flop.
-The SDC loads without an error or a warning in OpenSTA (``syn/sta.tcl``) and in OpenROAD (``syn/buffer_sta.tcl``), and ``check_setup`` lists no unconstrained endpoint and no port without a delay.
-Before clock tree synthesis the reference flop's arrival is the ideal edge, so the paths from and to the ports carry the 3.906 ns external delay from that edge.
-
-.. list-table:: ``sd_regs`` and ``sd_btp`` on commit ce0a64c (slow corner, 15.625 ns)
-   :header-rows: 1
-
-   * - unit
-     - make target
      - cells
      - flops
      - cell area (um2)
      - macros (um2)
      - slack unbuffered / buffered (ns)
-     - buffers of ``repair_design``
-     - wall time
-   * - sd_regs
-     - ``make synth-sd_regs``
-     - 15,884
-     - 2,764
-     - 281,678
+     - measured by
+   * - sd_fe
+     - 10,080
+     - 658
+     - 128,210
      - 0
-     - 9.184 / 9.044
-     - 20
-     - 40 s
+     - 8.391 / 8.071
+     - ``make synth``
+   * - sd_chan
+     - 290,505
+     - 11,944
+     - 3,172,321
+     - 0
+     - 3.022 / 3.693
+     - ``make synth``, five units
+   * - sd_tune
+     - 73,666
+     - 8,651
+     - 1,121,919
+     - 16 (841,934)
+     - 7.286 / 6.990
+     - ``make synth``
+   * - sd_mf
+     - 295,598
+     - 18,401
+     - 3,997,343
+     - 0
+     - 3.589 / 4.045
+     - ``make synth``, five units
+   * - sd_det
+     - 362,133
+     - 29,726
+     - 5,363,431
+     - 0
+     - 2.098 / 2.098
+     - ``make synth``, five units
+   * - sd_est
+     - 293,732
+     - 15,828
+     - 3,663,797
+     - 2 (527,892)
+     - 1.626 / 1.626
+     - ``make synth``, five units
+   * - sd_trk
+     - 92,567
+     - 3,430
+     - 1,154,284
+     - 0
+     - 3.028 / not recorded
+     - ``make synth-sd_trk``
+   * - sd_map
+     - 19,422
+     - 874
+     - 234,436
+     - 0
+     - 7.401 / not recorded
+     - ``make synth-sd_map``
    * - sd_btp
-     - ``make synth-sd_btp``
      - 151,895
      - 14,583
      - 2,108,486
      - 3 (578,381)
      - -0.143 / 2.377
-     - 195
-     - 199 s
+     - ``make synth-sd_btp``, this RTL
+   * - sd_dma
+     - 75,948
+     - 10,209
+     - 1,195,127
+     - 22 (1,506,825)
+     - 4.591 / 4.447
+     - ``make synth``
+   * - sd_regs
+     - 15,884
+     - 2,764
+     - 281,678
+     - 0
+     - 9.184 / 9.044
+     - ``make synth-sd_regs``, this RTL
 
-The worst path of ``sd_regs`` runs from ``i_paddr`` into the read data register ``prdata_r``.
-Before buffering, ``sd_btp`` misses 15.625 ns on 6 endpoints by up to 0.143 ns (total -0.821 ns), on paths inside ``sd_btp_fetch`` from ``sel_ptr_r[15]``, whose 343 loads are unbuffered, into ``o_cand``.
-After ``repair_design`` the same path has 2.377 ns and no endpoint fails.
-``sd_btp`` had the same slacks in the ``make synth`` run above.
+Later runs recorded parts of two rows.
+``make synth-sd_mf`` gives 283,826 cells, 16,462 flops, 3.78 mm2 and a worst setup slack of +4.30 ns (``mf.rst``, Area), and the ``make synth`` whose joined chip is 2,758,614 cells gave ``sd_est`` 260,317 cells, 15,705 flops and 3.232 ns.
 
-Layout
-^^^^^^
+* The worst path of ``sd_det`` starts at its UW table input, whose 3.906 ns input delay stands for the clock-to-output and wiring of ``sd_regs``, and runs through the symbol select into the UW products.
+* The worst path of ``sd_est`` runs in post-processing, from ``omega_pi_r`` into the block cross products.
+* Before buffering, ``sd_btp`` misses 15.625 ns on 6 endpoints by up to 0.143 ns (total -0.821 ns), on paths inside ``sd_btp_fetch`` from ``sel_ptr_r[15]``, whose 343 loads are unbuffered, into ``o_cand``.
+  After ``repair_design`` the same path has 2.377 ns and no endpoint fails.
+* The worst path of ``sd_regs`` runs from ``i_paddr`` into the read data register ``prdata_r``.
+* ``sd_trk``'s worst path is the tan(m) multiply at S10.
 
-No run of ``syn/runs.txt`` has been laid out yet, so the layout columns of the table of runs read "not run".
-The earlier runs were made with whole units of up to 76,000 cells and reduced forms of up to 88,000, and with the SDC before the virtual clock, when hold had the setup uncertainty of 0.3 ns.
+Before clock tree synthesis the reference flop's arrival is the ideal edge, so the paths from and to the ports carry the 3.906 ns external delay from that edge.
+With the SDC of the runs on this RTL, ``check_setup`` listed no unconstrained endpoint and no port without a delay.
 
-* ``sd_fe`` (previous revision, whose ``sd_fe`` RTL this revision does not change) routed every one of its 11,569 nets with no router DRC violation, with setup slack 5.953 ns at the slow corner and 10.192 ns at the fast corner and hold slack 0.556 ns and 0.037 ns (11,568 cells, 43 minutes).
-  ``syn/pnr_check.py`` passed on it as it then was.
-* At clock tree synthesis ``sd_regs`` took 4,861 hold buffers, ``sd_map`` 4,876, ``sd_chan_lc4t2`` 4,188, ``sd_trk_lc2`` 7,039 and ``sd_tune`` 17,592, that is 9 % to 31 % of their cells, while ``sd_dma`` took 365 (0.5 %).
-  The present check fails a run above 5 %.
-* ``sd_map``, ``sd_regs`` and ``sd_chan_lc4t2`` passed global routing with no overflow and did not finish detailed routing within the session (``sd_map`` had 21,918 violations after the first pass).
-  ``sd_tune``, ``sd_dma`` and ``sd_trk_lc2`` were stopped in global routing after 2 to 2.5 hours to give the machine to the smaller runs.
-* The setup slack of ``sd_dma`` after clock tree synthesis was 0.01 ns, on a path inside the AXI side from the count of its completion FIFO (``u_comp_fifo``) into ``act_offset_r``, where the buffered netlist before layout had 4.447 ns, so placed wires took most of the margin on that path.
-  ``sd_dma_axi`` is now a run of its own.
-
-Arithmetic depth
+The whole design
 ^^^^^^^^^^^^^^^^
 
-The word-level check (``syn/arith.ys`` and ``syn/arith_paths.py``, part of ``make synth``) was run on this revision's whole design, as it stood when the run above started (before the wrap-safe compares of ``sd_btp``), and finds no chain through more than one multiply or 32-bit add.
-The earlier revision had 17 such chains, in ``sd_fe``, ``sd_det``, ``sd_est``, ``sd_mf``, ``sd_trk``, ``sd_tune``, ``sd_btp`` and ``sd_chan``, and each was split into stages in the RTL.
+The latest ``make synth`` joins every unit into one netlist and times it at the slow corner with ideal clocks.
+Its RTL predates the gear of the carrier loop in ``sd_trk``, the narrower descriptor stores of ``sd_tune``, ``sd_det`` and ``sd_est``, the pipeline trims of ``sd_mf`` and ``sd_dma``, and the plan switch rule of ``sd_regs`` and ``sd_btp``.
+
+.. list-table:: The whole design (latest ``make synth``, both lanes counted)
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - standard cells
+     - 2,678,448
+   * - flops
+     - 190,252
+   * - standard-cell area
+     - 36.8 mm2
+   * - SRAM macros
+     - 61 (4.8 mm2)
+   * - worst setup slack, joined netlist
+     - 2.377 ns over 193,284 endpoints, none failing, inside ``sd_btp_fetch`` from ``sel_ptr_r`` into ``o_cand``
+   * - worst unit after ``repair_design``
+     - ``sd_det``, 2.006 ns, on a path from an input port
+   * - run
+     - ``JOBS = 2``, 67 min beside three layout runs
+
+The joined netlist has more slack than ``sd_det`` alone, because the worst path of ``sd_det`` starts at an input port, which the unit's run times with a quarter of the period outside the unit.
+No path between units or through the glue is worse than the units' own.
+
+Hold slack with ideal clocks is negative where a register feeds an SRAM data input, whose hold time is longer than a flop's (-0.908 ns in the ``make synth`` of the five units, from a register of ``sd_est`` into the data input of its sample-ring macro).
+Hold is repaired in layout, as in the layout runs.
+The word-level check (Arithmetic depth) found no chain through more than one multiply or 32-bit add in the ``make synth`` of the five units.
