@@ -77,13 +77,13 @@ Done:
 
 - Every feature of the requirements is built and reached from the ports. doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 - The BER, detection and phase targets, the line and branch coverage and the mutant target are met (Measured results). The power target is met for a plan with burst lengths and apertures over their full ranges and missed for a plan of 64-symbol bursts (Known issues).
-- Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth` on this revision's RTL before the carrier loop's gear and the trims of sd_tune, sd_mf, sd_det, sd_est and sd_dma, 2,678,448 cells, worst setup slack 2.006 ns in sd_det and 2.377 ns joined). Every layout run's own synthesis meets it too (`make synth-<run>`, doc/units/syn.rst, Runs), except that the gear of sd_trk's carrier loop has not been synthesized.
+- Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth` on this revision's RTL before the carrier loop's gear and the trims of sd_tune, sd_mf, sd_det, sd_est and sd_dma, 2,678,448 cells, worst setup slack 2.006 ns in sd_det and 2.377 ns joined). Every layout run's own synthesis meets it too (`make synth-<run>`, doc/units/syn.rst, Layout runs), except that the gear of sd_trk's carrier loop has not been synthesized.
 - The whole chip's netlist of that `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results). Its build took 20 minutes and 13.5 GB to Verilate and 22 minutes to compile with two jobs, and the test 206 s. On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
 
 Not done:
 
 - The invariant of no cycle slip on a detected burst at the target SNR is not met for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it). top_slip_qpsk_uw32 sends 2,168 such bursts and sees 1 slip (45 before the gear). In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
-- The layout is not complete. This revision times every port from the clock's arrival at one of the run's own flops at each corner (syn/constraint.sdc), and ten runs were laid out under it. sd_trk_gain, sd_mf_farrow, sd_map and sd_tune_mix pass every check. sd_fe, sd_chan_lc4t2, sd_est_post_rotation_lc2uw4, sd_btp_lc2 and sd_regs route every net with no router DRC violation and no negative slack at either corner and fail only on hold buffers (5.8 %, 5.6 %, 5.9 %, 11.1 % and 34.3 % against the layout plan's 5 %). sd_dma_rest stops in global routing. The other 10 runs of `syn/runs.txt` have no complete run under this SDC, and their rows come from the former SDC or from runs that did not finish (Known issues, Layout).
+- The layout is not complete. Ten of the 20 runs of `syn/runs.txt` are laid out under the present SDC. sd_trk_gain, sd_mf_farrow, sd_map and sd_tune_mix pass every check, sd_fe, sd_chan_lc4t2, sd_est_post_rotation_lc2uw4, sd_btp_lc2 and sd_regs meet the requirements' checks but exceed the layout plan's 5 % of hold buffers, and sd_dma_rest stops in global routing. The other ten are not laid out under this SDC (Known issues, Layout).
 - The whole-chip synthesis and gate-level runs above predate the carrier loop's gear of sd_trk, the narrower descriptor stores of sd_tune, sd_det and sd_est, the pipeline trims of sd_mf and sd_dma, and the plan switch rule of sd_regs and sd_btp, and were not rerun. sd_regs and sd_btp were synthesized again on their own with this revision's RTL and SDC (`make synth-sd_regs`, `make synth-sd_btp`, worst setup slack after `repair_design` 9.044 ns and 2.377 ns), leave reset from X with every control output known (`make gate-reset`), and pass top_gate_mix with both taken from their netlists and the rest from RTL (`make gate-top`, doc/units/syn.rst, Gate-level checks). top_gate_mix writes PLAN_SWITCH once, so no gate-level run exercises a request that meets a pending switch.
 - Seven tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW), top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0) and top_power_short (the power target on 64-symbol bursts).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
@@ -129,7 +129,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | cycle slips of detected 96-symbol bursts at Es/N0 10 dB, UW 32 / 48 / 64 | none (the requirements' invariant) | QPSK 0 / 0 / 0 of 300 each, with the carrier loop's gear; 8PSK 27 of 295 / 1 of 300 / 0 of 295 (known issue) | top_est_acc_10 |
 | RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,683 of 4,737), 98.4% branches (5,670 of 5,760) | make coverage |
-| layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, worst setup and hold slack at slow / fast, hold buffers | all routed, none, no negative slack (and, by the layout plan, hold buffers within 5 % of cells) | not met. Under this revision's SDC: sd_trk_gain passes (all 7,996 routed, 0, setup 7.143 / 10.053 ns, hold 0.614 / 0.187 ns, 3.4 %), sd_mf_farrow passes (all 17,457, 0, 4.224 / 8.627, 0.589 / 0.152, 3.4 %), sd_map passes (all 20,006, 0, 3.866 / 7.143, 0.346 / 0.171, 3.0 %), sd_tune_mix passes (all 21,461, 0, 2.141 / 7.768, 0.608 / 0.182, 4.3 %); sd_fe (all 9,620, 0, 5.837 / 10.176, 0.537 / 0.181) fails on 522 hold buffers (5.8 %); sd_regs (all 28,128, 0, 2.562 / 7.945, 0.569 / 0.155) fails on 5,450 hold buffers (34.3 %); sd_chan_lc4t2 (all 37,892, 0, 5.230 / 10.089, 0.537 / 0.179) fails on 1,998 (5.6 %); sd_btp_lc2 (all 57,330, 0, 3.598 / 6.220, 0.359 / 0.176) fails on 5,998 (11.1 %); sd_est_post_rotation_lc2uw4 (all 34,112, 0, 1.485 / 5.800, 0.496 / 0.142) fails on 2,127 (5.9 %); sd_dma_rest stops in global routing (congestion); 10 runs have no complete run under this SDC (doc/units/syn.rst, Runs) | make pnr |
+| layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, setup and hold slack at the slow and fast corners, hold buffers | every net routed, no router DRC violation and no negative slack (requirements), hold buffers within 5 % of cells (layout plan) | not met. Of the ten runs laid out under the present SDC, nine meet the requirements' checks. Four of them (sd_trk_gain, sd_mf_farrow, sd_map, sd_tune_mix) keep hold buffers within 5 % (3.0 to 4.3 %) and five exceed it (5.6 to 34.3 %). sd_dma_rest stops in global routing, and ten runs are not laid out under this SDC (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.006 ns worst unit after buffering (sd_det), 2.377 ns whole design, on the RTL before the changes named under Not done. sd_btp's netlist misses by 0.143 ns on 6 endpoints before `repair_design` and meets it after (2.377 ns) | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
 | formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision's final RTL | make formal |
@@ -151,7 +151,7 @@ mkdir -p build/out/loop_trk_gains_2 && cd build/out/loop_trk_gains_2
 ../../bench/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=loop_trk +seed=2 +verilator+seed+2 +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12
 ```
 
-Synthesis figures per unit, before and after the area and timing work, are in `doc/units/syn.rst`. Counting both lanes, the standard cells are 2.76 million cells and 37.5 mm2 with 61 SRAM macros (4.8 mm2) (`make synth` before the two-adder weighting of sd_est's frequency step), down from 3.69 million cells and 46.1 mm2 before the area work (`make synth`). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane. sd_tune and sd_det now keep only the burst descriptor fields that are read, which removes 524 flops per lane from sd_tune (`make synth-sd_tune_rest`) and, counted from the RTL, 2,486 from sd_det, about 6,000 flops for both lanes; `make synth` has not been rerun since (doc/units/tune.rst, Descriptor store, and doc/units/det.rst, Descriptor queue). sd_est likewise keeps only the fields it reads in its detection queue and estimate, which removes 220 flops from `make synth-sd_est_calc_lc2uw4_rest` (2 queue entries) and 118 from `make synth-sd_est_post_lc2uw4_rest`, and counted from the RTL 998 per lane at the chip's 8 entries (doc/units/est.rst, Estimator).
+Synthesis figures per unit are in `doc/units/syn.rst` (Synthesis results). Counting both lanes, the standard cells are 2.76 million cells and 37.5 mm2 with 61 SRAM macros (4.8 mm2) (`make synth` before the two-adder weighting of sd_est's frequency step). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane. sd_tune and sd_det now keep only the burst descriptor fields that are read, which removes 524 flops per lane from sd_tune (`make synth-sd_tune_rest`) and, counted from the RTL, 2,486 from sd_det, about 6,000 flops for both lanes; `make synth` has not been rerun since (doc/units/tune.rst, Descriptor store, and doc/units/det.rst, Descriptor queue). sd_est likewise keeps only the fields it reads in its detection queue and estimate, which removes 220 flops from `make synth-sd_est_calc_lc2uw4_rest` (2 queue entries) and 118 from `make synth-sd_est_post_lc2uw4_rest`, and counted from the RTL 998 per lane at the chip's 8 entries (doc/units/est.rst, Estimator).
 
 ## Known issues
 
@@ -170,8 +170,8 @@ A test listed in `dv/known_failing.list` is reported by `make test` as known fai
 - With the 32-symbol UW and sd_trk's gear, the carrier loop model (`python3 scripts/trk_slip_mc.py --uw 32 --modulation qpsk --length 544 --bursts 10000`) slips on 2 of 10,000 QPSK bursts at Es/N0 10 dB when the payload is 512 symbols long, both in the fixed window mode, against 143 without the gear (`--no-gear`). In that mode the window reference advances by the frequency integrator only, so after the loop has pulled in a UW frequency error df the reference stays about (kp/ki) df away from the tracked phase, and a large header error puts the tracked phase near the edge of a 30-degree window, where updates are rejected. The gear lowers kp/ki during the pull-in and with it this offset, from 11.5 to 6.7 degrees per 1e-3 cycles per symbol. top_slip_qpsk_uw32 sends such bursts and measures the chain's rate (below). Over those payloads the model's RMS phase error is 3.08 degrees, the two slipped bursts included, where the phase target is measured after 64-symbol UWs (doc/units/trk.rst, Wider gains at the start of the payload).
 - sd_trk's gear weakens outlier rejection while it acts: in the loop model at trk_walk's gains and window, an outlier walk of 70 degrees that starts in the first 32 payload symbols after a 32-symbol UW pulls the fixed-mode loop a quarter cycle off, where without the gear it moves 16.5 degrees and returns. trk_walk uses a 64-symbol UW, where the gear never acts, and no test sends such a walk inside the gear's span (doc/units/trk.rst, Wider gains at the start of the payload).
 - The power target is missed on short bursts. With 64-symbol bursts at 25% load the active bits are high on 41.3% of cycles on average (top_power_short, known failing) and on 42.0% in the 64-symbol carriers of top_power, against 35%. With burst lengths and apertures over their full ranges the figure is 26.2% (top_power). Besides its own 64 symbols a burst keeps its chain running for the fill time of 20 symbols, about 8 symbols of aperture before its UW, the chain's latency of 9 to 19 symbols until its last LLR leaves sd_map, and about 4 more until its feed ends (109.9 symbols in all on average). The burst, the aperture and the latency alone take 1.34 times the burst, and no change that keeps the fill time, the window from S - A and the chain's latency reaches 35%: ending the feed at the last LLR and raising the active bit when the opening reaches sd_tune would give about 38.4% (estimated from the test's recorded events, not built) (doc/verification.rst, Power on short bursts).
-- Hold repair stays above the layout plan's 5 % of the cells in several runs. The SDC gives hold an uncertainty of 0.1 ns and times every port from the clock's arrival at one of the run's own flops at the corner being timed, and the flow repairs hold with a margin of 0.2 ns. SG13G2 has no flop with an enable, so a flop that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to the margin. A flop that feeds another flop directly takes about one buffer per bit, an SRAM input driven straight from a unit input about four, and an output driven from a flop about 0.5 ns of delay, because the minimum output delay of -0.3 ns and the hold uncertainty exceed a flop's clock-to-output delay of about 0.11 ns. Under this SDC sd_chan_lc4t2 takes 1,998 hold buffers (5.6 %), sd_fe 522 (5.8 %), sd_est_post_rotation_lc2uw4 2,127 (5.9 %), sd_btp_lc2 5,998 (11.1 %), sd_dma_rest 3,369 at clock tree synthesis (12.8 %) and sd_regs 5,450 (34.3 %, with 2,673 output bits, most of them register settings). Three runs unfinished at the end of this revision had taken 4,488 (sd_det_corr_lc2_uw32, 11.9 %), 3,354 (sd_est_post_lc2uw4_rest, 8.8 %) and 4,023 (sd_est_calc_lc2uw4_rest, 10.3 %) by global routing. Under the former SDC sd_mf_lc2t3_rest took 3,855 (11.6 %, before sd_mf dropped its copies of the descriptor, the ticket and the Farrow taps, which a proxy count of its hold endpoints puts at about 8 % after). That SDC gave every port one latency for both corners (early 0.338 ns, late 0.670 ns), which put about 0.28 ns of the slow corner's tree into every port's hold check at the fast corner, so that count is high by its ports' share (doc/units/syn.rst, Runs, and the unit notes give the split of each run). Clock gating in synthesis, which removes the holding loops, was tried under the former SDC and not kept, because the deeper tree no longer matched that fixed latency. The reference flop follows the run's own tree, and clock gating has not been tried again.
-- Layout (`make pnr`, doc/units/syn.rst, Runs): under this revision's SDC sd_trk_gain, sd_mf_farrow, sd_map and sd_tune_mix pass every check of `syn/pnr_check.py`, and sd_fe (its third run) and sd_regs route every net with no router DRC violation and no negative slack at either corner and fail on hold buffers only. Under the former SDC sd_regs had stopped in global routing. sd_fe's runs are spent, with 5.8 % as its best figure. At each corner the clock's arrival at the reference flop lies inside that corner's tree in all nine runs that finished (sd_trk_gain: 0.415 ns within 0.395 to 0.436 ns slow, 0.192 ns within 0.177 to 0.203 ns fast), as `syn/pnr_check.py` checks. sd_chan_lc4t2, sd_btp_lc2 (its first run) and sd_est_post_rotation_lc2uw4 (its first run) also route every net with no router DRC violation and no negative slack and fail on hold buffers only (5.6 %, 11.1 % and 5.9 %), and the fast-corner hold misses of sd_chan_lc4t2's output ports under the former SDC are gone (0.179 ns). sd_dma_rest took 3,369 hold buffers at clock tree synthesis (12.8 %) and stopped in global routing with congestion again, not traced. The other 10 runs have no complete run under this SDC. sd_det_corr_lc2_uw32, sd_est_post_lc2uw4_rest and sd_est_calc_lc2uw4_rest were in detailed routing at the end of this revision, after 4,488, 3,354 and 4,023 hold buffers (11.9 %, 8.8 % and 10.3 %). Under the former SDC sd_trk_lc2_rest, sd_mf_lc2t3_rest and sd_det_lc2_uw32_rest did not finish (4.1 %, 9.3 % and 8.9 % hold buffers by then), and sd_det_corr_lc2_uw32, sd_tune_rest, sd_dma_axi and four runs of sd_est have never been laid out. The flow estimates parasitics with `syn/layer_rc.tcl`, fitted to the extraction of one run (sd_trk_gain) by `syn/rc_fit.py`, because the platform's wire RC is about five times the resistance that OpenRCX extracts on Metal2 and Metal3 and left output ports under the hold margin after extraction (doc/units/syn.rst, Parasitic estimates). The detailed router takes most of a run's time on Metal2 and Metal3, which carry nearly all the wire while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing). A global-routing layer adjustment of 0.5 on Metal2 and 0.3 on Metal3, tried outside `make` on sd_trk_gain, did not move wire up and was stopped in detailed routing.
+- Hold buffers exceed the layout plan's 5 % of a run's cells in sd_chan_lc4t2 (5.6 %), sd_fe (5.8 %), sd_est_post_rotation_lc2uw4 (5.9 %), sd_btp_lc2 (11.1 %), sd_dma_rest (12.8 % at clock tree synthesis) and sd_regs (34.3 %), and earlier unfinished runs of sd_det_corr_lc2_uw32, sd_est_calc_lc2uw4_rest and sd_est_post_lc2uw4_rest under this SDC were over it as well (doc/units/syn.rst, Runs). The limit is the project's own rule, checked by `syn/pnr_check.py`, and not one of the requirements' checks, which every finished run meets. SG13G2 has no flop with an enable, so a register that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to its 0.2 ns margin. An output port driven from a flop needs about 0.5 ns of delay, because the minimum output delay of -0.3 ns and the hold uncertainty of 0.1 ns exceed a flop's clock-to-output delay of about 0.11 ns, and sd_regs has 2,673 output bits. Clock gating is not used in synthesis. The mapping of enable flops onto the PDK's clock gate that the architecture notes plan is not built, so every register that holds keeps its mux (doc/units/syn.rst, Hold repair).
+- Layout (`make pnr`, doc/units/syn.rst, Runs) is not complete. sd_dma_rest stops in global routing with congestion on every layer, which has not been traced. sd_tune_rest, sd_dma_axi, sd_mf_lc2t3_rest, sd_trk_lc2_rest, sd_det_lc2_uw32_rest, sd_det_corr_lc2_uw32 and the four runs of sd_est other than sd_est_post_rotation_lc2uw4 are not laid out under the present SDC.
 - The line and branch figure does not measure the functions of the packages `sd_pkg` (`decim_of`, `uw_symbols`, `lane_of`, `map_hdr_of`, `dma_hdr_of`), `sd_btp_pkg`, `sd_det_pkg` and `sd_mf_pkg`, because Verilator 5.052 places no coverage point in them, although no file is excluded. They are exercised only through the units that call them (doc/verification.rst, Line and branch coverage).
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. Every harness, the ticket banks included (`make formal-btp-switch-sim`), also runs its properties as concurrent assertions in Verilator under random stimulus, where the 24-bit superframe number and the 48-bit time base never wrap. The unit testbench of sd_btp checks the bank of every ticket against its model.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, above). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain. At 2.5 samples per symbol (3.2 Msym/s, and 1.6 Msym/s at d = 1) the items of that measurement start before sd_mf's delay line, cleared at the cold opening, has filled (35 input samples, 14 symbols), so the scale is taken partly on a filter that is still filling. This was found by reading the unit notes and has not been simulated. The detection figures at 3.2 and 1.6 Msym/s (top_detect) include its effect.
