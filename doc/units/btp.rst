@@ -230,7 +230,8 @@ Wide selections by carrier number are driven from registered one-hot copies of t
 The worst path is the 20 x 32 product S P in the fourth pipeline stage.
 These figures were measured before the wrap-safe compares and the valid bits of the last burst ends were added, and have not been measured again.
 The due test is still one 48-bit subtract per carrier in one clock, as deep as the 48-bit compare it replaced.
-Hold slack before placement is -0.84 ns, which the layout flow fixes.
+Hold slack before placement is -0.84 ns, which the layout flow repairs.
+In ``sd_btp_lc2`` the repair takes 5,998 hold buffers (11.1 % of its cells), over the layout plan's 5 % (``syn.rst``, Runs).
 
 For layout the unit can be built with fewer carriers.
 ``PLAN_CARRIERS`` of ``sd_btp_pkg`` is ``NUM_LANES * LANE_CHANNELS``, unless the define ``SD_PLAN_CARRIERS`` sets it (a power of two, at least 2), and it sizes every per-carrier array, one-hot select and loop of ``sd_btp_bank``, ``sd_btp_fetch`` and ``sd_btp_issue``.

@@ -185,7 +185,7 @@ Each adder tree of the MAC keeps its five pipeline registers at any tap count an
 A reduced prototype takes the central taps of the generated table, so the reduced unit is no channelizer to the figures of this page.
 It is synthesized and laid out only, never checked against the model.
 A lane of fewer than 4 channels is rejected at elaboration, because a 4-point FFT would need the swap and the -j rotation in one butterfly.
-The layout run ``sd_chan_lc4t2`` and its figures are given in ``syn.rst`` (Layout).
+The layout run ``sd_chan_lc4t2`` and its figures are given in ``syn.rst`` (Runs).
 
 The reduced form was synthesized with ``make synth-sd_chan_lc4t2`` before and after the enables were taken off the pipeline registers, and again after the adder trees were narrowed from 36 to 32 bits.
 Slack is the worst setup slack at the slow corner against 15.625 ns, and multiplexers are the ``sg13g2_mux*`` cells in the run's ``stat.json``.
@@ -224,13 +224,11 @@ Slack is the worst setup slack at the slow corner against 15.625 ns, and multipl
 
 The flops removed are enable copies that no longer drive anything: the output enables of the taps, the valid copies per tap and the load enables of the adder trees.
 
-We ran the flow up to clock tree synthesis once, outside ``make``, on the RTL without the pipeline enables but still with 36-bit adder trees (the second column above).
-It inserted 1,922 hold buffers, 5.4 % of the 35,740 cells after flow synthesis, so the run is still above the 5 % limit of the layout check.
-Counted by the hierarchy in each buffer's instance name in the database after clock tree synthesis, 734 are in ``sd_chan_poly`` (on the branch chains, whose flops hold between their loads, and on the tap selection that reads them), 384 in ``sd_chan_mac``, 560 in the FFT stages and 244 at the top (ports and ``o_lane``).
+``make pnr`` routes every net of ``sd_chan_lc4t2`` with no router DRC violation and no negative slack at either corner, and fails only the layout plan's 5 % rule, with 1,998 hold buffers (5.6 %), 1,923 of them at clock tree synthesis (``syn.rst``, Runs).
+Where they sit was counted on a flow run up to clock tree synthesis (outside ``make``) on the RTL with 36-bit adder trees (the second column above), which inserted 1,922.
+By the hierarchy in each buffer's instance name, 734 are in ``sd_chan_poly`` (on the branch chains, whose flops hold between their loads, and on the tap selection that reads them), 384 in ``sd_chan_mac``, 560 in the FFT stages and 244 at the top (ports and ``o_lane``).
 In the reduced form the second and third levels of each adder tree add zeros, so they are plain copies and need a hold buffer per bit.
-The adder trees were narrowed to 32 bits after that run, and the hold buffers of that RTL have not been counted.
-Synthesis had already removed their four top bits, which drove nothing, so the narrowing removes only 88 cells and no flop.
-Every chan test gave output files bit for bit equal to those of the 36-bit trees.
+The 32-bit adder trees (third column) take only 88 cells and no flop fewer than the 36-bit ones, because synthesis already removes the four top bits, which drive nothing.
 
 Verification
 ------------

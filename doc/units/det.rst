@@ -176,8 +176,8 @@ High-fanout controls are registered and replicated so that every flop drives a f
 
 Synthesis merges identical flops of one module, so every copy is its own instance of ``sd_reg_copy``, and the flow keeps the hierarchy.
 With them, ``make synth-sd_det`` meets the 15.625 ns clock at the slow corner before and after buffering.
-That run predates the move of the history into the correlator, and the chip-size unit has not been synthesized since, only its two reduced layout runs (``syn.rst``, Runs).
-The worst path runs from the UW table port through the symbol select to the sums of eight (``syn.rst`` gives the figures).
+That run predates the move of the history into the correlator, and the chip-size unit has not been synthesized since, only its two reduced layout runs (``syn.rst``, Layout runs).
+The worst path runs from the UW table port through the symbol select to the sums of eight (``syn.rst``, Synthesis results).
 
 The power sums are updated in one stage by all items in order, so back-to-back items of one carrier never see a stale sum.
 The best position of a carrier is updated in the decision stage, one clock after its cross products were formed.
@@ -278,9 +278,10 @@ Its segment order, power sum and threshold product are those of the longest UW t
 Such a build is for layout only, and the unit tests run at the chip's size.
 
 The reduced detector is laid out as two runs, ``sd_det_corr_lc2_uw32`` (the correlator with the history) and ``sd_det_lc2_uw32_rest``.
-Up to clock tree synthesis the first took 3,955 hold buffers, 10.5 % of its cells, and 3,199 of them sit on the history's enable flops (``syn.rst``, Detector history).
+Neither is laid out under the present SDC yet (``syn.rst``, Runs).
+An earlier run of ``sd_det_corr_lc2_uw32`` under this SDC had inserted 4,488 hold buffers by global routing, 11.9 % of its cells, most of them on the history (Hold buffers of the correlator run, below).
 
-We synthesized ``sd_det_lc2_uw32_rest`` with ``make synth-sd_det_lc2_uw32_rest`` before and after the queue was cut to the fields that are read (Descriptor queue), and the flow has not been run on it.
+We synthesized ``sd_det_lc2_uw32_rest`` with ``make synth-sd_det_lc2_uw32_rest`` before and after the queue was cut to the fields that are read (Descriptor queue).
 The run has two carriers, so its queue loses 590 bits (161 in each of four slots, less the 27 bits kept once per carrier) and the detection register 110 bits.
 At the chip's eight carriers the queue is 1,408 flops against 3,784 per lane, which we have counted from the RTL and not synthesized.
 
@@ -309,6 +310,50 @@ At the chip's eight carriers the queue is 1,408 flops against 3,784 per lane, wh
 The worst path is the same in both, from the correlator's metric pin into the product C_new P_best of stage 7, whose logic did not change.
 
 The logs of the 14 unit tests are identical before and after the cut, apart from the simulator's speed lines, compared file by file outside make.
+
+Hold buffers of the correlator run
+----------------------------------
+
+We followed each chain of hold buffers to the flops and output ports that it reaches through at most two further cells, in the database after clock tree synthesis of a flow run of ``sd_det_corr_lc2_uw32`` (its ``cts`` target, outside ``make``).
+That run captured the ports at one virtual-clock latency for both corners and used the platform's wire RC, and it inserted 3,955 hold buffers, 10.5 % of the 37,571 cells of its flow synthesis.
+A chain that reaches several kinds is counted in the first row that it reaches.
+
+.. list-table:: Hold buffers of ``sd_det_corr_lc2_uw32`` at clock tree synthesis, by endpoint
+   :header-rows: 1
+
+   * - endpoint
+     - hold buffers
+     - endpoints reached
+   * - history flops
+     - 3,199
+     - 2,304 of 2,304
+   * - window flops
+     - 293
+     - 397 of 558
+   * - output ports
+     - 145
+     - 115
+   * - other correlator registers
+     - 291
+     - 325
+   * - none within two cells
+     - 27
+     -
+   * - all
+     - 3,955
+     -
+
+Every history flop has at least one buffer, about 1.4 on average, and the history's buffers alone are 8.5 % of the run's cells.
+Each history flop holds its value through a mux from its own output, and its shift path from the flop before it passes only the clear gate and that mux.
+Of the history's 3,199 buffers, 2,221 sit on chains that lead from a flop back to its own mux, and 872 between the mux and the D pin, where they serve the self loop and the shift path together.
+The output ports take 145 buffers (3.7 %), 49 of them on chains that also return to the output register's own mux.
+The window register has no self loop, but in the reduced form its path from a history flop through the row read is two cells long, so 293 buffers remain on it.
+The other correlator registers are the stage registers (sums of eight, squares, magnitudes and outputs), nearly all loaded under the stage enables, and 237 of their 291 buffers sit on their self loops.
+Without the history's buffers the run would take 756 (2.0 %).
+
+Clock gating would remove the self loops but not the shift paths, which would then pass the clear gate only.
+A history written in place (one word per item at a write pointer of its carrier and phase, with the row rotated at the read) has no shift path, so together with clock gating it would need no hold buffer in the history.
+Without clock gating it still needs about one buffer per flop for the self loops, and the rotation takes about six levels of two-input muxes over the 1,152-bit row (about 6,900 per lane at the chip's size), so it is not built.
 
 Assertions
 ----------

@@ -205,42 +205,35 @@ A register therefore keeps an enable only where it must hold its value:
 * The sequencer's select stage holds the record from the pick until it is taken, and the per-carrier state of the packer, the sequencer and the AXI side holds between events, so they keep their enables.
 
 The record buffer keeps no copy of the record, which also keeps 190 pins out of ``sd_dma_rest``.
-The cell counts below are standard cells from ``make synth-sd_dma_rest`` and ``make synth-sd_dma_axi`` (the 22 SRAM macros of ``sd_dma_rest`` are not counted).
-The hold buffers were measured by the flow up to clock tree synthesis (outside make, ``Inserted N hold buffers`` in ``4_1_cts.log``), and the share is of the standard cells, as ``syn/pnr_check.py`` counts it.
 
-.. list-table::
+.. list-table:: ``sd_dma`` runs (``make synth-<run>``, ``make pnr``)
    :header-rows: 1
 
-   * - RTL of ``sd_dma_rest``
+   * - run
      - cells
      - flops
-     - hold buffers
-   * - enables on the stage registers and the record copy
-     - 29,656
-     - 4,401
-     - 5,802 (19.6 %)
-   * - stage registers without enables
-     - 27,928
-     - 4,129
-     - 4,817 (17.2 %)
-   * - this revision
+     - layout (``syn.rst``, Runs)
+   * - ``sd_dma_rest``
      - 26,384
      - 3,637
-     - not run
+     - 3,369 hold buffers (12.8 %) at clock tree synthesis, then stopped in global routing with congestion
+   * - ``sd_dma_axi``
+     - 45,497
+     - 5,807
+     - not laid out under the present SDC
 
-``sd_dma_axi`` has 45,497 cells and 5,807 flops (44,941 and 5,808 with the enables and the record copy), and it has not been through the flow.
-It gained 556 cells although its only changes were the record word select, which moved to the sequencer, and two registers without an enable.
-The cell types that changed most (``a21o``, ``a21oi``, ``nor2``, ``inv``) point to a different mapping of the same logic in synthesis, which we have not traced further.
-The hold buffers come from runs of the flow up to clock tree synthesis, once on each of the two earlier RTLs, so the repair after global routing, which sign-off also counts, is not in them.
-With the stage registers without enables no setup path of ``sd_dma_rest`` failed after clock tree synthesis.
-The tightest (0.36 ns at the slow corner) runs from the AXI side's read positions through the packer's room check to its drop notes, so both of its ends are pins of the split and it is an internal path in ``sd_dma``.
-After flow synthesis of this revision the worst setup slack is 4.042 ns at the slow corner (4.443 ns before), and the one-stage LLR count of stage 1 has 7.251 ns.
+Cells are standard cells, and the 22 SRAM macros of ``sd_dma_rest`` are not counted.
+After flow synthesis the worst setup slack of ``sd_dma_rest`` is 4.042 ns at the slow corner, and the one-stage LLR count of stage 1 has 7.251 ns.
+In a flow run up to clock tree synthesis on earlier RTL, the tightest setup path (0.36 ns at the slow corner) ran from the AXI side's read positions through the packer's room check to its drop notes.
+Both of its ends are pins of the split, so it is a path inside ``sd_dma`` that only the joined netlist of ``make synth`` times whole.
 
 Hold buffers of sd_dma_rest
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``sd_dma_rest`` is far above the 5 % that layout sign-off allows.
-On the RTL with the stage registers without enables we found where the buffers sit from the worst hold path through each buffer (OpenSTA in the flow's ``4_1_cts.odb`` with placement parasitics).
+``sd_dma_rest`` is far above the 5 % of hold buffers that the layout plan allows, and where its buffers sit in the ``make pnr`` run has not been traced.
+The latest trace is from a flow run up to clock tree synthesis on earlier RTL, whose stage registers had no enables (27,928 cells, 4,129 flops, 4,817 hold buffers).
+That run captured the ports at one virtual-clock latency for both corners.
+We followed the worst hold path through each buffer (OpenSTA in the flow's ``4_1_cts.odb`` with placement parasitics).
 Stages 1 and 4 below are the stages of that RTL, whose ring-distance stage is now stage 2.
 
 .. list-table::
@@ -268,20 +261,18 @@ Stages 1 and 4 below are the stages of that RTL, whose ring-distance stage is no
 An SRAM data input has a hold time of 0.3 to 0.45 ns at the fast corner and about 1 ns at the slow corner.
 An input pin that feeds a macro directly took about four buffers (983 on the 230 data pins of the estimate tables), and a register that feeds one about one (83 on the 128 data pins of the allocation tables).
 A register fed from an input pin took about three: 330 on the 120 flops of stage 1, 497 on the 172 ring-distance flops and 112 on the 32 flops of the record address.
-A register in front of the estimate table (230 flops) therefore moves most of each pin's buffers to its own input and adds a register-to-macro path, and saves about one buffer per flop at best.
-We tried it in this revision, with the same for the identity table (42 flops), and took both out again.
-In the proxy below the register's input and its path to the macro together fall further below the margin than the direct path at every tree latency we tried from 0.36 to 1.2 ns, for example by 221 against 187 ns of summed hold deficit on the estimate tables at 1.0 ns.
-That input pins take buffers at all points to a tree of ``sd_dma_rest`` that is later than the latency of ``vclk``, which was measured on the tree of ``sd_fe``.
-We have not measured the tree of ``sd_dma_rest``, and the constraints stay as decided.
+A register in front of the estimate table (230 flops) would move most of each pin's buffers to its own input and add a register-to-macro path, and would save about one buffer per flop at best.
+In the hold proxy below, such a register and its path to the macro fall further below the margin together than the direct path, at every tree latency from 0.36 to 1.2 ns (221 against 187 ns of summed hold deficit on the estimate tables at 1.0 ns).
+The estimate and identity tables are therefore fed straight from the pins.
 
-This revision cuts the registers that the unit does not need:
+The present RTL keeps fewer registers than the traced one:
 
-* The packer counts the LLR bytes and words in one stage instead of three, so two stages of item and sequence registers and the intermediate counts go (about 230 flops, most of them direct copies).
-* The select stage holds the record from the pick, and the table stage's copy of its fields goes (60 flops).
+* The packer counts the LLR bytes and words in one stage instead of three, so two stages of item and sequence registers and the intermediate counts are gone (about 230 flops, most of them direct copies).
+* The select stage holds the record from the pick, and the table stage keeps no copy of its fields (60 flops).
 * The state of carrier 8 is held at zero and removed in synthesis (about 145 flops), and RING_NEXT is kept in words (45 flops).
 
-The figures below are from a proxy, not from a layout run.
-OpenSTA reads the netlist of ``make synth-sd_dma_rest`` with the fast-corner libraries of the cells and macros and ``syn/constraint.sdc`` with ``sd_clock_tree`` set, and a source latency of 0.36 ns on ``clk`` stands in for the tree.
+The hold proxy counts endpoints without a layout run.
+OpenSTA reads the netlist of ``make synth-sd_dma_rest`` with the fast-corner libraries of the cells and macros and the SDC of that time, whose ports were timed against a virtual clock, and a source latency of 0.36 ns on ``clk`` stands in for the tree.
 Every hold endpoint below the flow's 0.2 ns margin is counted once and sorted by its worst path.
 The script is kept outside the repository and run outside make.
 
@@ -289,8 +280,8 @@ The script is kept outside the repository and run outside make.
    :header-rows: 1
 
    * - endpoint
-     - stage registers without enables
-     - this revision
+     - traced RTL
+     - present RTL
    * - output ports
      - 939
      - 905
@@ -316,8 +307,6 @@ The script is kept outside the repository and run outside make.
      - 4,477
      - 4,068
 
-The counts of holding loops and direct copies match the buffers the layout put on them (1,844 and 515).
-The port figures do not: the proxy finds no input pin to register below the margin and 939 output ports that the layout did not buffer, because its ports see the latencies of ``vclk`` against a tree of 0.36 ns.
-With the slow-corner libraries and 0.65 ns instead, the proxy counts 2,077 endpoints before and 1,983 in this revision.
-If the layout follows the proxy for the register kinds, ``sd_dma_rest`` takes about 400 fewer hold buffers, near 4,400 or about 17 % of its cells, which is still far above 5 %.
-What remains is per-carrier state that must hold (LLR_WR, RING_NEXT, the sequence heads, the nibble counts, the allocation ends, the slot states), the pins of the split and the input pins.
+On the traced RTL the counts of holding loops and direct copies match the buffers that the flow put on them (1,844 and 515).
+The port counts do not, because the proxy's ports see the virtual clock's latencies against a tree of 0.36 ns, so it finds no input pin to register below the margin and 939 output ports that the flow did not buffer.
+What remains on the present RTL is per-carrier state that must hold (LLR_WR, RING_NEXT, the sequence heads, the nibble counts, the allocation ends, the slot states), the pins of the split and the input pins.

@@ -539,7 +539,7 @@ Sizes
 
 The ring, the detection queue and the per-carrier readout state follow the channels per lane (``LANE_CHANNELS``).
 The block sums follow ``EST_SUBS``, the number of 8-symbol blocks in the longest UW, which ``sd_est_pkg`` takes from the define ``SD_EST_UW_BLOCKS`` (8 unless set).
-The reduced layout run ``sd_est_lc2uw4`` sets 2 channels and 4 blocks.
+The reduced form ``sd_est_lc2uw4`` (``syn/runs.txt``) sets 2 channels and 4 blocks, and the layout runs of sd_est are its pieces (``syn.rst``, Layout runs).
 
 .. list-table::
    :header-rows: 1

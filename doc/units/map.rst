@@ -71,74 +71,32 @@ LLR slots above the count are zero, and 4-bit LLRs are sign-extended to 6 bits.
 Area and hold repair
 --------------------
 
-Removing the enables from the stage registers, reading the settings by carrier instead of carrying them in the tags, and forming s and d from x + y and x - y took the unit from the first column to the second, and passing the header through instead of keeping it in a FIFO to the third.
-Cells, flops, area and setup slack are those of ``make synth-sd_map`` (the flow's synthesis, slow corner, before buffering).
-The hold buffers are those that the flow inserted when run up to clock tree synthesis outside ``make`` (``Inserted N hold buffers`` in ``4_1_cts.log``), as a share of the cells of its own synthesis.
+``make synth-sd_map`` (the flow's synthesis, slow corner, before buffering) gives 19,422 cells, 874 flops, 234,436 um2 and a worst setup slack of 7.401 ns.
+``make pnr`` lays the unit out whole and passes every check, with 576 hold buffers (3.0 % of its cells) and a worst setup slack of 3.866 ns at the slow corner (``syn.rst``, Runs).
 
-.. list-table::
-   :header-rows: 1
+``o_hdr`` is wired from ``i_hdr`` rather than registered, because a register loaded in every clock takes about three hold buffers on each of its 145 output ports and one on each input, while the wire takes about two a bit, since an input arrives later than a flop output.
 
-   * - figure
-     - stage registers with enables
-     - without enables
-     - header passed through
-   * - cells (``make synth-sd_map``)
-     - 23,007
-     - 20,366
-     - 19,422
-   * - flops
-     - 1,525
-     - 1,316
-     - 874
-   * - cell area (um2)
-     - 301,026
-     - 264,475
-     - 234,436
-   * - worst setup slack before buffering (ns)
-     - 7.935
-     - 7.531
-     - 7.401
-   * - hold buffers at clock tree synthesis (flow outside ``make``)
-     - 3,132, before the header was cut
-     - 1,254 (6.2 %)
-     - 771 (4.0 %)
-
-The first hold figure was measured on the RTL before the burst header was cut, with 386 output ports against 178 now, so it is not a like-for-like comparison.
-The RTL with enables and the cut header was not run through the flow.
-
-We also ran the flow on an ``o_hdr`` register that loaded from ``i_hdr`` in every clock, without the FIFO.
-It took 1,075 hold buffers (5.4 % of 19,817 cells), because each of its 145 output ports then needed three buffers of its own and each of its inputs one.
-The held output register of the FIFO version had shared its loop buffers with the port path.
-A wire from ``i_hdr`` to ``o_hdr`` needs about two buffers a bit, since an input arrives later than a flop output.
-
-To see where the buffers sit, we followed the worst fast-corner hold path through each buffer in the repaired database (OpenSTA in the flow's ``run`` target, outside ``make``).
-For the FIFO version we also counted the endpoints below the 0.2 ns margin in the flow's snapshot before repair (``CTS_SNAPSHOTS=1``), which shows that every output port had negative hold slack (worst -0.455 ns).
-That count was not repeated for the third column, whose log reports 543 endpoints below the margin before repair.
+The latest trace of the hold buffers comes from a flow run up to clock tree synthesis (outside ``make``) on the same RTL, with the ports captured at one virtual-clock latency for both corners, which inserted 771 (4.0 %).
+We followed the worst fast-corner hold path through each buffer in the repaired database (OpenSTA in the flow's ``run`` target, outside ``make``).
+Its log reports 543 endpoints below the margin before repair.
 
 .. list-table:: Hold buffers at clock tree synthesis, by the worst path through them
    :header-rows: 1
 
    * - cause
-     - with the header FIFO
-     - header passed through
+     - buffers
    * - output ports
-     - 236 (o_hdr 145, o_llr 84, o_end 7)
      - 378 (o_hdr 287, o_llr 80, o_end 11)
    * - self loops of held flops
-     - 768 (FIFO output register 288, its two entries 288, settings 192)
      - 192 (settings: llr_mant 128, llr_exp 40, modulation 16, llr6 8)
    * - register to register
-     - 211 (FIFO entry to output register 63, stage registers 148)
      - 161 (stage registers and tags)
    * - input to register
-     - 39 (M1 and the first tag)
      - 40 (M1, the first tag and the settings)
 
-The output ports are fixed by the interface to sd_dma, and a port must be delayed by up to about 0.65 ns at the fast corner to meet the latency of ``vclk`` and the flow's margin.
+The output ports are fixed by the interface to sd_dma, and a port driven from a flop (``o_llr``, ``o_end``) needs about 0.5 ns of delay at the fast corner (``syn.rst``, Hold repair).
 The held flops are the per-carrier settings, which must last for a whole burst.
 The register-to-register paths are the tag shift, the valid flags and the low bits of the adders and comparators, which have little or no logic to delay them.
-The flow reports no setup or hold violation after repair.
-Its worst setup slack after clock tree synthesis is 3.90 ns, on the M6 multiplier, and the path from ``i_hdr`` to ``o_hdr`` has 5.72 ns.
 
 Verification
 ------------

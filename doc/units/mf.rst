@@ -241,177 +241,52 @@ The coefficient set is looked up per item from the carrier's settings. The top l
 
 For layout the tap count can be lowered with the define ``SD_MF_TAPS`` (33 unless set, odd, from 3 to 33).
 The filter then uses the centre taps of each generated set, so its gain is slightly off, and the opening flag still marks the output whose centre tap holds the opening sample.
-The reduced runs are described in the synthesis notes (Layout).
+The reduced runs are described in the synthesis notes (``syn.rst``, Layout runs).
 The full-size figures above were taken before the pipeline registers lost their enables (Registers).
-On this revision ``make synth-sd_mf`` gives 283,826 cells, 16,462 flops, 3.78 mm^2 and a worst setup slack of +4.30 ns, against 285,252 cells, 17,090 flops, 3.80 mm^2 and +4.29 ns on the RTL before the pipelines stopped copying held state (Hold endpoints of the reduced run).
-
-The layout run ``sd_mf_lc2t3_rest`` is sd_mf with two channels per lane and three taps, without ``sd_mf_farrow``.
-We synthesized it with ``make synth-sd_mf_lc2t3_rest`` before and after the enables were removed, and ran the flow up to clock tree synthesis once on the later RTL (outside ``make``, with the run's defines from ``syn/runs.txt``).
-
-.. list-table:: ``sd_mf_lc2t3_rest``
-   :header-rows: 1
-
-   * - figure
-     - with enables
-     - without
-     - measured by
-   * - cells
-     - 35,722
-     - 33,194
-     - ``make synth-sd_mf_lc2t3_rest``
-   * - flops
-     - 3,279
-     - 3,074
-     - ``make synth-sd_mf_lc2t3_rest``
-   * - two-input muxes
-     - 2,835
-     - 1,748
-     - ``make synth-sd_mf_lc2t3_rest``
-   * - area (um^2)
-     - 505,628
-     - 465,011
-     - ``make synth-sd_mf_lc2t3_rest``
-   * - worst setup slack, slow corner
-     - 6.375 ns
-     - 6.266 ns
-     - ``make synth-sd_mf_lc2t3_rest``
-   * - hold buffers at clock tree synthesis
-     - 4,529 (12.7 %)
-     - 3,855 (11.6 %)
-     - the flow up to clock tree synthesis (outside ``make``)
-
-The figure with enables comes from an earlier run of the same flow on the RTL before the change, whose logs are not kept with this revision.
-The run without enables took 14 minutes at ``NUM_CORES=1`` and found 3,054 hold endpoints before repair.
-The share is still more than twice the 5 % that the layout plan allows, so the run has not been taken further.
-
-We traced each hold buffer in the clock tree database to the flop pin or port that it delays (an OpenROAD script outside the project), with this result.
-
-.. list-table:: Hold buffers of ``sd_mf_lc2t3_rest`` at clock tree synthesis
-   :header-rows: 1
-
-   * - what the buffer delays
-     - buffers
-     - share
-   * - descriptor: ``o_desc`` (204 bits, 474 buffers), ``desc_r`` and the paths from ``i_desc``
-     - 1,033
-     - 26.8 %
-   * - per-carrier loop state with enables (``hist_r``, ``prev_on_r``, ``mid_r``, ``integ_r``, ``pos_r``, rate and step registers)
-     - 873
-     - 22.6 %
-   * - item and control pipelines without enables (``out_meta_r``, ``fir_meta_r``, ``o_strobe``, stage tags of the loop filter)
-     - 691
-     - 17.9 %
-   * - arithmetic pipelines without enables (adder tree, filter output, loop filter products)
-     - 292
-     - 7.6 %
-   * - pins of the left-out ``sd_mf_farrow`` (taps and offset)
-     - 279
-     - 7.2 %
-   * - filter delay lines and fold
-     - 242
-     - 6.3 %
-   * - request and operand stages with enables (``nco_*_r``, ``op_*_r``, ``mid_*_r``, ``integ_new_r``)
-     - 217
-     - 5.6 %
-   * - ``o_item``, ``o_late_corr`` and the paths from ``i_item`` and ``i_tcorr``
-     - 204
-     - 5.3 %
-   * - valid bits and opening marker
-     - 24
-     - 0.6 %
-
-Most of the pipeline buffers sit on paths from one flop straight into the next.
-Such a path is shorter than the 0.2 ns hold margin of the flow with or without an enable, so a pure delay line still takes one buffer per bit, while its feedback mux is gone.
-With three taps the levels of the adder tree after the first add only zero pads, so they are delay lines in this run, while in the 33-tap filter they hold real adders.
-The Farrow pins are ports only because ``sd_mf_farrow`` is left out, and they are not in the whole unit.
-That table was taken while sd_mf held the whole descriptor per carrier only to hand it on with the opening item.
-sd_det now takes the descriptor from sd_tune (Openings), so sd_mf keeps 66 bits of settings per carrier and has no descriptor output.
-We synthesized the run again with ``make synth-sd_mf_lc2t3_rest`` on the RTL before and after that change.
-The flow has not been run on the later RTL, so its hold-buffer figure is not known.
-
-.. list-table:: ``sd_mf_lc2t3_rest`` without the descriptor, by ``make synth-sd_mf_lc2t3_rest``
-   :header-rows: 1
-
-   * - figure
-     - whole descriptor
-     - settings only
-   * - cells
-     - 33,194
-     - 31,423
-   * - flops
-     - 3,074
-     - 2,798
-   * - two-input muxes
-     - 1,748
-     - 1,467
-   * - area (um^2)
-     - 465,011
-     - 431,456
-   * - worst setup slack, slow corner
-     - 6.266 ns
-     - 6.478 ns
-
-The 276 flops are the 138 descriptor bits per carrier that sd_mf no longer keeps, at two carriers.
+``make synth-sd_mf``, on the RTL whose pipelines no longer copy held state, gives 283,826 cells, 16,462 flops, 3.78 mm^2 and a worst setup slack of +4.30 ns.
 
 Hold endpoints of the reduced run
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-To see where the repair would put its buffers without a layout run, we count hold endpoints on the netlist of ``make synth-sd_mf_lc2t3_rest``.
-OpenSTA (outside ``make``) reads it with the fast libraries of ``SYNTH_FAST_LIBS``, sets ``sd_clock_tree`` before reading ``syn/constraint.sdc``, so that ``vclk`` carries the tree's latency, and gives ``clk`` a source latency of 0.36 ns in place of the tree.
+The layout run ``sd_mf_lc2t3_rest`` is sd_mf with two channels per lane and three taps, without ``sd_mf_farrow``, and it is not laid out under the present SDC (``syn.rst``, Runs).
+``make synth-sd_mf_lc2t3_rest`` gives 31,419 cells, 2,278 flops, 413,395 um^2 and a worst setup slack of 6.391 ns at the slow corner.
+A flow run of the same RTL with the ports captured at one virtual-clock latency for both corners had inserted 2,919 hold buffers (9.3 %) by global routing when it was stopped.
+
+To see where the repair puts its buffers without a layout run, we count hold endpoints on the netlist of ``make synth-sd_mf_lc2t3_rest``.
+OpenSTA (outside ``make``) reads it with the fast libraries of ``SYNTH_FAST_LIBS`` and the SDC of that time, whose ports were timed against a virtual clock with the tree's latency, and gives ``clk`` a source latency of 0.36 ns in place of the tree.
 Every endpoint whose hold slack is below the flow's 0.2 ns margin is counted once, as an output port, an SRAM input, a register pin that has a path below the margin from its own output (a holding mux loop), or otherwise by the start of its worst path, another register or an input port.
 The count is a proxy, with ideal clocks and no wires, and gives no buffer count.
-On the run's 33,194-cell netlist with the descriptor it gives 3,002 endpoints (456 output ports, 1,523 holding loops, 1,023 fed from another register), where the flow found 3,054 before repair at clock tree synthesis and placed 3,855 buffers.
+On an earlier netlist of the run (33,194 cells) it gave 3,002 endpoints, where the flow found 3,054 before repair at clock tree synthesis and placed 3,855 buffers.
 
-.. list-table:: ``sd_mf_lc2t3_rest``, ``make synth-sd_mf_lc2t3_rest`` and the hold proxy
+.. list-table:: Hold endpoints of ``sd_mf_lc2t3_rest`` below 0.2 ns at the fast corner (proxy)
    :header-rows: 1
 
-   * - figure
-     - before
-     - after
-   * - cells
-     - 31,423
-     - 31,419
-   * - flops
-     - 2,798
-     - 2,278
-   * - area (um^2)
-     - 431,456
-     - 413,395
-   * - worst setup slack, slow corner
-     - 6.478 ns
-     - 6.391 ns
-   * - hold endpoints below 0.2 ns, fast corner
-     - 2,531 (8.1 % of cells)
-     - 2,034 (6.5 %)
+   * - endpoint
+     - count
    * - output ports
      - 252
-     - 252
    * - register pins with a holding mux loop
-     - 1,248
      - 1,073
    * - register pins fed from another register
-     - 1,031
      - 709
    * - SRAM inputs, register pins fed from input ports
      - 0, 0
-     - 0, 0
+   * - all
+     - 2,034 (6.5 % of cells)
 
-The before column is the RTL that keeps only the settings of the descriptor, and the after column the RTL that copies less (Registers).
-Most of the 520 flops come out of the strobe and item pipelines, which carried the 16-bit ticket and the full symbol number through the 10 stages from the NCO to the output (280 flops), out of the copy of the Farrow taps (108) and out of the copy of the mid sample in the Gardner pipeline (32).
-The rest are the period (8 bits per carrier, now the reciprocal), the low bits of the step register (10 per carrier), the reciprocal and gain pipelines, the valid pipelines of the two filter rails and the output item's own valid pipeline.
-The cell count hardly moves, because ABC maps the changed modules differently: the filter rails, which lost only their seven valid flops each, came out with 114 more cells each.
+The largest groups are the per-carrier state that holds (Farrow history 216, settings 116, delay lines 128, Gardner samples 128, integrator, NCO and rate registers), the strobe towards the left-out ``sd_mf_farrow`` (161 register pins and 176 output ports) and the item and filter pipelines (``out_meta_r`` 136, adder tree 170).
+The ports towards ``sd_mf_farrow`` exist only because it is left out, and they are not in the whole unit.
 
-At the flow's 1.26 buffers per endpoint on that netlist, 2,034 endpoints would take about 2,570 buffers, 8.2 % of the cells, so the run would still fail the 5 % limit.
-This is an estimate from the proxy, not a layout figure.
-
-The largest groups left are the per-carrier state that holds (Farrow history 216, settings 116, delay lines 128, Gardner samples 128, integrator, NCO and rate registers), the strobe towards the left-out ``sd_mf_farrow`` (161 register pins and 176 output ports) and the item and filter pipelines (``out_meta_r`` 136, adder tree 170).
-The ports exist only because ``sd_mf_farrow`` is left out.
+Most of the pipeline endpoints sit on paths from one flop straight into the next.
+Such a path is shorter than the 0.2 ns hold margin with or without an enable, so a pure delay line still takes one buffer per bit, although it has no feedback mux.
+With three taps the levels of the adder tree after the first add only zero pad, so they are delay lines in this run, while in the 33-tap filter they hold real adders.
 
 The same count on the full-size netlist of ``make synth-sd_mf`` is dominated by the delay lines, whose 8,192 holding flops have loop slacks of 0.18 to 0.20 ns, right at the margin.
-How many of them fall below it depends on ABC's mapping more than on this change: the count is 11,990 before and 13,156 after at 0.2 ns (6,062 and 7,912 of the line flops), but 9,580 and 8,567 below 0.19 ns and 3,017 and 2,535 below 0.15 ns.
-In the reduced run, with two words of line per carrier, the count hardly depends on the threshold (2,531 and 2,034 at 0.2 ns, 2,509 and 2,006 below 0.19 ns).
+How many of them fall below it depends on ABC's mapping.
+The count is 13,156 at 0.2 ns (7,912 of them line flops), 8,567 below 0.19 ns and 2,535 below 0.15 ns, where the netlist before the pipelines stopped copying held state gave 11,990, 9,580 and 3,017.
+In the reduced run, with two words of line per carrier, the count hardly depends on the threshold (2,034 at 0.2 ns, 2,006 below 0.19 ns).
 Without an enable flop and without a layout change, every flop that holds or copies a neighbour stays an endpoint, so the rest can only fall with fewer flops.
-We weighed two more changes and left them out:
+Two more changes were weighed and are not built:
 
 * A delay line written through a per-carrier pointer writes one word per sample instead of shifting 32, but every word still holds, so it takes as many hold buffers, and the 33 taps then need a rotation by the pointer (five levels of 2:1 muxes over 512 bits per rail at full size).
 * Reading the integrator at the rate stage instead of keeping ``integ_new_r`` removes about 30 endpoints in this run, but at eight carriers the read takes an 8:1 mux of 32 bits, which is larger than the register.

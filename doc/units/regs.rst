@@ -114,61 +114,16 @@ Assertions
 
 Concurrent assertions check the APB protocol (access phase after setup, address, direction, data and strobes stable while waiting, PREADY only in an access phase, every access answered within 12 clocks), the request stage (a register write only in the access phase of a write without error, with the address, data and strobes still on the ports, for one clock, and the registered address stable while a transfer is under way and equal to PADDR while a window request is out), the window handshake (fields stable until acknowledged, an acknowledge only for a request, an answer within 8 clocks, no write request while a switch is pending), no switch request after a PLAN_SWITCH write whose access phase finds a switch pending, that an IRQ status bit only falls by its own clearing write, that the late corrections not yet counted fit their count (``a_late_pending``), and that a detection or a drop comes only with its record and never both (``a_missed_record``).
 
-Synthesis
----------
+Synthesis and layout
+--------------------
 
-``make synth-sd_regs`` (flow synthesis, then the slow corner with ideal clocks) on this revision and on two earlier ones, before the request stage and the ring alignment change, and before the interrupt events moved in from ``sd_bdm``:
+``make synth-sd_regs`` (flow synthesis, then the slow corner with ideal clocks) gives 15,884 cells, 2,764 flops and 281,678 um2, with a worst setup slack of 9.184 ns before buffering and 9.044 ns after ``repair_design``, which adds 20 buffers (``syn.rst``, Synthesis results).
+The worst path runs from ``i_paddr`` into the read data register ``prdata_r``.
+The LLR ring and UW writes merge each register with its own old value instead of reading the old word back through the carrier or entry select, which takes fewer cells.
 
-.. list-table::
-   :header-rows: 1
-
-   * - revision
-     - cells
-     - flops
-     - area (um2)
-     - setup slack, unbuffered (ns)
-     - setup slack after repair_design (ns)
-   * - before the request stage
-     - 16,540
-     - 2,906
-     - 291,074
-     - 8.987
-     - 8.384 (41 buffers)
-   * - before the events moved in
-     - 15,657
-     - 2,762
-     - 277,737
-     - 9.194
-     - 9.031 (17 buffers)
-   * - this revision
-     - 15,983
-     - 2,764
-     - 280,330
-     - 9.270
-     - 8.680 (24 buffers)
-
-The 144 flops fewer of the second row are the ring alignment bits less the request stage.
-The LLR ring and UW writes merge each register with its own old value instead of reading the old word back through the carrier or entry select, which in a first version of the request stage gave 16,257 cells and 298,950 um2.
-The events add the two flops of the late-correction count and a few gates.
-The other cells of the difference come from ABC, which mapped the hold muxes of the register bank differently (1,044 more ``nand3`` and 1,032 fewer ``o21ai``).
-With the present constraints the worst hold slack with ideal clocks is -0.063 ns on both of the last two revisions, on outputs driven straight from flops (``o_pready``, ``o_win``) against the -0.3 ns minimum output delay, and the layout times these with propagated clocks.
-
-The flow was run up to clock tree synthesis on the last two revisions, outside ``make`` (one core, the run's settings from ``syn/runs.txt``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - revision
-     - cells after flow synthesis
-     - hold buffers at clock tree synthesis
-   * - before the events moved in
-     - 15,657
-     - 5,666 (36.2 %)
-   * - this revision
-     - 15,983
-     - 5,553 (34.7 %)
-
-The hold buffers come from the output ports and the hold loops of the register bank, as described in the synthesis notes under Hold endpoints before repair.
+``make pnr`` lays the unit out whole.
+Every net is routed with no router DRC violation and no negative slack at either corner, but the run takes 5,450 hold buffers (34.3 % of its cells, 5,360 of them at clock tree synthesis) against the layout plan's 5 % (``syn.rst``, Runs).
+They come from the hold loops of the register bank and from the 2,673 output bits, most of them register settings driven straight from flops (``syn.rst``, Hold repair).
 
 Verification
 ------------

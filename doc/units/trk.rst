@@ -154,52 +154,22 @@ Per-carrier state (theta, nu, delta, modulation, mode, tan(m), gains and shifts)
 Each word is read for one carrier at a time, but the state of a lane is eight words of 157 bits, far below the smallest SRAM macro of the PDK (64 words), and theta, nu and delta can be written in one clock by a first item and by the update of another carrier.
 A registered RAM read of theta would also add a clock to the output and the loop.
 The state therefore stays in flops.
-Its depth is ``LANE_CHANNELS`` of ``sd_pkg``, so the reduced layout run ``sd_trk_lc2`` (two channels per lane) holds two carriers indexed by the low bit and leaves the pipeline as it is.
+Its depth is ``LANE_CHANNELS`` of ``sd_pkg``, so the reduced form ``sd_trk_lc2`` (two channels per lane) holds two carriers indexed by the low bit and leaves the pipeline as it is.
 The open flag of each carrier is reset, and the rest is written by the burst's first symbol before any use.
 A non-first item of a carrier without an open burst still passes, with undefined data.
 
 Area and hold repair
 --------------------
 
-The layout run ``sd_trk_lc2_rest`` is sd_trk with two channels per lane, without ``sd_trk_gain``.
-We synthesized it with ``make synth-sd_trk_lc2_rest`` before and after the stage registers lost their enables and delta moved to S6 (Registers), and ran the flow up to clock tree synthesis once on the later RTL, outside ``make``, with the run's defines and left-out module from ``syn/runs.txt``.
-The hold buffers are those of ``Inserted N hold buffers`` in the flow's ``4_1_cts.log``, as a share of the cells of the same synthesis.
+The layout run ``sd_trk_lc2_rest`` is sd_trk with two channels per lane, without ``sd_trk_gain``, and it is not laid out under the present SDC (``syn.rst``, Runs).
+Its flow synthesis with the gear gives 46,992 cells.
+A flow run of it with the ports captured at one virtual-clock latency for both corners had inserted 1,937 hold buffers (4.1 %) by global routing when it was stopped.
+``sd_trk_gain`` passes every layout check with 270 hold buffers (3.4 %).
 
-.. list-table:: ``sd_trk_lc2_rest``
-   :header-rows: 1
-
-   * - figure
-     - with enables
-     - without
-     - measured by
-   * - cells
-     - 49,827
-     - 47,791
-     - ``make synth-sd_trk_lc2_rest``
-   * - flops
-     - 2,197
-     - 2,046
-     - ``make synth-sd_trk_lc2_rest``
-   * - muxes
-     - 1,965
-     - 1,369
-     - ``make synth-sd_trk_lc2_rest`` (``sg13g2_mux*`` cells)
-   * - cell area (um2)
-     - 604,265
-     - 570,131
-     - ``make synth-sd_trk_lc2_rest``
-   * - worst setup slack, slow corner, before buffering (ns)
-     - 5.211
-     - 6.072
-     - ``make synth-sd_trk_lc2_rest``
-   * - hold buffers at clock tree synthesis
-     - not run
-     - 1,908 (4.0 %)
-     - flow up to clock tree synthesis, outside ``make``
-
-The repair found 1,506 endpoints below the 0.2 ns hold margin, the worst (-0.278 ns in the repair log) on an entry of the header FIFO.
-After repair the flow reports no setup violation and a worst setup slack of 4.46 ns.
-To see where the buffers sit, we followed the worst fast-corner hold path through each buffer in the repaired database (OpenSTA in the flow's ``run`` target, outside ``make``) and sorted it by its start and end.
+On the RTL before the gear, ``make synth-sd_trk_lc2_rest`` gives 47,791 cells, 2,046 flops, 1,369 muxes (``sg13g2_mux*`` cells) and 570,131 um2, with a worst setup slack of 6.072 ns at the slow corner before buffering.
+The latest trace of the hold buffers comes from a flow run up to clock tree synthesis on that RTL (outside ``make``, with the run's defines and left-out module from ``syn/runs.txt``) and with the same port timing as above.
+It inserted 1,908 hold buffers (4.0 %) after finding 1,506 endpoints below the 0.2 ns margin, the worst (-0.278 ns in the repair log) on an entry of the header FIFO.
+We followed the worst fast-corner hold path through each buffer in the repaired database (OpenSTA in the flow's ``run`` target, outside ``make``) and sorted it by its start and end.
 
 .. list-table:: Hold buffers of ``sd_trk_lc2_rest`` by the worst hold path through them
    :header-rows: 1
@@ -226,8 +196,7 @@ To see where the buffers sit, we followed the worst fast-corner hold path throug
 The header FIFO and ``o_hdr`` take 882 of the buffers, 46 %, because all 510 of their flops hold and ``o_hdr`` drives 170 ports.
 The per-carrier state takes 415, the pipeline registers that keep an enable (S1, the delta index and the phase step) 144, and the output ports of ``o_sym`` 99.
 The stage registers without enables take the other 368, on the tag, symbol and error words that pass from stage to stage with no logic to delay them (219) and on the low bits of the adders and of the zeroing of rejected errors.
-The run is below the 5 % share of the layout checks, which apply to the full flow and have not been run on it.
-These runs predate the gear (Loop), which adds four stage flops passed on directly from S5 to S8, about one hold buffer each by the counts above, and the two 5-bit subtractions at S9.
+The gear (Loop) adds four stage flops passed on directly from S5 to S8, about one hold buffer each by the counts above, and the two 5-bit subtractions at S9.
 
 Assertions
 ----------

@@ -309,60 +309,9 @@ Synthesis
 ^^^^^^^^^
 
 The tuner is laid out in two runs: ``sd_tune_mix`` and ``sd_tune_rest`` (``sd_tune`` with ``sd_tune_mix`` left out, its connections as pins).
-The figures below are from ``make synth-sd_tune_rest``, before and after the engine and read pipelines lost their enables and the landing word copies were removed.
-Cells and area are standard cells only (the 16 SRAM macros are not counted), and the slack is the worst setup slack at the slow corner after the target's buffering.
-The holding loops are flops whose D input is driven by a cell that has the flop's own output as an input, counted in the target's buffered netlist with a short script outside make.
-They stand for the hold buffers of enable loops, which we have not measured, because the flow up to clock tree synthesis of a 54,000-cell run did not fit in the time we had.
+``sd_tune_mix`` passes every layout check with 865 hold buffers (4.3 % of its cells), and ``sd_tune_rest`` is not laid out under the present SDC, so its hold buffers have not been measured (``syn.rst``, Runs).
 
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - with enables
-     - without
-   * - cells
-     - 53,923
-     - 52,217
-   * - flops
-     - 7,789
-     - 7,761
-   * - area
-     - 879,256 um2
-     - 865,647 um2
-   * - worst setup slack
-     - 5.794 ns
-     - 6.130 ns
-   * - holding loops
-     - 2,059
-     - 1,886
-
-The logs of all 19 unit tests (every sample taken, request and item) are identical with and without the enables, compared file by file outside make.
-Of the 1,886 holding loops that remain, 1,631 are the descriptor store (eight descriptors of 204 bits), 80 the ready queue and 34 the pending tags.
-
-The descriptor store was then cut to the fields that are read (Descriptor store), and the output descriptor register was removed.
-The second column below is ``make synth-sd_tune_rest`` on that RTL, counted as above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - whole descriptor
-     - fields read
-   * - cells
-     - 52,217
-     - 50,672
-   * - flops
-     - 7,761
-     - 7,237
-   * - area
-     - 865,647 um2
-     - 827,603 um2
-   * - worst setup slack
-     - 6.130 ns
-     - 6.118 ns
-   * - holding loops
-     - 1,886
-     - 1,533
-
-The store holds 1,312 of the 1,533 holding loops (1,056 descriptor bits and 256 NCO frequency bits).
-The logs of the 19 unit tests are identical before and after, compared file by file outside make.
+``make synth-sd_tune_rest`` gives 50,672 cells, 7,237 flops and 827,603 um2 of standard cells (the 16 SRAM macros are not counted), with a worst setup slack of 6.118 ns at the slow corner after the target's buffering.
+Until the run is laid out, its holding loops stand in for the hold buffers of enable loops.
+A holding loop is a flop whose D input is driven by a cell that has the flop's own output as an input, counted in the target's buffered netlist with a short script outside make.
+The netlist has 1,533, and the descriptor store holds 1,312 of them (1,056 descriptor bits and 256 NCO frequency bits).
