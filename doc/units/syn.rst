@@ -68,8 +68,8 @@ The SRAM macros are placed by the flow's macro placer with a 20 um halo.
 Their ``VDD!``, ``VDDARRAY!`` and ``VSS!`` straps on Metal4 are picked up by Metal5 stripes over each macro, which meet the TopMetal1 stripes (``syn/pdn.tcl``).
 ``VDDARRAY!`` joins ``VDD``, because the chip has no separate array supply.
 
-A run passes when every net is routed, the router reports no DRC violation and no setup or hold slack is negative at the slow or the fast corner, as the requirements ask.
-The layout plan adds its own rule that hold buffers stay within 5 % of the run's cells.
+The requirements ask of every run that every net is routed, that the router reports no DRC violation and that no setup or hold slack is negative at the slow or the fast corner.
+The layout plan adds its own rule that hold buffers stay within 5 % of the run's cells, and ``syn/pnr_check.py`` checks both.
 A run over that share is fixed in the RTL or the floorplan, not accepted.
 
 Port timing
