@@ -457,9 +457,11 @@
   longint op_setup[$];
   switch_op_e op_kind[$];
 
+  // The bank decision takes a request whose access phase is two clocks or
+  // more ahead of it
   function longint switch_for(longint request);
     if (!run_in_effect) return request + 3;
-    foreach (frame_start[n]) if (request < frame_start[n] - BANK_LEAD) return frame_start[n];
+    foreach (frame_start[n]) if (request <= frame_start[n] - longint'(BANK_LEAD) - 2) return frame_start[n];
     $fatal(1, "no superframe planned for a request in clock %0d", request);
     return -1;
   endfunction
