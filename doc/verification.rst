@@ -328,6 +328,21 @@ Most tests take a minute of wall time or less on one core. ``dv/long_tests.list`
    * - ``top_switch_again_int``, ``top_switch_again_ext``
      - a second PLAN_SWITCH request after a first, in internal mode (SF_LEN 16,384) and in external mode (SF_DELAY 20,000, strobes 20,001 clocks apart), without a plan. With RUN clear one sequence per access phase of the second request from w + 2 to w + 6 of the first (switch in w + 3). With RUN set the first request comes 200 clocks before the bank decision of a superframe, and the second in one of the five clocks before its start, the start clock or the three after it, or two, three or about 8,300 clocks after the first, one sequence each. Two more sequences repeat the request every second clock over the whole pending span, one on odd and one on even distances. The expected switches follow the rules of ``interface.rst``: a request while one is pending has no effect, and any other switches in its clock w + 3 with RUN clear, or with RUN set at the first superframe whose bank decision comes after it. STATUS reads set up in each switch clock and next to it give BANK and SWITCH_PENDING, PLAN_SWITCHED is read and cleared after each switch, and STATUS and PLAN_SWITCHED are read again in the next three superframes, where no further switch may come
      - none
+   * - ``top_switch_decision``
+     - a PLAN_SWITCH request with its access phase 3, 2 and 1 clocks before the bank decision of a superframe and in the decision clock, one sequence each, in internal mode (SF_LEN 16,384, where the decision falls in the start clock of the superframe before, and 20,000) and external mode (SF_DELAY 16,384, where the decision falls in the strobe's clock, and 20,000), without a plan. Requests 2 or more clocks ahead switch at that superframe and later ones at the next (``design.rst``, Plan and apertures). STATUS is read at w + 1, around the superframe start that does not switch and around the one that does, PLAN_SWITCHED once after the switch and not before, and CNT_PLAN_ERROR is 0 at the end
+     - none
+   * - ``top_switch_window``
+     - window writes and reads at the edges of a pending switch while RUN is set (SF_LEN 20,000, no plan), on a plan word, a segment word and a settings word of a disabled carrier, with the words of both banks kept in the testbench. A write set up at w + 1 of the request and one set up in the clock before the switch get PSLVERR and change neither bank, a write set up in the switch clock is taken into the new shadow bank, a read set up five clocks before the switch returns the old shadow's word, one in the clock before returns either bank's word and one in the switch clock the new shadow's word. With RUN cleared while a switch is pending, a write set up at c + 1 of that CTRL write is refused and one at c + 2 taken into the new shadow. Both banks are read back by switches with RUN clear after each part
+     - none
+   * - ``top_run_stop_open``
+     - RUN cleared by a CTRL write whose access phase w is aimed at a clock, with nine carriers (no signal, integer symbol periods of 21 to 64 clocks) opening their only entry 40, 9, 3, 2 and 1 clocks before w and 2, 3, 9 and 40 clocks after it. The first five must end in missed records and the others take no ticket, and no carrier of the second group may become active. Six more carriers have 400-symbol bursts with signal open across the clear, which must be detected. The clocks w and w + 1 are not judged, because the time reference carries one clock of doubt
+     - none
+   * - ``top_uw_rewrite``
+     - 15 carriers at 2.67, 2 and 1 Msym/s, two superframes, and 12 aimed rewrites of a UW entry's symbols and threshold, with its length kept, inside the UW span of a burst that uses it, restored 300 to 3,000 clocks later. Bursts of that entry open at any time of a rewrite may end detected or missed, with LLRs and estimates unchecked. Every other record is checked in full, and every ticket must end in one record in order with the counters equal to the records (``interface.rst``, UW table). A detection with the restored entry is required
+     - none
+   * - ``top_llr_ring_move``
+     - 15 carriers at 2.67 and 2 Msym/s, two superframes, and three ring changes in the payload of a burst in superframe 1: carrier 3's LLR_BASE moves by 512 KB, carrier 10's LLR_SIZE doubles and carrier 15's LLR_SIZE is cut to half its LLR_WR. Records of bursts in flight are checked for order, identity and outcome only, later bursts of carriers 3 and 10 in full at the new base and size, and carrier 15's later bursts for order and identity, with LLR-space and LLR-overflow drops allowed and its ring fields unchecked. Every ticket must end in one record and the block must reach IDLE (``interface.rst``, Ordering and races). In ``make test-top_llr_ring_move`` carrier 15's ring was cut to 1,288 bytes at an LLR_WR of 2,584, and its next bursts were detected at offsets 2,584 and 1,584, past the end of the smaller ring, with RING_NEXT 1,584 and 1,184 (one ring size taken off, not the offset modulo the size). The third, at 1,184, lies inside it again. The specification does not say where allocation continues in that case
+     - none
    * - ``top_random_1`` to ``top_random_8``
      - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks (on QPSK and pi/2-BPSK payloads of 400 symbols or more, as the specification sets no walk rate for the tracker), 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
      - none
@@ -1573,6 +1588,12 @@ Not covered at the top level
 * The record sequencer's rule that busy covers every ticket accepted before the current clock (the second counterexample of ``make model``) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: a walk that a window of 0 must leave in place (``top_window``), and no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * TIME_HI above 0 and its latch, and counter saturation at 2^32 - 1, are checked in the sd_regs unit test only, because no top-level run lasts 2^32 clocks.
+* A counter cleared, or an IRQ_STATUS bit written 1, in the clock of its event is checked in the sd_regs unit test (``regs_map``) only. At the top no test aims a clearing write at the clock of an event.
+* No test writes REC_BASE or REC_SIZE while the block is not idle. The port checker follows REC_BASE from the APB writes, so a record of a burst in flight written at the old base would read to it as a lost record, and the specification does not say where such a record may go.
+* No test changes a UW entry's LENGTH under an open burst, because a length change also moves the payload rule and the LLR count of entries that are prefetched but not yet open, which the specification does not cover.
+* A strobe in the clock w of the CTRL write that clears RUN is taken by the rule of ``interface.rst`` and one in clock w + 1 is not. ``top_reg_rules`` sends its strobes 2 to 300 clocks after the clear, so this edge is not checked.
+* Entries that open in the same clock are issued one per clock in carrier order. The order is not visible at the ports, and the delay it causes is checked in ``btp_open_pile`` only.
+* A ticket's place frees before its record's write address is issued, so a ticket opened after that AW must not join a drop run unless one is pending. ``top_drop_run``, ``top_ring_race`` and ``top_queue_fate`` allow queue full inside wide windows and do not check this bound.
 
 Formal
 ------

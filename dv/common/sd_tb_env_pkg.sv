@@ -451,6 +451,7 @@ package sd_tb_env_pkg;
     int cover_hits[string];
     int failed_checks[string];  // errors per kind of check
     string required_cover[$];  // cover points the test fails without
+    bit ring_loose[16];  // LLR offset and RING_NEXT not checked
     bit in_run[16];  // last record of the carrier was a drop-run record
     int run_bank[16];  // bank of the ticket behind that record
 
@@ -977,6 +978,7 @@ package sd_tb_env_pkg;
       bit with_alloc = r.status == 0 || (r.status == 2 && (r.reason == 5 || r.reason == 7));
       bit maybe_alloc = r.status == 2 && r.reason == 6;
       int expect_next;
+      if (ring_loose[c]) return;
       if (size == 0) begin
         if (r.ring_next != 0 || r.llr_offset != 0)
           error($sformatf("%s: LLR ring fields set on a carrier without a ring", r.describe()),
