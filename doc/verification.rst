@@ -335,7 +335,7 @@ Most tests take a minute of wall time or less on one core. ``dv/long_tests.list`
      - window writes and reads at the edges of a pending switch while RUN is set (SF_LEN 20,000, no plan), on a plan word, a segment word and a settings word of a disabled carrier, with the words of both banks kept in the testbench. A write set up at w + 1 of the request and one set up in the clock before the switch get PSLVERR and change neither bank, a write set up in the switch clock is taken into the new shadow bank, a read set up five clocks before the switch returns the old shadow's word, one in the clock before returns either bank's word and one in the switch clock the new shadow's word. With RUN cleared while a switch is pending, a write set up at c + 1 of that CTRL write is refused and one at c + 2 taken into the new shadow. Both banks are read back by switches with RUN clear after each part
      - none
    * - ``top_run_stop_open``
-     - RUN cleared by a CTRL write whose access phase w is aimed at a clock, with nine carriers (no signal, integer symbol periods of 21 to 64 clocks) opening their only entry 40, 9, 3, 2 and 1 clocks before w and 2, 3, 9 and 40 clocks after it. The first five must end in missed records and the others take no ticket, and no carrier of the second group may become active. Six more carriers have 400-symbol bursts with signal open across the clear, which must be detected. The clocks w and w + 1 are not judged, because the time reference carries one clock of doubt
+     - RUN cleared by a CTRL write whose access phase w is aimed at a clock, with nine carriers (no signal, integer symbol periods of 21 to 64 clocks) opening their only entry 40, 9, 2 and 1 clocks before w, in clock w, and 1, 2, 9 and 40 clocks after it. RUN is in effect up to clock w, so the first five must end in missed records and the others take no ticket, and no carrier of the second group may become active. Six more carriers have 400-symbol bursts with signal open across the clear, which must be detected. Then, in external mode with superframe 0 announced and not started, RUN is cleared by a write with a strobe in its clock w, which is taken and counted as a plan error, and again with the strobe in clock w + 1, which is ignored (CNT_PLAN_ERROR 1 and 0)
      - none
    * - ``top_uw_rewrite``
      - 15 carriers at 2.67, 2 and 1 Msym/s, two superframes, and 12 aimed rewrites of a UW entry's symbols and threshold, with its length kept, inside the UW span of a burst that uses it, restored 300 to 3,000 clocks later. Bursts of that entry open at any time of a rewrite may end detected or missed, with LLRs and estimates unchecked. Every other record is checked in full, and every ticket must end in one record in order with the counters equal to the records (``interface.rst``, UW table). A detection with the restored entry is required
@@ -1577,6 +1577,7 @@ Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default p
   ``top_opening`` and ``top_seam_8psk`` failed as listed in the known issues of that revision. Neither was run again after the seam interpolation of sd_est.
 * ``top_plan_full`` (97 s), ``top_uw_reserved`` (65 s), ``top_detect_uw32`` (75 s) and ``top_detect_uw48`` (55 s) passed with ``make test-<name>``, two at a time, on the revision before the rule for tickets of a busy carrier (Plan conflicts at a full queue).
 * With that rule ``top_queue_fate`` (31 s), ``top_smoke`` (69 s), ``top_miss`` (61 s), ``top_b2b`` (62 s) and ``top_plan_switch`` (109 s) passed, two at a time, and so did every unit test of sd_dma and sd_btp.
+* ``top_switch_decision`` (19 s), ``top_switch_window`` (7 s), ``top_run_stop_open`` (4 s), ``top_uw_rewrite`` (6 s) and ``top_llr_ring_move`` (5 s) passed with ``make test-<name>``, two at a time on the shared machine, and so did ``top_switch_again_int`` (30 s) and ``top_switch_again_ext`` (39 s) with the bank decision rule of ``design.rst`` in their model. On a copy of the bench that expected a request one clock before the decision to switch at that superframe, a window write set up in the clock before a switch to be taken, and an opening one clock after w to take a ticket, the first three tests failed on exactly those checks.
 * Not run for this table: the other top-level tests and the other unit tests.
 
 The first version of ``top_aperture_out`` also sent 8PSK, and with the earlier seam rule of sd_est one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), as in ``top_seam_8psk`` then. For a while the test sent QPSK only. With the seam interpolation of sd_est it sends every modulation again and passes: 33 UWs outside the window (12 early, 21 late), all missed, 37 bursts detected inside with no bit error in 9,884, and 365 CARRIER_ACTIVE reads, 294 of them with a carrier active.
@@ -1591,7 +1592,6 @@ Not covered at the top level
 * A counter cleared, or an IRQ_STATUS bit written 1, in the clock of its event is checked in the sd_regs unit test (``regs_map``) only. At the top no test aims a clearing write at the clock of an event.
 * No test writes REC_BASE or REC_SIZE while the block is not idle. The port checker follows REC_BASE from the APB writes, so a record of a burst in flight written at the old base would read to it as a lost record, and the specification does not say where such a record may go.
 * No test changes a UW entry's LENGTH under an open burst, because a length change also moves the payload rule and the LLR count of entries that are prefetched but not yet open, which the specification does not cover.
-* A strobe in the clock w of the CTRL write that clears RUN is taken by the rule of ``interface.rst`` and one in clock w + 1 is not. ``top_reg_rules`` sends its strobes 2 to 300 clocks after the clear, so this edge is not checked.
 * Entries that open in the same clock are issued one per clock in carrier order. The order is not visible at the ports, and the delay it causes is checked in ``btp_open_pile`` only.
 * A ticket's place frees before its record's write address is issued, so a ticket opened after that AW must not join a drop run unless one is pending. ``top_drop_run``, ``top_ring_race`` and ``top_queue_fate`` allow queue full inside wide windows and do not check this bound.
 

@@ -354,14 +354,13 @@
   // RUN is cleared by a write with its access phase in clock w = t_sf(0) + X.
   // Nine carriers have one entry each, without signal, opening offset clocks
   // from w, at integer symbol periods so that the opening is a whole clock.
-  // Openings up to w - 1 must take a ticket and end in a record, those from
-  // w + 2 on must not. The clocks w and w + 1 are left out, because the
-  // testbench's time reference carries one clock of doubt. Six more carriers
+  // RUN is in effect up to clock w, so openings up to w must take a ticket
+  // and end in a record, and those from w + 1 on must not. Six more carriers
   // hold a burst with signal that is open across the clear and must finish.
   task automatic run_stop_open();
     plan_bank b = new();
     int near[9] = '{1, 2, 3, 4, 5, 6, 7, 9, 10};
-    int offsets[9] = '{-40, -9, -3, -2, -1, 2, 3, 9, 40};
+    int offsets[9] = '{-40, -9, -2, -1, 0, 1, 2, 9, 40};
     int across[6] = '{0, 11, 12, 13, 14, 15};
     int period[9];
     int x = 40000;
@@ -400,8 +399,7 @@
       e.no_signal = 1'b1;
       b.add(e);
       if (offsets[i] > 0) later_mask |= 1 << c;
-      $display("carrier %0d: %0d clocks per symbol, opening at w %s %0d", c, period[i],
-               (offsets[i] < 0) ? "-" : "+", (offsets[i] < 0) ? -offsets[i] : offsets[i]);
+      $display("carrier %0d: %0d clocks per symbol, opening %0d clocks from w", c, period[i], offsets[i]);
     end
     foreach (across[i]) begin
       int c = across[i];
@@ -450,10 +448,39 @@
     foreach (near[i]) begin
       int got = 0;
       foreach (env.mon.items[j]) if (env.mon.items[j].carrier == near[i]) got++;
-      $display("carrier %0d, opening at w %s %0d: %0d record%s", near[i], (offsets[i] < 0) ? "-" : "+",
-               (offsets[i] < 0) ? -offsets[i] : offsets[i], got, (got == 1) ? "" : "s");
+      $display("carrier %0d, opening %0d clocks from w: records %0d", near[i], offsets[i], got);
     end
     env.sb.hit("run_cleared_between_openings");
+  endtask
+
+  // External mode: superframe 0 announced, and RUN cleared before it starts
+  // by a write with a strobe in its clock w, which is still taken and so
+  // counted as a plan error, or in clock w + 1, which is ignored
+  task automatic strobe_at_stop();
+    int unsigned v;
+    longint t;
+    for (int offset = 0; offset < 2; offset++) begin
+      env.reset(8, 1'b1);
+      env.apb.wr(REG_SF_DELAY, 20000);
+      env.apb.wr(REG_CTRL, 32'h2);
+      for (int i = 0; i < 2; i++) begin
+        for (int c = 0; c < 16; c++) env.apb.wr(REG_SEGMENT + 4 * c, 0);
+        env.apb.wr(REG_PLAN_SWITCH, 32'h1);
+        env.clocks(8);
+      end
+      env.apb.wr(REG_CTRL, 32'h3);
+      env.clocks(100);
+      strobe_at(env.top.now + 10);
+      env.clocks(5000);
+      ctrl_with_strobe(32'h2, offset, t);
+      env.clocks(30000);
+      env.apb.rd(REG_CNT_PLAN_ERROR, v);
+      $display("strobe in clock w + %0d of the RUN clear: CNT_PLAN_ERROR %0d", offset, v);
+      if (v != 1 - offset)
+        env.error($sformatf("strobe in clock w + %0d of the CTRL write that clears RUN: CNT_PLAN_ERROR %0d, expected %0d",
+                            offset, v, 1 - offset));
+      else env.sb.hit($sformatf("strobe_at_run_clear_w%0d", offset));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -704,8 +731,9 @@
       "switch_decision": switch_decision();
       "switch_window": switch_window();
       "run_stop_open": begin
-        require('{"run_cleared_between_openings"});
+        require('{"run_cleared_between_openings", "strobe_at_run_clear_w0", "strobe_at_run_clear_w1"});
         run_stop_open();
+        strobe_at_stop();
       end
       "uw_rewrite": uw_rewrite();
       "llr_ring_move": llr_ring_move();
