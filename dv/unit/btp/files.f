@@ -1,4 +1,5 @@
 -Idv/unit/btp
+-Idv/common
 rtl/pkg/sd_pkg.sv
 rtl/common/sd_ram_sp.sv
 rtl/common/sd_ram_model.sv

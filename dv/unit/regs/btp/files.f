@@ -1,3 +1,4 @@
+-Idv/common
 rtl/pkg/sd_pkg.sv
 rtl/common/sd_ram_sp.sv
 rtl/common/sd_ram_model.sv

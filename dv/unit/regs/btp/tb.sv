@@ -402,11 +402,7 @@ module tb;
   longint decision_period;
   int pairs_run = 0;
 
-  function automatic longint next_decision(input longint t);
-    longint k;
-    k = (t <= decision_base) ? 0 : (t - decision_base + decision_period - 1) / decision_period;
-    return decision_base + k * decision_period;
-  endfunction
+  `include "sd_tb_decision.svh"
 
   task automatic check_bank_changes(input longint expected[$], input string what);
     bit same;
