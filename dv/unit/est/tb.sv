@@ -531,27 +531,33 @@ module tb;
     end
   endfunction
 
+  // The readout's four cubic taps around symbol m at timing tau, and mu
+  function automatic void cubic_taps(carrier_c car, int m, real tau, output real x_re[4],
+                                     output real x_im[4], output real mu);
+    if (tau < 0) begin
+      mu = 1.0 + 2.0 * tau;
+      x_re = '{car.on_re[m-1], car.mid_re[m-1], car.on_re[m], car.mid_re[m]};
+      x_im = '{car.on_im[m-1], car.mid_im[m-1], car.on_im[m], car.mid_im[m]};
+    end else begin
+      mu = 2.0 * tau;
+      x_re = '{car.mid_re[m-1], car.on_re[m], car.mid_re[m], car.on_re[m+1]};
+      x_im = '{car.mid_im[m-1], car.on_im[m], car.mid_im[m], car.on_im[m+1]};
+    end
+  endfunction
+
   // Es/N0 of the ideal data-aided estimator on the UW, interpolated by the
   // readout's cubic at the given timing and derotated with the true frequency and phase
   function automatic real reference_snr(burst_c b, real tau);
-    real sr, si, pz, zr, zi, rot, cr, ci, mu, coherent;
+    real sr, si, pz, zr, zi, rot, cr, ci, mu, coherent, x_re[4], x_im[4];
     carrier_c car;
     car = cars[b.carrier];
     sr = 0;
     si = 0;
     pz = 0;
     for (int k = 0; k < b.uw_len; k++) begin
-      int m;
-      m = b.u0 + k;
-      if (tau < 0) begin
-        mu = 1.0 + 2.0 * tau;
-        zr = cubic(car.on_re[m-1], car.mid_re[m-1], car.on_re[m], car.mid_re[m], mu);
-        zi = cubic(car.on_im[m-1], car.mid_im[m-1], car.on_im[m], car.mid_im[m], mu);
-      end else begin
-        mu = 2.0 * tau;
-        zr = cubic(car.mid_re[m-1], car.on_re[m], car.mid_re[m], car.on_re[m+1], mu);
-        zi = cubic(car.mid_im[m-1], car.on_im[m], car.mid_im[m], car.on_im[m+1], mu);
-      end
+      cubic_taps(car, b.u0 + k, tau, x_re, x_im, mu);
+      zr = cubic(x_re[0], x_re[1], x_re[2], x_re[3], mu);
+      zi = cubic(x_im[0], x_im[1], x_im[2], x_im[3], mu);
       pz += zr * zr + zi * zi;
       rot = -2.0 * PI * (b.freq * k + b.phase);
       // z conj(u) exp(-j rot)
@@ -607,18 +613,10 @@ module tb;
     xr = new[b.uw_len];
     xi = new[b.uw_len];
     for (int k = 0; k < b.uw_len; k++) begin
-      int m;
-      real zr, zi, mu;
-      m = b.u0 + k;
-      if (tau < 0) begin
-        mu = 1.0 + 2.0 * tau;
-        zr = cubic(car.on_re[m-1], car.mid_re[m-1], car.on_re[m], car.mid_re[m], mu);
-        zi = cubic(car.on_im[m-1], car.mid_im[m-1], car.on_im[m], car.mid_im[m], mu);
-      end else begin
-        mu = 2.0 * tau;
-        zr = cubic(car.mid_re[m-1], car.on_re[m], car.mid_re[m], car.on_re[m+1], mu);
-        zi = cubic(car.mid_im[m-1], car.on_im[m], car.mid_im[m], car.on_im[m+1], mu);
-      end
+      real zr, zi, mu, x_re[4], x_im[4];
+      cubic_taps(car, b.u0 + k, tau, x_re, x_im, mu);
+      zr = cubic(x_re[0], x_re[1], x_re[2], x_re[3], mu);
+      zi = cubic(x_im[0], x_im[1], x_im[2], x_im[3], mu);
       xr[k] = zr * b.re[k] + zi * b.im[k];
       xi[k] = zi * b.re[k] - zr * b.im[k];
     end
@@ -708,9 +706,9 @@ module tb;
         di[j] += xi[k];
       end
     end
-    pr = 0.0;
-    p_im = 0.0;
     if (segments) begin
+      pr = 0.0;
+      p_im = 0.0;
       for (int j = 0; j + 1 < nsub / 2; j++) begin
         real ar, ai, br, bi;
         ar = dr[2*j+2] + dr[2*j+3];
@@ -722,15 +720,34 @@ module tb;
       end
       omega = $atan2(p_im, pr);
     end else begin
-      for (int j = 0; j + 1 < nsub; j++) begin
-        real w;
-        w = real'((j + 1) * (nsub - 1 - j));
-        pr += w * (dr[j+1] * dr[j] + di[j+1] * di[j]);
-        p_im += w * (di[j+1] * dr[j] - dr[j+1] * di[j]);
-      end
-      omega = 2.0 * $atan2(p_im, pr);
+      omega = block_omega(dr, di);
     end
     f = omega / (2.0 * PI * 16.0);
+    turn_to_centre(dr, di, omega, tr, ti);
+    centre = $atan2(ti, tr) / (2.0 * PI);
+  endfunction
+
+  // Angle of the weighted cross products of adjacent 8-symbol blocks, times two
+  function automatic real block_omega(real dr[], real di[]);
+    int nsub;
+    real pr, p_im;
+    nsub = dr.size();
+    pr = 0.0;
+    p_im = 0.0;
+    for (int j = 0; j + 1 < nsub; j++) begin
+      real w;
+      w = real'((j + 1) * (nsub - 1 - j));
+      pr += w * (dr[j+1] * dr[j] + di[j+1] * di[j]);
+      p_im += w * (di[j+1] * dr[j] - dr[j+1] * di[j]);
+    end
+    return 2.0 * $atan2(p_im, pr);
+  endfunction
+
+  // Sum of the blocks, each turned to the UW centre at omega per 16 symbols
+  function automatic void turn_to_centre(real dr[], real di[], real omega, output real tr,
+                                         output real ti);
+    int nsub;
+    nsub = dr.size();
     tr = 0.0;
     ti = 0.0;
     for (int j = 0; j < nsub; j++) begin
@@ -739,7 +756,6 @@ module tb;
       tr += dr[j] * $cos(w) - di[j] * $sin(w);
       ti += dr[j] * $sin(w) + di[j] * $cos(w);
     end
-    centre = $atan2(ti, tr) / (2.0 * PI);
   endfunction
 
   function automatic void check_bound(burst_c b);
@@ -816,7 +832,7 @@ module tb;
                                           output real peak[PEAKS]);
     carrier_c car;
     int n, nsub;
-    real pz, zs, ss, pr, p_im, omega, half, tr, ti, centre, gain, inv_g2;
+    real pz, zs, ss, omega, half, tr, ti, centre, gain, inv_g2;
     real coherent, dot, slope_energy, b1, b2, noise;
     real dr[], di[], mr[], mi[], er[], ei[], nr[], ni[];
     car = cars[b.carrier];
@@ -847,18 +863,9 @@ module tb;
     zs = 0.0;
     ss = 0.0;
     for (int k = 0; k < n; k++) begin
-      int m, j;
+      int j;
       real x_re[4], x_im[4], mu, zr, zi, sr, si, weight;
-      m = b.u0 + k;
-      if (tau < 0) begin
-        mu = 1.0 + 2.0 * tau;
-        x_re = '{car.on_re[m-1], car.mid_re[m-1], car.on_re[m], car.mid_re[m]};
-        x_im = '{car.on_im[m-1], car.mid_im[m-1], car.on_im[m], car.mid_im[m]};
-      end else begin
-        mu = 2.0 * tau;
-        x_re = '{car.mid_re[m-1], car.on_re[m], car.mid_re[m], car.on_re[m+1]};
-        x_im = '{car.mid_im[m-1], car.on_im[m], car.mid_im[m], car.on_im[m+1]};
-      end
+      cubic_taps(car, b.u0 + k, tau, x_re, x_im, mu);
       zr = saturate(cubic(x_re[0], x_re[1], x_re[2], x_re[3], mu));
       zi = saturate(cubic(x_im[0], x_im[1], x_im[2], x_im[3], mu));
       sr = saturate(cubic_slope(x_re[0], x_re[1], x_re[2], x_re[3], mu));
@@ -880,26 +887,11 @@ module tb;
     end
 
     // frequency from the weighted block cross products
-    pr = 0.0;
-    p_im = 0.0;
-    for (int j = 0; j + 1 < nsub; j++) begin
-      real w;
-      w = real'((j + 1) * (nsub - 1 - j));
-      pr += w * (dr[j+1] * dr[j] + di[j+1] * di[j]);
-      p_im += w * (di[j+1] * dr[j] - dr[j+1] * di[j]);
-    end
-    omega = 2.0 * $atan2(p_im, pr);
+    omega = block_omega(dr, di);
     f = omega / (2.0 * PI * 16.0);
 
     // blocks turned to the UW centre
-    tr = 0.0;
-    ti = 0.0;
-    for (int j = 0; j < nsub; j++) begin
-      real w;
-      w = omega * real'(nsub - 1 - 2 * j) / 4.0;
-      tr += dr[j] * $cos(w) - di[j] * $sin(w);
-      ti += dr[j] * $sin(w) + di[j] * $cos(w);
-    end
+    turn_to_centre(dr, di, omega, tr, ti);
     centre = $atan2(ti, tr) / (2.0 * PI);
     phase = centre - f * real'(n - 1) / 2.0;
     gain = 1.0 + (8.0 * PI * f) ** 2 * (1.0 - 1.0 / 64.0) / 6.0;
@@ -1108,7 +1100,7 @@ module tb;
 
   function automatic real expected_value(burst_c b, int n, bit imag, output bit straight);
     carrier_c car;
-    real mu, tau_h;
+    real mu, tau_h, x_re[4], x_im[4];
     car = cars[b.carrier];
     straight = b.seam_seen && n >= b.seam_sym;
     tau_h = real'(b.hdr.timing) / 32768.0;
@@ -1125,14 +1117,9 @@ module tb;
       return saturate(seam_cubic(car.mid_re[n-1], car.mid_re[n], car.on_re[n+1], car.mid_re[n+1], mu));
     end
     if (straight) return imag ? real'(car.on_im[n]) : real'(car.on_re[n]);
-    if (tau_h < 0) begin
-      mu = 1.0 + 2.0 * tau_h;
-      if (imag) return saturate(cubic(car.on_im[n-1], car.mid_im[n-1], car.on_im[n], car.mid_im[n], mu));
-      return saturate(cubic(car.on_re[n-1], car.mid_re[n-1], car.on_re[n], car.mid_re[n], mu));
-    end
-    mu = 2.0 * tau_h;
-    if (imag) return saturate(cubic(car.mid_im[n-1], car.on_im[n], car.mid_im[n], car.on_im[n+1], mu));
-    return saturate(cubic(car.mid_re[n-1], car.on_re[n], car.mid_re[n], car.on_re[n+1], mu));
+    cubic_taps(car, n, tau_h, x_re, x_im, mu);
+    if (imag) return saturate(cubic(x_im[0], x_im[1], x_im[2], x_im[3], mu));
+    return saturate(cubic(x_re[0], x_re[1], x_re[2], x_re[3], mu));
   endfunction
 
   function automatic void check_symbol();
