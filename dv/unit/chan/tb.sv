@@ -1,5 +1,6 @@
 module tb;
   import sd_pkg::*;
+  import sd_tb_math_pkg::*;
 
   localparam int unsigned LATENCY_AFTER_LAST = 16;  // clocks from input 8n + slot + 7 to the output
   localparam int unsigned FIRST_FRAME = 24;
@@ -45,14 +46,6 @@ module tb;
     real square_mhz = 0.0;
     int idle_percent = 0;  // share of clocks with i_valid low
     int reset_at = -1;  // input index at which reset hits, -1 for none
-
-    function automatic real uniform();
-      return (real'($urandom) + 0.5) / 4294967296.0;
-    endfunction
-
-    function automatic real gauss();
-      return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
-    endfunction
 
     function automatic void add_tone(real freq_mhz, real amplitude);
       tone_t tone = new(freq_mhz, amplitude, 2.0 * PI * uniform());
@@ -101,8 +94,7 @@ module tb;
     case (name)
       "tones": begin
         for (int k = 0; k < 16; k++) begin
-          if (k != UNUSED_CARRIER)
-            stim.add_tone(channel_mhz(k) + 4.0 * (stim.uniform() - 0.5), 2000.0);
+          if (k != UNUSED_CARRIER) stim.add_tone(channel_mhz(k) + 4.0 * (uniform() - 0.5), 2000.0);
         end
       end
       "edges_up", "edges_down": begin
@@ -127,22 +119,19 @@ module tb;
       end
       "small": begin
         for (int k = 0; k < 16; k++) begin
-          if (k != UNUSED_CARRIER)
-            stim.add_tone(channel_mhz(k) + 4.0 * (stim.uniform() - 0.5), 1036.0);
+          if (k != UNUSED_CARRIER) stim.add_tone(channel_mhz(k) + 4.0 * (uniform() - 0.5), 1036.0);
         end
       end
       "stopband": stim.add_tone(channel_mhz(2) + 5.6, 30000.0);
       "gaps": begin
         for (int k = 0; k < 16; k++) begin
-          if (k != UNUSED_CARRIER)
-            stim.add_tone(channel_mhz(k) + 4.0 * (stim.uniform() - 0.5), 2000.0);
+          if (k != UNUSED_CARRIER) stim.add_tone(channel_mhz(k) + 4.0 * (uniform() - 0.5), 2000.0);
         end
         stim.idle_percent = 30;
       end
       "reset": begin
         for (int k = 0; k < 16; k++) begin
-          if (k != UNUSED_CARRIER)
-            stim.add_tone(channel_mhz(k) + 4.0 * (stim.uniform() - 0.5), 2000.0);
+          if (k != UNUSED_CARRIER) stim.add_tone(channel_mhz(k) + 4.0 * (uniform() - 0.5), 2000.0);
         end
         stim.reset_at = 1203;
       end

@@ -179,8 +179,8 @@ class det_env;
     b.esn0_db = 12.0;
     b.bin = -1;
     b.amp = 0.0;
-    b.freq = (2.0 * urand() - 1.0) * 0.01;
-    b.theta = 2.0 * PI * urand();
+    b.freq = (2.0 * uniform() - 1.0) * 0.01;
+    b.theta = 2.0 * PI * uniform();
     b.outcome = EXPECT_ANY;
     b.stats = STATS_NONE;
     b.tag = "";
@@ -472,8 +472,8 @@ class det_env;
       for (int c = 0; c < LANE_CHANNELS; c++) begin
         burst_spec_t run[$] = runs[r];
         foreach (run[k]) begin
-          run[k].freq  = (2.0 * urand() - 1.0) * 0.01;
-          run[k].theta = 2.0 * PI * urand();
+          run[k].freq  = (2.0 * uniform() - 1.0) * 0.01;
+          run[k].theta = 2.0 * PI * uniform();
         end
         base_sym[c] = common;
         build_run(c, run, 400.0);
@@ -486,12 +486,12 @@ class det_env;
     for (int r = 0; r < runs; r++) begin
       burst_spec_t run[$];
       int count = urange(1, 3);
-      real sigma = 100.0 + 1900.0 * urand();
+      real sigma = 100.0 + 1900.0 * uniform();
       for (int k = 0; k < count; k++) begin
         burst_spec_t b = spec();
         b.offset = urange(-b.aperture - 2, b.aperture + 2);
         b.present = (urange(0, 99) < 85);
-        b.esn0_db = 15.0 * urand();
+        b.esn0_db = 15.0 * uniform();
         b.open_mid = urange(0, 1);
         b.guard = urange(0, 4);
         if (b.present && b.esn0_db >= 10.0 && b.offset >= -b.aperture && b.offset <= b.aperture) begin
@@ -526,7 +526,7 @@ class det_env;
       for (int r = 0; r < runs; r++) begin
         burst_spec_t run[$];
         burst_spec_t b = spec();
-        real sigma = 20.0 * $pow(10.0, urand() * $log10(6.0));
+        real sigma = 20.0 * $pow(10.0, uniform() * $log10(6.0));
         b.esn0_db = real'(STRONG_FIRST_DB + STRONG_STEP_DB * bin);
         b.bin = bin;
         b.stats = STATS_PD;
@@ -817,9 +817,9 @@ class det_env;
     if (lockstep) begin
       foreach (candidates[i]) if (candidates[i] == round_robin) pick = round_robin;
       round_robin = (round_robin + 1) % LANE_CHANNELS;
-    end else if (candidates.size() > 0 && urand() < load) begin
+    end else if (candidates.size() > 0 && uniform() < load) begin
       pick = candidates[urange(0, candidates.size()-1)];
-      foreach (candidates[i]) if (candidates[i] == last_pick && urand() < 0.5) pick = last_pick;
+      foreach (candidates[i]) if (candidates[i] == last_pick && uniform() < 0.5) pick = last_pick;
     end
 
     vif.active = active;

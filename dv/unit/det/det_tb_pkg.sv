@@ -1,5 +1,6 @@
 package det_tb_pkg;
   import sd_pkg::*;
+  import sd_tb_math_pkg::*;
 
   localparam int F_SYM = FILL_SYMBOLS;
   localparam int M_SYM = WINDOW_MARGIN;
@@ -90,14 +91,6 @@ package det_tb_pkg;
 
   function automatic int uw_len(uw_len_t length);
     return int'(uw_symbols(length));
-  endfunction
-
-  function automatic real urand();
-    return (real'($urandom) + 0.5) / 4294967296.0;
-  endfunction
-
-  function automatic real gauss();
-    return $sqrt(-2.0 * $ln(urand())) * $cos(2.0 * PI * urand());
   endfunction
 
   function automatic int urange(int lo, int hi);

@@ -1,4 +1,5 @@
 rtl/pkg/sd_pkg.sv
+dv/common/sd_tb_math_pkg.sv
 rtl/common/sd_reg_copy.sv
 -f rtl/det/sd_det.f
 +incdir+dv/unit/det

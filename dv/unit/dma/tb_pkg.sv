@@ -1,6 +1,7 @@
 // Reference model and AXI memory for the DMA testbench.
 package tb_pkg;
   import sd_pkg::*;
+  import sd_tb_math_pkg::bits_of;
   import sd_tb_hdr_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -127,11 +128,7 @@ package tb_pkg;
     int ring_size;
 
     function int bits();
-      case (modulation)
-        MOD_BPSK: return 1;
-        MOD_8PSK: return 3;
-        default:  return 2;
-      endcase
+      return bits_of(modulation);
     endfunction
 
     function void make_llrs();

@@ -1,6 +1,7 @@
 // Reference model of the estimator testbench: stream generator, timing-loop stand-in, detector and estimate statistics.
 package est_tb_pkg;
   import sd_pkg::*;
+  import sd_tb_math_pkg::*;
 
   localparam real PI = 3.14159265358979323846;
   localparam int PULSE_SPAN = 8;  // symbols either side of a pulse centre
@@ -32,16 +33,8 @@ package est_tb_pkg;
     return ($sin(PI * t * (1.0 - a)) + 4.0 * a * t * $cos(PI * t * (1.0 + a))) / (PI * t * den);
   endfunction
 
-  function automatic real uniform();
-    return (real'($urandom) + 0.5) / 4294967296.0;
-  endfunction
-
   function automatic real uniform_in(real low, real high);
     return low + (high - low) * uniform();
-  endfunction
-
-  function automatic real gauss();
-    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
   endfunction
 
   function automatic real wrap_cycles(real x);

@@ -1,4 +1,5 @@
 rtl/pkg/sd_pkg.sv
+dv/common/sd_tb_math_pkg.sv
 rtl/common/sd_reg_copy.sv
 rtl/common/sd_ram_sp.sv
 rtl/common/sd_ram_model.sv

@@ -2,6 +2,7 @@
 module tb;
   import sd_pkg::*;
   import est_tb_pkg::*;
+  import sd_tb_math_pkg::uniform;
 
   localparam int LANE = LANE_CHANNELS;
   localparam int READOUT_LATENCY = 10;  // ring request to o_sym

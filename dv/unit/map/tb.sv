@@ -1,6 +1,7 @@
 // Unit testbench of sd_map.
 module tb;
   import sd_pkg::*;
+  import sd_tb_math_pkg::bits_of;
 
   localparam real PI = 3.14159265358979323846;
   localparam int unsigned LATENCY = 7;
@@ -34,14 +35,6 @@ module tb;
   // ---------------------------------------------------------------------------
   // REFERENCE MODEL
   // ---------------------------------------------------------------------------
-  function automatic int bits_of(mod_t modulation);
-    case (modulation)
-      MOD_BPSK: return 1;
-      MOD_8PSK: return 3;
-      default:  return 2;
-    endcase
-  endfunction
-
   // Unit point of a label, b0 in the most significant label bit
   function automatic void point(input mod_t modulation, input int label, output real re,
                                 output real im);

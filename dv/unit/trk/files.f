@@ -1,4 +1,5 @@
 rtl/pkg/sd_pkg.sv
+dv/common/sd_tb_math_pkg.sv
 rtl/est/sd_est_pkg.sv
 dv/common/sd_tb_hdr_pkg.sv
 rtl/common/sd_hdr_fifo.sv

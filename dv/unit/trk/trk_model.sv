@@ -1,6 +1,7 @@
 // Burst generator and real-valued carrier loop model for the tracker testbench.
 package trk_model_pkg;
   import sd_pkg::*;
+  import sd_tb_math_pkg::bits_of;
   import sd_tb_hdr_pkg::*;
 
   localparam real PI = 3.14159265358979323846;
@@ -49,14 +50,6 @@ package trk_model_pkg;
     u1 = (real'($urandom()) + 1.0) / 4294967297.0;
     u2 = real'($urandom()) / 4294967296.0;
     return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
-  endfunction
-
-  function automatic int bits_of(input mod_t modulation);
-    case (modulation)
-      MOD_BPSK: return 1;
-      MOD_8PSK: return 3;
-      default:  return 2;
-    endcase
   endfunction
 
   // Nominal point of a label in cycles, before the pi/2-BPSK turn j^n
