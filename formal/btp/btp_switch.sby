@@ -44,4 +44,5 @@ sd_ram_free.sv
 ../../rtl/btp/sd_btp_issue.sv
 ../../rtl/btp/sd_btp.sv
 btp_switch_dut.svh
+btp_switch_track.svh
 btp_switch_fv.sv

@@ -39,6 +39,9 @@ module btp_switch_fv
   localparam int unsigned USED = 2;
   localparam int unsigned COUNT_MAX = 2;
   localparam int unsigned LAG_MAX = 2;
+  localparam int unsigned ADV_MAX = 12;  // clocks in PTR_ADV before the job
+  localparam int unsigned BUDGET = LEAD - 2;
+  localparam int unsigned SCAN_MARGIN = LEAD - 17;
 
   // RESET IN THE FIRST CLOCK
   logic first = 1'b1;
@@ -121,33 +124,12 @@ module btp_switch_fv
     end
   end
 
-  // Pointers that have moved to a superframe since RUN rose
-  logic [NUM_CARRIERS-1:0] entered = '0;
-
-  always_ff @(posedge clk) begin
-    if (first) begin
-      entered <= '0;
-    end else if (u_btp.u_fetch.job &&
-        u_btp.u_fetch.job_ptr_nxt.superframe != u_btp.u_fetch.job_ptr.superframe) begin
-      entered[u_btp.u_fetch.job_carrier] <= 1'b1;
-    end
-  end
+  `include "btp_switch_track.svh"
 
   // LAG
   // A pointer of a used carrier trails the latest decision by LAG_MAX
   // superframes at most, so the table of four still holds the bank of every
   // superframe it can move to.
-  logic [NUM_CARRIERS-1:0][SF_W-1:0] lag;
-  logic [NUM_CARRIERS-1:0] lag_ok;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      lag[c] = dec_sf - u_btp.u_fetch.ptr_r[c].superframe;
-      lag_ok[c] = c >= USED || !entered[c] ||
-          (lag[c] <= SF_W'(LAG_MAX) && lag[c] < SF_W'(decisions));
-    end
-  end
-
 `ifdef MAIN
   always_comb begin
     if (!first) assert (&lag_ok);
@@ -155,16 +137,6 @@ module btp_switch_fv
 `endif
 
   // INVARIANTS
-  ptr_state_t [NUM_CARRIERS-1:0] state;
-  ptr_t [NUM_CARRIERS-1:0] ptr;
-  cand_t cand;
-  logic [SF_W-1:0] cand_lag;
-
-  assign state = u_btp.u_fetch.state_r;
-  assign ptr = u_btp.u_fetch.ptr_r;
-  assign cand = u_btp.u_fetch.cand_r;
-  assign cand_lag = dec_sf - cand.ptr.superframe;
-
 `ifndef TIMER_ONLY
   // Shape of the pointers, the pipeline and the selects
   always_comb begin
@@ -257,10 +229,6 @@ module btp_switch_fv
   // then on every entry it still holds is due at once, so it leaves its
   // superframe within W clocks, a budget that falls by one every clock. The
   // budget is below the lead, so the pointer has left before the next decision.
-  localparam int unsigned ADV_MAX = 12;  // clocks in PTR_ADV before the job
-  localparam int unsigned BUDGET = LEAD - 2;
-  localparam int unsigned SCAN_MARGIN = LEAD - 17;
-
   // Time stays below 2^47 clocks, so the 48-bit comparisons never wrap.
   always_comb begin
     assume (!u_btp.u_frame.time_r[TIME_W-1]);
@@ -271,41 +239,6 @@ module btp_switch_fv
   always_comb begin
     if (u_btp.u_fetch.valid_r[7]) assume (u_btp.u_fetch.t_open7 <= u_btp.u_fetch.t_start7);
   end
-
-  logic [USED-1:0][3:0] adv_stay = '0;
-  logic [USED-1:0] due_lost = '0;
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < USED; c++) begin
-      adv_stay[c] <= (!first && state[c] == PTR_ADV && adv_stay[c] != 4'hf &&
-          !(u_btp.u_fetch.job && u_btp.u_fetch.job_carrier == carrier_t'(c))) ? adv_stay[c] + 1'b1 : 4'd0;
-      due_lost[c] <= !first && state[c] == PTR_SLOT && u_btp.u_fetch.due_bits[c] && !u_btp.u_fetch.due_hot[c];
-    end
-  end
-
-  time_t now_t;
-  logic [SF_TAG_W-1:0] tag_d;
-  logic [31:0] len_c;
-  logic [31:0] delay_c;
-
-  assign now_t = u_btp.u_frame.time_r;
-  assign tag_d = dec_sf[SF_TAG_W-1:0];
-  assign len_c = u_btp.u_frame.len_m1_r + 1'b1;
-  assign delay_c = 32'(u_btp.u_frame.delay_r);
-
-  function automatic int unsigned budget(input ptr_state_t st, input logic more, input int unsigned stage,
-                                         input int unsigned stay, input logic lost);
-    int unsigned adv0;
-    int unsigned adv1;
-    adv0 = ADV_MAX + 1;
-    adv1 = 2 * ADV_MAX + 12;
-    case (st)
-      PTR_ADV: return (more ? adv1 : adv0) - stay;
-      PTR_SLOT: return 2 - 32'(lost) + (more ? adv1 : adv0);
-      PTR_BUSY: return 9 - stage + 2 + (more ? adv1 : adv0);
-      default: return 0;
-    endcase
-  endfunction
 
   // A pointer waits in PTR_ADV for its job ADV_MAX clocks at most. Task adv
   // proves it, and task prove assumes it.
