@@ -75,6 +75,14 @@ formal: formal-btp formal-dma formal-equiv
 # ordering harnesses first run their properties as concurrent assertions in
 # Verilator under random stimulus.
 FORMAL_SIM = verilator --binary --timing --assert -O1 -Wno-fatal
+
+# Build a harness's simulation, top $(1) from files $(2), and run it on eight seeds
+define formal_sim
+mkdir -p $(BUILD)/formal
+$(FORMAL_SIM) --top-module $(1) -Mdir $(BUILD)/formal/$(1) -o Vsim $(2) > $(BUILD)/formal/$(1).log 2>&1
+for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/$(1)/Vsim +seed=$$seed || exit 1; done
+endef
+
 BTP_FRAME_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/common/sd_ram_model.sv \
   rtl/btp/sd_btp_pkg.sv \
   rtl/btp/sd_btp_time_add.sv rtl/btp/sd_btp_frame.sv rtl/btp/sd_btp_bank.sv \
@@ -93,20 +101,14 @@ formal-btp: formal-btp-frame formal-btp-switch-sim formal-btp-timer formal-btp-a
 formal-btp-frame: formal-btp-frame-sim formal-btp-frame-prove
 
 formal-btp-frame-sim:
-	mkdir -p $(BUILD)/formal
-	$(FORMAL_SIM) --top-module btp_frame_sim -Mdir $(BUILD)/formal/btp_frame_sim -o Vsim $(BTP_FRAME_FILES) \
-	  > $(BUILD)/formal/btp_frame_sim.log 2>&1
-	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/btp_frame_sim/Vsim +seed=$$seed || exit 1; done
+	$(call formal_sim,btp_frame_sim,$(BTP_FRAME_FILES))
 
 formal-btp-frame-prove:
 	mkdir -p $(BUILD)/formal
 	cd formal/btp && sby -f -d $(abspath $(BUILD))/formal/btp_frame btp_frame.sby prove
 
 formal-btp-switch-sim:
-	mkdir -p $(BUILD)/formal
-	$(FORMAL_SIM) --top-module btp_switch_sim -Mdir $(BUILD)/formal/btp_switch_sim -o Vsim $(BTP_SWITCH_FILES) \
-	  > $(BUILD)/formal/btp_switch_sim.log 2>&1
-	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/btp_switch_sim/Vsim +seed=$$seed || exit 1; done
+	$(call formal_sim,btp_switch_sim,$(BTP_SWITCH_FILES))
 
 # The three tasks of the ticket bank proof are independent runs
 formal-btp-timer:
@@ -124,10 +126,7 @@ formal-btp-switch:
 formal-dma: formal-dma-sim formal-dma-prove
 
 formal-dma-sim:
-	mkdir -p $(BUILD)/formal
-	$(FORMAL_SIM) --top-module seq_sim -Mdir $(BUILD)/formal/seq_sim -o Vsim $(SEQ_FILES) \
-	  > $(BUILD)/formal/seq_sim.log 2>&1
-	for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/formal/seq_sim/Vsim +seed=$$seed || exit 1; done
+	$(call formal_sim,seq_sim,$(SEQ_FILES))
 
 formal-dma-prove:
 	mkdir -p $(BUILD)/formal
