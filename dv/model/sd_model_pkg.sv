@@ -1,5 +1,7 @@
 package sd_model_pkg;
   import sd_pkg::*;
+  import sd_tb_math_pkg::uniform;
+  import sd_tb_math_pkg::gauss;
 
   // ---------------------------------------------------------------------------
   // CONSTANTS
@@ -74,23 +76,13 @@ package sd_model_pkg;
   // ---------------------------------------------------------------------------
   // NUMBERS
   // ---------------------------------------------------------------------------
-  function automatic real urand();
-    return (real'($urandom) + 0.5) / 4294967296.0;
-  endfunction
-
   function automatic real urange(real lo, real hi);
-    return lo + (hi - lo) * urand();
+    return lo + (hi - lo) * uniform();
   endfunction
 
   function automatic int irange(int lo, int hi);
     if (hi <= lo) return lo;
     return lo + int'($urandom_range(hi - lo, 0));
-  endfunction
-
-  function automatic real gauss();
-    real u1 = urand();
-    real u2 = urand();
-    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
   endfunction
 
   function automatic real fabs(real x);
@@ -1069,7 +1061,7 @@ package sd_model_pkg;
       idle = span - total;
       if (idle < 0) $fatal(1, "plan_gen: load %.2f does not fit carrier %0d", load, c);
       for (int i = 0; i <= lens.size(); i++) begin
-        weight.push_back(urand());
+        weight.push_back(uniform());
         weight_sum += weight[i];
       end
       cursor = first;
@@ -1232,7 +1224,7 @@ package sd_model_pkg;
       if (b.delta < -a) b.delta = -a;
       b.tau = x - b.delta;
       b.f_off = urange(-bk.f_off_max, bk.f_off_max);
-      b.phase0 = urand();
+      b.phase0 = uniform();
       b.walk_rate = b.entry.walk ?
           (($urandom_range(1, 0) ? 1.0 : -1.0) * bk.walk_cycles / b.payload_symbols()) : 0.0;
       gain = urange(-bk.gain_step_db, bk.gain_step_db);

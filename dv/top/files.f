@@ -1,6 +1,7 @@
 -f rtl/sd_bdm.f
 +incdir+dv/common
 +incdir+dv/top
+dv/common/sd_tb_math_pkg.sv
 dv/model/sd_model_pkg.sv
 dv/common/sd_tb_ifs.sv
 dv/common/sd_tb_env_pkg.sv

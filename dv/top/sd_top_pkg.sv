@@ -1,6 +1,7 @@
 package sd_top_pkg;
   import sd_pkg::*;
   import sd_model_pkg::*;
+  import sd_tb_math_pkg::uniform;
   import sd_tb_env_pkg::*;
 
   // ---------------------------------------------------------------------------

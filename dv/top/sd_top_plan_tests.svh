@@ -16,7 +16,7 @@
     foreach (env.uw[u]) if (env.uw[u].len_code == 0) uw32.push_back(u);
     if (idle < 0) $fatal(1, "carrier %0d cannot hold %0d bursts of 64 symbols", c, count);
     for (int i = 0; i < count; i++) begin
-      weight.push_back((i > 0 && $urandom_range(1, 0)) ? 0.0 : urand());
+      weight.push_back((i > 0 && $urandom_range(1, 0)) ? 0.0 : uniform());
       weight_sum += weight[i];
     end
     for (int i = 0; i < count; i++) begin
