@@ -623,6 +623,19 @@ module tb;
     end
   endfunction
 
+  // sum x_k exp(-j 2 pi f (k - c))
+  function automatic void turned_sum(real xr[], real xi[], real f, real c, output real ar,
+                                     output real ai);
+    ar = 0.0;
+    ai = 0.0;
+    for (int k = 0; k < xr.size(); k++) begin
+      real w;
+      w = -2.0 * PI * f * (real'(k) - c);
+      ar += xr[k] * $cos(w) - xi[k] * $sin(w);
+      ai += xr[k] * $sin(w) + xi[k] * $cos(w);
+    end
+  endfunction
+
   // Maximum of abs(sum x_k exp(-j 2 pi f k)) by a grid of 1/(8L) and Newton
   // steps on the periodogram, and the phase of the sum at the UW centre
   function automatic void ml_estimate(real xr[], real xi[], output real f, output real centre);
@@ -635,14 +648,7 @@ module tb;
     for (int g = -int'(0.03 * 8 * n); g <= int'(0.03 * 8 * n); g++) begin
       real fg, ar, ai;
       fg = real'(g) / real'(8 * n);
-      ar = 0.0;
-      ai = 0.0;
-      for (int k = 0; k < n; k++) begin
-        real w;
-        w = -2.0 * PI * fg * (real'(k) - c);
-        ar += xr[k] * $cos(w) - xi[k] * $sin(w);
-        ai += xr[k] * $sin(w) + xi[k] * $cos(w);
-      end
+      turned_sum(xr, xi, fg, c, ar, ai);
       if (ar * ar + ai * ai > best) begin
         best = ar * ar + ai * ai;
         f = fg;
@@ -676,14 +682,7 @@ module tb;
     end
     begin
       real ar, ai;
-      ar = 0.0;
-      ai = 0.0;
-      for (int k = 0; k < n; k++) begin
-        real w;
-        w = -2.0 * PI * f * (real'(k) - c);
-        ar += xr[k] * $cos(w) - xi[k] * $sin(w);
-        ai += xr[k] * $sin(w) + xi[k] * $cos(w);
-      end
+      turned_sum(xr, xi, f, c, ar, ai);
       centre = $atan2(ai, ar) / (2.0 * PI);
     end
   endfunction
