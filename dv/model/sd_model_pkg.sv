@@ -710,6 +710,17 @@ package sd_model_pkg;
   // ---------------------------------------------------------------------------
   // Matched filter at the true timing, frequency and phase of one burst
   class ideal_demod;
+    // Sample t derotated by the burst's carrier and phase, weighted by the
+    // pulse centred on tk and added to ar, ai
+    static function void add_sample(input tx_burst b, input real tp, input real tk,
+                                    input longint t, input real xr, input real xi,
+                                    inout real ar, inout real ai);
+      real ph = -TWO_PI * (frac(b.fc_norm * real'(t)) + frac(b.phase_at((real'(t) - b.t0) / tp)));
+      real h = b.pulse.at((real'(t) - tk) / tp);
+      ar += (xr * $cos(ph) - xi * $sin(ph)) * h;
+      ai += (xr * $sin(ph) + xi * $cos(ph)) * h;
+    endfunction
+
     static function void symbol_at(input real sig_re[], input real sig_im[], input longint t_base,
                                    input tx_burst b, input int k, output real zr, output real zi);
       real tp = b.sym_period();
@@ -718,23 +729,9 @@ package sd_model_pkg;
       longint t_hi = longint'($floor(tk + PULSE_SPAN * tp));
       real ar = 0.0;
       real ai = 0.0;
-      real h;
-      real ph;
-      real xr;
-      real xi;
-      real rr;
-      real ri;
       for (longint t = t_lo; t <= t_hi; t++) begin
         if (t < t_base || t - t_base >= sig_re.size()) continue;
-        xr = sig_re[t-t_base];
-        xi = sig_im[t-t_base];
-        ph = -TWO_PI *
-            (frac(b.fc_norm * real'(t)) + frac(b.phase_at((real'(t) - b.t0) / tp)));
-        rr = xr * $cos(ph) - xi * $sin(ph);
-        ri = xr * $sin(ph) + xi * $cos(ph);
-        h = b.pulse.at((real'(t) - tk) / tp);
-        ar += rr * h;
-        ai += ri * h;
+        add_sample(b, tp, tk, t, sig_re[t-t_base], sig_im[t-t_base], ar, ai);
       end
       zr = ar / (tp * b.amp);
       zi = ai / (tp * b.amp);
@@ -756,18 +753,10 @@ package sd_model_pkg;
       longint t_hi = longint'($floor(tk + PULSE_SPAN * tp));
       real ar = 0.0;
       real ai = 0.0;
-      real h;
-      real ph;
-      real xr;
-      real xi;
       for (longint t = t_lo; t <= t_hi; t++) begin
         if (t < s.kept_t0 || t - s.kept_t0 >= s.kept_i.size()) continue;
-        xr = real'(s.kept_i[t-s.kept_t0]) - s.dc_re;
-        xi = real'(s.kept_q[t-s.kept_t0]) - s.dc_im;
-        ph = -TWO_PI * (frac(b.fc_norm * real'(t)) + frac(b.phase_at((real'(t) - b.t0) / tp)));
-        h = b.pulse.at((real'(t) - tk) / tp);
-        ar += (xr * $cos(ph) - xi * $sin(ph)) * h;
-        ai += (xr * $sin(ph) + xi * $cos(ph)) * h;
+        add_sample(b, tp, tk, t, real'(s.kept_i[t-s.kept_t0]) - s.dc_re,
+                   real'(s.kept_q[t-s.kept_t0]) - s.dc_im, ar, ai);
       end
       zr = ar / (tp * b.amp);
       zi = ai / (tp * b.amp);
