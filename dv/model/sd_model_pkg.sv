@@ -1,5 +1,7 @@
 package sd_model_pkg;
   import sd_pkg::*;
+  import sd_tb_math_pkg::uniform;
+  import sd_tb_math_pkg::gauss;
 
   // ---------------------------------------------------------------------------
   // CONSTANTS
@@ -74,23 +76,13 @@ package sd_model_pkg;
   // ---------------------------------------------------------------------------
   // NUMBERS
   // ---------------------------------------------------------------------------
-  function automatic real urand();
-    return (real'($urandom) + 0.5) / 4294967296.0;
-  endfunction
-
   function automatic real urange(real lo, real hi);
-    return lo + (hi - lo) * urand();
+    return lo + (hi - lo) * uniform();
   endfunction
 
   function automatic int irange(int lo, int hi);
     if (hi <= lo) return lo;
     return lo + int'($urandom_range(hi - lo, 0));
-  endfunction
-
-  function automatic real gauss();
-    real u1 = urand();
-    real u2 = urand();
-    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
   endfunction
 
   function automatic real fabs(real x);
@@ -718,6 +710,17 @@ package sd_model_pkg;
   // ---------------------------------------------------------------------------
   // Matched filter at the true timing, frequency and phase of one burst
   class ideal_demod;
+    // Sample t derotated by the burst's carrier and phase, weighted by the
+    // pulse centred on tk and added to ar, ai
+    static function void add_sample(input tx_burst b, input real tp, input real tk,
+                                    input longint t, input real xr, input real xi,
+                                    inout real ar, inout real ai);
+      real ph = -TWO_PI * (frac(b.fc_norm * real'(t)) + frac(b.phase_at((real'(t) - b.t0) / tp)));
+      real h = b.pulse.at((real'(t) - tk) / tp);
+      ar += (xr * $cos(ph) - xi * $sin(ph)) * h;
+      ai += (xr * $sin(ph) + xi * $cos(ph)) * h;
+    endfunction
+
     static function void symbol_at(input real sig_re[], input real sig_im[], input longint t_base,
                                    input tx_burst b, input int k, output real zr, output real zi);
       real tp = b.sym_period();
@@ -726,23 +729,9 @@ package sd_model_pkg;
       longint t_hi = longint'($floor(tk + PULSE_SPAN * tp));
       real ar = 0.0;
       real ai = 0.0;
-      real h;
-      real ph;
-      real xr;
-      real xi;
-      real rr;
-      real ri;
       for (longint t = t_lo; t <= t_hi; t++) begin
         if (t < t_base || t - t_base >= sig_re.size()) continue;
-        xr = sig_re[t-t_base];
-        xi = sig_im[t-t_base];
-        ph = -TWO_PI *
-            (frac(b.fc_norm * real'(t)) + frac(b.phase_at((real'(t) - b.t0) / tp)));
-        rr = xr * $cos(ph) - xi * $sin(ph);
-        ri = xr * $sin(ph) + xi * $cos(ph);
-        h = b.pulse.at((real'(t) - tk) / tp);
-        ar += rr * h;
-        ai += ri * h;
+        add_sample(b, tp, tk, t, sig_re[t-t_base], sig_im[t-t_base], ar, ai);
       end
       zr = ar / (tp * b.amp);
       zi = ai / (tp * b.amp);
@@ -764,18 +753,10 @@ package sd_model_pkg;
       longint t_hi = longint'($floor(tk + PULSE_SPAN * tp));
       real ar = 0.0;
       real ai = 0.0;
-      real h;
-      real ph;
-      real xr;
-      real xi;
       for (longint t = t_lo; t <= t_hi; t++) begin
         if (t < s.kept_t0 || t - s.kept_t0 >= s.kept_i.size()) continue;
-        xr = real'(s.kept_i[t-s.kept_t0]) - s.dc_re;
-        xi = real'(s.kept_q[t-s.kept_t0]) - s.dc_im;
-        ph = -TWO_PI * (frac(b.fc_norm * real'(t)) + frac(b.phase_at((real'(t) - b.t0) / tp)));
-        h = b.pulse.at((real'(t) - tk) / tp);
-        ar += (xr * $cos(ph) - xi * $sin(ph)) * h;
-        ai += (xr * $sin(ph) + xi * $cos(ph)) * h;
+        add_sample(b, tp, tk, t, real'(s.kept_i[t-s.kept_t0]) - s.dc_re,
+                   real'(s.kept_q[t-s.kept_t0]) - s.dc_im, ar, ai);
       end
       zr = ar / (tp * b.amp);
       zi = ai / (tp * b.amp);
@@ -1069,7 +1050,7 @@ package sd_model_pkg;
       idle = span - total;
       if (idle < 0) $fatal(1, "plan_gen: load %.2f does not fit carrier %0d", load, c);
       for (int i = 0; i <= lens.size(); i++) begin
-        weight.push_back(urand());
+        weight.push_back(uniform());
         weight_sum += weight[i];
       end
       cursor = first;
@@ -1232,7 +1213,7 @@ package sd_model_pkg;
       if (b.delta < -a) b.delta = -a;
       b.tau = x - b.delta;
       b.f_off = urange(-bk.f_off_max, bk.f_off_max);
-      b.phase0 = urand();
+      b.phase0 = uniform();
       b.walk_rate = b.entry.walk ?
           (($urandom_range(1, 0) ? 1.0 : -1.0) * bk.walk_cycles / b.payload_symbols()) : 0.0;
       gain = urange(-bk.gain_step_db, bk.gain_step_db);
