@@ -83,6 +83,19 @@ export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 export PDN_TCL = $(SD_ROOT)/syn/pdn.tcl
 export MACRO_PLACE_HALO = 20 20
+# The 22 SRAM macros of sd_dma_rest are 703 um wide and leave no routing
+# layer across them that global routing can use, and the macro placer
+# stacks them in rows through the core. That run stacks them in two columns
+# at the core edges instead, keeps its ports off the die edges beside the
+# columns, and sizes its core for 30 % utilization, because the cells that
+# the macro pins draw into the channels between the macros fill them close
+# to their routing capacity at 40 %.
+SD_MACRO_COLUMNS = sd_dma_rest
+ifneq ($(filter $(SD_NICK),$(SD_MACRO_COLUMNS)),)
+  export CORE_UTILIZATION = 30
+  export MACRO_PLACEMENT_TCL = $(SD_ROOT)/syn/macro_columns.tcl
+  export PRE_IO_PLACEMENT_TCL = $(SD_ROOT)/syn/macro_columns_io.tcl
+endif
 export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(SD_ROOT)/syn/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SD_ROOT)/syn/repair_hold.tcl
