@@ -57,6 +57,9 @@ dict for {side macros} $columns {
   }
   set channel [expr {([$core dy] - 2 * $margin - $height) / [llength $macros]}]
   set channel [expr {$channel / $row_height * $row_height}]
+  if {$channel < 0} {
+    error "macro_columns.tcl: the $side column is taller than the core"
+  }
   set y [expr {[$core yMin] + $margin}]
   foreach macro $macros {
     lassign $macro name width macro_height
