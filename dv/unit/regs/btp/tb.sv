@@ -395,18 +395,42 @@ module tb;
   // A second PLAN_SWITCH write whose access phase a lies in the pending span
   // of the first (a STATUS read set up in a would show SWITCH_PENDING) has no
   // effect. From the clock of the switch on, a write switches again. Every
-  // second write is followed at once by a STATUS read set up in a + 1. The
+  // second write is followed at once by a STATUS read set up in a + 1, and
+  // each switch clock gets a STATUS read of its own where the bus is free. The
   // decisions are BANK_LEAD clocks before each start, at RUN plus a multiple
   // of SF_LEN or at a strobe plus SF_DELAY - BANK_LEAD.
+  localparam longint SWITCH_AHEAD = 200;  // first write ahead of a decision
+  localparam longint LAST_SPACING = SWITCH_AHEAD + BANK_LEAD + 3;  // three clocks past the switch
+
   longint decision_base;
   longint decision_period;
   int pairs_run = 0;
+  int switch_reads = 0;  // STATUS reads set up in a switch clock
 
   function automatic longint next_decision(input longint t);
     longint k;
     k = (t <= decision_base) ? 0 : (t - decision_base + decision_period - 1) / decision_period;
     return decision_base + k * decision_period;
   endfunction
+
+  // STATUS set up in the clock of a switch shows the bank it made and no
+  // switch pending
+  task automatic rd_switch_clock(input longint clock, input logic bank, input string what);
+    logic [31:0] status;
+    while (cycle + 1 < clock) @(negedge clk);
+    rd(REG_STATUS, status);
+    if (access_clock != clock + 1) begin
+      fail($sformatf(
+           "%s: STATUS read set up in clock %0d, wanted the switch clock %0d",
+           what,
+           access_clock - 1,
+           clock
+           ));
+    end else if (status[2] || status[1] != bank) begin
+      fail($sformatf("%s: STATUS %h set up in the switch clock %0d", what, status, clock));
+    end
+    switch_reads++;
+  endtask
 
   task automatic check_bank_changes(input longint expected[$], input string what);
     bit same;
@@ -443,12 +467,18 @@ module tb;
     if (again) expected.push_back(running ? next_decision(second + 2) + BANK_LEAD : second + 3);
     bank_changes.delete();
     wr_at(REG_PLAN_SWITCH, 32'h1, first);
+    if (second >= switch_at + 3) rd_switch_clock(switch_at, !old_bank, what);
     wr_at(REG_PLAN_SWITCH, 32'h1, second);
     rd(REG_STATUS, status);
     if (status[2] != (again || second + 1 < switch_at) ||
         status[1] != (second + 1 >= switch_at ? !old_bank : old_bank)) begin
       fail($sformatf("%s: STATUS %h in clock %0d", what, status, second + 1));
     end
+
+    // No read fits in the switch clock when a lies from two clocks before it
+    // to two after it, and at one before it the read in a + 1 is that read.
+    if (second + 3 <= switch_at) rd_switch_clock(switch_at, !old_bank, what);
+    if (again) rd_switch_clock(expected[1], old_bank, what);
     while (cycle < expected[$] + 4) @(negedge clk);
     rd(REG_STATUS, status);
     if (status[2] || status[1] != (again ? old_bank : !old_bank)) begin
@@ -458,13 +488,29 @@ module tb;
     pairs_run++;
   endtask
 
+  // +shard=K +shards=N runs the K-th of N equal parts of the running spacings
+  // from 2 to LAST_SPACING, and without them every spacing. The RUN-clear
+  // pairs come first in every shard.
   task automatic test_switch_again(input bit external);
+    int shard;
+    int shards;
+    longint spacings;
+    longint first_spacing;
+    longint last_spacing;
+    if (!$value$plusargs("shard=%d", shard)) shard = 1;
+    if (!$value$plusargs("shards=%d", shards)) shards = 1;
+    if (shards < 1 || shard < 1 || shard > shards) $fatal(1, "shard %0d of %0d", shard, shards);
+    spacings = LAST_SPACING - 1;
+    first_spacing = 2 + longint'(shard - 1) * spacings / shards;
+    last_spacing = 1 + longint'(shard) * spacings / shards;
+
     watchdog = 12_000_000;
     reset_block();
     wr(REG_SF_LEN, 32'(BANK_LEAD));
     wr(REG_SF_DELAY, SF_DELAY);
 
-    // RUN clear: the switch in clock w + 3
+    // RUN clear, SF_EXT as in the run: the switch in clock w + 3
+    if (external) wr(REG_CTRL, 32'h2);
     for (int spacing = 2; spacing <= 6; spacing++) write_pair(1'b0, 0, spacing);
 
     // running
@@ -484,21 +530,19 @@ module tb;
         end
       join_none
     end
-    // +every_spacing runs the whole pending span, about 16,400 pairs of two
-    // superframes each
-    if ($test$plusargs("every_spacing")) begin
-      watchdog = 1_200_000_000;
-      for (longint spacing = 2; spacing <= BANK_LEAD + 203; spacing++) begin
-        write_pair(1'b1, 200, int'(spacing));
-      end
-    end else begin
-      for (int spacing = 2; spacing <= 40; spacing++) write_pair(1'b1, 200, spacing);
-      for (int spacing = 192; spacing <= 208; spacing++) write_pair(1'b1, 200, spacing);
-      for (longint spacing = BANK_LEAD + 160; spacing <= BANK_LEAD + 203; spacing++) begin
-        write_pair(1'b1, 200, int'(spacing));
-      end
+
+    // at most four decision periods per pair
+    watchdog = cycle + (last_spacing - first_spacing + 5) * 4 * decision_period;
+    for (longint spacing = first_spacing; spacing <= last_spacing; spacing++) begin
+      write_pair(1'b1, int'(SWITCH_AHEAD), int'(spacing));
     end
-    $display("switch_again: %0d write pairs", pairs_run);
+    $display("switch_again: shard %0d of %0d, running spacings %0d to %0d, %0d write pairs", shard,
+             shards, first_spacing, last_spacing, pairs_run);
+    $display("switch_again: %0d further STATUS reads set up in a switch clock", switch_reads);
+    if (pairs_run != 5 + last_spacing - first_spacing + 1) begin
+      fail($sformatf(
+           "%0d write pairs run, expected %0d", pairs_run, 5 + last_spacing - first_spacing + 1));
+    end
   endtask
 
   initial begin
