@@ -326,7 +326,7 @@ Most tests take a minute of wall time or less on one core. ``dv/long_tests.list`
      - the register points of ``interface.rst`` (Register map, Run, superframes and plan switch): every bit of SF_LEN and SF_DELAY, the alignment bits of REC_BASE and of LLR_BASE, LLR_SIZE and LLR_RD reading 0, PLAN_SWITCH taking bit 0 only with its strobe and reading 0, the switch with RUN clear (STATUS set up at w + 1 and w + 2 shows SWITCH_PENDING and the old bank, at w + 3 the new one, window writes refused exactly while pending), RUN cleared with a switch pending (switch in w + 2), PLAN_SWITCHED after a switch of each kind. An internal-mode run with strobes on the input (ignored, not counted) and LLR bases written with their alignment bits, then W1C writes that clear only strobed bytes and counter writes with any strobes. An external-mode run with strobes while RUN is clear, a strobe in the clock of the RUN write (ignored) and one in the next clock (superframe 0), and strobes after RUN is cleared (ignored, not counted)
      - none
    * - ``top_switch_again_int``, ``top_switch_again_ext``
-     - a second PLAN_SWITCH request after a first, in internal mode (SF_LEN 16,384) and in external mode (SF_DELAY 20,000, strobes 20,001 clocks apart), without a plan. With RUN clear one sequence per access phase of the second request from w + 2 to w + 6 of the first (switch in w + 3). With RUN set the first request comes 200 clocks before the bank decision of a superframe, and the second in one of the five clocks before its start, the start clock or the three after it, or two, three or about 8,300 clocks after the first, one sequence each. Two more sequences repeat the request every second clock over the whole pending span, one on odd and one on even distances. The expected switches follow the rules of ``interface.rst``: a request while one is pending has no effect, and any other switches in its clock w + 3 with RUN clear, or with RUN set at the first superframe whose bank decision comes after it. STATUS reads set up in each switch clock and next to it give BANK and SWITCH_PENDING, PLAN_SWITCHED is read and cleared after each switch, and STATUS and PLAN_SWITCHED are read again in the next three superframes, where no further switch may come
+     - a second PLAN_SWITCH request after a first, in internal mode (SF_LEN 16,384) and in external mode (SF_DELAY 20,000, strobes 20,001 clocks apart), without a plan. With RUN clear (and SF_EXT set in the external-mode test) one sequence per access phase of the second request from w + 2 to w + 6 of the first (switch in w + 3). With RUN set the first request comes 200 clocks before the bank decision of a superframe, and the second in one of the five clocks before its start, the start clock or the three after it, or two, three or about 8,300 clocks after the first, one sequence each. Two more sequences repeat the request every second clock over the whole pending span, one on odd and one on even distances. The expected switches follow the rules of ``interface.rst``: a request while one is pending has no effect, and any other switches in its clock w + 3 with RUN clear, or with RUN set at the first superframe whose bank decision comes at least two clocks after it. A STATUS read is set up in each switch clock, except the first one when the second request's access phase lies in it or in one of the two clocks after it, because that request then holds the bus (w + 3 to w + 5 with RUN clear). These reads and those next to each switch, where the bus is free, give BANK and SWITCH_PENDING, PLAN_SWITCHED is read and cleared after each switch, and STATUS and PLAN_SWITCHED are read again in the next three superframes, where no further switch may come
      - none
    * - ``top_random_1`` to ``top_random_8``
      - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks (on QPSK and pi/2-BPSK payloads of 400 symbols or more, as the specification sets no walk rate for the tracker), 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script

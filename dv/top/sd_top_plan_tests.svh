@@ -457,9 +457,11 @@
   longint op_setup[$];
   switch_op_e op_kind[$];
 
+  // With RUN set, the first superframe decided two clocks or more after the
+  // request
   function longint switch_for(longint request);
     if (!run_in_effect) return request + 3;
-    foreach (frame_start[n]) if (request < frame_start[n] - BANK_LEAD) return frame_start[n];
+    foreach (frame_start[n]) if (request + 2 <= frame_start[n] - BANK_LEAD) return frame_start[n];
     $fatal(1, "no superframe planned for a request in clock %0d", request);
     return -1;
   endfunction
