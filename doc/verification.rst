@@ -1573,6 +1573,7 @@ Not covered at the top level
 * The record sequencer's rule that busy covers every ticket accepted before the current clock (the second counterexample of ``make model``) is left to its own tests, because a ticket on the clock of a queue change cannot be aimed at from the ports.
 * The tracker's window test is internal to sd_trk, and no port shows an accepted update, so the feature tests check "no tracker update outside its window" only through its effect: a walk that a window of 0 must leave in place (``top_window``), and no cycle slip and no bit error in ``top_walk`` and wherever the strict bit check applies.
 * TIME_HI above 0 and its latch, and counter saturation at 2^32 - 1, are checked in the sd_regs unit test only, because no top-level run lasts 2^32 clocks.
+* While RUN is set, a second PLAN_SWITCH write at every spacing from the first write's access phase to three clocks past the switch, each pair in a pending span of its own, runs in the joined sd_regs and sd_btp bench only (``regs_btp_switch_again_1`` to ``_12`` and ``regs_btp_switch_again_ext_1`` to ``_8``, ``units/regs.rst``), because every pair takes one or two superframes. ``top_switch_again_int`` and ``top_switch_again_ext`` take every spacing with RUN clear, and while running the nine clocks from five before the switch to three after it, two and three clocks after the first request, one clock about halfway, and two sequences of requests every second clock over a pending span each.
 
 Formal
 ------

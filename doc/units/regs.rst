@@ -189,19 +189,44 @@ Expected values come from the register list of the interface note and from a ref
    * - regs_btp
      - ``dv/unit/regs/btp``, sd_regs joined to sd_btp as in sd_bdm with idle lanes: strobes while RUN is clear, in clock w of the CTRL write that sets RUN, in clock w + 1 of the write that clears it and in internal mode are ignored and not counted, a strobe in clock w + 1 of the setting write starts superframe 0 SF_DELAY clocks later, STATUS and IRQ_STATUS read in clocks w + 1 to w + 6 of a PLAN_SWITCH write while RUN is clear, window writes in clocks w + 1 to w + 4, SWITCH_PENDING in clock w + 1 while running, RUN cleared with a switch pending and STATUS read in clocks w + 1 to w + 3
      - pass
-   * - regs_btp_switch_again
-     - the joined bench, internal mode at SF_LEN 16,384: two PLAN_SWITCH writes, each second write followed at once by a STATUS read, see below
+   * - regs_btp_switch_again_1 to regs_btp_switch_again_12
+     - the joined bench, internal mode at SF_LEN 16,384: two PLAN_SWITCH writes, each second write followed at once by a STATUS read, one twelfth of the spacings in each test, see below
      - pass
-   * - regs_btp_switch_again_ext
-     - the same in external mode, SF_DELAY 20,000 and a strobe in every start clock
+   * - regs_btp_switch_again_ext_1 to regs_btp_switch_again_ext_8
+     - the same in external mode, SF_DELAY 20,000 and a strobe in every start clock, one eighth of the spacings in each test
      - pass
 
-In the two ``switch_again`` tests the first write has its access phase in clock w, and the second one in clock a.
-With RUN clear, a runs from w + 2 to w + 6, across the switch in w + 3.
-While running, w lies 200 clocks before a decision, and a runs over w + 2 to w + 40, the 17 clocks around the decision and the last 40 clocks before the switch, then the switch clock and the three clocks after it.
-The pending span is about 16,400 clocks long, and each pair takes one to three superframes, so the test list runs only these edges.
-The plusarg ``+every_spacing`` runs every a from w + 2 to three clocks past the switch instead (16,586 pairs while running).
-Run directly with the bench's binary on this RTL, both modes passed, in 1,152 s (internal) and 724 s (external) of wall-clock time on the shared 8-core machine.
+In the ``switch_again`` tests the first write has its access phase in clock w, and the second one in clock a.
+Every test starts with RUN clear, where a runs from w + 2 to w + 6 across the switch in w + 3, with SF_EXT clear in internal mode and set in external mode.
+While running, w lies 200 clocks before a decision, so the switch comes in w + 16,584, and a takes every clock from w + 2 to w + 16,587, three clocks past the switch (16,586 pairs).
+Each pair takes two superframes in internal mode and one strobe period in external mode, and more when its second write switches again, so the running pairs are split into shards of consecutive spacings.
+The plusargs ``+shard=K`` and ``+shards=N`` select the K-th of N equal parts, and the test list runs twelve shards in internal mode and eight in external mode as tests of their own.
+Without them the bench runs every spacing in one test.
+
 A write with a before the switch must leave one switch, and a later one must switch again at the start of the first superframe decided at least two clocks after a.
 The STATUS read set up in a + 1 must show SWITCH_PENDING and BANK as the interface note gives them, and so must a read after the last switch.
+A further STATUS read is set up in each switch clock and must show the new bank with no switch pending.
+The bus has no room for it in the first switch clock when a lies from two clocks before that switch to two clocks after it, and for a one clock before the switch the read set up in a + 1 is already in the switch clock.
 The clocks in which the active bank changes must equal the expected switch clocks, which come from the decision times (RUN plus a multiple of SF_LEN, or a strobe plus SF_DELAY minus 16,384).
+A shard fails unless it ran all of its pairs.
+
+We timed the shards with the test runner at two jobs (``bash dv/bin/run_tests build dv/tests.d 2 unit/regs/btp``, which is ``make test-unit/regs/btp`` at two jobs instead of one), once without coverage and once with it (``SD_COVERAGE=1``, the build of ``make test COVERAGE=1``), on the shared 8-core machine at a load average of about 10 to 17.
+Every shard passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - running spacings per test
+     - CPU time per test, without / with coverage (s)
+     - wall-clock time per test, without / with coverage (s)
+   * - regs_btp_switch_again_1 to _12
+     - 1,382 or 1,383
+     - 74 to 83 / 108 to 116
+     - 101 to 120 / 165 to 264
+   * - regs_btp_switch_again_ext_1 to _8
+     - 2,073 or 2,074
+     - 70 to 75 / 101 to 105
+     - 83 to 123 / 191 to 209
+
+The twenty shards take 1,502 s of CPU time in all without coverage and 2,159 s with it, as CI runs them.
