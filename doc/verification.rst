@@ -326,7 +326,7 @@ Most tests take a minute of wall time or less on one core. ``dv/long_tests.list`
      - the register points of ``interface.rst`` (Register map, Run, superframes and plan switch): every bit of SF_LEN and SF_DELAY, the alignment bits of REC_BASE and of LLR_BASE, LLR_SIZE and LLR_RD reading 0, PLAN_SWITCH taking bit 0 only with its strobe and reading 0, the switch with RUN clear (STATUS set up at w + 1 and w + 2 shows SWITCH_PENDING and the old bank, at w + 3 the new one, window writes refused exactly while pending), RUN cleared with a switch pending (switch in w + 2), PLAN_SWITCHED after a switch of each kind. An internal-mode run with strobes on the input (ignored, not counted) and LLR bases written with their alignment bits, then W1C writes that clear only strobed bytes and counter writes with any strobes. An external-mode run with strobes while RUN is clear, a strobe in the clock of the RUN write (ignored) and one in the next clock (superframe 0), and strobes after RUN is cleared (ignored, not counted)
      - none
    * - ``top_switch_again_int``, ``top_switch_again_ext``
-     - a second PLAN_SWITCH request after a first, in internal mode (SF_LEN 16,384) and in external mode (SF_DELAY 20,000, strobes 20,001 clocks apart), without a plan. With RUN clear one sequence per access phase of the second request from w + 2 to w + 6 of the first (switch in w + 3). With RUN set the first request comes 200 clocks before the bank decision of a superframe, and the second in one of the five clocks before its start, the start clock or the three after it, or two, three or about 8,300 clocks after the first, one sequence each. Two more sequences repeat the request every second clock over the whole pending span, one on odd and one on even distances. The expected switches follow the rules of ``interface.rst``: a request while one is pending has no effect, and any other switches in its clock w + 3 with RUN clear, or with RUN set at the first superframe whose bank decision comes after it. STATUS reads set up in each switch clock and next to it give BANK and SWITCH_PENDING, PLAN_SWITCHED is read and cleared after each switch, and STATUS and PLAN_SWITCHED are read again in the next three superframes, where no further switch may come
+     - a second PLAN_SWITCH request after a first, in internal mode (SF_LEN 16,384) and in external mode (SF_DELAY 20,000, strobes 20,001 clocks apart), without a plan. With RUN clear (and SF_EXT set in the external-mode test) one sequence per access phase of the second request from w + 2 to w + 6 of the first (switch in w + 3). With RUN set the first request comes 200 clocks before the bank decision of a superframe, and the second in one of the five clocks before its start, the start clock or the three after it, or two, three or about 8,300 clocks after the first, one sequence each. Two more sequences repeat the request every second clock over the whole pending span, one on odd and one on even distances. The expected switches follow the rules of ``interface.rst``: a request while one is pending has no effect, and any other switches in its clock w + 3 with RUN clear, or with RUN set at the first superframe whose bank decision comes at least two clocks after it. A STATUS read is set up in each switch clock, except the first one when the second request's access phase lies in it or in one of the two clocks after it, because that request then holds the bus (w + 3 to w + 5 with RUN clear). These reads and those next to each switch, where the bus is free, give BANK and SWITCH_PENDING, PLAN_SWITCHED is read and cleared after each switch, and STATUS and PLAN_SWITCHED are read again in the next three superframes, where no further switch may come
      - none
    * - ``top_switch_decision``
      - a PLAN_SWITCH request with its access phase 3, 2 and 1 clocks before the bank decision of a superframe and in the decision clock, one sequence each, in internal mode (SF_LEN 16,384, where the decision falls in the start clock of the superframe before, and 20,000) and external mode (SF_DELAY 16,384, where the decision falls in the strobe's clock, and 20,000), without a plan. Requests 2 or more clocks ahead switch at that superframe and later ones at the next (``design.rst``, Plan and apertures). STATUS is read at w + 1, around the superframe start that does not switch and around the one that does, PLAN_SWITCHED once after the switch and not before, and CNT_PLAN_ERROR is 0 at the end
@@ -1594,6 +1594,7 @@ Not covered at the top level
 * No test changes a UW entry's LENGTH under an open burst, because a length change also moves the payload rule and the LLR count of entries that are prefetched but not yet open, which the specification does not cover.
 * Entries that open in the same clock are issued one per clock in carrier order. The order is not visible at the ports, and the delay it causes is checked in ``btp_open_pile`` only.
 * A ticket's place frees before its record's write address is issued, so a ticket opened after that AW must not join a drop run unless one is pending. ``top_drop_run``, ``top_ring_race`` and ``top_queue_fate`` allow queue full inside wide windows and do not check this bound.
+* While RUN is set, a second PLAN_SWITCH write at every spacing from the first write's access phase to three clocks past the switch, each pair in a pending span of its own, runs in the joined sd_regs and sd_btp bench only (``regs_btp_switch_again_1`` to ``_12`` and ``regs_btp_switch_again_ext_1`` to ``_8``, ``units/regs.rst``), because every pair takes one or two superframes. ``top_switch_again_int`` and ``top_switch_again_ext`` take every spacing with RUN clear, and while running the nine clocks from five before the switch to three after it, two and three clocks after the first request, one clock about halfway, and two sequences of requests every second clock over a pending span each.
 
 Formal
 ------
