@@ -1,4 +1,4 @@
-// Gate-level netlist of sd_bdm started from X: leaves reset with known control outputs.
+// Whole-chip netlist started from X: known control outputs after reset, ID and STATUS at their reset values.
 `timescale 1ns / 1ps
 
 module tb_reset;
@@ -97,7 +97,11 @@ module tb_reset;
     end
   endtask
 
-  task automatic apb_read(input logic [15:0] address);
+  // Reset values of ID and STATUS (interface specification, Register map)
+  localparam logic [31:0] ID_RESET = 32'h5344_0100;
+  localparam logic [31:0] STATUS_RESET = 32'h0000_0001;
+
+  task automatic apb_read(input logic [15:0] address, input logic [31:0] expected);
     @(negedge clk);
     psel = 1'b1;
     paddr = address;
@@ -110,6 +114,10 @@ module tb_reset;
     end
     check_known("apb read");
     $display("read %h: prdata=%h pslverr=%b", address, prdata, pslverr);
+    if (prdata !== expected || pslverr !== 1'b0) begin
+      errors++;
+      $display("ERROR read %h at %0t: expected prdata=%h pslverr=0", address, $time, expected);
+    end
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -139,8 +147,8 @@ module tb_reset;
       @(negedge clk);
       check_known("after reset");
     end
-    apb_read(16'h0000);
-    apb_read(16'h0008);
+    apb_read(16'h0000, ID_RESET);
+    apb_read(16'h0008, STATUS_RESET);
     repeat (8) begin
       @(negedge clk);
       check_known("after reads");
@@ -149,7 +157,7 @@ module tb_reset;
     if ($isunknown({aw_payload, w_payload}))
       $display("note: AXI payload unknown with valid low: awaddr=%h wdata=%h wlast=%b", awaddr, wdata, wlast);
     if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d checks saw unknown control outputs", errors);
+    else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
 endmodule
