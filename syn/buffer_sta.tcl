@@ -7,7 +7,6 @@ foreach var {SD_TOP SD_NETLIST SD_SDC SD_LIBS SD_LEFS SD_OUT} {
     exit 1
   }
 }
-set out $::env(SD_OUT)
 
 foreach lef $::env(SD_LEFS) {
   read_lef $lef
@@ -18,6 +17,9 @@ foreach lib $::env(SD_LIBS) {
 read_verilog $::env(SD_NETLIST)
 link_design $::env(SD_TOP)
 read_sdc $::env(SD_SDC)
+# The SDC runs at global scope and its loops set variables of their own
+# (out among them), so the output folder is read after it.
+set out $::env(SD_OUT)
 
 initialize_floorplan -utilization 40 -aspect_ratio 1 -core_space 20 -site CoreSite
 set before [llength [[ord::get_db_block] getInsts]]

@@ -5,7 +5,6 @@ foreach var {SD_TOP SD_NETLIST SD_SDC SD_LIBS SD_OUT} {
     exit 1
   }
 }
-set out $::env(SD_OUT)
 
 foreach lib $::env(SD_LIBS) {
   read_liberty $lib
@@ -13,6 +12,9 @@ foreach lib $::env(SD_LIBS) {
 read_verilog $::env(SD_NETLIST)
 link_design $::env(SD_TOP)
 read_sdc $::env(SD_SDC)
+# The SDC runs at global scope and its loops set variables of their own
+# (out among them), so the output folder is read after it.
+set out $::env(SD_OUT)
 
 # The reset net is unbuffered before placement, so paths from i_rst_n are
 # left to the layout flow. Buffered netlists time them.
