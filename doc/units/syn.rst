@@ -10,7 +10,7 @@ A single flow run of ``sd_bdm`` maps the modules with ABC one after another and 
 ``make synth`` therefore synthesizes bottom-up, from the same config and SDC.
 Each unit is a run of its own, in parallel (``syn/synth_unit.sh``), and so is the second lane's ``sd_tune`` (``LANE = 1``).
 A last run synthesizes the glue, that is ``sd_bdm`` and both ``sd_lane`` modules with every unit left as a black box (``SYNTH_BLACKBOXES``).
-The glue has no cells, only the unit instances and the nets between them, and ``syn/report.py`` counts it as zero cells and zero area.
+Besides the unit instances and the nets between them, the glue holds one AND gate per lane (``tune_open`` in ``sd_lane``), and ``syn/report.py`` adds its 2 cells and 18 um2 to the chip's totals.
 ``syn/stitch.py`` then joins the glue and the unit netlists into one netlist of the whole chip, giving the submodules of each unit a prefix so that two units cannot clash on a module name.
 
 Flow
@@ -33,7 +33,7 @@ Each unit is timed twice at the slow corner, with ideal clocks and the port dela
 
 The whole-chip netlist is built from the buffered unit netlists and timed as one design (``build/synth/whole``), so the paths between units and through the glue are timed as well.
 The glue itself is not buffered.
-``syn/report.py`` writes ``build/synth/summary.txt``: cells, flops, area and both slacks per unit, the totals of the chip with both lanes, the whole-design slack and the worst paths.
+``syn/report.py`` writes ``build/synth/summary.txt``: cells, flops, area, both slacks and the buffers of ``repair_design`` per unit, the totals of the chip with both lanes, the whole-design slack and the worst paths.
 
 .. list-table:: Constraints (``syn/constraint.sdc``)
    :header-rows: 1
@@ -558,6 +558,7 @@ Whole chip
 
 ``gate-chip`` runs the reset check on the whole-chip netlist of ``syn/stitch.py`` (``dv/gate/tb_reset.sv``), with the same stimulus at the ports of ``sd_bdm`` and two APB reads after reset.
 It checks ``o_prdata``, ``o_pready``, ``o_pslverr``, ``o_awvalid``, ``o_wvalid``, ``o_bready``, ``o_irq`` and ``o_carrier_active`` on every clock, and the AXI payloads while their valid is high.
+The two reads must return the reset values of ID and STATUS (``doc/interface.rst``, Register map) with ``o_pslverr`` low.
 
 ``gate-chip-top`` runs the top-level test of ``gate-top`` (``GATE_TEST``) on the same whole-chip netlist, read from ``$(WHOLE)/sd_bdm.v`` (``run_top.sh`` with ``sd_bdm=`` and no unit netlist).
 No RTL is compiled but the packages, which the testbench imports.
@@ -566,9 +567,9 @@ The lane tap is left out of the testbench, because the netlist has no ``sd_lane`
 ``GATE_DRY_RUN=1`` writes and prints the file list and stops before the cells are inlined.
 To run it on the netlist of another synthesis run, ``SYNTH_BUILD`` names that run's folder (``make gate-chip-top SYNTH_BUILD=<folder>``).
 
-Icarus's compiler needs 8 to 10 KB per cell instance with the PDK's cell models (2.3 GB for the 294,000 cells of ``sd_chan``), so the chip of about 2.8 million cells would need some 25 GB.
+Icarus's compiler needs about 8 KB per cell instance with the PDK's cell models (2.14 GB for the 270,340 buffered cells of ``sd_chan`` in ``make gate-reset``), so the 2.6 million cells of the chip would need over 20 GB.
 ``dv/gate/inline_cells.py`` (without ``--two-state``) writes each cell instance as the primitives and UDPs of its PDK model, in place, and drops the buffers that drive only standard cells.
-Icarus then elaborates no scope per cell, and ``sd_chan`` compiles in 0.62 GB instead of 2.3 GB.
+Icarus then elaborates no scope per cell, and the whole chip compiles in 5.44 GB (``make gate-chip``).
 The X behaviour is the PDK's own:
 
 * the gates and UDPs are those of the cell models, with the same tables (``ihp_dff_r`` for the flops, ``ihp_mux2`` and ``ihp_mux4`` for the muxes), so a flop or mux with an unknown select, clock or reset gives X exactly where the PDK model does;
@@ -582,40 +583,38 @@ Both forms of each unit netlist passed the same reset check on the netlists of a
 Results
 ^^^^^^^
 
-The whole-chip checks run on the netlists of the latest ``make synth`` (Synthesis results, The whole design), whose RTL predates the changes listed there.
-``sd_regs`` and ``sd_btp`` were synthesized again on this RTL and checked on their own, with the rest of the design in RTL.
+Every check below ran on the netlists of ``make synth`` on this RTL (Synthesis results).
+These runs and that ``make synth`` shared the 8-core machine with three layout runs in detailed routing (load average 9 to 17), so no time in this section or in Synthesis results is that of an idle machine.
 
-.. list-table:: Gate-level checks, latest run of each
+.. list-table:: Gate-level checks on this RTL
    :header-rows: 1
 
    * - make target
      - netlists
      - result
+     - wall time
    * - ``make gate-reset``
-     - the eleven units and the second lane's ``sd_tune``, latest ``make synth``
-     - pass
+     - the eleven units and the second lane's ``sd_tune``
+     - pass, all 12
+     - 117 s
+   * - ``make gate-top GATE_JOBS=2``
+     - the same 12, with ``sd_bdm`` and ``sd_lane`` in RTL
+     - ``gate_mix`` passes
+     - 1,922 s
    * - ``make gate-chip``
-     - whole chip, latest ``make synth``
+     - whole chip
      - pass
-   * - ``make gate-chip-top``
-     - whole chip, latest ``make synth``
+     - 114 s
+   * - ``make gate-chip-top GATE_JOBS=2``
+     - whole chip
      - ``gate_mix`` passes
-   * - ``make gate-reset GATE_X_UNITS="sd_regs sd_btp"``
-     - ``make synth-sd_regs`` and ``make synth-sd_btp``, this RTL
-     - pass
-   * - ``make gate-top GATE_UNITS="sd_regs sd_btp" GATE_JOBS=2``
-     - ``make synth-sd_regs`` and ``make synth-sd_btp``, this RTL
-     - ``gate_mix`` passes
+     - 1,640 s
 
-``make gate-chip`` finds every checked output known at the end of reset and on every clock after it.
-The values of the two APB reads are printed, not compared.
-Icarus compiled the whole chip in 86 s with a peak of 5.6 GB and ran it in 42 s with 1.8 GB.
+Every unit netlist leaves reset from X with every control output known at the end of reset and on each of the 64 clocks after it.
+In every unit but ``sd_fe`` some data outputs stay unknown while their valid is low (``o_win`` of ``sd_regs``, the AXI address and write data of ``sd_dma``, for example), and these are only reported.
+The table gives the cells of each unit before buffering (Synthesis results), while the netlists run are the buffered ones.
 
-The compile and run times per unit below were taken on the netlists of an earlier ``make synth``, whose cells the table gives before buffering, and the netlists run are the buffered ones.
-The times of ``make gate-reset`` on the latest netlists were not recorded.
-All times were taken on a machine shared with layout runs and other simulations.
-
-.. list-table:: Reset from X per unit (``make gate-reset``, netlists of an earlier ``make synth``), PDK cell models, Icarus compile and run with peak memory
+.. list-table:: Reset from X per unit (``make gate-reset``), PDK cell models, Icarus compile and run with peak memory
    :header-rows: 1
 
    * - unit
@@ -624,119 +623,93 @@ All times were taken on a machine shared with layout runs and other simulations.
      - run
      - result
    * - sd_fe
-     - 10,080
-     - 1.5 s, 0.10 GB
-     - 1.3 s, 0.04 GB
+     - 8,981
+     - 0.57 s, 0.09 GB
+     - 0.58 s, 0.04 GB
      - pass
    * - sd_regs
-     - 15,657
-     - 4.2 s, 0.18 GB
-     - 2.8 s, 0.07 GB
+     - 15,884
+     - 0.91 s, 0.18 GB
+     - 0.60 s, 0.07 GB
      - pass
    * - sd_map
-     - 24,322
-     - 5.2 s, 0.24 GB
-     - 4.7 s, 0.09 GB
+     - 19,422
+     - 0.91 s, 0.18 GB
+     - 0.64 s, 0.07 GB
      - pass
    * - sd_tune (lane 0, lane 1)
-     - 73,666, 73,665
-     - 18 s, 11 s, 0.73 GB
-     - 19 s, 11 s, 0.27 GB
+     - 71,292, 71,292
+     - 3.5 s, 3.0 s, 0.70 GB
+     - 2.1 s, 2.3 s, 0.26 GB
      - pass, pass
    * - sd_dma
-     - 75,948
-     - 13 s, 0.75 GB
-     - 11 s, 0.28 GB
+     - 71,226
+     - 3.0 s, 0.70 GB
+     - 2.1 s, 0.26 GB
      - pass
    * - sd_trk
-     - 93,940
-     - 18 s, 0.75 GB
-     - 16 s, 0.27 GB
+     - 88,292
+     - 3.0 s, 0.70 GB
+     - 1.9 s, 0.25 GB
      - pass
    * - sd_btp
-     - 151,440
-     - 25 s, 1.29 GB
-     - 23 s, 0.46 GB
+     - 151,895
+     - 5.5 s, 1.30 GB
+     - 3.6 s, 0.46 GB
      - pass
    * - sd_chan
-     - 291,420
-     - 38 s, 2.31 GB
-     - 40 s, 0.82 GB
+     - 268,282
+     - 10.6 s, 2.14 GB
+     - 7.3 s, 0.77 GB
      - pass
    * - sd_mf
-     - 296,937
-     - 64 s, 2.42 GB
-     - 54 s, 0.86 GB
+     - 283,826
+     - 11.9 s, 2.31 GB
+     - 7.3 s, 0.82 GB
      - pass
    * - sd_det
-     - 361,772
-     - 75 s, 2.95 GB
-     - 74 s, 1.06 GB
+     - 337,109
+     - 13.9 s, 2.76 GB
+     - 9.9 s, 0.99 GB
      - pass
    * - sd_est
-     - 274,721
-     - 60 s, 2.26 GB
-     - 53 s, 0.81 GB
+     - 252,916
+     - 9.6 s, 2.17 GB
+     - 6.5 s, 0.78 GB
      - pass
 
-``make gate-chip-top`` inlines 1,002,659 cells of the whole chip and drops 672,423 buffers.
-``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536, and carried pi/2-BPSK, QPSK and 8PSK with 4-bit and 6-bit LLRs in both lanes.
-Verilator's own peak of 13.5 GB sets the memory that the build needs.
+``make gate-chip`` finds every checked output known at the end of reset and on every clock after it.
+The ID and STATUS reads return 0x53440100 and 0x00000001 with ``o_pslverr`` low.
+The AXI address and write data stay unknown while their valid is low, and are only reported.
+``inline_cells.py`` inlines 987,697 cells and drops 656,899 buffers.
+Icarus compiled the chip in 72.6 s with a peak of 5.44 GB and ran it in 22.3 s with 1.80 GB.
 
-.. list-table:: Whole-chip top-level test in Verilator (``make gate-chip-top GATE_JOBS=2``, latest ``make synth``)
+``make gate-top`` takes all eleven units and the second lane's ``sd_tune`` from their buffered netlists.
+These hold 9,045 cells (``sd_fe``), 270,340 (``sd_chan``), 71,469 in each lane (``sd_tune``), 284,035 (``sd_mf``), 337,653 (``sd_det``), 253,283 (``sd_est``), 88,435 (``sd_trk``), 19,515 (``sd_map``), 152,090 (``sd_btp``), 71,356 (``sd_dma``) and 15,904 (``sd_regs``).
+In both runs ``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536.
+The testbench, the APB and AXI checkers and the scoreboard counted no error, and the test carried every modulation with both LLR widths in both lanes (26 AXI bursts, 192 beats).
+``gate_mix`` writes ``PLAN_SWITCH`` once, to start its plan, so no request meets a pending switch in these runs.
+
+.. list-table:: Top-level test on netlists in Verilator (``GATE_JOBS=2``)
    :header-rows: 1
 
    * - step
-     - wall time
-     - peak memory
+     - ``make gate-top``
+     - ``make gate-chip-top``
    * - inlining (``inline_cells.py --two-state``)
      - not recorded
-     - not recorded
+     - 17.0 s, 0.78 GB
    * - Verilation
-     - 1,198 s
-     - 13.5 GB
+     - 711 s, 13.27 GB
+     - 728 s, 13.28 GB
    * - C++ compile, two jobs
-     - 1,329 s
-     - 2.1 GB in all
+     - 1,038 s, 1.05 GB largest process, 1.94 GB in all
+     - 717 s, 1.07 GB largest process, 1.86 GB in all
    * - ``gate_mix``
-     - 206 s
-     - 74 MB
+     - 146.5 s, 75 MB
+     - 175 s, 74 MB
 
-The netlists of ``make synth-sd_regs`` and ``make synth-sd_btp`` on this RTL (commit ce0a64c) hold 15,904 cells (``sd_regs``) and 152,090 cells and 3 macros (``sd_btp``) after buffering.
-
-.. list-table:: ``sd_regs`` and ``sd_btp`` from their netlists, this RTL
-   :header-rows: 1
-
-   * - make target
-     - step
-     - wall time, peak memory
-     - result
-   * - ``make gate-reset GATE_X_UNITS="sd_regs sd_btp"``
-     - ``sd_regs``, Icarus compile and run
-     - 3.2 s, 0.18 GB and 1.5 s, 0.07 GB
-     - pass
-   * -
-     - ``sd_btp``, Icarus compile and run
-     - 13 s, 1.30 GB and 11.5 s, 0.46 GB
-     - pass
-   * - ``make gate-top GATE_UNITS="sd_regs sd_btp" GATE_JOBS=2``
-     - Verilation
-     - 89 s, 1.14 GB
-     -
-   * -
-     - C++ compile, two jobs
-     - 240 s, 0.50 GB (0.95 GB in all)
-     -
-   * -
-     - ``gate_mix``
-     - 4.5 s, 12 MB
-     - pass
-
-Both units leave reset from X with every control output known at the end of reset and on each of the 64 clocks after it.
-The data of ``o_win`` in ``sd_regs``, and of ``o_open``, ``o_ticket`` and ``o_win`` in ``sd_btp``, stay unknown while their valid is low, and are only reported.
-``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536, no error from the environment, the scoreboard or the bus checkers, and every modulation with both LLR widths in both lanes.
-The whole ``make gate-top`` took 346 s on the shared machine, beside three layout runs and other simulations.
-``gate_mix`` writes ``PLAN_SWITCH`` once, to start its plan, so no request meets a pending switch in this run.
+Verilation needs about 13.3 GB in either target, so the two builds cannot run side by side on a machine of 23 GB.
 
 RAM macros
 ----------
@@ -816,14 +789,14 @@ Synthesis results
 
 Each unit is synthesized on its own with ``syn/synth_unit.sh`` (flow synthesis, OpenSTA at the slow corner, 15.625 ns), before and after ``repair_design``.
 Cells and area are for one instance, so the lane units (``sd_tune`` to ``sd_map``) appear twice in the chip.
+Cells, flops and area are counted before buffering.
 Area is standard-cell area only, and the macro column gives the Liberty area of the unit's SRAM macros.
 
-The table gives the latest figures of each unit in these notes.
-Only the rows of ``sd_regs`` and ``sd_btp`` are from this RTL (``make synth-sd_regs`` and ``make synth-sd_btp`` on commit ce0a64c, and the RTL has not changed since).
-The other rows come from the earlier runs named in the last column and were not repeated on this RTL.
-"make synth, five units" is ``make synth`` with ``SYNTH_RUNS`` set to ``sd_chan``, ``sd_mf``, ``sd_det``, ``sd_est`` and ``sd_btp``.
+Every figure below comes from one ``make synth JOBS=2`` on this RTL, started from an empty build folder (``build/synth/summary.txt``).
+It passed in 1,272 s (21 min), and its largest process, the timing of the whole design, peaked at 6.58 GB.
+The last column gives the seconds of each unit's flow synthesis, and the glue took 4 s.
 
-.. list-table:: Cells, flops, area and slack per unit (slow corner, 15.625 ns)
+.. list-table:: Cells, flops, area and slack per unit (``make synth``, slow corner, 15.625 ns)
    :header-rows: 1
 
    * - unit
@@ -832,127 +805,162 @@ The other rows come from the earlier runs named in the last column and were not 
      - cell area (um2)
      - macros (um2)
      - slack unbuffered / buffered (ns)
-     - measured by
+     - buffers added by ``repair_design``
+     - flow synthesis (s)
    * - sd_fe
-     - 10,080
-     - 658
-     - 128,210
+     - 8,981
+     - 574
+     - 113,588
      - 0
-     - 8.391 / 8.071
-     - ``make synth``
+     - 8.295 / 8.269
+     - 64
+     - 18
    * - sd_chan
-     - 290,505
-     - 11,944
-     - 3,172,321
+     - 268,282
+     - 11,875
+     - 2,957,087
      - 0
-     - 3.022 / 3.693
-     - ``make synth``, five units
-   * - sd_tune
-     - 73,666
-     - 8,651
-     - 1,121,919
+     - 3.090 / 3.353
+     - 2,058
+     - 333
+   * - sd_tune (each lane)
+     - 71,292
+     - 8,103
+     - 1,067,540
      - 16 (841,934)
-     - 7.286 / 6.990
-     - ``make synth``
+     - 7.884 / 7.765
+     - 177
+     - 105 (lane 0), 96 (lane 1)
    * - sd_mf
-     - 295,598
-     - 18,401
-     - 3,997,343
+     - 283,826
+     - 16,462
+     - 3,778,935
      - 0
-     - 3.589 / 4.045
-     - ``make synth``, five units
+     - 4.296 / 4.296
+     - 209
+     - 307
    * - sd_det
-     - 362,133
-     - 29,726
-     - 5,363,431
+     - 337,109
+     - 27,350
+     - 5,300,179
      - 0
-     - 2.098 / 2.098
-     - ``make synth``, five units
+     - 1.870 / 1.872
+     - 544
+     - 213
    * - sd_est
-     - 293,732
-     - 15,828
-     - 3,663,797
+     - 252,916
+     - 14,706
+     - 3,267,336
      - 2 (527,892)
-     - 1.626 / 1.626
-     - ``make synth``, five units
+     - 2.662 / 2.662
+     - 367
+     - 335
    * - sd_trk
-     - 92,567
-     - 3,430
-     - 1,154,284
+     - 88,292
+     - 3,259
+     - 1,082,581
      - 0
-     - 3.028 / not recorded
-     - ``make synth-sd_trk``
+     - 2.754 / 2.754
+     - 143
+     - 110
    * - sd_map
      - 19,422
      - 874
      - 234,436
      - 0
-     - 7.401 / not recorded
-     - ``make synth-sd_map``
+     - 7.401 / 7.117
+     - 93
+     - 42
    * - sd_btp
      - 151,895
      - 14,583
      - 2,108,486
      - 3 (578,381)
      - -0.143 / 2.377
-     - ``make synth-sd_btp``, this RTL
+     - 195
+     - 151
    * - sd_dma
-     - 75,948
-     - 10,209
-     - 1,195,127
+     - 71,226
+     - 9,444
+     - 1,113,570
      - 22 (1,506,825)
-     - 4.591 / 4.447
-     - ``make synth``
+     - 4.102 / 4.102
+     - 130
+     - 98
    * - sd_regs
      - 15,884
      - 2,764
      - 281,678
      - 0
      - 9.184 / 9.044
-     - ``make synth-sd_regs``, this RTL
+     - 20
+     - 19
 
-Later runs recorded parts of two rows.
-``make synth-sd_mf`` gives 283,826 cells, 16,462 flops, 3.78 mm2 and a worst setup slack of +4.30 ns (``mf.rst``, Area), and the ``make synth`` whose joined chip is 2,758,614 cells gave ``sd_est`` 260,317 cells, 15,705 flops and 3.232 ns.
+Every unit meets 15.625 ns after ``repair_design``, and the chip is built from those buffered netlists.
+The worst paths after buffering are these:
 
-* The worst path of ``sd_det`` starts at its UW table input, whose 3.906 ns input delay stands for the clock-to-output and wiring of ``sd_regs``, and runs through the symbol select into the UW products.
-* The worst path of ``sd_est`` runs in post-processing, from ``omega_pi_r`` into the block cross products.
-* Before buffering, ``sd_btp`` misses 15.625 ns on 6 endpoints by up to 0.143 ns (total -0.821 ns), on paths inside ``sd_btp_fetch`` from ``sel_ptr_r[15]``, whose 343 loads are unbuffered, into ``o_cand``.
-  After ``repair_design`` the same path has 2.377 ns and no endpoint fails.
-* The worst path of ``sd_regs`` runs from ``i_paddr`` into the read data register ``prdata_r``.
-* ``sd_trk``'s worst path is the tan(m) multiply at S10.
+* ``sd_det`` (1.872 ns) runs from its UW table input (``i_uw_table[19]``) through the symbol select into the UW products (``u_corr/octet_im_s3``). The 3.906 ns input delay of that port stands for the clock-to-output and wiring of ``sd_regs``.
+* ``sd_est`` (2.662 ns) also starts at its UW table input (``i_uw_table[1166]``) and ends in the UW correlation of ``sd_est_calc`` (``u_calc/d_re_r``).
+* ``sd_btp`` (2.377 ns) runs inside ``sd_btp_fetch`` from ``sel_ptr_r[15]`` into ``o_cand[4]``.
+* ``sd_trk`` (2.754 ns) is the tan(m) multiply at S10, from ``s9_channel_r`` into ``s10_tan_re_r``.
+* ``sd_chan`` (3.353 ns) runs from the polyphase coefficients (``u_poly/o_coef``) into the MAC products (``u_mac/product_r``).
+* ``sd_regs`` (9.044 ns) runs from ``i_paddr[3]`` into the read data register ``prdata_r``.
+
+The unbuffered netlist of ``sd_btp`` misses 15.625 ns on 6 endpoints by up to 0.143 ns (total -0.821 ns), on the same path.
+Its start ``sel_ptr_r[15]`` drives 343 loads without a buffer, and the flop's output alone takes 4.66 ns.
+``repair_design`` buffers that net, and the buffered netlist, from which the chip is built, meets the clock on the same path with 2.377 ns, as does the whole chip.
 
 Before clock tree synthesis the reference flop's arrival is the ideal edge, so the paths from and to the ports carry the 3.906 ns external delay from that edge.
-With the SDC of the runs on this RTL, ``check_setup`` listed no unconstrained endpoint and no port without a delay.
+``check_setup`` reports nothing on the whole chip or on the unbuffered timing of any unit but ``sd_fe``.
+There it lists one unconstrained endpoint, ``in_valid_r/D``, which is driven straight from ``i_rst_n``, and the unbuffered timing leaves paths from ``i_rst_n`` out on purpose (Flow).
 
 The whole design
 ^^^^^^^^^^^^^^^^
 
-The latest ``make synth`` joins every unit into one netlist and times it at the slow corner with ideal clocks.
-Its RTL predates the gear of the carrier loop in ``sd_trk``, the narrower descriptor stores of ``sd_tune``, ``sd_det`` and ``sd_est``, the pipeline trims of ``sd_mf`` and ``sd_dma``, and the plan switch rule of ``sd_regs`` and ``sd_btp``.
+``make synth`` joins every unit into one netlist and times it at the slow corner with ideal clocks.
 
-.. list-table:: The whole design (latest ``make synth``, both lanes counted)
+.. list-table:: The whole design (``make synth``, both lanes counted)
    :header-rows: 1
 
    * - figure
      - value
-   * - standard cells
-     - 2,678,448
+   * - standard cells, before buffering
+     - 2,621,984
    * - flops
-     - 190,252
+     - 180,748
    * - standard-cell area
-     - 36.8 mm2
+     - 36,036,441 um2 (36.0 mm2)
    * - SRAM macros
-     - 61 (4.8 mm2)
+     - 61 (4,824,860 um2, 4.8 mm2)
    * - worst setup slack, joined netlist
-     - 2.377 ns over 193,284 endpoints, none failing, inside ``sd_btp_fetch`` from ``sel_ptr_r`` into ``o_cand``
+     - 2.377 ns, 0 of 183,785 endpoints failing (total 0 ns), inside ``sd_btp_fetch`` from ``u_btp/u_fetch/sel_ptr_r[15]`` into ``o_cand[4]``
+   * - next worst paths
+     - 2.754 ns in ``sd_trk`` (both lanes), 3.122 ns inside ``sd_btp_fetch`` from ``scan_hot_r`` into ``ptr_r``
+   * - worst hold slack, ideal clocks
+     - -0.708 ns (total -890.9 ns), from ``g_lane[0].u_lane/u_est/item_r[0]`` into the data input of a sample-ring macro
    * - worst unit after ``repair_design``
-     - ``sd_det``, 2.006 ns, on a path from an input port
-   * - run
-     - ``JOBS = 2``, 67 min beside three layout runs
+     - ``sd_det``, 1.872 ns, on a path from an input port
 
 The joined netlist has more slack than ``sd_det`` alone, because the worst path of ``sd_det`` starts at an input port, which the unit's run times with a quarter of the period outside the unit.
 No path between units or through the glue is worse than the units' own.
 
-Hold slack with ideal clocks is negative where a register feeds an SRAM data input, whose hold time is longer than a flop's (-0.908 ns in the ``make synth`` of the five units, from a register of ``sd_est`` into the data input of its sample-ring macro).
-Hold is repaired in layout, as in the layout runs.
-The word-level check (Arithmetic depth) found no chain through more than one multiply or 32-bit add in the ``make synth`` of the five units.
+Hold slack with ideal clocks is negative where a register feeds an SRAM data input, whose hold time is longer than a flop's.
+``make synth`` does not repair hold, which is repaired in layout, as in the layout runs.
+
+The word-level check (Arithmetic depth) lists 2 chains, both in the frequency step of ``sd_est``, so the budget is not met by the check's own count.
+Each is a 54-bit add or subtract, ``a + (b ^ {W{s}}) + W'(s)``, which the check counts as two adds, although the third term is the single bit ``s`` and the sum needs one adder with a carry-in.
+``sd_est`` meets 15.625 ns with 2.662 ns of slack after ``repair_design``, so we keep both chains as they are.
+``make synth`` does not fail on the check.
+
+.. list-table:: Chains over the arithmetic budget (``make synth``, ``build/synth/arith_paths.txt``)
+   :header-rows: 1
+
+   * - line of ``rtl/est/sd_est_post_frequency.sv``
+     - word
+     - endpoint bits
+   * - 200
+     - ``weighted``
+     - 108
+   * - 209
+     - ``x_sum``
+     - 216
