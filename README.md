@@ -58,7 +58,7 @@ make synth-sd_det  # one unit's synthesis and timing (outside CI)
 make pnr       # layout of the units in PNR_UNITS with the stock OpenROAD flow (outside CI)
 make gate      # unit netlists from X in Icarus, one top-level test with netlists in Verilator (outside CI)
 make gate-chip # the whole chip's netlist from X in Icarus (outside CI)
-make gate-chip-top  # the top-level test top_gate_mix on the whole chip's netlist in Verilator, about 14 GB to build (outside CI)
+make gate-chip-top  # the top-level test top_gate_mix on the whole chip's netlist in Verilator, about 13.3 GB to build (outside CI)
 make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outside CI)
 ```
 
@@ -77,14 +77,14 @@ Done:
 
 - Every feature of the requirements is built and reached from the ports. doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 - The BER, detection and phase targets, the line and branch coverage and the mutant target are met (Measured results). The power target is met for a plan with burst lengths and apertures over their full ranges and missed for a plan of 64-symbol bursts (Known issues).
-- Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth` on this revision's RTL before the carrier loop's gear and the trims of sd_tune, sd_mf, sd_det, sd_est and sd_dma, 2,678,448 cells, worst setup slack 2.006 ns in sd_det and 2.377 ns joined). Every layout run's own synthesis meets it too (`make synth-<run>`, doc/units/syn.rst, Layout runs), except that the gear of sd_trk's carrier loop has not been synthesized.
-- The whole chip's netlist of that `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results). Its build took 20 minutes and 13.5 GB to Verilate and 22 minutes to compile with two jobs, and the test 206 s. On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`).
+- Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth` on this revision's RTL, worst setup slack 1.872 ns in sd_det after `repair_design` and 2.377 ns joined). Every layout run's own synthesis meets it too (`make synth-<run>`, doc/units/syn.rst, Layout runs), except that sd_trk_lc2_rest has not been synthesized with the gear of the carrier loop, which the whole sd_trk of `make synth` contains.
+- The whole chip's netlist of that `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results), and so do the netlists of all eleven units with sd_bdm and sd_lane in RTL (`make gate-top`). The whole chip's build took 12 minutes (728 s) and 13.3 GB to Verilate and 12 minutes (717 s) to compile with two jobs, and the test 175 s, on the 8-core machine beside three layout runs in detailed routing (load average 9 to 17). On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`), and the whole chip reads ID and STATUS at their reset values.
 
 Not done:
 
 - The invariant of no cycle slip on a detected burst at the target SNR is not met for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it). top_slip_qpsk_uw32 sends 2,168 such bursts and sees 1 slip (45 before the gear). In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
 - The layout is not complete. Ten of the 20 runs of `syn/runs.txt` are laid out under the present SDC. sd_trk_gain, sd_mf_farrow, sd_map and sd_tune_mix pass every check, sd_fe, sd_chan_lc4t2, sd_est_post_rotation_lc2uw4, sd_btp_lc2 and sd_regs meet the requirements' checks but exceed the layout plan's 5 % of hold buffers, and sd_dma_rest stops in global routing. The other ten are not laid out under this SDC (Known issues, Layout).
-- The whole-chip synthesis and gate-level runs above predate the carrier loop's gear of sd_trk, the narrower descriptor stores of sd_tune, sd_det and sd_est, the pipeline trims of sd_mf and sd_dma, and the plan switch rule of sd_regs and sd_btp, and were not rerun. sd_regs and sd_btp were synthesized again on their own with this revision's RTL and SDC (`make synth-sd_regs`, `make synth-sd_btp`, worst setup slack after `repair_design` 9.044 ns and 2.377 ns), leave reset from X with every control output known (`make gate-reset`), and pass top_gate_mix with both taken from their netlists and the rest from RTL (`make gate-top`, doc/units/syn.rst, Gate-level checks). top_gate_mix writes PLAN_SWITCH once, so no gate-level run exercises a request that meets a pending switch.
+- top_gate_mix writes PLAN_SWITCH once, so no gate-level run exercises a request that meets a pending switch (doc/units/syn.rst, Gate-level checks).
 - Seven tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW), top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0) and top_power_short (the power target on 64-symbol bursts).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
 - The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
@@ -130,12 +130,12 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | cycle slips of detected 96-symbol bursts at Es/N0 10 dB, UW 32 / 48 / 64 | none (the requirements' invariant) | QPSK 0 / 0 / 0 of 300 each, with the carrier loop's gear; 8PSK 27 of 295 / 1 of 300 / 0 of 295 (known issue) | top_est_acc_10 |
 | RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,683 of 4,737), 98.4% branches (5,670 of 5,760) | make coverage |
 | layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, setup and hold slack at the slow and fast corners, hold buffers | every net routed, no router DRC violation and no negative slack (requirements), hold buffers within 5 % of cells (layout plan) | not met. Of the ten runs laid out under the present SDC, nine meet the requirements' checks. Four of them (sd_trk_gain, sd_mf_farrow, sd_map, sd_tune_mix) keep hold buffers within 5 % (3.0 to 4.3 %) and five exceed it (5.6 to 34.3 %). sd_dma_rest stops in global routing, and ten runs are not laid out under this SDC (doc/units/syn.rst, Runs) | make pnr |
-| setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 2.006 ns worst unit after buffering (sd_det), 2.377 ns whole design, on the RTL before the changes named under Not done. sd_btp's netlist misses by 0.143 ns on 6 endpoints before `repair_design` and meets it after (2.377 ns) | make synth |
+| setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.872 ns worst unit after buffering (sd_det), 2.377 ns whole design (none of 183,785 endpoints failing), on this revision's RTL. sd_btp's netlist misses by 0.143 ns on 6 endpoints before `repair_design` and meets it after (2.377 ns), and the chip is built from the buffered netlists | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
 | formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision's final RTL | make formal |
 | equivalence of the surviving mutants | proved | M22 (sd_mf_loop, k-induction) and M23 (sd_regs, register correspondence and PDR) proved equivalent, again on the final RTL of this revision | make formal-equiv-M22, make formal-equiv-M23 |
 | record sequencing protocol, Murphi models of the messages and of the sequencer pipeline (doc/units/dma.rst) | no error, each model within 300 s | seq_msgs and seq_pipe pass, seq_pipe with a third record ring slot reaches two writes outstanding, and the two variants without the sticky run and with busy a clock late give their counterexamples; 116 s for the target with rumur at two threads on the loaded machine. The model files have not changed since that run | make model (outside CI) |
-| whole chip's netlist in a top-level test | passes one top-level test | passes top_gate_mix: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error. The netlist is that of `make synth` on this revision's RTL before the changes named under Not done (doc/units/syn.rst, Gate-level checks). Not rerun on the final RTL of this revision | make gate-chip-top (outside CI) |
+| whole chip's netlist in a top-level test | passes one top-level test | passes top_gate_mix: pi/2-BPSK, QPSK and 8PSK with both LLR widths in both lanes, 12 records and 1,536 bits checked, no error. The netlist is that of `make synth` on this revision's RTL (doc/units/syn.rst, Gate-level checks) | make gate-chip-top (outside CI) |
 | corner case: bursts back to back on one carrier with no guard time | every record and LLR sign as predicted, cover point detected_back_to_back required | passed in the `.ci/run` of this revision's final RTL | top_b2b |
 | corner case: a burst that starts at the edge of its aperture | the same, detected_aperture_edge required | passed in the `.ci/run` of this revision's final RTL | top_edge |
 | corner case: a phase walk that crosses pi/M | the same, no slip and no bit error, detected_walk_past_pi_over_m and detected_window_fixed required | passed in the `.ci/run` of this revision's final RTL | top_walk |
@@ -151,7 +151,7 @@ mkdir -p build/out/loop_trk_gains_2 && cd build/out/loop_trk_gains_2
 ../../bench/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=loop_trk +seed=2 +verilator+seed+2 +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12
 ```
 
-Synthesis figures per unit are in `doc/units/syn.rst` (Synthesis results). Counting both lanes, the standard cells are 2.76 million cells and 37.5 mm2 with 61 SRAM macros (4.8 mm2) (`make synth` before the two-adder weighting of sd_est's frequency step). The slope fit of the noise estimate and the seam interpolation of sd_est added 19,011 cells and 16% of its cell area per lane. sd_tune and sd_det now keep only the burst descriptor fields that are read, which removes 524 flops per lane from sd_tune (`make synth-sd_tune_rest`) and, counted from the RTL, 2,486 from sd_det, about 6,000 flops for both lanes; `make synth` has not been rerun since (doc/units/tune.rst, Descriptor store, and doc/units/det.rst, Descriptor queue). sd_est likewise keeps only the fields it reads in its detection queue and estimate, which removes 220 flops from `make synth-sd_est_calc_lc2uw4_rest` (2 queue entries) and 118 from `make synth-sd_est_post_lc2uw4_rest`, and counted from the RTL 998 per lane at the chip's 8 entries (doc/units/est.rst, Estimator).
+Synthesis figures per unit are in `doc/units/syn.rst` (Synthesis results). Counting both lanes, `make synth` on this revision's RTL gives 2,621,984 standard cells (180,748 flops) and 36.0 mm2 of standard-cell area, with 61 SRAM macros (4.8 mm2).
 
 ## Known issues
 
