@@ -68,6 +68,13 @@ The SRAM macros are placed by the flow's macro placer with a 20 um halo.
 Their ``VDD!``, ``VDDARRAY!`` and ``VSS!`` straps on Metal4 are picked up by Metal5 stripes over each macro, which meet the TopMetal1 stripes (``syn/pdn.tcl``).
 ``VDDARRAY!`` joins ``VDD``, because the chip has no separate array supply.
 
+The 22 SRAM macros of ``sd_dma_rest`` are not placed by the macro placer.
+They block Metal2 to Metal4, and global routing finds no Metal5 track between the stripes of their power grid, so rows of them across the core leave no path for the wires between the ports, the macro pins and the cells.
+``syn/macro_columns.tcl`` (``MACRO_PLACEMENT_TCL``) stacks them in two columns at the left and right core edges, the macros of one RAM together, each mirrored so that its pins face a channel of its own that opens into the core.
+``syn/macro_columns_io.tcl`` (``PRE_IO_PLACEMENT_TCL``) keeps the ports off the die edges beside the columns.
+The run's core is sized for 30 % utilization, because at 40 % the cells that the macro pins draw into the channels fill them close to their routing capacity.
+Only the runs named in ``SD_MACRO_COLUMNS`` (``syn/config.mk``) use this floorplan.
+
 The requirements ask of every run that every net is routed, that the router reports no DRC violation and that no setup or hold slack is negative at the slow or the fast corner.
 The layout plan adds its own rule that hold buffers stay within 5 % of the run's cells, and ``syn/pnr_check.py`` checks both.
 A run over that share is fixed in the RTL or the floorplan, not accepted.
@@ -296,10 +303,10 @@ Rows that read "not laid out under this SDC" wait for their runs.
    * - ``sd_fe``
      - 8,981
      - fails only the 5 % rule
-     - 522 (5.8 %)
-     - 5.837 / 10.176
-     - 0.537 / 0.181
-     - 0.5 h
+     - 519 (5.8 %)
+     - 5.832 / 10.207
+     - 0.513 / 0.182
+     - 0.3 h
    * - ``sd_regs``
      - 15,884
      - fails only the 5 % rule
@@ -344,88 +351,88 @@ Rows that read "not laid out under this SDC" wait for their runs.
      - 0.7 h
    * - ``sd_dma_rest``
      - 26,384
-     - stopped in global routing (congestion)
-     - 3,369 (12.8 %) at clock tree synthesis
+     - not finished, routed with 0 violations and then 7 left after antenna repair (below)
+     - 3,946 (15.0 %)
      - not reached
      - not reached
-     - 0.9 h
+     - more than 4 h
    * - ``sd_dma_axi``
      - 45,497
-     - not laid out under this SDC
-     -
-     -
-     -
-     -
+     - fails setup at the slow corner and the 5 % rule
+     - 5,816 (12.8 %)
+     - -1.136 / 4.512
+     - 0.558 / 0.120
+     - 1.5 h
    * - ``sd_mf_lc2t3_rest``
      - 31,419
-     - not laid out under this SDC
-     -
-     -
-     -
-     -
+     - fails only the 5 % rule
+     - 2,474 (7.9 %)
+     - 3.042 / 7.222
+     - 0.504 / 0.176
+     - 1.0 h
    * - ``sd_mf_farrow``
      - 17,136
      - pass
      - 575 (3.4 %)
-     - 4.224 / 8.627
+     - 4.168 / 8.568
      - 0.589 / 0.152
-     - 0.4 h
+     - 0.3 h
    * - ``sd_trk_lc2_rest``
      - 46,992
-     - not laid out under this SDC
-     -
-     -
-     -
-     -
+     - pass
+     - 1,662 (3.5 %)
+     - 4.496 / 7.009
+     - 0.595 / 0.171
+     - 0.9 h
    * - ``sd_trk_gain``
      - 7,836
      - pass
      - 270 (3.4 %)
-     - 7.143 / 10.053
+     - 7.143 / 10.056
      - 0.614 / 0.187
-     - 0.3 h
+     - 0.2 h
    * - ``sd_det_lc2_uw32_rest``
      - 45,545
-     - not laid out under this SDC
-     -
-     -
-     -
-     -
+     - fails only the 5 % rule
+     - 3,555 (7.8 %)
+     - 1.035 / 7.287
+     - 0.622 / 0.185
+     - 1.0 h
    * - ``sd_det_corr_lc2_uw32``
      - 37,571
-     - not laid out under this SDC
-     -
-     -
-     -
-     -
+     - fails only the 5 % rule
+     - 4,488 (11.9 %)
+     - 0.253 / 7.014
+     - 0.606 / 0.183
+     - 1.8 h
    * - ``sd_est_lc2uw4_rest``
-     - 42,158
-     - not laid out under this SDC
-     -
-     -
-     -
-     -
+     - 42,156
+     - fails only the 5 % rule
+     - 2,338 (5.5 %)
+     - 2.152 / 5.398
+     - 0.398 / 0.187
+     - 1.3 h
    * - ``sd_est_calc_lc2uw4_rest``
      - 39,155
-     - not laid out under this SDC
-     -
-     -
-     -
-     -
+     - fails only the 5 % rule
+     - 4,023 (10.3 %)
+     - 1.131 / 5.339
+     - 0.593 / 0.185
+     - 2.0 h
    * - ``sd_est_cubic_uw_lc2uw4``
      - 43,207
-     - not laid out under this SDC
-     -
-     -
-     -
-     -
+     - pass
+     - 1,227 (2.8 %)
+     - 2.317 / 7.816
+     - 0.618 / 0.175
+     - 1.0 h
    * - ``sd_est_post_lc2uw4_rest``
      - 38,324
-     - not laid out under this SDC
-     -
-     -
-     -
-     -
+     - fails only the 5 % rule
+     - 3,354 (8.8 %)
+     - 5.345 / 6.755
+     - 0.603 / 0.178
+     - 1.9 h
    * - ``sd_est_post_rotation_lc2uw4``
      - 36,281
      - fails only the 5 % rule
@@ -439,18 +446,19 @@ A row not laid out under this SDC gives the cells of an earlier synthesis of the
 Hold buffers are the sum of both repairs, as a share of the cells.
 The runs shared the 8-core machine with two or three other runs and, for part of their time, with simulation (load averages of 2 to 27), so the wall times are not those of an idle machine.
 
-* ``sd_dma_rest`` stops in global routing with overflow on every layer at an average usage of 10 to 40 % per layer (Metal2 11,562, Metal3 2,490, Metal4 18,876, Metal5 2,268).
-  Where the congestion sits has not been traced.
+* ``sd_dma_rest`` routes with its macros in edge columns (Layout).
+  Global routing finishes with no overflow, and detailed routing reached 0 violations after 1.5 h.
+  Antenna repair then found 170 antenna violations and inserted 314 diodes, and the incremental routing after it still had 7 violations (shorts on Metal2 to Metal5) at its 45th of 64 iterations, more than an hour later, when the run was stopped.
+  Its timing at both corners was therefore not measured.
+* ``sd_dma_axi`` misses setup at the slow corner by 1.136 ns (total -14.633 ns over 10 endpoints).
+  Its worst paths start at the write credit count (``credit_r``) and run through the round-robin choice of the next LLR carrier, either into the staging read word (``o_rd_word``, about 25 cells and two hold delay cells of 0.7 ns each, which the port's minimum output delay asks for) or through the address arithmetic into the address FIFO (``u_aw_fifo``, -0.361 ns, about 40 cells and a chain of nine placement buffers).
+  The choice and what follows it must be split into pipeline stages in the RTL of ``sd_dma_axi``, which this revision does not do.
+  ``make synth`` meets these paths, because it times ideal clocks without wires.
 * ``sd_regs`` takes 5,360 of its hold buffers at clock tree synthesis.
   It has 2,673 output bits, most of them register settings driven straight from flops, and each needs about 0.5 ns of delay (Hold repair).
 * ``sd_chan_lc4t2`` takes 1,923 hold buffers at clock tree synthesis, as many as with its ports captured at one fixed latency (1,922), so they sit on registers and not on its ports (``chan.rst``, Reduced form).
 * Where the hold buffers of ``sd_fe``, ``sd_btp_lc2`` and ``sd_est_post_rotation_lc2uw4`` sit has not been traced.
 * The detailed router spends most of a run's time on Metal2 and Metal3, which carry nearly all the wire, while Metal4 and Metal5 stay almost empty (under 0.1 % in global routing).
-
-Earlier runs of ``sd_det_corr_lc2_uw32``, ``sd_est_calc_lc2uw4_rest`` and ``sd_est_post_lc2uw4_rest`` under this SDC reached detailed routing and did not finish.
-Their hold repair was complete by then, with 4,488 buffers (11.9 %), 4,023 (10.3 %) and 3,354 (8.8 %), so each of them exceeded the 5 % rule.
-Runs of ``sd_trk_lc2_rest``, ``sd_mf_lc2t3_rest`` and ``sd_det_lc2_uw32_rest`` with the ports captured at one virtual-clock latency for both corners took 1,937 (4.1 %) and 2,919 (9.3 %) hold buffers by global routing and 4,066 (8.9 %) at clock tree synthesis before they were stopped.
-That port timing put part of the slow tree into every port's hold check at the fast corner, so these three counts are high by their ports' share.
 
 At each corner the clock's arrival at the reference flop lies inside the range of the run's own tree in every run that finished, as ``syn/pnr_check.py`` checks.
 ``paths_port_in_<corner>.txt`` and ``paths_port_out_<corner>.txt`` show the expanded clock path to that flop in the worst hold path from an input and to an output.
@@ -464,19 +472,19 @@ At each corner the clock's arrival at the reference flop lies inside the range o
      - reference flop, fast
      - tree, fast
    * - ``sd_trk_gain``
-     - 0.415
+     - 0.413
      - 0.395 to 0.436
-     - 0.192
+     - 0.188
      - 0.177 to 0.203
    * - ``sd_fe``
-     - 0.488
-     - 0.463 to 0.504
-     - 0.230
-     - 0.206 to 0.241
+     - 0.467
+     - 0.463 to 0.505
+     - 0.209
+     - 0.205 to 0.242
    * - ``sd_mf_farrow``
-     - 0.506
+     - 0.562
      - 0.491 to 0.562
-     - 0.237
+     - 0.296
      - 0.227 to 0.299
    * - ``sd_map``
      - 0.623
@@ -508,9 +516,87 @@ At each corner the clock's arrival at the reference flop lies inside the range o
      - 0.623 to 0.727
      - 0.339
      - 0.285 to 0.359
+   * - ``sd_mf_lc2t3_rest``
+     - 0.725
+     - 0.710 to 0.764
+     - 0.341
+     - 0.324 to 0.381
+   * - ``sd_trk_lc2_rest``
+     - 0.740
+     - 0.699 to 0.794
+     - 0.361
+     - 0.322 to 0.423
+   * - ``sd_det_lc2_uw32_rest``
+     - 0.749
+     - 0.706 to 0.797
+     - 0.370
+     - 0.329 to 0.388
+   * - ``sd_det_corr_lc2_uw32``
+     - 0.789
+     - 0.775 to 0.855
+     - 0.382
+     - 0.369 to 0.423
+   * - ``sd_est_lc2uw4_rest``
+     - 0.861
+     - 0.794 to 0.893
+     - 0.418
+     - 0.378 to 0.447
+   * - ``sd_est_calc_lc2uw4_rest``
+     - 0.837
+     - 0.793 to 0.880
+     - 0.437
+     - 0.392 to 0.470
+   * - ``sd_est_cubic_uw_lc2uw4``
+     - 0.685
+     - 0.624 to 0.706
+     - 0.352
+     - 0.297 to 0.367
+   * - ``sd_est_post_lc2uw4_rest``
+     - 0.815
+     - 0.775 to 0.855
+     - 0.401
+     - 0.367 to 0.450
+   * - ``sd_dma_axi``
+     - 0.974
+     - 0.868 to 1.066
+     - 0.521
+     - 0.431 to 0.604
 
-The runs of ``sd_trk_gain``, ``sd_fe``, ``sd_mf_farrow``, ``sd_map``, ``sd_tune_mix`` and ``sd_regs`` took the first flop by name as the reference flop, and ``sd_btp_lc2`` the first flop by name with a load.
+The runs of ``sd_map``, ``sd_tune_mix`` and ``sd_regs`` took the first flop by name as the reference flop, and ``sd_btp_lc2`` the first flop by name with a load.
 In each of them that flop has a load and stays in the design, and its arrival lies inside the tree as above.
+
+The present SDC picks a different flop in each of these four runs.
+We timed their final layouts again with that flop as the reference, outside ``make``: ``syn/pnr_sta.tcl`` on the run's final database and extracted parasitics, with the reference pin of its final SDC replaced by the one that ``syn/constraint.sdc`` picks on the run's synthesized netlist.
+Every arrival stays inside its corner's tree and every slack stays positive, so the four layouts meet the requirements' checks under the present SDC as well.
+
+.. list-table:: Final layouts timed from the present SDC's reference flop (``syn/pnr_sta.tcl``, ns)
+   :header-rows: 1
+
+   * - run
+     - reference flop
+     - arrival, slow / fast
+     - setup slack, slow / fast
+     - hold slack, slow / fast
+   * - ``sd_map``
+     - ``o_end[0]``
+     - 0.612 / 0.294
+     - 3.866 / 7.143
+     - 0.346 / 0.171
+   * - ``sd_tune_mix``
+     - ``o_entry[0]``
+     - 0.642 / 0.311
+     - 2.153 / 7.797
+     - 0.608 / 0.182
+   * - ``sd_regs``
+     - ``o_fe_cfg[0]``
+     - 0.751 / 0.355
+     - 2.573 / 7.949
+     - 0.569 / 0.155
+   * - ``sd_btp_lc2``
+     - ``u_bank/rdata_r[0]``
+     - 1.031 / 0.517
+     - 3.598 / 6.220
+     - 0.359 / 0.176
 
 Gate-level checks
 -----------------
