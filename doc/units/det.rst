@@ -278,8 +278,7 @@ Its segment order, power sum and threshold product are those of the longest UW t
 Such a build is for layout only, and the unit tests run at the chip's size.
 
 The reduced detector is laid out as two runs, ``sd_det_corr_lc2_uw32`` (the correlator with the history) and ``sd_det_lc2_uw32_rest``.
-Neither is laid out under the present SDC yet (``syn.rst``, Runs).
-An earlier run of ``sd_det_corr_lc2_uw32`` under this SDC had inserted 4,488 hold buffers by global routing, 11.9 % of its cells, most of them on the history (Hold buffers of the correlator run, below).
+Both route with no router DRC violation and no negative slack, and both exceed the layout plan's 5 % of hold buffers: ``sd_det_corr_lc2_uw32`` takes 4,488 (11.9 % of its cells, most of them on the history, Hold buffers of the correlator run, below) and ``sd_det_lc2_uw32_rest`` 3,555 (7.8 %, ``syn.rst``, Runs).
 
 We synthesized ``sd_det_lc2_uw32_rest`` with ``make synth-sd_det_lc2_uw32_rest`` before and after the queue was cut to the fields that are read (Descriptor queue).
 The run has two carriers, so its queue loses 590 bits (161 in each of four slots, less the 27 bits kept once per carrier) and the detection register 110 bits.

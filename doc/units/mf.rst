@@ -248,9 +248,8 @@ The full-size figures above were taken before the pipeline registers lost their 
 Hold endpoints of the reduced run
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The layout run ``sd_mf_lc2t3_rest`` is sd_mf with two channels per lane and three taps, without ``sd_mf_farrow``, and it is not laid out under the present SDC (``syn.rst``, Runs).
+The layout run ``sd_mf_lc2t3_rest`` is sd_mf with two channels per lane and three taps, without ``sd_mf_farrow``, and it routes with no router DRC violation and no negative slack but takes 2,474 hold buffers (7.9 % of its cells), over the layout plan's 5 % (``syn.rst``, Runs).
 ``make synth-sd_mf_lc2t3_rest`` gives 31,419 cells, 2,278 flops, 413,395 um^2 and a worst setup slack of 6.391 ns at the slow corner.
-A flow run of the same RTL with the ports captured at one virtual-clock latency for both corners had inserted 2,919 hold buffers (9.3 %) by global routing when it was stopped.
 
 To see where the repair puts its buffers without a layout run, we count hold endpoints on the netlist of ``make synth-sd_mf_lc2t3_rest``.
 OpenSTA (outside ``make``) reads it with the fast libraries of ``SYNTH_FAST_LIBS`` and the SDC of that time, whose ports were timed against a virtual clock with the tree's latency, and gives ``clk`` a source latency of 0.36 ns in place of the tree.

@@ -288,7 +288,6 @@ Runs
 The table gives the latest ``make pnr`` run of every layout run under the present SDC, in the order of ``syn/runs.txt``.
 A run that passes meets every check of ``syn/pnr_check.py``.
 A run that fails only the 5 % rule has every net routed, no router DRC violation and no negative slack at either corner, so it meets the requirements' checks, but its hold buffers exceed the layout plan's 5 % of its cells.
-Rows that read "not laid out under this SDC" wait for their runs.
 
 .. list-table:: Layout runs (``make pnr``, slack in ns)
    :header-rows: 1
@@ -337,11 +336,11 @@ Rows that read "not laid out under this SDC" wait for their runs.
      - 1.2 h
    * - ``sd_tune_rest``
      - 50,672
-     - not laid out under this SDC
-     -
-     -
-     -
-     -
+     - fails only the 5 % rule
+     - 6,896 (13.6 %)
+     - 3.135 / 8.129
+     - 0.535 / 0.164
+     - 1.8 h
    * - ``sd_tune_mix``
      - 20,345
      - pass
@@ -355,7 +354,7 @@ Rows that read "not laid out under this SDC" wait for their runs.
      - 3,946 (15.0 %)
      - not reached
      - not reached
-     - more than 4 h
+     - 5.1 h, stopped
    * - ``sd_dma_axi``
      - 45,497
      - fails setup at the slow corner and the 5 % rule
@@ -442,13 +441,12 @@ Rows that read "not laid out under this SDC" wait for their runs.
      - 0.7 h
 
 Cells are the standard cells of the run's own flow synthesis, as ``syn/pnr_check.py`` counts them.
-A row not laid out under this SDC gives the cells of an earlier synthesis of the run, by ``make synth-<run>`` or by the flow itself, and the count of ``sd_trk_lc2_rest`` includes the gear of the carrier loop.
 Hold buffers are the sum of both repairs, as a share of the cells.
 The runs shared the 8-core machine with two or three other runs and, for part of their time, with simulation (load averages of 2 to 27), so the wall times are not those of an idle machine.
 
 * ``sd_dma_rest`` routes with its macros in edge columns (Layout).
   Global routing finishes with no overflow, and detailed routing reached 0 violations after 1.5 h.
-  Antenna repair then found 170 antenna violations and inserted 314 diodes, and the incremental routing after it still had 7 violations (shorts on Metal2 to Metal5) at its 45th of 64 iterations, more than an hour later, when the run was stopped.
+  Antenna repair then found 170 antenna violations and inserted 314 diodes, and the incremental routing after it still had 7 violations (shorts on Metal2 to Metal5) at its 53rd of 64 iterations, three hours later, when the run was stopped.
   Its timing at both corners was therefore not measured.
 * ``sd_dma_axi`` misses setup at the slow corner by 1.136 ns (total -14.633 ns over 10 endpoints).
   Its worst paths start at the write credit count (``credit_r``) and run through the round-robin choice of the next LLR carrier, either into the staging read word (``o_rd_word``, about 25 cells and two hold delay cells of 0.7 ns each, which the port's minimum output delay asks for) or through the address arithmetic into the address FIFO (``u_aw_fifo``, -0.361 ns, about 40 cells and a chain of nine placement buffers).
@@ -561,6 +559,11 @@ At each corner the clock's arrival at the reference flop lies inside the range o
      - 0.868 to 1.066
      - 0.521
      - 0.431 to 0.604
+   * - ``sd_tune_rest``
+     - 1.253
+     - 1.076 to 1.314
+     - 0.647
+     - 0.537 to 0.686
 
 The runs of ``sd_map``, ``sd_tune_mix`` and ``sd_regs`` took the first flop by name as the reference flop, and ``sd_btp_lc2`` the first flop by name with a load.
 In each of them that flop has a load and stays in the design, and its arrival lies inside the tree as above.

@@ -161,9 +161,8 @@ A non-first item of a carrier without an open burst still passes, with undefined
 Area and hold repair
 --------------------
 
-The layout run ``sd_trk_lc2_rest`` is sd_trk with two channels per lane, without ``sd_trk_gain``, and it is not laid out under the present SDC (``syn.rst``, Runs).
-Its flow synthesis with the gear gives 46,992 cells.
-A flow run of it with the ports captured at one virtual-clock latency for both corners had inserted 1,937 hold buffers (4.1 %) by global routing when it was stopped.
+The layout run ``sd_trk_lc2_rest`` is sd_trk with two channels per lane, without ``sd_trk_gain``.
+Its flow synthesis with the gear gives 46,992 cells, and it passes every layout check with 1,662 hold buffers (3.5 %, ``syn.rst``, Runs).
 ``sd_trk_gain`` passes every layout check with 270 hold buffers (3.4 %).
 
 On the RTL before the gear, ``make synth-sd_trk_lc2_rest`` gives 47,791 cells, 2,046 flops, 1,369 muxes (``sg13g2_mux*`` cells) and 570,131 um2, with a worst setup slack of 6.072 ns at the slow corner before buffering.

@@ -309,9 +309,9 @@ Synthesis
 ^^^^^^^^^
 
 The tuner is laid out in two runs: ``sd_tune_mix`` and ``sd_tune_rest`` (``sd_tune`` with ``sd_tune_mix`` left out, its connections as pins).
-``sd_tune_mix`` passes every layout check with 865 hold buffers (4.3 % of its cells), and ``sd_tune_rest`` is not laid out under the present SDC, so its hold buffers have not been measured (``syn.rst``, Runs).
+``sd_tune_mix`` passes every layout check with 865 hold buffers (4.3 % of its cells), and ``sd_tune_rest`` routes with no router DRC violation and no negative slack but takes 6,896 hold buffers (13.6 % of its cells), over the layout plan's 5 % (``syn.rst``, Runs).
 
 ``make synth-sd_tune_rest`` gives 50,672 cells, 7,237 flops and 827,603 um2 of standard cells (the 16 SRAM macros are not counted), with a worst setup slack of 6.118 ns at the slow corner after the target's buffering.
-Until the run is laid out, its holding loops stand in for the hold buffers of enable loops.
+Its holding loops show where the enable loops take hold buffers.
 A holding loop is a flop whose D input is driven by a cell that has the flop's own output as an input, counted in the target's buffered netlist with a short script outside make.
 The netlist has 1,533, and the descriptor store holds 1,312 of them (1,056 descriptor bits and 256 NCO frequency bits).
