@@ -91,7 +91,7 @@ BTP_SWITCH_FILES = rtl/pkg/sd_pkg.sv rtl/common/sd_ram_sp.sv rtl/common/sd_ram_m
   rtl/btp/sd_btp_pkg.sv rtl/btp/sd_btp_time_add.sv rtl/btp/sd_btp_frame.sv rtl/btp/sd_btp_bank.sv \
   rtl/btp/sd_btp_fetch.sv rtl/btp/sd_btp_issue.sv rtl/btp/sd_btp.sv \
   -Iformal/btp formal/btp/btp_switch_sim.sv
-SEQ_FILES = rtl/pkg/sd_pkg.sv rtl/dma/sd_dma_pkg.sv rtl/common/sd_ram_tp.sv rtl/common/sd_ram_model.sv \
+SEQ_FILES = rtl/pkg/sd_pkg.sv rtl/dma/sd_dma_pkg.sv rtl/common/sd_ram_tp.sv rtl/common/sd_ram_model.sv rtl/dma/sd_dma_fifo.sv \
   rtl/dma/sd_dma_seq.sv \
   formal/dma/seq_harness.sv formal/dma/seq_sim.sv
 

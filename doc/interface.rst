@@ -286,7 +286,7 @@ Carrier c has four registers at 0x100 + 16 * c.
      - LLR_WR
      - RO
      - 0
-     - [23:0] hardware allocation offset
+     - [23:0] hardware allocation offset, the end of the carrier's last allocation
 
 UW table
 ^^^^^^^^
@@ -442,12 +442,15 @@ A burst starts at an 8-byte aligned ring offset, and its allocation is its LLR b
 At the end of the ring the LLRs continue at offset 0.
 The ring is full when an allocation would bring LLR_WR within 8 bytes of LLR_RD, so free space is (LLR_RD - LLR_WR - 8) modulo LLR_SIZE.
 A burst whose allocation does not fit when its header arrives is dropped for LLR space.
+LLR_WR reads the end of the carrier's last allocation, where the next one starts.
+An offset at or beyond LLR_SIZE, in LLR_WR or in LLR_RD, counts as 0, so after LLR_SIZE is written at or below LLR_WR the next allocation starts at offset 0.
 
 Records
 ^^^^^^^
 
 Record k of the ring is written at REC_BASE + 32 * k as four 64-bit words, and REC_WR then advances modulo REC_SIZE.
 The ring is full when REC_WR + 1 equals REC_RD modulo REC_SIZE, and records then wait in the block.
+An index at or beyond REC_SIZE, in REC_WR or in REC_RD, counts as 0, so after REC_SIZE is written at or below REC_WR the next record is written at index 0.
 A record is written only after all LLR writes of its burst have been acknowledged.
 A carrier holds at most four tickets (the sequence numbers that entries take when their apertures open) whose records have not been selected for writing, besides those of a drop run.
 A ticket's place frees in the clock after its record is selected, before the record's write address is issued.
@@ -494,7 +497,7 @@ A ticket that finds four, or a drop run pending, joins the drop run and is dropp
      - LLR ring offset of the burst's first byte (0 without an allocation)
    * - 1
      - 47:24
-     - RING_NEXT: ring offset after the carrier's last allocation up to this burst
+     - RING_NEXT: ring offset at which the carrier's allocations continue after this burst, below LLR_SIZE
    * - 1
      - 63:48
      - LLR length in bytes (0 unless detected)
@@ -532,6 +535,10 @@ Software identifies those bursts by their sequence numbers.
 
 Software copies RING_NEXT to LLR_RD once it has consumed a record, whatever its status.
 
+To move or resize a ring, software clears CTRL.RUN and waits for STATUS.IDLE, writes the ring's BASE and SIZE registers, and then writes the read pointer with the point where the block continues.
+That is LLR_WR for LLR_RD and REC_WR for REC_RD, or 0 where that pointer is at or beyond the new size.
+The ring is then empty, and the block places every later allocation and record inside it.
+
 AXI
 ---
 
@@ -552,7 +559,9 @@ Ordering and races
   Both orders are safe, because the pointer only moves forward and frees space.
 * A write to the shadow windows between PLAN_SWITCH and the switch gets PSLVERR and is ignored (Run, superframes and plan switch).
   A switch requested while one is pending has no further effect.
-* A write to a carrier's LLR_BASE or LLR_SIZE, or to REC_BASE or REC_SIZE, while the block is not idle gives undefined data placement for the bursts in flight, but never a hang or a lost record.
+* A write to a carrier's LLR_BASE or LLR_SIZE, or to REC_BASE or REC_SIZE, while the block is not idle applies to every allocation made and record selected after it, and these lie inside the ring as written.
+  LLRs allocated and records selected before it may be placed by the old ring's registers or anywhere in the new ring, and RING_NEXT, LLR_WR and REC_WR count them as placed.
+  The write never causes a hang, and every burst still yields exactly one record.
 * Clearing RUN stops new openings at once.
   Open bursts finish and write their records.
 * Entries that open in the same clock are issued one per clock in carrier order, carrier 0 first.

@@ -1,8 +1,10 @@
 `verilator_config
 
-// FIFO fill counts and the sequencer's pop outputs feed assertions only.
+// FIFO fill counts and the sequencer's pop outputs feed assertions only or
+// are not needed.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/sd_dma.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/sd_dma_axi.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/sd_dma_seq.sv"
 
 // The staged item and word carry fields that only other units or the other
 // half of the word use.

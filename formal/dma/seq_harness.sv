@@ -121,6 +121,7 @@ module seq_harness
       .i_axi_outcome  (axi_outcome),
       .i_hdr_note     (hdr_note),
       .i_rec_ring     (rec_ring),
+      .i_llr_ring     ('0),
       .o_tab_rd       (tab_rd),
       .o_tab_addr     (tab_addr),
       .i_est          ('0),

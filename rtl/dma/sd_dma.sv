@@ -113,6 +113,7 @@ module sd_dma
       .i_axi_outcome  (axi_outcome),
       .i_hdr_note     (hdr_note),
       .i_rec_ring     (i_rec_ring),
+      .i_llr_ring     (i_llr_ring),
       .o_tab_rd       (tab_rd),
       .o_tab_addr     (tab_addr),
       .i_est          (est),

@@ -175,8 +175,33 @@ module sd_dma_pack
   logic        [  RING_WORD_W-1:0]                  s2_size_r;
   logic        [  RING_WORD_W-1:0]                  s2_rd_r;
   logic        [   LANE_CAR_W-1:0]                  s1_index;
+  logic        [  RING_WORD_W-1:0]                  s1_wr;
+  logic        [  RING_WORD_W-1:0]                  s1_rd;
+  logic        [  RING_WORD_W-1:0]                  s1_size;
+  logic                                             s1_wr_past;
+  logic                                             s1_rd_past;
+  logic signed [  RING_WORD_W+1:0]                  s1_used;
 
   assign s1_index = s1_item_r.carrier[LANE_CAR_W-1:0];
+  assign s1_wr = wr_r[s1_index];
+  assign s1_rd = i_ring[s1_index].rd[RING_OFS_W-1:3];
+  assign s1_size = i_ring[s1_index].size[RING_OFS_W-1:3];
+
+  // Offsets past a ring that software has cut count as 0. The compares run
+  // beside the distance arithmetic, and the register inputs pick the result.
+  assign s1_wr_past = s1_wr >= s1_size;
+  assign s1_rd_past = s1_rd >= s1_size;
+
+  always_comb begin
+    case ({
+      s1_wr_past, s1_rd_past
+    })
+      2'b00:   s1_used = $signed({2'b00, s1_wr}) - $signed({2'b00, s1_rd});
+      2'b01:   s1_used = $signed({2'b00, s1_wr});
+      2'b10:   s1_used = -$signed({2'b00, s1_rd});
+      default: s1_used = '0;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s2_valid_r <= 1'b0;
@@ -184,25 +209,18 @@ module sd_dma_pack
   end
 
   always_ff @(posedge i_clk) begin
-    s2_item_r <= s1_item_r;
-    s2_seq_r <= s1_seq_r;
-    s2_llr6_r <= s1_llr6_r;
+    s2_item_r  <= s1_item_r;
+    s2_seq_r   <= s1_seq_r;
+    s2_llr6_r  <= s1_llr6_r;
     s2_bytes_r <= s1_bytes_r;
     s2_words_r <= s1_words_r;
-    s2_used_r <= $signed(
-        {2'b00, wr_r[s1_index]}
-    ) - $signed(
-        {2'b00, i_ring[s1_index].rd[RING_OFS_W-1:3]}
-    );
-    s2_limit_r <= $signed(
-        {2'b00, i_ring[s1_index].size[RING_OFS_W-1:3]}
-    ) - $signed(
-        (RING_WORD_W + 2)'(s1_words_r)
-    );
-    s2_end_r <= {2'b00, wr_r[s1_index]} + (RING_WORD_W + 2)'(s1_words_r);
-    s2_start_r <= wr_r[s1_index];
-    s2_size_r <= i_ring[s1_index].size[RING_OFS_W-1:3];
-    s2_rd_r <= i_ring[s1_index].rd[RING_OFS_W-1:3];
+    s2_used_r  <= s1_used;
+    s2_limit_r <= $signed({2'b00, s1_size}) - $signed((RING_WORD_W + 2)'(s1_words_r));
+    if (s1_wr_past) s2_end_r <= (RING_WORD_W + 2)'(s1_words_r);
+    else s2_end_r <= {2'b00, s1_wr} + (RING_WORD_W + 2)'(s1_words_r);
+    s2_start_r <= s1_wr_past ? '0 : s1_wr;
+    s2_size_r <= s1_size;
+    s2_rd_r <= s1_rd_past ? '0 : s1_rd;
   end
 
   // ---------------------------------------------------------------------------
@@ -565,6 +583,9 @@ module sd_dma_pack
   a_no_unused_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_llr.valid |-> i_llr.carrier != carrier_t'(UNUSED_CARRIER));
+  a_allocation_inside_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_now |-> (s2_start_r < s2_size_r && new_wr < s2_size_r));
   // The one-stage count of stage 1 takes no wrap of the payload length.
   a_payload_after_uw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
