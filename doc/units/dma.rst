@@ -29,6 +29,8 @@ An item's fields are read only while its stage valid is set, and the header's fi
 The item and header registers of ``sd_map`` that feed stage 1 hold while the lane is idle, so the stages do not toggle then.
 
 The fit rule is the one of the interface note: with sizes in words, the burst fits when used + words < size, where used = (LLR_WR - LLR_RD) modulo size.
+LLR_WR or LLR_RD at or beyond the size, after software has cut the ring, counts as 0.
+Stage 2 compares both with the size beside the distance arithmetic and registers the used distance, the end and the start of the case that holds, so the compares add only a multiplexer to the stage.
 A burst whose first item is already dropped upstream gets no allocation and ends with reason ring overflow.
 
 Each lane has a staging RAM of two banks (even and odd words, 256 x 64 each), so an item that straddles two words writes both in one clock with bit masks.
@@ -85,6 +87,7 @@ A carrier is ready when its head slot is done, or when its queue is empty and a 
 The select stage picks a ready carrier round robin when the record ring has room, and the pop happens in the same clock.
 The tables are read in that clock, and two clocks later the record enters the record buffer.
 RING_NEXT is the record's own allocation end, or otherwise the previous record of the carrier, kept per carrier in words (allocation ends are multiples of 8 bytes).
+It reads 0 where it is at or beyond the carrier's LLR_SIZE, which is compared in the clock before the record enters the buffer and held in a flag.
 A new record is selected only when the table read and the record buffer are empty.
 
 The record buffer holds no copy of the record.
@@ -95,7 +98,11 @@ The select stage loads at the pick and holds the record's fields until the buffe
 Only the valid flags step through the table stage.
 
 A record goes out as one four-beat burst at REC_BASE + 32 * index.
-The issue index advances at selection and REC_WR at the write response, so the ring is full when the issue index + 1 equals REC_RD.
+The issue index advances at selection, and the ring is full when the issue index + 1 equals REC_RD.
+An issue index or REC_RD at or beyond REC_SIZE counts as 0.
+Each selected record pushes its next index into a FIFO of five entries, and its write response pops it into REC_WR.
+REC_WR therefore follows the indices at which the records went, even when REC_SIZE changes while they are outstanding.
+Five entries cover one record in the buffer and four record writes outstanding on the bus.
 A REC_SIZE below 2 counts as full.
 o_rec_ring_full pulses when a ready record first finds the ring full.
 o_rec_written, o_detected and o_dropped pulse at the record's write response, and o_bus_error at every error response.
