@@ -560,7 +560,7 @@ Ordering and races
 * A write to the shadow windows between PLAN_SWITCH and the switch gets PSLVERR and is ignored (Run, superframes and plan switch).
   A switch requested while one is pending has no further effect.
 * A write to a carrier's LLR_BASE or LLR_SIZE, or to REC_BASE or REC_SIZE, while the block is not idle applies to every allocation made and record selected after it, and these lie inside the ring as written.
-  LLRs allocated and records selected before it may be placed by the old ring's registers or anywhere in the new ring, and RING_NEXT, LLR_WR and REC_WR count them as placed.
+  LLRs allocated and records selected before it are placed by the old ring's registers, by the new ones or by a mix of the two (the new base with an offset in the old ring), so they can land outside both rings, and RING_NEXT, LLR_WR and REC_WR count them as placed.
   The write never causes a hang, and every burst still yields exactly one record.
 * Clearing RUN stops new openings at once.
   Open bursts finish and write their records.

@@ -101,6 +101,18 @@ module tb;
   bit directed_r3 = 0;
   bit directed_pipe = 0;
   bit sw_hold = 0;
+  bit sw_follow = 0;  // software reads records where the bus wrote them
+  int cut_every = 0;  // tickets between cuts with the block idle
+  int llr_cut = 0;  // carriers whose LLR_SIZE is cut at each of those
+  bit rec_cut = 0;
+  bit stale_rd = 0;  // LLR_RD and REC_RD left as they were after a cut
+  int cut_hold = 0;  // clocks software waits after a cut
+  bit ring_move = 0;  // rings also move to a new base
+  int run_cuts = 0;  // ring changes while traffic runs
+  int run_gap = 2000;
+  int n_llr_cut = 0, n_rec_cut = 0, n_llr_move = 0, n_rec_move = 0;  // cuts and moves
+  int n_llr_change = 0, n_rec_change = 0;
+  int cnt_full_stale = 0, n_rec_rd_stale = 0;
   int cnt_rec_written = 0, cnt_detected = 0, cnt_dropped = 0, cnt_bus_error = 0, cnt_ring_full = 0;
   int rec_errors_seen = 0;
   bit rec_error_armed = 0;
@@ -110,16 +122,32 @@ module tb;
   // ---------------------------------------------------------------------------
   // AXI SLAVE
   // ---------------------------------------------------------------------------
+  localparam longint unsigned LLR_REGION = 64'h1000_0000;  // carrier c owns the MB at c * 1 MB
+
   typedef struct {
     longint unsigned addr;
     int beats;
     bit err;
+    bit rec;
   } aw_rec_t;
   aw_rec_t aw_q[$];
   aw_rec_t w_cur;
   int w_beat = 0;
   bit w_busy = 0;
   bit b_q[$];
+  bit b_rec_q[$];
+
+  // record writes in bus order, and REC_WR values as they move
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned at;
+    bit acked;
+  } rec_write_t;
+  rec_write_t rec_writes[$];
+  int rec_wr_moves[$];
+  longint unsigned rec_ack_times[$];
+  logic [15:0] rec_wr_last = '0;
+  logic [NUM_CARRIERS-1:0][RING_OFS_W-1:0] llr_wr_last = '0;
   logic [63:0] w_data_q[$];
   bit w_last_q[$];
   longint unsigned rec_err_addr[$];
@@ -146,14 +174,43 @@ module tb;
     if (!rst_n) begin
       aw_q.delete();
       b_q.delete();
+      b_rec_q.delete();
       w_data_q.delete();
       w_last_q.delete();
       w_busy = 0;
+      rec_writes.delete();
+      rec_wr_moves.delete();
+      rec_ack_times.delete();
     end else begin
       if (awvalid && awready) begin
         aw_rec_t a;
         a.addr  = awaddr;
         a.beats = awlen + 1;
+        a.rec   = awaddr < LLR_REGION;
+        // every write inside a ring that may hold it
+        if (a.rec) begin
+          rec_write_t r;
+          r.addr  = awaddr;
+          r.at    = cycle;
+          r.acked = 0;
+          rec_writes.push_back(r);
+          if (rec_ring.rd >= rec_ring.size) n_rec_rd_stale++;
+          if (!model.rec_write_inside(awaddr, a.beats))
+            model.fail($sformatf("record write at 0x%0h, %0d beats, off the ring", awaddr, a.beats
+                       ));
+        end else begin
+          longint unsigned c;
+          c = (awaddr - LLR_REGION) >> 20;
+          if (c >= NUM_CARRIERS)
+            model.fail($sformatf("LLR write at 0x%0h outside every ring", awaddr));
+          else if (!model.llr_write_inside(int'(c), awaddr, 8 * a.beats)) begin
+            model.fail(
+                $sformatf(
+                "carrier %0d: LLR write at 0x%0h, %0d beats, outside its ring", c, awaddr, a.beats
+                ));
+            model.show_llr_rings(int'(c));
+          end
+        end
         if (awsize != 3'd3 || awburst != 2'b01 || awcache != 4'b0011 || awprot != 3'b000 || awid != '0)
           model.fail("AW attributes");
         if ((awaddr % 4096) + 8 * (awlen + 1) > 4096) model.fail("4 KB crossing");
@@ -162,7 +219,17 @@ module tb;
           rec_err_addr.push_back(a.addr);
         aw_q.push_back(a);
       end
-      if (bvalid && bready) void'(b_q.pop_front());
+      if (bvalid && bready) begin
+        void'(b_q.pop_front());
+        if (b_rec_q.pop_front()) begin
+          foreach (rec_writes[i])
+          if (!rec_writes[i].acked) begin
+            rec_writes[i].acked = 1;
+            break;
+          end
+          rec_ack_times.push_back(cycle);
+        end
+      end
       if (wvalid && wready) begin
         if (wstrb != 8'hff) model.fail("partial strobe");
         w_data_q.push_back(wdata);
@@ -188,6 +255,7 @@ module tb;
           if (w_beat == w_cur.beats) begin
             w_busy = 0;
             b_q.push_back(w_cur.err);
+            b_rec_q.push_back(w_cur.rec);
           end
         end
       end
@@ -196,7 +264,34 @@ module tb;
       if (dropped) cnt_dropped++;
       if (bus_error) cnt_bus_error++;
       if (rec_ring_full) cnt_ring_full++;
+      if (rec_ring_full && rec_ring.rd >= rec_ring.size) cnt_full_stale++;
     end
+  end
+
+  // REC_WR moves once per acknowledged record, LLR_WR once per allocation.
+  // Sampled just after the clock edge, so software at the falling edge finds
+  // the move already noted.
+  always @(posedge clk) begin
+    #1;
+    if (rst_n) begin
+      if (rec_wr !== rec_wr_last) begin
+        if (rec_ack_times.size() == 0)
+          model.fail($sformatf(
+                     "REC_WR moved from %0d to %0d with no record acked", rec_wr_last, rec_wr));
+        else begin
+          void'(rec_ack_times.pop_front());
+          rec_wr_moves.push_back(int'(rec_wr));
+        end
+      end
+      if (rec_ack_times.size() > 0 && cycle - rec_ack_times[0] > 16) begin
+        model.fail("REC_WR did not move after a record's acknowledgement");
+        void'(rec_ack_times.pop_front());
+      end
+      for (int c = 0; c < NUM_CARRIERS; c++)
+      if (llr_wr[c] !== llr_wr_last[c]) model.llr_moves[c].push_back(int'(llr_wr[c]));
+    end
+    rec_wr_last = rec_wr;
+    llr_wr_last = llr_wr;
   end
 
   // ---------------------------------------------------------------------------
@@ -222,6 +317,7 @@ module tb;
     job.drop_at = -1;
     job.fate = opened ? FATE_DETECT : FATE_ISSUE_DROP;
     job.issue_reason = why;
+    job.end_time = cycle;
     return job;
   endfunction
 
@@ -315,6 +411,7 @@ module tb;
         miss[lane].seq = job.seq;
         miss[lane].status = STATUS_MISSED;
         miss[lane].reason = REASON_NONE;
+        job.end_time = cycle;
         void'(lane_jobs[c].pop_front());
         last_item[c] = cycle;
         return;
@@ -345,6 +442,7 @@ module tb;
         llr[lane].last = 1'b1;
         llr[lane].count = 2'd0;
         item_idx[c] = 0;
+        job.end_time = cycle;
         void'(lane_jobs[c].pop_front());
       end else begin
         logic [3*LLR_W-1:0] data;
@@ -356,7 +454,8 @@ module tb;
         llr[lane].llr   = data;
         llr[lane].last  = item_idx[c] == job.symbols - 1;
         if (item_idx[c] == job.symbols - 1) begin
-          item_idx[c] = 0;
+          item_idx[c]  = 0;
+          job.end_time = cycle;
           void'(lane_jobs[c].pop_front());
         end else begin
           item_idx[c]++;
@@ -372,12 +471,39 @@ module tb;
   // ---------------------------------------------------------------------------
   int sw_rd = 0;
 
+  // Software reads record slot sw_rd once REC_WR has moved past it, or with
+  // sw_follow the next record the bus wrote, wherever that lies.
   task automatic software_step();
     record_t rec;
     longint unsigned addr;
     bit rec_err;
-    if (sw_hold || rec_wr == 16'(sw_rd) || $urandom_range(99) >= sw_pct) return;
-    addr = rec_ring.base + 32 * sw_rd;
+    int index;
+    rec_write_t written;
+    int wr_after;
+    bit written_next;
+    written_next = rec_writes.size() > 0 && rec_wr_moves.size() > 0 && rec_writes[0].acked;
+    if (sw_follow) begin
+      if (sw_hold || !written_next || $urandom_range(99) >= sw_pct) return;
+      addr = rec_writes[0].addr;
+    end else begin
+      index = wrap_ofs(sw_rd, rec_ring.size);
+      if (sw_hold || wrap_ofs(rec_wr, rec_ring.size) == index || $urandom_range(99) >= sw_pct)
+        return;
+      addr = rec_ring.base + 32 * index;
+      // the acknowledgement and REC_WR move may be seen a clock after REC_WR
+      for (int k = 0; k < 4; k++)
+      if (rec_writes.size() == 0 || !rec_writes[0].acked || rec_wr_moves.size() == 0)
+        @(negedge clk);
+    end
+    if (rec_writes.size() == 0 || rec_wr_moves.size() == 0) begin
+      model.fail($sformatf("REC_WR %0d passed slot %0d with no record written", rec_wr, index));
+      written.addr = addr;
+      written.at = cycle;
+      wr_after = int'(rec_wr);
+    end else begin
+      written  = rec_writes.pop_front();
+      wr_after = rec_wr_moves.pop_front();
+    end
     rec_err = 0;
     foreach (rec_err_addr[i]) if (rec_err_addr[i] == addr) rec_err = 1;
     if (rec_err) begin
@@ -391,7 +517,7 @@ module tb;
           fake.carrier = carrier_t'(c);
           fake.seq = model.expect_q[c][0].seq;
           $display("record write error: carrier %0d seq %0d", c, fake.seq);
-          model.check(fake, memory, 1);
+          model.check(fake, memory, 1, written.addr, written.at, wr_after, cycle);
           break;
         end
       end
@@ -401,12 +527,13 @@ module tb;
       else begin
         // LLR_RD follows RING_NEXT, but not next to a header of the carrier
         while (cycle - last_header[rec.carrier] < 8) @(negedge clk);
-        model.check(rec, memory, 0);
+        model.check(rec, memory, 0, written.addr, written.at, wr_after, cycle);
         llr_ring[rec.carrier].rd   = rec.ring_next;
         last_rd_write[rec.carrier] = cycle;
       end
     end
-    sw_rd = (sw_rd + 1) % rec_size;
+    if (sw_follow) sw_rd = wr_after;
+    else sw_rd = (index + 1) % rec_ring.size;
     rec_ring.rd = 16'(sw_rd);
   endtask
 
@@ -432,6 +559,13 @@ module tb;
     memory.err_hi = 64'h2000_0000;
   endtask
 
+  // the model's record of the rings starts from these settings
+  task automatic note_rings();
+    for (int c = 0; c < NUM_CARRIERS; c++)
+      model.llr_change(c, llr_ring[c].base, int'(llr_ring[c].size), cycle);
+    model.rec_change(rec_ring.base, int'(rec_ring.size), issued, cycle);
+  endtask
+
   task automatic restart_model();
     model.reset();
     memory.clear();
@@ -444,6 +578,9 @@ module tb;
       last_header[c] = 0;
     end
     rec_err_addr.delete();
+    rec_writes.delete();
+    rec_wr_moves.delete();
+    rec_ack_times.delete();
     sw_rd = 0;
     cnt_rec_written = 0;
     cnt_detected = 0;
@@ -520,10 +657,160 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // RING CUTS
+  // ---------------------------------------------------------------------------
+  function automatic longint unsigned new_llr_base(int c);
+    return LLR_REGION + 64'h10_0000 * c + 4096 * $urandom_range(1, 200) - 8 * $urandom_range(0, 20);
+  endfunction
+
+  function automatic longint unsigned new_rec_base();
+    return 64'h0800_0000 + 4096 * $urandom_range(1, 200) - 32 * $urandom_range(0, 3);
+  endfunction
+
+  task automatic set_llr_ring(int c, longint unsigned base, int size);
+    if (base != llr_ring[c].base) n_llr_move++;
+    n_llr_change++;
+    llr_ring[c].base = AXI_ADDR_W'(base);
+    llr_ring[c].size = RING_OFS_W'(size);
+    last_rd_write[c] = cycle;
+    model.llr_change(c, base, size, cycle);
+  endtask
+
+  task automatic set_rec_ring(longint unsigned base, int size);
+    if (base != rec_ring.base) n_rec_move++;
+    n_rec_change++;
+    rec_ring.base = AXI_ADDR_W'(base);
+    rec_ring.size = 16'(size);
+    model.rec_change(base, size, issued, cycle);
+  endtask
+
+  function automatic void check_pointers(string when);
+    for (int c = 0; c < NUM_CARRIERS; c++)
+    if (llr_wr[c] !== RING_OFS_W'(model.wr[c]))
+      model.fail($sformatf(
+                 "LLR_WR of carrier %0d reads %0d %s, expected %0d", c, llr_wr[c], when, model.wr[c]
+                 ));
+    if (rec_wr !== 16'(model.rec_chain))
+      model.fail($sformatf("REC_WR reads %0d %s, expected %0d", rec_wr, when, model.rec_chain));
+  endfunction
+
+  // Cut with the block idle: no ticket open, every record written and read.
+  // LLR_SIZE of chosen carriers and REC_SIZE go to or below their write
+  // pointers, and software then sets the read pointers unless they stay stale.
+  task automatic idle_cut(output bit done);
+    int waited;
+    int cut[$];
+    int rec_size_new;
+    done   = 0;
+    waited = 0;
+    forever begin
+      bit empty;
+      empty = 1;
+      foreach (model.expect_q[c]) if (model.expect_q[c].size() != 0) empty = 0;
+      if (empty && idle) break;
+      @(negedge clk);
+      waited++;
+      if (waited > 400000) begin
+        model.fail("ring cut: the block did not drain");
+        return;
+      end
+    end
+    repeat (4) @(negedge clk);
+    if (!idle) model.fail("o_idle low with every record read");
+    check_pointers("before the cut");
+
+    // Carriers with room to cut at or below LLR_WR. Rings cut to under half
+    // their least size grow back, so that traffic keeps flowing.
+    for (int c = 0; c < NUM_CARRIERS; c++) if (carrier_ok(c) && model.wr[c] >= 72) cut.push_back(c);
+    cut.shuffle();
+    while (cut.size() > llr_cut) void'(cut.pop_back());
+    if (llr_cut > 0)
+      for (int c = 0; c < NUM_CARRIERS; c++)
+        if (carrier_ok(c) && !(c inside {cut}) && llr_ring[c].size < llr_size_min / 2)
+          cut.push_back(c);
+    if (rec_cut && rec_ring.size < 8) rec_size_new = $urandom_range(16, rec_size);
+    else if (rec_cut && rec_wr >= 2) rec_size_new = $urandom_range(2, rec_wr);
+    else rec_size_new = 0;
+    if (cut.size() == 0 && rec_size_new == 0) return;
+
+    foreach (cut[i]) begin
+      int c;
+      int size;
+      c = cut[i];
+      if (llr_ring[c].size < llr_size_min / 2)
+        size = 8 * $urandom_range(llr_size_min / 8, llr_size_max / 8);
+      else size = 8 * $urandom_range(8, model.wr[c] / 8);
+      $display("%0t: idle change, carrier %0d LLR_SIZE %0d to %0d, LLR_WR %0d", $time, c,
+               llr_ring[c].size, size, llr_wr[c]);
+      if (size < llr_ring[c].size) n_llr_cut++;
+      set_llr_ring(c, (ring_move && $urandom_range(1)) ? new_llr_base(c) : llr_ring[c].base, size);
+    end
+    if (rec_size_new != 0) begin
+      $display("%0t: idle change, REC_SIZE %0d to %0d, REC_WR %0d", $time, rec_ring.size,
+               rec_size_new, rec_wr);
+      if (rec_size_new < rec_ring.size) n_rec_cut++;
+      set_rec_ring((ring_move && $urandom_range(1)) ? new_rec_base() : rec_ring.base, rec_size_new);
+    end
+
+    // read pointers to where the block continues
+    @(negedge clk);
+    if (!stale_rd) begin
+      foreach (cut[i]) begin
+        int c;
+        c = cut[i];
+        llr_ring[c].rd = RING_OFS_W'(wrap_ofs(llr_wr[c], llr_ring[c].size));
+        last_rd_write[c] = cycle;
+      end
+      if (rec_size_new != 0) begin
+        sw_rd = wrap_ofs(rec_wr, rec_ring.size);
+        rec_ring.rd = 16'(sw_rd);
+      end
+    end
+    repeat (12) @(negedge clk);
+    check_pointers("after the cut");
+    if (cut_hold > 0)
+      fork
+        begin
+          sw_hold = 1;
+          repeat (cut_hold) @(negedge clk);
+          sw_hold = 0;
+        end
+      join_none
+    done = 1;
+  endtask
+
+  // Change while traffic runs: LLR_SIZE of one carrier or REC_SIZE, mostly
+  // to or below the write pointer, sometimes back up, and with ring_move
+  // half of the changes also move the base.
+  task automatic run_change();
+    if ($urandom_range(2) != 0) begin
+      int c;
+      int size;
+      do c = $urandom_range(NUM_CARRIERS - 1); while (!carrier_ok(c));
+      while (cycle - last_header[c] < 8) @(negedge clk);
+      if (model.wr[c] >= 72 && $urandom_range(9) < 6) size = 8 * $urandom_range(8, model.wr[c] / 8);
+      else size = 8 * $urandom_range(llr_size_min / 8, llr_size_max / 8);
+      $display("%0t: run change, carrier %0d LLR_SIZE %0d to %0d, LLR_WR %0d", $time, c,
+               llr_ring[c].size, size, llr_wr[c]);
+      if (size < llr_ring[c].size) n_llr_cut++;
+      set_llr_ring(c, (ring_move && $urandom_range(1)) ? new_llr_base(c) : llr_ring[c].base, size);
+    end else begin
+      int size;
+      if (rec_wr >= 2 && $urandom_range(9) < 6) size = $urandom_range(2, rec_wr);
+      else size = $urandom_range(8, rec_size);
+      $display("%0t: run change, REC_SIZE %0d to %0d, REC_WR %0d", $time, rec_ring.size, size,
+               rec_wr);
+      if (size < rec_ring.size) n_rec_cut++;
+      set_rec_ring((ring_move && $urandom_range(1)) ? new_rec_base() : rec_ring.base, size);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   initial begin
     int timeout;
+    int next_cut;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("tickets=%d", n_tickets));
     void'($value$plusargs("ticket_pct=%d", ticket_pct));
@@ -546,6 +833,16 @@ module tb;
     void'($value$plusargs("heavy=%d", heavy_carrier));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("rec_error_at=%d", rec_error_at));
+    void'($value$plusargs("cut_every=%d", cut_every));
+    void'($value$plusargs("llr_cut=%d", llr_cut));
+    void'($value$plusargs("cut_hold=%d", cut_hold));
+    void'($value$plusargs("run_cuts=%d", run_cuts));
+    void'($value$plusargs("run_gap=%d", run_gap));
+    rec_cut = $test$plusargs("rec_cut");
+    stale_rd = $test$plusargs("stale_rd");
+    ring_move = $test$plusargs("ring_move");
+    sw_follow = $test$plusargs("sw_follow") || run_cuts > 0;
+    next_cut = cut_every;
     directed_r3 = $test$plusargs("r3");
     directed_pipe = $test$plusargs("pipe");
     model.allow_overflow = $test$plusargs("allow_overflow");
@@ -557,6 +854,7 @@ module tb;
     hdr = '0;
     configure();
     restart_model();
+    note_rings();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -599,10 +897,17 @@ module tb;
             repeat (3) @(negedge clk);
             restart_model();
             configure();
+            note_rings();
             @(negedge clk);
             rst_n = 1'b1;
             // access in the first clock after reset
             issue_ticket(1, 0, 0);
+            continue;
+          end
+          if (cut_every > 0 && issued >= next_cut) begin
+            bit done;
+            idle_cut(done);
+            next_cut = issued + (done ? $urandom_range(cut_every / 2, 3 * cut_every / 2) : 20);
             continue;
           end
           if (rec_error_at >= 0 && issued == rec_error_at) begin
@@ -627,6 +932,18 @@ module tb;
       end
     join_none
 
+    // A thread of its own only when used, so that other tests keep their stimulus
+    if (run_cuts > 0)
+      fork
+        begin : ring_changes
+          for (int n = 0; n < run_cuts; n++) begin
+            repeat ($urandom_range(run_gap / 2, 3 * run_gap / 2)) @(negedge clk);
+            if (issued >= n_tickets) break;
+            run_change();
+          end
+        end
+      join_none
+
     // drain: every ticket recorded and the block idle
     wait (issued >= n_tickets);
     timeout = 0;
@@ -638,6 +955,7 @@ module tb;
       if (empty && idle) break;
       timeout++;
       if (timeout > 400000) begin
+        if (empty) model.fail("o_idle low with every record read");
         foreach (model.expect_q[c])
         if (model.expect_q[c].size() != 0)
           $display(
@@ -661,9 +979,32 @@ module tb;
       model.fail($sformatf("dropped pulses %0d, expected %0d", cnt_dropped, model.n_dropped));
     if (cnt_bus_error != memory.errors)
       model.fail($sformatf("bus_error pulses %0d, slave errors %0d", cnt_bus_error, memory.errors));
-    for (int c = 0; c < NUM_CARRIERS; c++)
-    if (llr_wr[c] !== RING_OFS_W'(model.wr[c])) model.fail($sformatf("LLR_WR of carrier %0d", c));
+    check_pointers("at the end");
     if (rec_wr !== 16'(sw_rd)) model.fail("REC_WR");
+    for (int c = 0; c < NUM_CARRIERS; c++)
+    if (model.llr_moves[c].size() != 0)
+      model.fail(
+          $sformatf(
+          "LLR_WR of carrier %0d moved %0d times with no allocation", c, model.llr_moves[c].size()
+          ));
+    if (rec_writes.size() != 0 || rec_wr_moves.size() != 0)
+      model.fail($sformatf(
+                 "%0d record writes and %0d REC_WR moves left unread",
+                 rec_writes.size(),
+                 rec_wr_moves.size()
+                 ));
+    if ($test$plusargs("expect_llr_cut") && model.n_llr_wrap == 0)
+      model.fail("no allocation at 0 after LLR_SIZE was cut at or below LLR_WR");
+    if ($test$plusargs("expect_llr_cut") && model.n_next_cut == 0)
+      model.fail("no RING_NEXT read 0 after a cut");
+    if ($test$plusargs("expect_rec_cut") && model.n_rec_wrap == 0)
+      model.fail("no record at slot 0 after REC_SIZE was cut at or below REC_WR");
+    if ($test$plusargs("expect_stale") && (model.n_llr_rd_stale == 0 || model.n_space_stale == 0))
+      model.fail("no allocation or no space drop with LLR_RD stale at or beyond LLR_SIZE");
+    if ($test$plusargs("expect_stale") && cnt_full_stale == 0)
+      model.fail("record ring never full with REC_RD stale at or beyond REC_SIZE");
+    if ($test$plusargs("expect_changes") && (model.n_llr_placed == 0 || model.n_rec_across == 0))
+      model.fail("no allocation placed after a change or no record selected around one");
     if (rec_error_armed && rec_errors_seen != 1)
       model.fail($sformatf("%0d lost records, expected 1", rec_errors_seen));
     if ($test$plusargs("expect_full") && cnt_ring_full == 0) model.fail("record ring never full");
@@ -692,6 +1033,17 @@ module tb;
         model.n_reason[REASON_QUEUE_FULL], model.n_reason[REASON_LLR_SPACE],
         model.n_reason[REASON_LLR_OVERFLOW], model.n_reason[REASON_RING_OVERFLOW],
         model.n_reason[REASON_BUS_ERROR], cnt_ring_full, cycle);
+    if (n_llr_change + n_rec_change > 0) begin
+      $display("ring changes: LLR %0d (cut %0d, moved %0d), REC %0d (cut %0d, moved %0d)",
+               n_llr_change, n_llr_cut, n_llr_move, n_rec_change, n_rec_cut, n_rec_move);
+      $display("LLR: at 0 after a cut %0d, with LLR_RD stale %0d, space drops with it stale %0d",
+               model.n_llr_wrap, model.n_llr_rd_stale, model.n_space_stale);
+      $display("LLR: RING_NEXT read 0 %0d, placed after a change %0d, across a change %0d",
+               model.n_next_cut, model.n_llr_placed, model.n_llr_unplaced);
+      $display("REC: slot 0 after a cut %0d, written with REC_RD stale %0d, full with it stale %0d",
+               model.n_rec_wrap, n_rec_rd_stale, cnt_full_stale);
+      $display("REC: selected around a change %0d", model.n_rec_across);
+    end
     if (model.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", model.errors);
     $finish;

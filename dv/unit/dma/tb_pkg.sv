@@ -87,6 +87,28 @@ package tb_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // RING SETTINGS
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned at;
+    longint unsigned base;
+    int size;
+    int hdrs;  // headers sent before the change
+  } llr_epoch_t;
+
+  typedef struct {
+    longint unsigned at;
+    longint unsigned base;
+    int size;
+    int issued;  // tickets issued before the change
+  } rec_epoch_t;
+
+  // An offset or index at or beyond the ring size counts as 0
+  function automatic int wrap_ofs(longint unsigned value, longint unsigned size);
+    return (value >= size) ? 0 : int'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // EXPECTED RECORD
   // ---------------------------------------------------------------------------
   typedef enum int {
@@ -126,6 +148,7 @@ package tb_pkg;
     longint unsigned hdr_time;
     longint unsigned ring_base;
     int ring_size;
+    longint unsigned end_time;  // last input of the burst: ticket, miss or last item
 
     function int bits();
       return bits_of(modulation);
@@ -175,6 +198,26 @@ package tb_pkg;
     int detected_of[NUM_CARRIERS];
     bit allow_overflow;
 
+    // ring settings since reset, oldest first
+    llr_epoch_t llr_hist[NUM_CARRIERS][$];
+    rec_epoch_t rec_hist[$];
+    int hdr_count[NUM_CARRIERS];  // headers sent
+    int hdr_checked[NUM_CARRIERS];  // records checked of bursts with a header
+    longint in_flight_until[NUM_CARRIERS];  // last record write of a burst across a change
+    int llr_moves[NUM_CARRIERS][$];  // LLR_WR values in the order seen
+    int rec_chain;  // REC_WR after the last record
+
+    // ring cut events
+    int n_llr_wrap;  // allocations at 0 because LLR_WR was at or beyond LLR_SIZE
+    int n_llr_rd_stale;  // allocations with LLR_RD at or beyond LLR_SIZE
+    int n_space_stale;  // space drops with LLR_RD at or beyond LLR_SIZE
+    int n_next_cut;  // RING_NEXT read 0 from an end at or beyond LLR_SIZE
+    int n_rec_wrap;  // records at index 0 because REC_WR was at or beyond REC_SIZE
+    int n_llr_placed;  // allocations checked for placement after a change
+    int n_llr_unplaced;  // allocations across a change, placement not checked
+    int n_rec_across;  // records selected around a REC change
+    localparam int CHANGE_MARGIN = 8;  // clocks around a ring change counted as either side
+
     function new();
       reset();
       allow_overflow = 0;
@@ -195,7 +238,103 @@ package tb_pkg;
       foreach (overflow_of[c]) begin
         overflow_of[c] = 0;
         detected_of[c] = 0;
+        llr_hist[c].delete();
+        hdr_count[c] = 0;
+        hdr_checked[c] = 0;
+        in_flight_until[c] = -1000;
+        llr_moves[c].delete();
       end
+      rec_hist.delete();
+      rec_chain = 0;
+      n_llr_wrap = 0;
+      n_llr_rd_stale = 0;
+      n_space_stale = 0;
+      n_next_cut = 0;
+      n_rec_wrap = 0;
+      n_llr_placed = 0;
+      n_llr_unplaced = 0;
+      n_rec_across = 0;
+    endfunction
+
+    // RING SETTINGS
+    function void llr_change(int c, longint unsigned base, int size, longint unsigned now);
+      llr_epoch_t e;
+      e.at   = now;
+      e.base = base;
+      e.size = size;
+      e.hdrs = hdr_count[c];
+      llr_hist[c].push_back(e);
+    endfunction
+
+    function void rec_change(longint unsigned base, int size, int issued, longint unsigned now);
+      rec_epoch_t e;
+      e.at = now;
+      e.base = base;
+      e.size = size;
+      e.issued = issued;
+      rec_hist.push_back(e);
+    endfunction
+
+    // settings of carrier c that held at some time in [t0, t1]
+    function void llr_epochs_in(int c, longint signed t0, longint signed t1,
+                                ref llr_epoch_t out[$]);
+      out.delete();
+      foreach (llr_hist[c][i]) begin
+        if (longint'(llr_hist[c][i].at) > t1) break;
+        if (i + 1 < llr_hist[c].size() && longint'(llr_hist[c][i+1].at) <= t0) continue;
+        out.push_back(llr_hist[c][i]);
+      end
+    endfunction
+
+    function void rec_epochs_in(longint signed t0, longint signed t1, ref rec_epoch_t out[$]);
+      out.delete();
+      foreach (rec_hist[i]) begin
+        if (longint'(rec_hist[i].at) > t1) break;
+        if (i + 1 < rec_hist.size() && longint'(rec_hist[i+1].at) <= t0) continue;
+        out.push_back(rec_hist[i]);
+      end
+    endfunction
+
+    function bit llr_changed_in(int c, longint signed t0, longint signed t1);
+      for (int i = 1; i < llr_hist[c].size(); i++)
+      if (longint'(llr_hist[c][i].at) >= t0 && longint'(llr_hist[c][i].at) <= t1) return 1;
+      return 0;
+    endfunction
+
+    // An LLR write must lie in the carrier's ring as it stands, or in an
+    // earlier ring while a burst allocated before the change is unrecorded.
+    function bit llr_write_inside(int c, longint unsigned addr, int bytes);
+      for (int i = llr_hist[c].size() - 1; i >= 0; i--) begin
+        if (i < llr_hist[c].size() - 1 && hdr_checked[c] >= llr_hist[c][i+1].hdrs) break;
+        if (addr >= llr_hist[c][i].base && addr + bytes <= llr_hist[c][i].base + llr_hist[c][i].size)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    function void show_llr_rings(int c);
+      foreach (llr_hist[c][i])
+      $display(
+          "  ring from %0d: base 0x%0h size %0d, %0d headers before, %0d checked",
+          llr_hist[c][i].at,
+          llr_hist[c][i].base,
+          llr_hist[c][i].size,
+          llr_hist[c][i].hdrs,
+          hdr_checked[c]
+      );
+    endfunction
+
+    // The same for records: slot of the ring as it stands, or of an earlier
+    // ring while a record of a ticket issued before the change is unchecked.
+    function bit rec_write_inside(longint unsigned addr, int beats);
+      if (beats != 4) return 0;
+      for (int i = rec_hist.size() - 1; i >= 0; i--) begin
+        if (i < rec_hist.size() - 1 && checked >= rec_hist[i+1].issued) break;
+        if (addr >= rec_hist[i].base && addr < rec_hist[i].base + 32 * rec_hist[i].size
+            && (addr - rec_hist[i].base) % 32 == 0)
+          return 1;
+      end
+      return 0;
     endfunction
 
     function void fail(string msg);
@@ -216,24 +355,97 @@ package tb_pkg;
       job.ring_base = ring.base;
       job.ring_size = ring.size;
       job.allocated = 0;
+      hdr_count[c]++;
       if (job.drop_at == 0) return;
       if (ring.size == 0) return;
-      used = (wr[c] - int'(ring.rd) + int'(ring.size)) % int'(ring.size);
+      used = (wrap_ofs(wr[c], ring.size) - wrap_ofs(ring.rd, ring.size) + int'(ring.size)) %
+          int'(ring.size);
       // space left is (rd - wr - 8) modulo size
-      if (job.alloc_bytes > int'(ring.size) - used - 8) return;
+      if (job.alloc_bytes > int'(ring.size) - used - 8) begin
+        if (int'(ring.rd) >= int'(ring.size)) n_space_stale++;
+        return;
+      end
+      if (wr[c] >= int'(ring.size)) n_llr_wrap++;
+      if (int'(ring.rd) >= int'(ring.size)) n_llr_rd_stale++;
       words = job.alloc_bytes;
       job.allocated = 1;
-      job.offset = wr[c];
-      wr[c] = (wr[c] + words) % int'(ring.size);
+      job.offset = wrap_ofs(wr[c], ring.size);
+      wr[c] = (job.offset + words) % int'(ring.size);
       job.ring_next = wr[c];
     endfunction
 
-    function void check(record_t rec, axi_memory mem, bit rec_error);
+    // Record slot and REC_WR. A record selected with one REC ring setting
+    // throughout lies at its write index, and one selected around a change
+    // lies at the old ring's write index or anywhere in a newer ring.
+    function void check_record_slot(burst_job job, longint unsigned addr, longint unsigned aw_time,
+                                    int wr_after);
+      rec_epoch_t epochs[$];
+      rec_epochs_in(longint'(job.end_time) - CHANGE_MARGIN, longint'(aw_time), epochs);
+      if (epochs.size() == 1) begin
+        int k;
+        k = wrap_ofs(rec_chain, epochs[0].size);
+        if (rec_chain >= epochs[0].size) n_rec_wrap++;
+        if (addr != epochs[0].base + 32 * k)
+          fail($sformatf(
+               "carrier %0d seq %0d: record written at 0x%0h, expected slot %0d at 0x%0h",
+               job.carrier,
+               job.seq,
+               addr,
+               k,
+               epochs[0].base + 32 * k
+               ));
+        else if (wr_after != (k + 1) % epochs[0].size)
+          fail($sformatf(
+               "carrier %0d seq %0d: REC_WR %0d after the record in slot %0d, expected %0d",
+               job.carrier,
+               job.seq,
+               wr_after,
+               k,
+               (k + 1) % epochs[0].size
+               ));
+      end else begin
+        bit placed;
+        bit wr_ok;
+        n_rec_across++;
+        placed = 0;
+        wr_ok  = 0;
+        foreach (epochs[i]) begin
+          int k;
+          if (addr < epochs[i].base || addr >= epochs[i].base + 32 * epochs[i].size) continue;
+          if ((addr - epochs[i].base) % 32 != 0) continue;
+          k = int'((addr - epochs[i].base) / 32);
+          if (i > 0 || k == wrap_ofs(rec_chain, epochs[i].size)) placed = 1;
+          foreach (epochs[j]) if (wr_after == (k + 1) % epochs[j].size) wr_ok = 1;
+        end
+        if (!placed)
+          fail($sformatf(
+               "carrier %0d seq %0d: record at 0x%0h in none of the rings around a REC change",
+               job.carrier,
+               job.seq,
+               addr
+               ));
+        else if (!wr_ok)
+          fail($sformatf(
+               "carrier %0d seq %0d: REC_WR %0d is not its slot plus one modulo a REC_SIZE",
+               job.carrier,
+               job.seq,
+               wr_after
+               ));
+      end
+      rec_chain = wr_after;
+    endfunction
+
+    function void check(record_t rec, axi_memory mem, bit rec_error, longint unsigned rec_addr,
+                        longint unsigned rec_aw_time, int rec_wr_after, longint unsigned now);
       burst_job job;
       int c;
       status_t status;
       reason_t reason;
       bit err_seen;
+      llr_epoch_t epochs[$];
+      bit next_ok;
+      int next_expected;
+      bit bytes_stable;
       c = rec.carrier;
       if (expect_q[c].size() == 0) begin
         fail($sformatf("record of carrier %0d seq %0d without a ticket", c, rec.seq));
@@ -241,6 +453,32 @@ package tb_pkg;
       end
       job = expect_q[c].pop_front();
       checked++;
+      check_record_slot(job, rec_addr, rec_aw_time, rec_wr_after);
+
+      // LLR_WR moves once per allocation, to the allocation's end
+      if (job.header_sent) begin
+        hdr_checked[c]++;
+        if (llr_changed_in(c, longint'(job.hdr_time) - CHANGE_MARGIN, longint'(rec_aw_time)))
+          if (longint'(rec_aw_time) > in_flight_until[c])
+            in_flight_until[c] = longint'(rec_aw_time);
+      end
+      if (job.fate == FATE_DETECT && job.allocated) begin
+        if (llr_moves[c].size() == 0)
+          fail($sformatf("carrier %0d seq %0d: no LLR_WR move for the allocation", c, job.seq));
+        else begin
+          int moved;
+          moved = llr_moves[c].pop_front();
+          if (moved != job.ring_next)
+            fail($sformatf(
+                 "carrier %0d seq %0d: LLR_WR %0d after the allocation, expected %0d",
+                 c,
+                 job.seq,
+                 moved,
+                 job.ring_next
+                 ));
+        end
+      end
+
       if (rec.seq !== job.seq) begin
         fail($sformatf("carrier %0d: record seq %0d, expected %0d", c, rec.seq, job.seq));
         return;
@@ -341,10 +579,12 @@ package tb_pkg;
       end
       if (rec.reserved3 !== '0) fail("reserved field not zero");
 
-      // LLR placement
+      // LLR placement, for allocations made and written under one ring setting
       if (job.fate == FATE_DETECT && job.allocated) begin
         last_next[c] = job.ring_next;
-        if (rec.llr_offset !== RING_OFS_W'(job.offset))
+        if (llr_changed_in(c, longint'(job.hdr_time) - CHANGE_MARGIN, longint'(rec_aw_time))) begin
+          n_llr_unplaced++;
+        end else if (rec.llr_offset !== RING_OFS_W'(job.offset)) begin
           fail($sformatf(
                "carrier %0d seq %0d: offset %0d, expected %0d",
                c,
@@ -352,22 +592,37 @@ package tb_pkg;
                rec.llr_offset,
                job.offset
                ));
+        end
       end else if (rec.llr_offset !== '0) begin
         fail($sformatf(
              "carrier %0d seq %0d: offset %0d without allocation", c, job.seq, rec.llr_offset));
       end
-      if (rec.ring_next !== RING_OFS_W'(last_next[c]))
+
+      // RING_NEXT is the carrier's end, read 0 at or beyond LLR_SIZE at the selection
+      llr_epochs_in(c, longint'(job.end_time) - CHANGE_MARGIN, longint'(rec_aw_time), epochs);
+      next_ok = 0;
+      foreach (epochs[i])
+      if (rec.ring_next === RING_OFS_W'(wrap_ofs(last_next[c], epochs[i].size))) next_ok = 1;
+      if (epochs.size() == 1 && last_next[c] >= epochs[0].size) n_next_cut++;
+      next_expected = wrap_ofs(last_next[c], epochs[epochs.size()-1].size);
+      if (!next_ok)
         fail($sformatf(
              "carrier %0d seq %0d: RING_NEXT %0d, expected %0d",
              c,
              job.seq,
              rec.ring_next,
-             last_next[c]
+             next_expected
              ));
       if (rec.llr_length !== ((status == STATUS_DETECTED) ? 16'(job.bytes) : 16'd0))
         fail($sformatf("carrier %0d seq %0d: length %0d", c, job.seq, rec.llr_length));
-      if (status == STATUS_DETECTED) begin
+
+      // Bytes are read only where no burst allocated before a ring change
+      // could still write, because those may land anywhere in the new ring.
+      bytes_stable = !llr_changed_in(c, longint'(job.hdr_time) - CHANGE_MARGIN, longint'(now)) &&
+          in_flight_until[c] + CHANGE_MARGIN < longint'(job.hdr_time);
+      if (status == STATUS_DETECTED && bytes_stable) begin
         int bad;
+        if (llr_hist[c].size() > 1) n_llr_placed++;
         bad = 0;
         for (int i = 0; i < job.alloc_bytes; i++) begin
           longint unsigned addr;
