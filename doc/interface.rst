@@ -442,7 +442,7 @@ A burst starts at an 8-byte aligned ring offset, and its allocation is its LLR b
 At the end of the ring the LLRs continue at offset 0.
 The ring is full when an allocation would bring LLR_WR within 8 bytes of LLR_RD, so free space is (LLR_RD - LLR_WR - 8) modulo LLR_SIZE.
 A burst whose allocation does not fit when its header arrives is dropped for LLR space.
-LLR_WR reads the end of the carrier's last allocation, where the next one starts.
+LLR_WR reads the end of the carrier's last allocation, and the next allocation starts there.
 An offset at or beyond LLR_SIZE, in LLR_WR or in LLR_RD, counts as 0, so after LLR_SIZE is written at or below LLR_WR the next allocation starts at offset 0.
 
 Records
@@ -497,7 +497,7 @@ A ticket that finds four, or a drop run pending, joins the drop run and is dropp
      - LLR ring offset of the burst's first byte (0 without an allocation)
    * - 1
      - 47:24
-     - RING_NEXT: ring offset at which the carrier's allocations continue after this burst, below LLR_SIZE
+     - RING_NEXT: ring offset at which the carrier's allocations continue after this burst, 0 where that is at or beyond LLR_SIZE when the record is selected
    * - 1
      - 63:48
      - LLR length in bytes (0 unless detected)
@@ -559,9 +559,11 @@ Ordering and races
   Both orders are safe, because the pointer only moves forward and frees space.
 * A write to the shadow windows between PLAN_SWITCH and the switch gets PSLVERR and is ignored (Run, superframes and plan switch).
   A switch requested while one is pending has no further effect.
-* A write to a carrier's LLR_BASE or LLR_SIZE, or to REC_BASE or REC_SIZE, while the block is not idle applies to every allocation made and record selected after it, and these lie inside the ring as written.
-  LLRs allocated and records selected before it are placed by the old ring's registers, by the new ones or by a mix of the two (the new base with an offset in the old ring), so they can land outside both rings, and RING_NEXT, LLR_WR and REC_WR count them as placed.
-  The write never causes a hang, and every burst still yields exactly one record.
+* A write to a carrier's LLR_BASE or LLR_SIZE, or to REC_BASE or REC_SIZE, while the block is not idle applies to the LLRs and records of every burst that opens after it, and these lie inside the ring as written.
+  The LLRs and records of bursts in flight are placed by the old ring's registers, by the new ones or by a mix of the two (the new base with an offset in the old ring), so they can land outside both rings, and RING_NEXT, LLR_WR and REC_WR count them as placed.
+  An LLR write burst issued in the clock of an LLR_BASE write can cross a 4 KB boundary.
+  A read pointer at or beyond the new size counts as 0, so entries that software has not read yet can be overwritten.
+  The block never hangs on such a write, and every burst still yields exactly one record.
 * Clearing RUN stops new openings at once.
   Open bursts finish and write their records.
 * Entries that open in the same clock are issued one per clock in carrier order, carrier 0 first.

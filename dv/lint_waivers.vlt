@@ -1,7 +1,7 @@
 `verilator_config
 
-// FIFO fill counts and the sequencer's pop outputs feed assertions only or
-// are not needed.
+// Fill counts of the DMA FIFOs that nothing reads, and the sequencer's pop
+// outputs, which feed assertions only.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/sd_dma.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/sd_dma_axi.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/sd_dma_seq.sv"

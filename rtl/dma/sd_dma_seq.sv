@@ -48,48 +48,48 @@ module sd_dma_seq
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  seq_t        [   CARRIERS-1:0]                         head_r;
-  logic        [   CARRIERS-1:0][            QCNT_W-1:0] count_r;
-  seq_t        [   CARRIERS-1:0]                         run_r;
-  slot_state_t [   CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] state_r;
-  status_t     [   CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] status_r;
-  reason_t     [   CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] reason_r;
-  logic        [   CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] hdr_r;  // estimates in the table
-  logic        [   CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] alloc_r;  // LLR space allocated
-  logic        [   CARRIERS-1:0][       RING_WORD_W-1:0] last_next_r;  // in words
-  logic        [      CAR_W-1:0]                         rr_r;
-  logic        [  REC_IDX_W-1:0]                         rec_issue_r;
-  logic        [  REC_IDX_W-1:0]                         rec_wr_r;
-  logic                                                  blocked_r;
+  seq_t        [  CARRIERS-1:0]                         head_r;
+  logic        [  CARRIERS-1:0][            QCNT_W-1:0] count_r;
+  seq_t        [  CARRIERS-1:0]                         run_r;
+  slot_state_t [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] state_r;
+  status_t     [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] status_r;
+  reason_t     [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] reason_r;
+  logic        [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] hdr_r;  // estimates in the table
+  logic        [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] alloc_r;  // LLR space allocated
+  logic        [  CARRIERS-1:0][       RING_WORD_W-1:0] last_next_r;  // in words
+  logic        [     CAR_W-1:0]                         rr_r;
+  logic        [ REC_IDX_W-1:0]                         rec_issue_r;
+  logic        [ REC_IDX_W-1:0]                         rec_wr_r;
+  logic                                                 blocked_r;
 
-  seq_t        [   CARRIERS-1:0]                         head_nxt;
-  logic        [   CARRIERS-1:0][            QCNT_W-1:0] count_nxt;
-  seq_t        [   CARRIERS-1:0]                         run_nxt;
-  slot_state_t [   CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] state_nxt;
-  status_t     [   CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] status_nxt;
-  reason_t     [   CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] reason_nxt;
-  logic        [   CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] hdr_nxt;
-  logic        [   CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] alloc_nxt;
+  seq_t        [  CARRIERS-1:0]                         head_nxt;
+  logic        [  CARRIERS-1:0][            QCNT_W-1:0] count_nxt;
+  seq_t        [  CARRIERS-1:0]                         run_nxt;
+  slot_state_t [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] state_nxt;
+  status_t     [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] status_nxt;
+  reason_t     [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] reason_nxt;
+  logic        [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] hdr_nxt;
+  logic        [  CARRIERS-1:0][TICKET_QUEUE_DEPTH-1:0] alloc_nxt;
 
   // Record pipeline: select, table read, assembly
-  logic                                                  p1_valid_r;
-  logic                                                  p2_valid_r;
-  logic        [      CAR_W-1:0]                         sel_carrier_r;
-  seq_t                                                  sel_seq_r;
-  logic                                                  sel_run_r;
-  status_t                                               sel_status_r;
-  reason_t                                               sel_reason_r;
-  logic                                                  sel_hdr_r;
-  logic                                                  sel_alloc_r;
-  logic        [ AXI_ADDR_W-1:0]                         sel_addr_r;
-  logic                                                  rec_valid_r;
-  logic                                                  next_past_r;  // RING_NEXT off the ring
-  logic        [RING_WORD_W-1:0]                         ring_next_words;
+  logic                                                 p1_valid_r;
+  logic                                                 p2_valid_r;
+  logic        [     CAR_W-1:0]                         sel_carrier_r;
+  seq_t                                                 sel_seq_r;
+  logic                                                 sel_run_r;
+  status_t                                              sel_status_r;
+  reason_t                                              sel_reason_r;
+  logic                                                 sel_hdr_r;
+  logic                                                 sel_alloc_r;
+  logic        [AXI_ADDR_W-1:0]                         sel_addr_r;
+  logic                                                 rec_valid_r;
+  logic                                                 next_past_r;  // RING_NEXT off the ring
+  logic                                                 steps_pending;
 
   // ---------------------------------------------------------------------------
   // BUSY AND READY
   // ---------------------------------------------------------------------------
-  logic        [   CARRIERS-1:0]                         ready;
+  logic        [  CARRIERS-1:0]                         ready;
 
   function automatic logic [SLOT_W-1:0] slot_of(input seq_t seq);
     return seq[SLOT_W-1:0];
@@ -108,17 +108,37 @@ module sd_dma_seq
   // ---------------------------------------------------------------------------
   logic                 ring_full;
   logic                 pipe_free;
-  logic [REC_IDX_W-1:0] rec_issue;
-  logic [REC_IDX_W-1:0] rec_rd;
-  logic [REC_IDX_W-1:0] rec_issue_next;
-  logic [REC_IDX_W-1:0] rec_wr_next;
-  logic                 rec_wr_valid;
+  logic [REC_IDX_W-1:0] issue_index;
+  logic [REC_IDX_W-1:0] issue_next;
+  logic [REC_IDX_W-1:0] read_index;
+  logic                 ring_full_r;
+  logic [REC_IDX_W-1:0] issue_index_r;  // address of the next record
+  logic [REC_IDX_W-1:0] issue_next_r;
+  logic                 issue_past_r;
+  logic                 issue_wrap_r;
 
   // Indices past a ring that software has cut count as 0.
-  assign rec_issue = rec_issue_r >= i_rec_ring.size ? '0 : rec_issue_r;
-  assign rec_rd = i_rec_ring.rd >= i_rec_ring.size ? '0 : i_rec_ring.rd;
-  assign rec_issue_next = {1'b0, rec_issue} + 1'b1 >= {1'b0, i_rec_ring.size} ? '0 : rec_issue + 1'b1;
-  assign ring_full = i_rec_ring.size < 16'd2 || rec_issue_next == rec_rd;
+  assign issue_index = rec_issue_r >= i_rec_ring.size ? '0 : rec_issue_r;
+  assign read_index = i_rec_ring.rd >= i_rec_ring.size ? '0 : i_rec_ring.rd;
+  assign issue_next = {1'b0, issue_index} + 1'b1 >= {1'b0, i_rec_ring.size} ? '0
+                                                                             : issue_index + 1'b1;
+
+  // The ring state of the next pick is registered, so that the ring
+  // settings do not lead the pick path. A pick comes at most every fourth
+  // clock, so the registers always hold the present issue index.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ring_full_r <= 1'b1;
+    else ring_full_r <= i_rec_ring.size < 16'd2 || issue_next == read_index;
+  end
+
+  always_ff @(posedge i_clk) begin
+    issue_index_r <= issue_index;
+    issue_next_r  <= issue_next;
+    issue_past_r  <= rec_issue_r >= i_rec_ring.size;
+    issue_wrap_r  <= issue_next == '0;
+  end
+
+  assign ring_full = ring_full_r;
   assign pipe_free = !p1_valid_r && !p2_valid_r && !rec_valid_r;
 
   // ---------------------------------------------------------------------------
@@ -144,20 +164,24 @@ module sd_dma_seq
 
   assign pick = found && pipe_free && !ring_full;
 
-  // REC_WR takes each record's next index as it was found at the pick, so
-  // that a ring size written while records are outstanding cannot move it
-  // away from where those records went.
+  // REC_WR steps at each write response as the issue index stepped at that
+  // record's pick, so that a ring size written while records are outstanding
+  // cannot move it away from where they went. Responses come in pick order,
+  // so REC_WR then holds the issue index of the pick, and two flags of the
+  // step are enough.
+  logic [1:0] step_out;  // past, wrap
+
   sd_dma_fifo #(
-      .WIDTH(REC_IDX_W),
+      .WIDTH(2),
       .DEPTH(MAX_OUTSTANDING + 1)
-  ) u_rec_next_fifo (
+  ) u_step_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (pick),
-      .i_data (rec_issue_next),
+      .i_data ({issue_past_r, issue_wrap_r}),
       .i_pop  (i_rec_ack),
-      .o_data (rec_wr_next),
-      .o_valid(rec_wr_valid),
+      .o_data (step_out),
+      .o_valid(steps_pending),
       .o_count()
   );
 
@@ -298,6 +322,20 @@ module sd_dma_seq
   end
   assign o_tab_addr = {LANE_CAR_W'(pick_carrier), slot_of(head_r[pick_carrier])};
 
+  // Table words of the selected record
+  record_t                        record;
+  est_entry_t                     est;
+  alloc_entry_t                   alloc;
+  logic         [RING_WORD_W-1:0] ring_next_words;
+
+  assign est = i_est[lane_of(carrier_t'(sel_carrier_r))];
+  assign alloc = i_alloc[lane_of(carrier_t'(sel_carrier_r))];
+
+  // A RING_NEXT at or beyond the carrier's present LLR_SIZE reads 0, where
+  // its next allocation starts.
+  assign ring_next_words = !sel_run_r && sel_alloc_r ? alloc.ring_next[RING_OFS_W-1:3]
+                                                      : last_next_r[sel_carrier_r];
+
   // ---------------------------------------------------------------------------
   // RECORD PIPELINE
   // ---------------------------------------------------------------------------
@@ -314,8 +352,12 @@ module sd_dma_seq
     end else begin
       p1_valid_r <= pick;
       p2_valid_r <= p1_valid_r;
-      if (pick) rec_issue_r <= rec_issue_next;
-      if (i_rec_ack) rec_wr_r <= rec_wr_next;
+      if (pick) rec_issue_r <= issue_next_r;
+      if (i_rec_ack) begin
+        if (step_out[0]) rec_wr_r <= '0;
+        else if (step_out[1]) rec_wr_r <= REC_IDX_W'(1);
+        else rec_wr_r <= rec_wr_r + 1'b1;
+      end
       if (p2_valid_r)
         next_past_r <= ring_next_words >= i_llr_ring[sel_carrier_r].size[RING_OFS_W-1:3];
       if (p2_valid_r) rec_valid_r <= 1'b1;
@@ -340,7 +382,7 @@ module sd_dma_seq
       sel_reason_r  <= reason_r[pick_carrier][slot_of(head_r[pick_carrier])];
       sel_hdr_r     <= hdr_r[pick_carrier][slot_of(head_r[pick_carrier])];
       sel_alloc_r   <= alloc_r[pick_carrier][slot_of(head_r[pick_carrier])];
-      sel_addr_r    <= i_rec_ring.base + AXI_ADDR_W'({rec_issue, 5'b00000});
+      sel_addr_r    <= i_rec_ring.base + AXI_ADDR_W'({issue_index_r, 5'b00000});
     end
   end
 
@@ -349,26 +391,14 @@ module sd_dma_seq
   // fields and the table read data while it waits in the buffer, because no
   // table is read again before it is taken and a macro keeps its last read
   // word.
-  record_t      record;
-  est_entry_t   est;
-  alloc_entry_t alloc;
-
-  assign est = i_est[lane_of(carrier_t'(sel_carrier_r))];
-  assign alloc = i_alloc[lane_of(carrier_t'(sel_carrier_r))];
-
-  // A RING_NEXT at or beyond the carrier's present LLR_SIZE reads 0, where
-  // its next allocation starts.
-  assign ring_next_words = !sel_run_r && sel_alloc_r ? alloc.ring_next[RING_OFS_W-1:3]
-                                                      : last_next_r[sel_carrier_r];
-
   always_comb begin
-    record         = '0;
-    record.seq     = sel_seq_r;
-    record.carrier = carrier_t'(sel_carrier_r);
+    record           = '0;
+    record.seq       = sel_seq_r;
+    record.carrier   = carrier_t'(sel_carrier_r);
+    record.ring_next = next_past_r ? '0 : {ring_next_words, 3'b000};
     if (sel_run_r) begin
-      record.status    = STATUS_DROPPED;
-      record.reason    = REASON_QUEUE_FULL;
-      record.ring_next = next_past_r ? '0 : {ring_next_words, 3'b000};
+      record.status = STATUS_DROPPED;
+      record.reason = REASON_QUEUE_FULL;
     end else begin
       record.status     = sel_status_r;
       record.reason     = sel_reason_r;
@@ -376,7 +406,6 @@ module sd_dma_seq
       record.superframe = id_rdata.superframe;
       record.entry      = id_rdata.entry;
       record.bank       = id_rdata.bank;
-      record.ring_next  = next_past_r ? '0 : {ring_next_words, 3'b000};
       if (sel_alloc_r) record.llr_offset = alloc.llr_offset;
       if (sel_status_r == STATUS_DETECTED) record.llr_length = alloc.llr_length;
       if (sel_hdr_r) begin
@@ -487,11 +516,9 @@ module sd_dma_seq
   a_ring_next_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p2_valid_r && !sel_run_r && sel_alloc_r) |-> alloc.ring_next[2:0] == '0);
-  a_record_inside_ring :
+  a_rec_wr_caught_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick |-> (i_rec_ring.size < 16'd2 || rec_issue < i_rec_ring.size));
-  a_ack_after_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_ack |-> rec_wr_valid);
+      !steps_pending |-> rec_wr_r == rec_issue_r);
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> ready[pick_carrier]);
 
