@@ -341,7 +341,16 @@ Most tests take a minute of wall time or less on one core. ``dv/long_tests.list`
      - 15 carriers at 2.67, 2 and 1 Msym/s, two superframes, and 12 aimed rewrites of a UW entry's symbols and threshold, with its length kept, inside the UW span of a burst that uses it, restored 300 to 3,000 clocks later. Bursts of that entry open at any time of a rewrite may end detected or missed, with LLRs and estimates unchecked. Every other record is checked in full, and every ticket must end in one record in order with the counters equal to the records (``interface.rst``, UW table). A detection with the restored entry is required
      - none
    * - ``top_llr_ring_move``
-     - 15 carriers at 2.67 and 2 Msym/s, two superframes, and three ring changes in the payload of a burst in superframe 1: carrier 3's LLR_BASE moves by 512 KB, carrier 10's LLR_SIZE doubles and carrier 15's LLR_SIZE is cut to half its LLR_WR. Records of bursts in flight are checked for order, identity and outcome only, later bursts of carriers 3 and 10 in full at the new base and size, and carrier 15's later bursts for order and identity, with LLR-space and LLR-overflow drops allowed and its ring fields unchecked. Every ticket must end in one record and the block must reach IDLE (``interface.rst``, Ordering and races). In ``make test-top_llr_ring_move`` carrier 15's ring was cut to 1,288 bytes at an LLR_WR of 2,584, and its next bursts were detected at offsets 2,584 and 1,584, past the end of the smaller ring, with RING_NEXT 1,584 and 1,184 (one ring size taken off, not the offset modulo the size). The third, at 1,184, lies inside it again. The specification does not say where allocation continues in that case
+     - 15 carriers at 2.67 and 2 Msym/s, two superframes, and three ring changes in the payload of a burst in superframe 1: carrier 3's LLR_BASE moves by 512 KB, carrier 10's LLR_SIZE doubles and carrier 15's LLR_SIZE is cut below its LLR_WR (to 1,664 bytes at an LLR_WR of 2,584, a size at which each later burst's fit does not depend on when the host frees space). Records of bursts in flight are checked for order, identity and outcome only, and their placement is free. The later bursts of all three carriers are checked in full, with their LLR beats exactly in their allocations inside the ring as written, RING_NEXT and LLR_WR below LLR_SIZE, and carrier 15's first allocation at offset 0. Every ticket must end in one record and the block must reach IDLE (``interface.rst``, Ordering and races)
+     - none
+   * - ``top_llr_ring_cut_idle``
+     - two superframes, then RUN cleared, IDLE and every record read, and three rings changed: carrier 6's moved and cut below LLR_WR (6,048 to 1,592 bytes) with LLR_RD written 0, carrier 5's cut below LLR_WR (to 2,144 bytes) with LLR_RD left at its old value, and carrier 14's cut to just above LLR_WR with LLR_RD written with LLR_WR. The same plan runs again, and every later burst must be detected with its first allocation at offset 0 (at LLR_WR for carrier 14), its LLR beats exactly in its allocation inside the new ring (wraps included), RING_NEXT and LLR_WR below LLR_SIZE and its LLRs and record checked in full. IDLE at the end
+     - none
+   * - ``top_rec_ring_cut_idle``, ``top_rec_ring_cut_idle_rd_kept``
+     - REC_SIZE 256, twelve records written and read, RUN cleared, IDLE, REC_SIZE cut to 8 with REC_RD written 0 (in the second test left at 12, and REC_BASE moved too), then three superframes with the host away for one of them, so that the ring fills. Every record must go to REC_BASE + 32 * k with k the next index below 8, never into a full ring, REC_RING_FULL must be set when the ring is full and not before, and REC_WR must end below 8 with the block IDLE
+     - none
+   * - ``top_ring_cut_running``
+     - the plan of ``top_llr_ring_move``, with the LLR rings of carriers 2, 9 and 13 cut below their LLR_WR in the payload of one of their bursts and the record ring cut from 256 to 8 records at a REC_WR of 134, without waiting for IDLE. The host takes each record as it was written on the bus. Bursts in flight at a change are checked for order and outcome only. Every later burst is checked in full, its LLR beats exactly in its allocation inside the ring as written and its record at the next index of the ring of 8, never into a full ring. IDLE at the end, with REC_WR at the index after the last record written
      - none
    * - ``top_random_1`` to ``top_random_8``
      - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks (on QPSK and pi/2-BPSK payloads of 400 symbols or more, as the specification sets no walk rate for the tracker), 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
@@ -1578,6 +1587,7 @@ Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default p
 * ``top_plan_full`` (97 s), ``top_uw_reserved`` (65 s), ``top_detect_uw32`` (75 s) and ``top_detect_uw48`` (55 s) passed with ``make test-<name>``, two at a time, on the revision before the rule for tickets of a busy carrier (Plan conflicts at a full queue).
 * With that rule ``top_queue_fate`` (31 s), ``top_smoke`` (69 s), ``top_miss`` (61 s), ``top_b2b`` (62 s) and ``top_plan_switch`` (109 s) passed, two at a time, and so did every unit test of sd_dma and sd_btp.
 * ``top_switch_decision`` (19 s), ``top_switch_window`` (7 s), ``top_run_stop_open`` (4 s), ``top_uw_rewrite`` (6 s) and ``top_llr_ring_move`` (5 s) passed with ``make test-<name>``, two at a time on the shared machine, and so did ``top_switch_again_int`` (30 s) and ``top_switch_again_ext`` (39 s) with the bank decision rule of ``design.rst`` in their model. On a copy of the bench that expected a request one clock before the decision to switch at that superframe, a window write set up in the clock before a switch to be taken, and an opening two clocks after w to take a ticket, the first three tests failed on exactly those checks.
+* After the rule for rings cut below their pointers (``interface.rst``, Memory), ``top_llr_ring_move`` (23 s), ``top_llr_ring_cut_idle`` (44 s), ``top_rec_ring_cut_idle`` (37 s), ``top_rec_ring_cut_idle_rd_kept`` (34 s), ``top_ring_cut_running`` (32 s), ``top_ring_race``, ``top_drop_run``, ``top_axi_drop``, ``top_apb_access``, ``top_quiesce`` and ``top_twin_axi_drop`` passed, two at a time, and so did every unit test of sd_dma but the two known failing ones (``dma.rst``, Verification).
 * Not run for this table: the other top-level tests and the other unit tests.
 
 The first version of ``top_aperture_out`` also sent 8PSK, and with the earlier seam rule of sd_est one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), as in ``top_seam_8psk`` then. For a while the test sent QPSK only. With the seam interpolation of sd_est it sends every modulation again and passes: 33 UWs outside the window (12 early, 21 late), all missed, 37 bursts detected inside with no bit error in 9,884, and 365 CARRIER_ACTIVE reads, 294 of them with a carrier active.

@@ -197,8 +197,20 @@ A record whose write gets an error response cannot be read back, but the model s
      - the R3 sequence across a plan switch, with the run's first and last tickets dropped for a plan reason
    * - dma_ring_next
      - records of one carrier back to back with and without allocation
+   * - dma_llr_cut_idle
+     - LLR rings of three carriers cut to at or below LLR_WR whenever the block is idle (24 cuts), LLR_RD written with LLR_WR or 0
+   * - dma_rec_cut_idle
+     - REC_SIZE cut to at or below REC_WR whenever the block is idle, with stalls
+   * - dma_rec_cut_stale_rd
+     - LLR and record rings cut with LLR_RD and REC_RD left at or beyond the new sizes, software away for 3,000 clocks
+   * - dma_ring_move_idle
+     - idle cuts that also move LLR_BASE and REC_BASE
+   * - dma_ring_cut_run_same_base
+     - 30 ring sizes changed at random clocks while traffic runs, bases kept
+   * - dma_ring_cut_run_1, dma_ring_cut_run_2
+     - the same with bases moved too, known failing (README, Known issues)
 
-All fourteen pass (``make test-<name>``), and dma_rec_error also passes on seeds 9 to 26 (``+seed=N``), which are not in the list.
+All pass but dma_ring_cut_run_1 and _2 (``make test-unit/dma``), and dma_rec_error also passes on seeds 9 to 26 (``+seed=N``), which are not in the list.
 The SymbiYosys run in ``formal/dma`` proves the sequencer at two carriers without a bound (k-induction with strengthening invariants, see the verification plan): records leave in sequence order, the queue and run account for every ticket without a record, open tickets stay in the queue, and a ready head leaves when the ring has room.
 
 Synthesis and layout

@@ -452,6 +452,10 @@ package sd_tb_env_pkg;
     int failed_checks[string];  // errors per kind of check
     string required_cover[$];  // cover points the test fails without
     bit ring_loose[16];  // LLR offset and RING_NEXT not checked
+    // Records (key carrier * 65536 + seq) of bursts in flight at a change of
+    // their carrier's ring: LLR offset and RING_NEXT are not checked, and the
+    // allocations after them continue at their RING_NEXT
+    bit ring_loose_rec[int];
     bit in_run[16];  // last record of the carrier was a drop-run record
     int run_bank[16];  // bank of the ticket behind that record
 
@@ -472,6 +476,7 @@ package sd_tb_env_pkg;
         alloc[c] = 0;
         alloc_known[c] = 1'b1;
       end
+      ring_loose_rec.delete();
     endfunction
 
     function real phase_tol_cycles(tx_burst b);
@@ -978,16 +983,28 @@ package sd_tb_env_pkg;
       bit with_alloc = r.status == 0 || (r.status == 2 && (r.reason == 5 || r.reason == 7));
       bit maybe_alloc = r.status == 2 && r.reason == 6;
       int expect_next;
+      int at;
       if (ring_loose[c]) return;
+      if (ring_loose_rec.exists(c * 65536 + r.seq)) begin
+        alloc[c] = r.ring_next;
+        alloc_known[c] = 1'b1;
+        return;
+      end
       if (size == 0) begin
         if (r.ring_next != 0 || r.llr_offset != 0)
           error($sformatf("%s: LLR ring fields set on a carrier without a ring", r.describe()),
                 "ring");
         return;
       end
-      if (with_alloc || (maybe_alloc && r.ring_next != alloc[c])) begin
-        if (alloc_known[c] && r.llr_offset != alloc[c])
-          error($sformatf("%s: LLR offset %0d, expected %0d", r.describe(), r.llr_offset, alloc[c]),
+      // An offset at or beyond LLR_SIZE counts as 0, after a smaller size
+      // was written; RING_NEXT is always below LLR_SIZE
+      at = (alloc[c] >= size) ? 0 : alloc[c];
+      if (r.ring_next >= size)
+        error($sformatf("%s: RING_NEXT %0d at or beyond LLR_SIZE %0d", r.describe(), r.ring_next, size),
+              "ring");
+      if (with_alloc || (maybe_alloc && r.ring_next != at)) begin
+        if (alloc_known[c] && r.llr_offset != at)
+          error($sformatf("%s: LLR offset %0d, expected %0d", r.describe(), r.llr_offset, at),
                 "ring");
         expect_next = (r.llr_offset + step) % size;
         if (r.ring_next != expect_next)
@@ -995,9 +1012,9 @@ package sd_tb_env_pkg;
                 ), "ring");
         alloc[c] = r.ring_next;
         alloc_known[c] = 1'b1;
-      end else if (alloc_known[c] && r.ring_next != alloc[c])
+      end else if (alloc_known[c] && r.ring_next != at)
         error($sformatf(
-              "%s: RING_NEXT %0d, expected %0d (no allocation)", r.describe(), r.ring_next, alloc[c]
+              "%s: RING_NEXT %0d, expected %0d (no allocation)", r.describe(), r.ring_next, at
               ), "ring");
     endfunction
 
@@ -1103,6 +1120,17 @@ package sd_tb_env_pkg;
     bit hammer;  // rewrite the read pointers between polls
     int last_next[16];  // RING_NEXT of the carrier's last record
     int hammer_writes;
+    // After REC_SIZE is written at or below REC_WR, REC_WR counts as 0 until
+    // the first record is written into the smaller ring
+    bit stale_wr_ok;
+    // Records taken as the hardware wrote them, in the order of their
+    // writes, for rings resized while records are in flight: a test's port
+    // watcher queues each record whose write was acknowledged, with its
+    // address, its words from the bus and the REC_RD value that frees its slot
+    bit by_address;
+    int unsigned addr_q[$];
+    int next_q[$];
+    bit [63:0] words_q[$][4];
 
     function new(apb_driver apb, axi_slave mem, scoreboard sb, virtual sd_tb_top_if top);
       this.apb = apb;
@@ -1112,9 +1140,20 @@ package sd_tb_env_pkg;
     endfunction
 
     function rec_item fetch(int k);
+      return fetch_at(rec_base + 32 * k, k);
+    endfunction
+
+    function rec_item fetch_at(int unsigned addr, int k);
+      bit [63:0] w[4];
+      for (int i = 0; i < 4; i++) w[i] = mem.read_word(addr + 8 * i);
+      return fetch_words(w, k);
+    endfunction
+
+    // A record from its four words, with its LLRs from memory
+    function rec_item fetch_words(bit [63:0] w[4], int k);
       rec_item r = new();
       r.index = k;
-      for (int i = 0; i < 4; i++) r.w[i] = mem.read_word(rec_base + 32 * k + 8 * i);
+      r.w = w;
       r.decode();
       if (top != null) r.t_seen = top.now;
       if (r.status == 0 && carrier_valid(r.carrier) && llr_size[r.carrier] > 0) begin
@@ -1142,27 +1181,49 @@ package sd_tb_env_pkg;
       return r;
     endfunction
 
+    // One record read and handed back
+    task automatic take(rec_item r);
+      items.push_back(r);
+      sb.check(r);
+      seen++;
+      if (rd_index == 0) sb.hit("record_ring_wrap");
+      if (carrier_valid(r.carrier)) last_next[r.carrier] = r.ring_next;
+      if (consume) begin
+        if (carrier_valid(r.carrier)) apb.wr(REG_LLR + 16 * r.carrier + 8, r.ring_next);
+        apb.wr(REG_REC_RD, rd_index);
+      end
+    endtask
+
     task automatic service();
       int unsigned wr;
       apb.rd(REG_REC_WR, wr);
       wr &= 16'hffff;
+      if (by_address) begin
+        while (addr_q.size() > 0) begin
+          int unsigned a = addr_q.pop_front();
+          bit [63:0] w[4];
+          rec_item r;
+          // w = words_q.pop_front() in the declaration loses words in Verilator 5.052
+          w = words_q[0];
+          void'(words_q.pop_front());
+          r = fetch_words(w, int'((a - rec_base) / 32));
+          rd_index = next_q.pop_front();
+          take(r);
+        end
+        return;
+      end
+      if (wr >= rec_size && stale_wr_ok) wr = 0;
       if (wr >= rec_size) begin
         $display("ERROR: REC_WR %0d outside a ring of %0d", wr, rec_size);
         sb.errors++;
         return;
       end
+      if (rd_index >= rec_size) rd_index = 0;
       while (rd_index != wr) begin
         rec_item r = fetch(rd_index);
-        items.push_back(r);
-        sb.check(r);
-        seen++;
+        stale_wr_ok = 1'b0;
         rd_index = (rd_index + 1) % rec_size;
-        if (rd_index == 0) sb.hit("record_ring_wrap");
-        if (carrier_valid(r.carrier)) last_next[r.carrier] = r.ring_next;
-        if (consume) begin
-          if (carrier_valid(r.carrier)) apb.wr(REG_LLR + 16 * r.carrier + 8, r.ring_next);
-          apb.wr(REG_REC_RD, rd_index);
-        end
+        take(r);
       end
     endtask
 

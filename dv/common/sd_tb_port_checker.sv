@@ -76,9 +76,33 @@ module sd_tb_port_checker
                    o_awvalid |-> o_awburst == 2'd1 && o_awsize == 3'd3 && o_awlen <= 8'd15 && o_awcache == 4'b0011 && o_awprot == 3'b000 && o_awaddr[2:0] == 3'd0)
   else $error("AW burst type, size, length, cache, prot or alignment");
 
+  // An LLR write burst issued in the clock of an LLR_BASE write may cross a
+  // 4 KB boundary (doc/interface.rst, Ordering and races): an AW first valid
+  // within two clocks of the access phase of such a write is exempt
+  longint clocks_n;
+  longint llr_base_w = -100;  // clock of the access phase of the last LLR_BASE write
+  longint aw_first;  // clock in which the AW on the port was first valid
+  logic   aw_waiting;  // AWVALID without AWREADY in the last clock
+  longint aw_issue;
+  logic   aw_base_race;
+
+  always_ff @(posedge i_clk) begin
+    clocks_n <= clocks_n + 1;
+    if (i_psel && i_penable && o_pready && i_pwrite && !o_pslverr && i_paddr >= 16'h0100 &&
+        i_paddr < 16'h0200 && i_paddr[3:0] == 4'h0)
+      llr_base_w <= clocks_n;
+    aw_waiting <= i_rst_n && o_awvalid && !i_awready;
+    if (o_awvalid && !aw_waiting) aw_first <= clocks_n;
+  end
+
+  always_comb begin
+    aw_issue = aw_waiting ? aw_first : clocks_n;
+    aw_base_race = aw_issue >= llr_base_w && aw_issue <= llr_base_w + 2;
+  end
+
   a_aw_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_awvalid |-> ({1'b0, o_awaddr[11:0]} + 13'((o_awlen + 1) * 8)) <= 13'd4096)
+                   o_awvalid && !aw_base_race |-> ({1'b0, o_awaddr[11:0]} + 13'((o_awlen + 1) * 8)) <= 13'd4096)
   else $error("AW burst crosses a 4 KB boundary");
 
   // AXI WRITE DATA
@@ -143,11 +167,16 @@ module sd_tb_port_checker
   // word 0 of every record write. Records of a carrier must carry
   // consecutive sequence numbers from 0 after reset, so none is lost or
   // written twice. W may lead AW, so first beats and AW kinds wait in queues.
+  // A record selected before a write to REC_BASE or REC_SIZE may still be
+  // placed by the ring as it was, so a write into the ring before the last
+  // change counts as a record too.
   localparam logic [15:0] REG_REC_BASE_ADDR = 16'h040;
   localparam logic [15:0] REG_REC_SIZE_ADDR = 16'h044;
 
   logic [31:0] rec_base;
   logic [15:0] rec_size;
+  logic [31:0] rec_base_old;
+  logic [15:0] rec_size_old;
   logic        w_first;
   logic        rec_order_bad;
   logic        rec_seen;
@@ -167,6 +196,8 @@ module sd_tb_port_checker
     if (!i_rst_n) begin
       rec_base <= '0;
       rec_size <= '0;
+      rec_base_old <= '0;
+      rec_size_old <= '0;
       w_first  <= 1'b1;
       for (int c = 0; c < NUM_CARRIERS; c++) rec_next_seq[c] <= '0;
       aw_is_record.delete();
@@ -183,8 +214,13 @@ module sd_tb_port_checker
       end
       rec_base <= base_next;
       rec_size <= size_next;
+      if (base_next != rec_base || size_next != rec_size) begin
+        rec_base_old <= rec_base;
+        rec_size_old <= rec_size;
+      end
       if (o_awvalid && i_awready)
-        aw_is_record.push_back(o_awaddr >= rec_base && o_awaddr < rec_base + 32 * rec_size);
+        aw_is_record.push_back((o_awaddr >= rec_base && o_awaddr < rec_base + 32 * rec_size) ||
+                               (o_awaddr >= rec_base_old && o_awaddr < rec_base_old + 32 * rec_size_old));
       if (o_wvalid && i_wready) begin
         if (w_first) w_first_beat.push_back(o_wdata);
         w_first <= o_wlast;

@@ -802,6 +802,7 @@ class feature_tests extends lane_tests;
   `include "sd_top_scale_tests.svh"
   `include "sd_top_slip_tests.svh"
   `include "sd_top_power_tests.svh"
+  `include "sd_top_ring_tests.svh"
   `include "sd_top_race_tests.svh"
 
   virtual task automatic run();
@@ -839,6 +840,7 @@ class feature_tests extends lane_tests;
       "switch_again_int": switch_again(1'b0);
       "switch_again_ext": switch_again(1'b1);
       "switch_decision", "switch_window", "run_stop_open", "uw_rewrite", "llr_ring_move": run_race(name);
+      "llr_ring_cut_idle", "rec_ring_cut_idle", "rec_ring_cut_idle_rd_kept", "ring_cut_running": run_ring(name);
       "b2b": begin
         require('{"detected_back_to_back"});
         super.run();

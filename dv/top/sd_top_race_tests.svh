@@ -605,15 +605,26 @@
   // LLR RINGS MOVED WHILE BURSTS ARE IN FLIGHT
   // ---------------------------------------------------------------------------
   // While a burst of the carrier is in its payload, carrier 3's LLR_BASE
-  // moves, carrier 10's LLR_SIZE doubles and carrier 15's LLR_SIZE halves
-  // below its LLR_WR. The specification leaves the placement of the bursts
-  // in flight undefined, but no record may be lost and the block must reach
-  // IDLE. The bursts in flight, and those whose record the host may read
-  // after the change, are checked for order, identity and outcome only. Later bursts of carrier 3 are checked in full at the new base, and
-  // those of carrier 10 with the new size. Carrier 15's later bursts are
-  // checked for order and identity only, may be dropped for LLR space or
-  // overflow, and its ring fields are not checked, because the specification
-  // does not say where allocation continues past the end of a smaller ring.
+  // moves, carrier 10's LLR_SIZE doubles and carrier 15's LLR_SIZE is cut to
+  // about half its LLR_WR. The specification applies a ring written while
+  // the block is not idle to the LLRs of every burst that opens after the
+  // write, and lets those of bursts in flight be placed by the old registers,
+  // the new ones or a mix of the two, with RING_NEXT and LLR_WR counting them
+  // as placed. A burst in flight at a change (opened by 64 clocks after it,
+  // with its feed need less than two lane drains before it) is checked for
+  // order, identity and outcome only, with its LLR placement, offset and
+  // RING_NEXT free and the carrier's next allocation at its RING_NEXT; on the
+  // shrunk ring it may also be dropped for LLR space or overflow. Every later
+  // burst of the three carriers is checked in full, placement included: its
+  // LLR offset follows the previous RING_NEXT (an offset at or beyond
+  // LLR_SIZE counting as 0), RING_NEXT and LLR_WR stay below LLR_SIZE, and
+  // the carrier's LLR writes since the change end with exactly the beats of
+  // the later bursts' allocations in the ring as written (rw_llr_exact),
+  // after those of the bursts in flight, which are only counted. The shrunk
+  // ring is sized so that each later burst surely fits or never does
+  // (ring_fates), and the model expects exactly those that never fit to be
+  // dropped for LLR space. No record may be lost, and the block must reach
+  // IDLE.
   task automatic llr_ring_move();
     plan_knobs k = all_carriers();
     plan_gen g;
@@ -623,6 +634,8 @@
     int shrunk = 15;
     int targets[3] = '{3, 10, 15};
     longint at[3];
+    int first_full[3];
+    int size[3];
     int unsigned v;
     k.periods = '{24.0, 32.0};
     k.alternate = 1'b1;
@@ -640,6 +653,9 @@
     env.reset(8, 1'b1);
     g = new(k, env.sf_len);
     b = g.make(env.uw);
+    fork
+      ring_watch();
+    join_none
     env.program_common();
     env.start_plan(b, 2);
 
@@ -653,55 +669,52 @@
           at[i] = longint'(x.t_s + (x.uw_len + 24) * x.period);
       end
       if (at[i] < 0) env.error($sformatf("carrier %0d has no burst in superframe 1 to move its ring under", c));
+      first_full[i] = first_after(c, real'(at[i]) + 64.0);
     end
 
-    // Records of bursts in flight at a change, and every later one of the
-    // shrunk ring
+    // Records of bursts in flight at a change
     foreach (targets[i]) begin
       int c = targets[i];
       foreach (env.pred.expected[c][j]) begin
         exp_record r = env.pred.expected[c][j];
         tx_burst x = r.burst;
-        if (x == null || at[i] < 0) continue;
-        if (c == shrunk && x.t_open > real'(at[i])) begin
-          r.allowed |= OK_LLR_SPACE | OK_LLR_OVERFLOW;
-          r.burst = null;
-          r.note = "after the ring shrank";
-        end else if (x.t_open <= real'(at[i]) + 64.0 && x.need_end + 2.0 * LANE_DRAIN >= real'(at[i])) begin
-          if (c == shrunk) r.allowed |= OK_LLR_SPACE | OK_LLR_OVERFLOW;
-          r.burst = null;
-          r.note = "in flight when the ring changed";
-        end
+        if (x == null || at[i] < 0 || j >= first_full[i] || x.need_end + 2.0 * LANE_DRAIN < real'(at[i])) continue;
+        if (c == shrunk) r.allowed |= OK_LLR_SPACE | OK_LLR_OVERFLOW;
+        r.burst = null;
+        r.note = "in flight when the ring changed";
+        env.sb.ring_loose_rec[c * 65536 + r.seq] = 1'b1;
+        rw_llr_loose[c * 65536 + r.seq] = 1'b1;
+        rw_llr_loose_left[c]++;
       end
     end
 
     fork
       begin
         env.wait_time(at[0]);
+        rw_llr_logging[moved] = 1'b1;
         env.apb.wr(REG_LLR + 16 * moved, LLR_BASE_ADDR + moved * LLR_STRIDE + 32'h8_0000);
         env.mon.llr_base[moved] = LLR_BASE_ADDR + moved * LLR_STRIDE + 32'h8_0000;
+        size[0] = env.llr_ring_size[moved];
         $display("carrier %0d: LLR_BASE moved at %0d", moved, env.top.now);
         env.sb.hit("llr_base_moved_in_flight");
       end
       begin
         env.wait_time(at[1]);
+        rw_llr_logging[grown] = 1'b1;
         env.apb.wr(REG_LLR + 16 * grown + 4, 2 * env.llr_ring_size[grown]);
         env.mon.llr_size[grown] = 2 * env.llr_ring_size[grown];
         env.sb.llr_size[grown] = 2 * env.llr_ring_size[grown];
+        size[1] = 2 * env.llr_ring_size[grown];
         $display("carrier %0d: LLR_SIZE doubled at %0d", grown, env.top.now);
         env.sb.hit("llr_size_grown_in_flight");
       end
       begin
-        int size;
+        int unsigned wr;
         env.wait_time(at[2]);
-        env.apb.rd(REG_LLR + 16 * shrunk + 12, v);
-        size = ((v / 2) / 8) * 8;
-        if (size < 64) size = 64;
-        env.apb.wr(REG_LLR + 16 * shrunk + 4, size);
-        env.mon.llr_size[shrunk] = size;
-        env.sb.ring_loose[shrunk] = 1'b1;
-        $display("carrier %0d: LLR_SIZE cut to %0d bytes at %0d with LLR_WR %0d", shrunk, size, env.top.now, v);
-        if (size < v) env.sb.hit("llr_size_shrunk_in_flight");
+        rw_llr_logging[shrunk] = 1'b1;
+        cut_llr_running(shrunk, first_full[2], size[2], wr);
+        $display("carrier %0d: LLR_SIZE cut to %0d bytes at %0d with LLR_WR %0d", shrunk, size[2], env.top.now, wr);
+        if (size[2] < int'(wr)) env.sb.hit("llr_size_shrunk_in_flight");
       end
     join
     env.stop_at_frame(2);
@@ -716,14 +729,20 @@
         if (r.carrier != targets[i] || r.seq >= env.pred.expected[r.carrier].size()) continue;
         x = env.pred.expected[r.carrier][r.seq];
         if (x.burst == null && x.note != "") loose++;
-        else if (x.t_open > real'(at[i])) full_after++;
+        else if (r.seq >= first_full[i]) full_after++;
         if (r.llr_offset + r.llr_length > reach) reach = r.llr_offset + r.llr_length;
-        if (targets[i] == shrunk && x.t_open > real'(at[i]))
+        if (targets[i] == shrunk && r.seq >= first_full[i])
           $display("  %s, ring of %0d bytes", r.describe(), env.mon.llr_size[shrunk]);
       end
       $display("carrier %0d: %0d records checked for order and outcome only, %0d later ones in full, LLRs reach offset %0d",
                targets[i], loose, full_after, reach);
+      if (full_after == 0) env.error($sformatf("carrier %0d: no burst after the change checked in full", targets[i]));
+      later_ring_check(targets[i], first_full[i], size[i], -1, $sformatf("carrier %0d", targets[i]));
+      rw_llr_exact(targets[i], first_full[i], env.mon.llr_base[targets[i]], size[i], 1'b1,
+                   $sformatf("carrier %0d", targets[i]));
     end
+    $display("ring watch: %0d records and %0d LLR beats checked for placement, %0d errors", rw_rec_written,
+             rw_llr_beats, rw_errors);
   endtask
 
   task automatic run_race(string test);
