@@ -1588,6 +1588,7 @@ Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default p
 * With that rule ``top_queue_fate`` (31 s), ``top_smoke`` (69 s), ``top_miss`` (61 s), ``top_b2b`` (62 s) and ``top_plan_switch`` (109 s) passed, two at a time, and so did every unit test of sd_dma and sd_btp.
 * ``top_switch_decision`` (19 s), ``top_switch_window`` (7 s), ``top_run_stop_open`` (4 s), ``top_uw_rewrite`` (6 s) and ``top_llr_ring_move`` (5 s) passed with ``make test-<name>``, two at a time on the shared machine, and so did ``top_switch_again_int`` (30 s) and ``top_switch_again_ext`` (39 s) with the bank decision rule of ``design.rst`` in their model. On a copy of the bench that expected a request one clock before the decision to switch at that superframe, a window write set up in the clock before a switch to be taken, and an opening two clocks after w to take a ticket, the first three tests failed on exactly those checks.
 * After the rule for rings cut below their pointers (``interface.rst``, Memory), ``top_llr_ring_move`` (23 s), ``top_llr_ring_cut_idle`` (44 s), ``top_rec_ring_cut_idle`` (37 s), ``top_rec_ring_cut_idle_rd_kept`` (34 s), ``top_ring_cut_running`` (32 s), ``top_ring_race``, ``top_drop_run``, ``top_axi_drop``, ``top_apb_access``, ``top_quiesce`` and ``top_twin_axi_drop`` passed, two at a time, and so did every unit test of sd_dma but the two known failing ones (``dma.rst``, Verification).
+  With the RTL of sd_dma from before that rule and the same testbench, ``top_llr_ring_cut_idle`` failed (carrier 6's first burst after the cut dropped for LLR space with RING_NEXT 6,048 in a ring of 1,592 bytes), ``top_rec_ring_cut_idle`` failed (REC_RING_FULL with an empty ring of 8, no record written, the block not idle and the cycle watchdog) and ``top_ring_cut_running`` failed (carrier 9's burst at offset 1,456 of a ring of 728 bytes).
 * Not run for this table: the other top-level tests and the other unit tests.
 
 The first version of ``top_aperture_out`` also sent 8PSK, and with the earlier seam rule of sd_est one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), as in ``top_seam_8psk`` then. For a while the test sent QPSK only. With the seam interpolation of sd_est it sends every modulation again and passes: 33 UWs outside the window (12 early, 21 late), all missed, 37 bursts detected inside with no bit error in 9,884, and 365 CARRIER_ACTIVE reads, 294 of them with a carrier active.
