@@ -673,7 +673,7 @@ Results
 ^^^^^^^
 
 Every check below ran on the netlists of ``make synth`` on this RTL (Synthesis results).
-These runs and that ``make synth`` shared the 8-core machine with three layout runs in detailed routing (load average 9 to 17), so no time in this section or in Synthesis results is that of an idle machine.
+These runs (``GATE_JOBS`` at its default of 3) and that ``make synth`` shared the 8-core machine with three layout runs in detailed routing and with simulations (load average about 10), so no time in this section or in Synthesis results is that of an idle machine.
 
 .. list-table:: Gate-level checks on this RTL
    :header-rows: 1
@@ -685,19 +685,19 @@ These runs and that ``make synth`` shared the 8-core machine with three layout r
    * - ``make gate-reset``
      - the eleven units and the second lane's ``sd_tune``
      - pass, all 12
-     - 117 s
-   * - ``make gate-top GATE_JOBS=2``
+     - 434 s
+   * - ``make gate-top``
      - the same 12, with ``sd_bdm`` and ``sd_lane`` in RTL
      - ``gate_mix`` passes
-     - 1,922 s
+     - 3,928 s
    * - ``make gate-chip``
      - whole chip
      - pass
-     - 114 s
-   * - ``make gate-chip-top GATE_JOBS=2``
+     - 364 s
+   * - ``make gate-chip-top``
      - whole chip
      - ``gate_mix`` passes
-     - 1,640 s
+     - 4,101 s
 
 Every unit netlist leaves reset from X with every control output known at the end of reset and on each of the 64 clocks after it.
 In every unit but ``sd_fe`` some data outputs stay unknown while their valid is low (``o_win`` of ``sd_regs``, the AXI address and write data of ``sd_dma``, for example), and these are only reported.
@@ -713,73 +713,73 @@ The table gives the cells of each unit before buffering (Synthesis results), whi
      - result
    * - sd_fe
      - 8,981
-     - 0.57 s, 0.09 GB
-     - 0.58 s, 0.04 GB
+     - 1.15 s, 0.09 GB
+     - 0.87 s, 0.04 GB
      - pass
    * - sd_regs
      - 15,884
-     - 0.91 s, 0.18 GB
-     - 0.60 s, 0.07 GB
+     - 6.0 s, 0.18 GB
+     - 2.7 s, 0.07 GB
      - pass
    * - sd_map
      - 19,422
-     - 0.91 s, 0.18 GB
-     - 0.64 s, 0.07 GB
+     - 2.8 s, 0.18 GB
+     - 2.1 s, 0.07 GB
      - pass
    * - sd_tune (lane 0, lane 1)
      - 71,292, 71,292
-     - 3.5 s, 3.0 s, 0.70 GB
-     - 2.1 s, 2.3 s, 0.26 GB
+     - 8.7 s, 8.6 s, 0.70 GB
+     - 7.9 s, 10.0 s, 0.26 GB
      - pass, pass
    * - sd_dma
-     - 71,226
-     - 3.0 s, 0.70 GB
-     - 2.1 s, 0.26 GB
+     - 72,085
+     - 11.0 s, 0.71 GB
+     - 12.2 s, 0.26 GB
      - pass
    * - sd_trk
      - 88,292
-     - 3.0 s, 0.70 GB
-     - 1.9 s, 0.25 GB
+     - 11.6 s, 0.70 GB
+     - 9.9 s, 0.25 GB
      - pass
    * - sd_btp
      - 151,895
-     - 5.5 s, 1.30 GB
-     - 3.6 s, 0.46 GB
+     - 22.4 s, 1.30 GB
+     - 16.8 s, 0.46 GB
      - pass
    * - sd_chan
      - 268,282
-     - 10.6 s, 2.14 GB
-     - 7.3 s, 0.77 GB
+     - 32.1 s, 2.14 GB
+     - 29.2 s, 0.77 GB
      - pass
    * - sd_mf
      - 283,826
-     - 11.9 s, 2.31 GB
-     - 7.3 s, 0.82 GB
+     - 34.0 s, 2.31 GB
+     - 32.7 s, 0.82 GB
      - pass
    * - sd_det
      - 337,109
-     - 13.9 s, 2.76 GB
-     - 9.9 s, 0.99 GB
+     - 38.3 s, 2.76 GB
+     - 41.0 s, 0.99 GB
      - pass
    * - sd_est
      - 252,916
-     - 9.6 s, 2.17 GB
-     - 6.5 s, 0.78 GB
+     - 34.0 s, 2.17 GB
+     - 36.9 s, 0.78 GB
      - pass
 
 ``make gate-chip`` finds every checked output known at the end of reset and on every clock after it.
 The ID and STATUS reads return 0x53440100 and 0x00000001 with ``o_pslverr`` low.
 The AXI address and write data stay unknown while their valid is low, and are only reported.
-``inline_cells.py`` inlines 987,697 cells and drops 656,899 buffers.
-Icarus compiled the chip in 72.6 s with a peak of 5.44 GB and ran it in 22.3 s with 1.80 GB.
+``inline_cells.py`` inlines 988,592 cells and drops 656,871 buffers.
+Icarus compiled the chip in 224.3 s with a peak of 5.44 GB and ran it in 82.0 s with 1.80 GB.
 
 ``make gate-top`` takes all eleven units and the second lane's ``sd_tune`` from their buffered netlists.
-These hold 9,045 cells (``sd_fe``), 270,340 (``sd_chan``), 71,469 in each lane (``sd_tune``), 284,035 (``sd_mf``), 337,653 (``sd_det``), 253,283 (``sd_est``), 88,435 (``sd_trk``), 19,515 (``sd_map``), 152,090 (``sd_btp``), 71,356 (``sd_dma``) and 15,904 (``sd_regs``).
+These hold 9,045 cells (``sd_fe``), 270,340 (``sd_chan``), 71,469 in each lane (``sd_tune``), 284,035 (``sd_mf``), 337,653 (``sd_det``), 253,283 (``sd_est``), 88,435 (``sd_trk``), 19,515 (``sd_map``), 152,090 (``sd_btp``), 72,223 (``sd_dma``) and 15,904 (``sd_regs``).
 In both runs ``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536.
 The testbench, the APB and AXI checkers and the scoreboard counted no error, and the test carried every modulation with both LLR widths in both lanes (26 AXI bursts, 192 beats).
 ``gate_mix`` writes ``PLAN_SWITCH`` once, to start its plan, so no request meets a pending switch in these runs.
 
-.. list-table:: Top-level test on netlists in Verilator (``GATE_JOBS=2``)
+.. list-table:: Top-level test on netlists in Verilator (``GATE_JOBS=3``)
    :header-rows: 1
 
    * - step
@@ -787,16 +787,16 @@ The testbench, the APB and AXI checkers and the scoreboard counted no error, and
      - ``make gate-chip-top``
    * - inlining (``inline_cells.py --two-state``)
      - not recorded
-     - 17.0 s, 0.78 GB
+     - not recorded
    * - Verilation
-     - 711 s, 13.27 GB
-     - 728 s, 13.28 GB
+     - 1,325 s, 13.28 GB
+     - 1,312 s, 13.28 GB
    * - C++ compile, two jobs
-     - 1,038 s, 1.05 GB largest process, 1.94 GB in all
-     - 717 s, 1.07 GB largest process, 1.86 GB in all
+     - 2,278 s, 1.06 GB largest process, 2.28 GB in all
+     - 2,430 s, 1.08 GB largest process, 2.16 GB in all
    * - ``gate_mix``
-     - 146.5 s, 75 MB
-     - 175 s, 74 MB
+     - 218.1 s, 75 MB
+     - 272.6 s, 75 MB
 
 Verilation needs about 13.3 GB in either target, so the two builds cannot run side by side on a machine of 23 GB.
 
@@ -881,9 +881,9 @@ Cells and area are for one instance, so the lane units (``sd_tune`` to ``sd_map`
 Cells, flops and area are counted before buffering.
 Area is standard-cell area only, and the macro column gives the Liberty area of the unit's SRAM macros.
 
-Every figure below comes from one ``make synth JOBS=2`` on this RTL, started from an empty build folder (``build/synth/summary.txt``).
-It passed in 1,272 s (21 min), and its largest process, the timing of the whole design, peaked at 6.58 GB.
-The last column gives the seconds of each unit's flow synthesis, and the glue took 4 s.
+Every figure below comes from one ``make synth JOBS=3`` on this RTL, started from an empty build folder (``build/synth/summary.txt``).
+It passed in 3,343 s (56 min) beside three layout runs, and its peak memory was not recorded (6.58 GB for the timing of the whole design in an earlier run of the same target).
+The last column gives the seconds of each unit's flow synthesis, and the glue took 11 s.
 
 .. list-table:: Cells, flops, area and slack per unit (``make synth``, slow corner, 15.625 ns)
    :header-rows: 1
@@ -903,7 +903,7 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 0
      - 8.295 / 8.269
      - 64
-     - 18
+     - 75
    * - sd_chan
      - 268,282
      - 11,875
@@ -911,7 +911,7 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 0
      - 3.090 / 3.353
      - 2,058
-     - 333
+     - 1,508
    * - sd_tune (each lane)
      - 71,292
      - 8,103
@@ -919,7 +919,7 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 16 (841,934)
      - 7.884 / 7.765
      - 177
-     - 105 (lane 0), 96 (lane 1)
+     - 346 (lane 0), 362 (lane 1)
    * - sd_mf
      - 283,826
      - 16,462
@@ -927,7 +927,7 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 0
      - 4.296 / 4.296
      - 209
-     - 307
+     - 1,485
    * - sd_det
      - 337,109
      - 27,350
@@ -935,7 +935,7 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 0
      - 1.870 / 1.872
      - 544
-     - 213
+     - 1,129
    * - sd_est
      - 252,916
      - 14,706
@@ -943,7 +943,7 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 2 (527,892)
      - 2.662 / 2.662
      - 367
-     - 335
+     - 1,023
    * - sd_trk
      - 88,292
      - 3,259
@@ -951,7 +951,7 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 0
      - 2.754 / 2.754
      - 143
-     - 110
+     - 321
    * - sd_map
      - 19,422
      - 874
@@ -959,7 +959,7 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 0
      - 7.401 / 7.117
      - 93
-     - 42
+     - 152
    * - sd_btp
      - 151,895
      - 14,583
@@ -967,15 +967,15 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 3 (578,381)
      - -0.143 / 2.377
      - 195
-     - 151
+     - 453
    * - sd_dma
-     - 71,226
-     - 9,444
-     - 1,113,570
+     - 72,085
+     - 9,504
+     - 1,123,811
      - 22 (1,506,825)
-     - 4.102 / 4.102
-     - 130
-     - 98
+     - 3.993 / 3.993
+     - 138
+     - 307
    * - sd_regs
      - 15,884
      - 2,764
@@ -983,7 +983,7 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 0
      - 9.184 / 9.044
      - 20
-     - 19
+     - 71
 
 Every unit meets 15.625 ns after ``repair_design``, and the chip is built from those buffered netlists.
 The worst paths after buffering are these:
@@ -1014,19 +1014,19 @@ The whole design
    * - figure
      - value
    * - standard cells, before buffering
-     - 2,621,984
+     - 2,622,843
    * - flops
-     - 180,748
+     - 180,808
    * - standard-cell area
-     - 36,036,441 um2 (36.0 mm2)
+     - 36,046,682 um2 (36.0 mm2)
    * - SRAM macros
      - 61 (4,824,860 um2, 4.8 mm2)
    * - worst setup slack, joined netlist
-     - 2.377 ns, 0 of 183,785 endpoints failing (total 0 ns), inside ``sd_btp_fetch`` from ``u_btp/u_fetch/sel_ptr_r[15]`` into ``o_cand[4]``
+     - 2.377 ns, 0 of 183,845 endpoints failing (total 0 ns), inside ``sd_btp_fetch`` from ``u_btp/u_fetch/sel_ptr_r[15]`` into ``o_cand[4]``
    * - next worst paths
      - 2.754 ns in ``sd_trk`` (both lanes), 3.122 ns inside ``sd_btp_fetch`` from ``scan_hot_r`` into ``ptr_r``
    * - worst hold slack, ideal clocks
-     - -0.708 ns (total -890.9 ns), from ``g_lane[0].u_lane/u_est/item_r[0]`` into the data input of a sample-ring macro
+     - -0.708 ns (total -896.1 ns), from ``g_lane[0].u_lane/u_est/item_r[0]`` into the data input of a sample-ring macro
    * - worst unit after ``repair_design``
      - ``sd_det``, 1.872 ns, on a path from an input port
 

@@ -78,7 +78,7 @@ Done:
 - Every feature of the requirements is built and reached from the ports. doc/verification.rst names the top-level test of each feature, and the few that are checked in unit tests only.
 - The BER, detection and phase targets, the line and branch coverage and the mutant target are met (Measured results). The power target is met for a plan with burst lengths and apertures over their full ranges and missed for a plan of 64-symbol bursts (Known issues).
 - Every unit and the joined chip meet 64 MHz at the slow corner before layout (`make synth` on this revision's RTL, worst setup slack 1.872 ns in sd_det after `repair_design` and 2.377 ns joined). Every layout run's own synthesis meets it too (`make synth-<run>`, doc/units/syn.rst, Layout runs), except that sd_trk_lc2_rest has not been synthesized with the gear of the carrier loop, which the whole sd_trk of `make synth` contains.
-- The whole chip's netlist of that `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results), and so do the netlists of all eleven units with sd_bdm and sd_lane in RTL (`make gate-top`). The whole chip's build took 12 minutes (728 s) and 13.3 GB to Verilate and 12 minutes (717 s) to compile with two jobs, and the test 175 s, on the 8-core machine beside three layout runs in detailed routing (load average 9 to 17). On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`), and the whole chip reads ID and STATUS at their reset values.
+- The whole chip's netlist of that `make synth` passes the top-level test top_gate_mix in Verilator (`make gate-chip-top`, Measured results), and so do the netlists of all eleven units with sd_bdm and sd_lane in RTL (`make gate-top`). The whole chip's build took 22 minutes (1,312 s) and 13.3 GB to Verilate and 41 minutes (2,430 s) to compile with three jobs, and the test 273 s, on the 8-core machine beside three layout runs in detailed routing and the CI run (load average up to 28). On the netlists of the same `make synth`, every unit netlist and the whole chip's netlist leave reset from X with every control output known in Icarus (`make gate-reset`, `make gate-chip`), and the whole chip reads ID and STATUS at their reset values.
 
 Not done:
 
@@ -130,7 +130,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | cycle slips of detected 96-symbol bursts at Es/N0 10 dB, UW 32 / 48 / 64 | none (the requirements' invariant) | QPSK 0 / 0 / 0 of 300 each, with the carrier loop's gear; 8PSK 27 of 295 / 1 of 300 / 0 of 295 (known issue) | top_est_acc_10 |
 | RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,683 of 4,737), 98.5% branches (5,671 of 5,760) | make coverage |
 | layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, setup and hold slack at the slow and fast corners, hold buffers | every net routed, no router DRC violation and no negative slack (requirements), hold buffers within 5 % of cells (layout plan) | not met. All 20 runs are laid out under the present SDC and 19 finished. 18 meet the requirements' checks, and 6 of them keep hold buffers within 5 % (2.8 to 4.3 %) while 12 exceed it (5.5 to 34.3 %). sd_dma_axi misses setup at the slow corner (-1.136 ns), and sd_dma_rest was stopped with 7 router violations after antenna repair (doc/units/syn.rst, Runs) | make pnr |
-| setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.872 ns worst unit after buffering (sd_det), 2.377 ns whole design (none of 183,785 endpoints failing), on this revision's RTL. sd_btp's netlist misses by 0.143 ns on 6 endpoints before `repair_design` and meets it after (2.377 ns), and the chip is built from the buffered netlists | make synth |
+| setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.872 ns worst unit after buffering (sd_det), 2.377 ns whole design (none of 183,845 endpoints failing), on this revision's RTL. sd_btp's netlist misses by 0.143 ns on 6 endpoints before `repair_design` and meets it after (2.377 ns), and the chip is built from the buffered netlists | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
 | formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision's final RTL | make formal |
 | equivalence of the surviving mutants | proved | M22 (sd_mf_loop, k-induction) and M23 (sd_regs, register correspondence and PDR) proved equivalent, again on the final RTL of this revision | make formal-equiv-M22, make formal-equiv-M23 |
@@ -151,7 +151,7 @@ mkdir -p build/out/loop_trk_gains_2 && cd build/out/loop_trk_gains_2
 ../../bench/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=loop_trk +seed=2 +verilator+seed+2 +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12
 ```
 
-Synthesis figures per unit are in `doc/units/syn.rst` (Synthesis results). Counting both lanes, `make synth` on this revision's RTL gives 2,621,984 standard cells (180,748 flops) and 36.0 mm2 of standard-cell area, with 61 SRAM macros (4.8 mm2).
+Synthesis figures per unit are in `doc/units/syn.rst` (Synthesis results). Counting both lanes, `make synth` on this revision's RTL gives 2,622,843 standard cells (180,808 flops) and 36.0 mm2 of standard-cell area, with 61 SRAM macros (4.8 mm2).
 
 ## Known issues
 
