@@ -791,7 +791,7 @@ The testbench, the APB and AXI checkers and the scoreboard counted no error, and
    * - Verilation
      - 1,325 s, 13.28 GB
      - 1,312 s, 13.28 GB
-   * - C++ compile, two jobs
+   * - C++ compile, three jobs
      - 2,278 s, 1.06 GB largest process, 2.28 GB in all
      - 2,430 s, 1.08 GB largest process, 2.16 GB in all
    * - ``gate_mix``
