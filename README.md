@@ -85,7 +85,7 @@ Not done:
 - The invariant of no cycle slip on a detected burst at the target SNR is not met for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it). top_slip_qpsk_uw32 sends 2,168 such bursts and sees 1 slip (45 before the gear). In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
 - The layout is not complete. All 20 runs of `syn/runs.txt` are laid out under the present SDC, and 19 of them finished. sd_trk_gain, sd_mf_farrow, sd_map, sd_tune_mix, sd_trk_lc2_rest and sd_est_cubic_uw_lc2uw4 pass every check. Twelve more meet the requirements' checks but exceed the layout plan's 5 % of hold buffers. sd_dma_axi misses setup at the slow corner by 1.136 ns on paths from its write credit count through the choice of the next LLR carrier, which must be split into pipeline stages in the RTL. The detailed routing of sd_dma_rest reached 0 violations, and 7 remained after antenna repair when its run was stopped (Known issues, Layout).
 - top_gate_mix writes PLAN_SWITCH once, so no gate-level run exercises a request that meets a pending switch (doc/units/syn.rst, Gate-level checks).
-- Seven tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW), top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0) and top_power_short (the power target on 64-symbol bursts).
+- Nine tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW), top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0), top_power_short (the power target on 64-symbol bursts), and dma_ring_cut_run_1 and _2 (LLRs of bursts in flight at a ring move, Known issues).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
 - The cover points of the test plan were last counted before sd_est's slope fit and seam interpolation.
 
