@@ -89,15 +89,12 @@ export MACRO_PLACE_HALO = 20 20
 # at the core edges instead, keeps its ports off the die edges beside the
 # columns, and sizes its core for 30 % utilization, because the cells that
 # the macro pins draw into the channels between the macros fill them close
-# to their routing capacity at 40 %. Its antenna diodes go in after global
-# routing (syn/antenna_margin.tcl).
+# to their routing capacity at 40 %.
 SD_MACRO_COLUMNS = sd_dma_rest
 ifneq ($(filter $(SD_NICK),$(SD_MACRO_COLUMNS)),)
   export CORE_UTILIZATION = 30
   export MACRO_PLACEMENT_TCL = $(SD_ROOT)/syn/macro_columns.tcl
   export PRE_IO_PLACEMENT_TCL = $(SD_ROOT)/syn/macro_columns_io.tcl
-  export SD_ANTENNA_MARGIN = 20
-  export POST_GLOBAL_ROUTE_TCL = $(SD_ROOT)/syn/antenna_margin.tcl
 endif
 export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(SD_ROOT)/syn/repair_hold.tcl

@@ -349,12 +349,12 @@ A run that fails only the 5 % rule has every net routed, no router DRC violation
      - 0.608 / 0.182
      - 0.7 h
    * - ``sd_dma_rest``
-     - 26,384
-     - not finished, routed with 0 violations and then 7 left after antenna repair (below)
-     - 3,946 (15.0 %)
-     - not reached
-     - not reached
-     - 5.1 h, stopped
+     - 27,836 (flow synthesis report)
+     - not finished, detailed routing ended with 1 short, antenna repair's incremental routing stopped (below)
+     - 3,759 (13.5 %)
+     - not reached (1.11 ns after global routing, estimated)
+     - not reached (0.20 ns after global routing, estimated)
+     - 6.0 h, stopped
    * - ``sd_dma_axi``
      - 45,497
      - fails setup at the slow corner and the 5 % rule
@@ -444,10 +444,14 @@ Cells are the standard cells of the run's own flow synthesis, as ``syn/pnr_check
 Hold buffers are the sum of both repairs, as a share of the cells.
 The runs shared the 8-core machine with two or three other runs and, for part of their time, with simulation (load averages of 2 to 27), so the wall times are not those of an idle machine.
 
-* ``sd_dma_rest`` routes with its macros in edge columns (Layout).
-  Global routing finishes with no overflow, and detailed routing reached 0 violations after 1.5 h.
-  Antenna repair then found 170 antenna violations and inserted 314 diodes, and the incremental routing after it still had 7 violations (shorts on Metal2 to Metal5) at its 53rd of 64 iterations, three hours later, when the run was stopped.
-  Its timing at both corners was therefore not measured.
+* ``sd_dma_rest`` routes with its macros in edge columns (Layout), on the RTL of the cut-ring rule (``interface.rst``, Memory).
+  Global routing finishes with no overflow, and its antenna repair leaves no violation after 415 jumpers and 431 diodes.
+  Detailed routing took 4.3 h on the loaded machine (load average 10 to 28) and ended after 60 iterations with one short on Metal5, between ``VSS`` and a leaf of the clock tree (``clknet_leaf_5_i_clk``) at (2153.7, 2017.4) um, over the right macro column where the Metal5 stripes of the macro grid run.
+  The antenna check after it found 151 violations, and repair inserted 232 diodes, whose incremental routing had not finished when the run was stopped at the end of the session.
+  Its timing at both corners was therefore not measured after routing, and after global routing the flow's estimate gave 1.11 ns of setup slack (to the output port ``u_axi_i_drop``) and 0.20 ns of hold slack.
+  The layout before this one, on the RTL before the cut-ring rule, reached 0 routing violations and was left with 7 shorts on Metal2 to Metal5 after the same post-route antenna repair (170 violations, 314 diodes).
+  A second repair pass after global routing with a ratio margin of 20 % and of 50 % found no violation beyond those the flow had repaired, so it changed nothing, and it was taken out of the config.
+  Two more runs of this RTL, one with the core at 25 % and one without the post-route antenna repair, were still in detailed routing when the session ended.
 * ``sd_dma_axi`` misses setup at the slow corner by 1.136 ns (total -14.633 ns over 10 endpoints).
   Its worst paths start at the write credit count (``credit_r``) and run through the round-robin choice of the next LLR carrier, either into the staging read word (``o_rd_word``, about 25 cells and two hold delay cells of 0.7 ns each, which the port's minimum output delay asks for) or through the address arithmetic into the address FIFO (``u_aw_fifo``, -0.361 ns, about 40 cells and a chain of nine placement buffers).
   The choice and what follows it must be split into pipeline stages in the RTL of ``sd_dma_axi``, which this revision does not do.
