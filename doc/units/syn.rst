@@ -354,7 +354,7 @@ A run that fails only the 5 % rule has every net routed, no router DRC violation
      - 3,759 (13.5 %)
      - not reached (1.11 ns after global routing, estimated)
      - not reached (0.20 ns after global routing, estimated)
-     - 6.0 h, stopped
+     - 7.0 h, stopped
    * - ``sd_dma_axi``
      - 45,497
      - fails setup at the slow corner and the 5 % rule
@@ -447,7 +447,7 @@ The runs shared the 8-core machine with two or three other runs and, for part of
 * ``sd_dma_rest`` routes with its macros in edge columns (Layout), on the RTL of the cut-ring rule (``interface.rst``, Memory).
   Global routing finishes with no overflow, and its antenna repair leaves no violation after 415 jumpers and 431 diodes.
   Detailed routing took 4.3 h on the loaded machine (load average 10 to 28) and ended after 60 iterations with one short on Metal5, between ``VSS`` and a leaf of the clock tree (``clknet_leaf_5_i_clk``) at (2153.7, 2017.4) um, over the right macro column where the Metal5 stripes of the macro grid run.
-  The antenna check after it found 151 violations, and repair inserted 232 diodes, whose incremental routing had not finished when the run was stopped at the end of the session.
+  The antenna check after it found 151 violations, and repair inserted 232 diodes, whose incremental routing was at 4 violations after 9 iterations (1.1 h) when the run was stopped at the end of the session.
   Its timing at both corners was therefore not measured after routing, and after global routing the flow's estimate gave 1.11 ns of setup slack (to the output port ``u_axi_i_drop``) and 0.20 ns of hold slack.
   The layout before this one, on the RTL before the cut-ring rule, reached 0 routing violations and was left with 7 shorts on Metal2 to Metal5 after the same post-route antenna repair (170 violations, 314 diodes).
   A second repair pass after global routing with a ratio margin of 20 % and of 50 % found no violation beyond those the flow had repaired, so it changed nothing, and it was taken out of the config.

@@ -171,7 +171,7 @@ A test listed in `dv/known_failing.list` is reported by `make test` as known fai
 - sd_trk's gear weakens outlier rejection while it acts: in the loop model at trk_walk's gains and window, an outlier walk of 70 degrees that starts in the first 32 payload symbols after a 32-symbol UW pulls the fixed-mode loop a quarter cycle off, where without the gear it moves 16.5 degrees and returns. trk_walk uses a 64-symbol UW, where the gear never acts, and no test sends such a walk inside the gear's span (doc/units/trk.rst, Wider gains at the start of the payload).
 - The power target is missed on short bursts. With 64-symbol bursts at 25% load the active bits are high on 41.3% of cycles on average (top_power_short, known failing) and on 42.0% in the 64-symbol carriers of top_power, against 35%. With burst lengths and apertures over their full ranges the figure is 26.2% (top_power). Besides its own 64 symbols a burst keeps its chain running for the fill time of 20 symbols, about 8 symbols of aperture before its UW, the chain's latency of 9 to 19 symbols until its last LLR leaves sd_map, and about 4 more until its feed ends (109.9 symbols in all on average). The burst, the aperture and the latency alone take 1.34 times the burst, and no change that keeps the fill time, the window from S - A and the chain's latency reaches 35%: ending the feed at the last LLR and raising the active bit when the opening reaches sd_tune would give about 38.4% (estimated from the test's recorded events, not built) (doc/verification.rst, Power on short bursts).
 - Hold buffers exceed the layout plan's 5 % of a run's cells in sd_est_lc2uw4_rest (5.5 %), sd_chan_lc4t2 (5.6 %), sd_fe (5.8 %), sd_est_post_rotation_lc2uw4 (5.9 %), sd_det_lc2_uw32_rest (7.8 %), sd_mf_lc2t3_rest (7.9 %), sd_est_post_lc2uw4_rest (8.8 %), sd_est_calc_lc2uw4_rest (10.3 %), sd_btp_lc2 (11.1 %), sd_det_corr_lc2_uw32 (11.9 %), sd_dma_axi (12.8 %), sd_tune_rest (13.6 %), sd_dma_rest (15.0 % by global routing) and sd_regs (34.3 %) (doc/units/syn.rst, Runs). These are missed figures of the layout plan, whose limit is the project's own rule, checked by `syn/pnr_check.py`, and not one of the requirements' checks. SG13G2 has no flop with an enable, so a register that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to its 0.2 ns margin. An output port driven from a flop needs about 0.5 ns of delay, because the minimum output delay of -0.3 ns and the hold uncertainty of 0.1 ns exceed a flop's clock-to-output delay of about 0.11 ns, and sd_regs has 2,673 output bits. Clock gating is not used in synthesis. The mapping of enable flops onto the PDK's clock gate that the architecture notes plan is not built, so every register that holds keeps its mux (doc/units/syn.rst, Hold repair).
-- Layout (`make pnr`, doc/units/syn.rst, Runs) is not complete. sd_dma_axi misses setup at the slow corner by 1.136 ns (total -14.633 ns over 10 endpoints). Its worst paths start at the write credit count and run through the round-robin choice of the next LLR carrier into the staging read word at its port, where two hold delay cells of 0.7 ns each sit on the path, and through the address arithmetic into its address FIFO (-0.361 ns). `make synth` meets them with ideal clocks and no wires, and the fix is a pipeline stage in the RTL of sd_dma_axi, which is not made. sd_dma_rest has been laid out twice and has not finished. It routes with its SRAM macros in two edge columns (doc/units/syn.rst, Layout), and global routing has no overflow. On this revision's RTL, detailed routing took 4.3 h on the loaded machine and ended with one short on Metal5 between VSS and a clock tree leaf over the right macro column, post-route antenna repair then inserted 232 diodes, and the incremental routing after it was stopped with the session, so its timing after routing was not measured (after global routing the flow estimated 1.11 ns of setup and 0.20 ns of hold slack). The layout before, on the RTL before the cut-ring rule, reached 0 routing violations and was left with 7 shorts after the same antenna repair. Hold buffers take 13.5 % of its cells. The final layouts of sd_map, sd_tune_mix, sd_regs and sd_btp_lc2 were made while the SDC took another reference flop, and were timed again from the present rule's flop outside `make` (positive slack at both corners).
+- Layout (`make pnr`, doc/units/syn.rst, Runs) is not complete. sd_dma_axi misses setup at the slow corner by 1.136 ns (total -14.633 ns over 10 endpoints). Its worst paths start at the write credit count and run through the round-robin choice of the next LLR carrier into the staging read word at its port, where two hold delay cells of 0.7 ns each sit on the path, and through the address arithmetic into its address FIFO (-0.361 ns). `make synth` meets them with ideal clocks and no wires, and the fix is a pipeline stage in the RTL of sd_dma_axi, which is not made. sd_dma_rest has been laid out twice and has not finished. It routes with its SRAM macros in two edge columns (doc/units/syn.rst, Layout), and global routing has no overflow. On this revision's RTL, detailed routing took 4.3 h on the loaded machine and ended with one short on Metal5 between VSS and a clock tree leaf over the right macro column, post-route antenna repair then inserted 232 diodes, and the incremental routing after it was stopped with the session at 4 violations, so its timing after routing was not measured (after global routing the flow estimated 1.11 ns of setup and 0.20 ns of hold slack). The layout before, on the RTL before the cut-ring rule, reached 0 routing violations and was left with 7 shorts after the same antenna repair. Hold buffers take 13.5 % of its cells. The final layouts of sd_map, sd_tune_mix, sd_regs and sd_btp_lc2 were made while the SDC took another reference flop, and were timed again from the present rule's flop outside `make` (positive slack at both corners).
 - The line and branch figure does not measure the functions of the packages `sd_pkg` (`decim_of`, `uw_symbols`, `lane_of`, `map_hdr_of`, `dma_hdr_of`), `sd_btp_pkg`, `sd_det_pkg` and `sd_mf_pkg`, because Verilator 5.052 places no coverage point in them, although no file is excluded. They are exercised only through the units that call them (doc/verification.rst, Line and branch coverage).
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. Every harness, the ticket banks included (`make formal-btp-switch-sim`), also runs its properties as concurrent assertions in Verilator under random stimulus, where the 24-bit superframe number and the 48-bit time base never wrap. The unit testbench of sd_btp checks the bank of every ticket against its model.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, above). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain. At 2.5 samples per symbol (3.2 Msym/s, and 1.6 Msym/s at d = 1) the items of that measurement start before sd_mf's delay line, cleared at the cold opening, has filled (35 input samples, 14 symbols), so the scale is taken partly on a filter that is still filling. This was found by reading the unit notes and has not been simulated. The detection figures at 3.2 and 1.6 Msym/s (top_detect) include its effect.
