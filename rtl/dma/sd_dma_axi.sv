@@ -185,32 +185,45 @@ module sd_dma_axi
   // ---------------------------------------------------------------------------
   // Registered from the previous clock's state. The engine masks the carrier
   // it served in the previous clock, whose candidate is one step behind.
-  cand_t [NUM_CARRIERS-1:0]             cand_r;
-  logic  [NUM_CARRIERS-1:0][BEAT_W-1:0] cand_len_r;
+  // The write address is registered with the length, so that both come from
+  // the same LLR_BASE when software writes it in the clock before issue.
+  cand_t [NUM_CARRIERS-1:0]                      cand_r;
+  cand_t [NUM_CARRIERS-1:0]                      cand_nxt;
+  logic  [NUM_CARRIERS-1:0][         BEAT_W-1:0] cand_len_r;
+  logic  [NUM_CARRIERS-1:0][         BEAT_W-1:0] cand_len_nxt;
+  logic  [NUM_CARRIERS-1:0][AXI_ADDR_W-1:3]      cand_addr_r;  // 8-byte words
+  logic  [NUM_CARRIERS-1:0][AXI_ADDR_W-1:3]      cand_addr_nxt;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      logic [VWORD_W-1:0] avail;
+      logic [9:0] to_page;
+      logic [RING_WORD_W-1:0] to_end;
+      logic [BEAT_W-1:0] len;
+      avail = i_done_word[c] - out_word_r[c];
+      cand_addr_nxt[c] = i_llr_ring[c].base[AXI_ADDR_W-1:3] + (AXI_ADDR_W - 3)'(act_offset_r[c]);
+      to_page = 10'd512 - {1'b0, cand_addr_nxt[c][11:3]};
+      to_end = i_llr_ring[c].size[RING_OFS_W-1:3] - act_offset_r[c];
+      len = BEAT_W'(MAX_BEATS);
+      if (to_page < 10'(MAX_BEATS)) len = BEAT_W'(to_page);
+      if (to_end < RING_WORD_W'(len)) len = BEAT_W'(to_end);
+      if (act_left_r[c] < BURST_WORDS_W'(len)) len = BEAT_W'(act_left_r[c]);
+      cand_len_nxt[c] = len;
+      if (!act_r[c]) cand_nxt[c] = CAND_NONE;
+      else if (drop_r[c][act_slot_r[c]] != REASON_NONE) cand_nxt[c] = CAND_MARKER;
+      else if (len != '0 && avail >= VWORD_W'(len)) cand_nxt[c] = CAND_CHUNK;
+      else cand_nxt[c] = CAND_NONE;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cand_r <= '{default: CAND_NONE};
-    end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        logic [VWORD_W-1:0] avail;
-        logic [9:0] to_page;
-        logic [RING_WORD_W-1:0] to_end;
-        logic [BEAT_W-1:0] len;
-        avail = i_done_word[c] - out_word_r[c];
-        to_page = 10'd512 - {1'b0, i_llr_ring[c].base[11:3] + act_offset_r[c][8:0]};
-        to_end = i_llr_ring[c].size[RING_OFS_W-1:3] - act_offset_r[c];
-        len = BEAT_W'(MAX_BEATS);
-        if (to_page < 10'(MAX_BEATS)) len = BEAT_W'(to_page);
-        if (to_end < RING_WORD_W'(len)) len = BEAT_W'(to_end);
-        if (act_left_r[c] < BURST_WORDS_W'(len)) len = BEAT_W'(act_left_r[c]);
-        cand_len_r[c] <= len;
-        if (!act_r[c]) cand_r[c] <= CAND_NONE;
-        else if (drop_r[c][act_slot_r[c]] != REASON_NONE) cand_r[c] <= CAND_MARKER;
-        else if (len != '0 && avail >= VWORD_W'(len)) cand_r[c] <= CAND_CHUNK;
-        else cand_r[c] <= CAND_NONE;
-      end
-    end
+    if (!i_rst_n) cand_r <= '{default: CAND_NONE};
+    else cand_r <= cand_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    cand_len_r  <= cand_len_nxt;
+    cand_addr_r <= cand_addr_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -396,10 +409,8 @@ module sd_dma_axi
   // ---------------------------------------------------------------------------
   // QUEUES
   // ---------------------------------------------------------------------------
-  // The write address is formed at issue from the ring base and the burst's
-  // word offset, so no address is kept per carrier.
   logic [AXI_ADDR_W-1:0] llr_addr;
-  assign llr_addr = i_llr_ring[llr_carrier].base + AXI_ADDR_W'({act_offset_r[llr_carrier], 3'b000});
+  assign llr_addr = {cand_addr_r[llr_carrier], 3'b000};
 
   always_comb begin
     aw_push = do_rec || do_chunk;
