@@ -182,6 +182,7 @@ package sd_tb_env_pkg;
     int b_latency_max = 6;
     longint hold_from = -1;  // no AW or W accepted in [hold_from, hold_until)
     longint hold_until = -1;
+    longint b_hold_until = -1;  // no write response offered before this clock
     // One-shot error responses on bursts touching an address
     bit [31:0] err_addr[$];
     bit [1:0] err_resp[$];
@@ -318,7 +319,7 @@ package sd_tb_env_pkg;
           vif.wready  = !hold && ($urandom_range(99, 0) >= w_stall);
           // A response once offered stays until taken
           if (b_taken) vif.bvalid = 1'b0;
-          if (vif.bvalid !== 1'b1 && b_q.size() > 0 && b_q[0].due <= top.now && $urandom_range(
+          if (vif.bvalid !== 1'b1 && b_q.size() > 0 && b_q[0].due <= top.now && top.now >= b_hold_until && $urandom_range(
                   99, 0
               ) >= b_stall) begin
             vif.bvalid = 1'b1;

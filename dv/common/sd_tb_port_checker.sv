@@ -76,33 +76,10 @@ module sd_tb_port_checker
                    o_awvalid |-> o_awburst == 2'd1 && o_awsize == 3'd3 && o_awlen <= 8'd15 && o_awcache == 4'b0011 && o_awprot == 3'b000 && o_awaddr[2:0] == 3'd0)
   else $error("AW burst type, size, length, cache, prot or alignment");
 
-  // An LLR write burst issued in the clock of an LLR_BASE write may cross a
-  // 4 KB boundary (doc/interface.rst, Ordering and races): an AW first valid
-  // within two clocks of the access phase of such a write is exempt
-  longint clocks_n;
-  longint llr_base_w = -100;  // clock of the access phase of the last LLR_BASE write
-  longint aw_first;  // clock in which the AW on the port was first valid
-  logic   aw_waiting;  // AWVALID without AWREADY in the last clock
-  longint aw_issue;
-  logic   aw_base_race;
-
-  always_ff @(posedge i_clk) begin
-    clocks_n <= clocks_n + 1;
-    if (i_psel && i_penable && o_pready && i_pwrite && !o_pslverr && i_paddr >= 16'h0100 &&
-        i_paddr < 16'h0200 && i_paddr[3:0] == 4'h0)
-      llr_base_w <= clocks_n;
-    aw_waiting <= i_rst_n && o_awvalid && !i_awready;
-    if (o_awvalid && !aw_waiting) aw_first <= clocks_n;
-  end
-
-  always_comb begin
-    aw_issue = aw_waiting ? aw_first : clocks_n;
-    aw_base_race = aw_issue >= llr_base_w && aw_issue <= llr_base_w + 2;
-  end
-
+  // No burst crosses a 4 KB boundary (doc/interface.rst, AXI)
   a_aw_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_awvalid && !aw_base_race |-> ({1'b0, o_awaddr[11:0]} + 13'((o_awlen + 1) * 8)) <= 13'd4096)
+                   o_awvalid |-> ({1'b0, o_awaddr[11:0]} + 13'((o_awlen + 1) * 8)) <= 13'd4096)
   else $error("AW burst crosses a 4 KB boundary");
 
   // AXI WRITE DATA

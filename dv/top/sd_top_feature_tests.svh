@@ -840,7 +840,8 @@ class feature_tests extends lane_tests;
       "switch_again_int": switch_again(1'b0);
       "switch_again_ext": switch_again(1'b1);
       "switch_decision", "switch_window", "run_stop_open", "uw_rewrite", "llr_ring_move": run_race(name);
-      "llr_ring_cut_idle", "rec_ring_cut_idle", "rec_ring_cut_idle_rd_kept", "ring_cut_running": run_ring(name);
+      "llr_ring_cut_idle", "rec_ring_cut_idle", "rec_ring_cut_idle_rd_kept", "ring_cut_running",
+          "llr_base_page_sweep": run_ring(name);
       "b2b": begin
         require('{"detected_back_to_back"});
         super.run();

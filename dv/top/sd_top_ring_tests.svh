@@ -878,12 +878,336 @@
     if (rw_rec_written == 0 || rw_llr_beats == 0) env.error("ring watch saw no write");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // LLR_BASE WRITTEN AROUND THE ISSUE OF A CHUNK
+  // ---------------------------------------------------------------------------
+  // doc/interface.rst, AXI and Ordering and races. Carrier 4 alone sends one
+  // 8PSK burst of 4,000 symbols at 3.2 Msym/s with 6-bit LLRs, then a short
+  // one. At each sweep point the AXI slave withholds BVALID until four LLR
+  // writes are outstanding, so the next chunk (ring offset o) waits, and
+  // LLR_BASE is written A, with A + o mid-page. About 1,100 clocks later the
+  // first response is released in clock E, and LLR_BASE is written B, with
+  // B + o 64 bytes (second pass 8 bytes) before a page end, so that the
+  // chunk's 16 beats reach past the page end at B. B holds from clock T + s,
+  // s = -2 .. +2, where T = E + L is the clock of the chunk's AWVALID and L
+  // is measured at a first point without B (with L = 2, s = -1 puts the
+  // access phase in clock E).
+  //
+  // Every AW is checked against the 4 KB rule, and each point must show the
+  // waiting chunk's AW within two clocks of T + s. The long burst is in
+  // flight at every change, so each of its beats may lie at its ring offset
+  // from any base in effect before its AW (LLR_SIZE is unchanged). The short
+  // burst must lie in the ring at the last base. Every beat is also copied
+  // to a ring at a fixed address that the record monitor reads, so the
+  // scoreboard checks both bursts in full. The host is away during the
+  // sweep, when no record is due.
+  localparam int PW_C = 4;
+  localparam int unsigned PW_REGION = LLR_BASE_ADDR + PW_C * LLR_STRIDE;
+  localparam int unsigned PW_CANON = PW_REGION + 32'h000C_0000;
+
+  bit pw_aw_wait;  // AWVALID without AWREADY in the last clock
+  int pw_outstanding;
+  longint pw_aw_beats;  // beats of every AW accepted
+  longint pw_w_beats;
+  longint pw_llr_beats;  // beats of carrier PW_C's LLR AWs accepted
+  longint pw_beats_placed;  // of them, paired with their data
+  int pw_aw_checked;
+  int pw_cross;
+  int pw_place_errors;
+  int pw_size;
+  int pw_first_beats;  // beats of the long burst's allocation
+  // Carrier PW_C's LLR AWs, by the clock in which AWVALID rose
+  longint pw_aw_clock[$];
+  int unsigned pw_aw_addr[$];
+  int pw_aw_len[$];
+  // LLR_BASE of carrier PW_C as written, with the access phase of each write
+  int unsigned pw_base[$];
+  longint pw_base_clock[$];
+  longint pw_b_clock[$];  // clocks of write responses
+
+  // The 4 KB rule on every AW, in the first clock of its AWVALID (the
+  // falling edge, before the clock ends)
+  task automatic pw_aw_watch();
+    forever begin
+      @(negedge env.top.clk);
+      if (env.top.rst_n !== 1'b1) continue;
+      if (env.axi.awvalid === 1'b1 && !pw_aw_wait) begin
+        int unsigned a = env.axi.awaddr;
+        int len = int'(env.axi.awlen);
+        int page_left = 4096 - int'(a[11:0]);
+        pw_aw_checked++;
+        if (8 * (len + 1) > page_left) begin
+          pw_cross++;
+          env.error($sformatf(
+                    "AW in clock %0d at 0x%08x with AWLEN %0d (%0d bytes, to 0x%08x) crosses the 4 KB boundary at 0x%08x; expected AWLEN %0d at most, ending at 0x%08x, the rest in a later burst",
+                    env.top.now, a, len, 8 * (len + 1), a + 8 * (len + 1) - 1, (a | 32'hfff) + 1,
+                    page_left / 8 - 1, a | 32'hfff));
+        end
+        if (a >= PW_REGION && a < PW_REGION + LLR_STRIDE) begin
+          pw_aw_clock.push_back(env.top.now);
+          pw_aw_addr.push_back(a);
+          pw_aw_len.push_back(len);
+        end
+      end
+    end
+  endtask
+
+  // One LLR beat of carrier PW_C, the k-th since reset, at ring offset 8 k:
+  // its base must be one in effect before its AW (nbase of them written), the
+  // last one for the burst after the sweep. The beat is copied to the ring at
+  // PW_CANON, which the record monitor reads.
+  function void pw_llr_beat(int unsigned a, bit [63:0] d, bit [7:0] strb, int nbase);
+    longint k = pw_beats_placed++;
+    int unsigned ofs = int'((8 * k) % pw_size);
+    bit [28:0] cw = 29'((PW_CANON + ofs) >> 3);
+    bit [63:0] w = env.mem.mem.exists(cw) ? env.mem.mem[cw] : 64'h0;
+    bit ok = 1'b0;
+    for (int by = 0; by < 8; by++) if (strb[by]) w[8*by+:8] = d[8*by+:8];
+    env.mem.mem[cw] = w;
+    if (k < pw_first_beats) begin
+      for (int i = 0; i < nbase; i++) if (a - ofs == pw_base[i]) ok = 1'b1;
+    end else ok = nbase > 0 && a - ofs == pw_base[nbase-1];
+    if (!ok && pw_place_errors++ < 10)
+      env.error($sformatf("LLR beat %0d of carrier %0d (%s) at 0x%08x: ring offset %0d from 0x%08x, not from %s",
+                          k, PW_C, (k < pw_first_beats) ? "the long burst, in flight" : "the burst after the sweep",
+                          a, ofs, a - ofs,
+                          (k < pw_first_beats) ? "a base written before its AW" :
+                          $sformatf("LLR_BASE 0x%08x", (nbase > 0) ? pw_base[nbase-1] : 0)));
+  endfunction
+
+  // Handshakes, data pairing and LLR_BASE writes at the ports
+  task automatic pw_port_watch();
+    virtual sd_tb_apb_if apb = env.apb.vif;
+    int unsigned aw_addr[$];
+    int aw_len[$];
+    int aw_nbase[$];
+    bit [63:0] w_data[$];
+    bit [7:0] w_strb[$];
+    int beat = 0;
+    forever begin
+      @(posedge env.top.clk);
+      if (env.top.rst_n !== 1'b1) begin
+        aw_addr.delete();
+        aw_len.delete();
+        aw_nbase.delete();
+        w_data.delete();
+        w_strb.delete();
+        beat = 0;
+        pw_aw_wait = 1'b0;
+        pw_outstanding = 0;
+        continue;
+      end
+      if (env.axi.awvalid === 1'b1 && env.axi.awready === 1'b1) begin
+        int unsigned a = env.axi.awaddr;
+        aw_addr.push_back(a);
+        aw_len.push_back(int'(env.axi.awlen));
+        aw_nbase.push_back(pw_base.size());
+        pw_outstanding++;
+        pw_aw_beats += env.axi.awlen + 1;
+        if (a >= PW_REGION && a < PW_REGION + LLR_STRIDE) pw_llr_beats += env.axi.awlen + 1;
+      end
+      pw_aw_wait = env.axi.awvalid === 1'b1 && env.axi.awready !== 1'b1;
+      if (env.axi.wvalid === 1'b1 && env.axi.wready === 1'b1) begin
+        w_data.push_back(env.axi.wdata);
+        w_strb.push_back(env.axi.wstrb);
+        pw_w_beats++;
+      end
+      while (aw_addr.size() > 0 && w_data.size() > 0) begin
+        int unsigned a = aw_addr[0] + 8 * beat;
+        bit [63:0] d = w_data.pop_front();
+        bit [7:0] strb = w_strb.pop_front();
+        if (aw_addr[0] >= PW_REGION && aw_addr[0] < PW_REGION + LLR_STRIDE) pw_llr_beat(a, d, strb, aw_nbase[0]);
+        if (beat == aw_len[0]) begin
+          void'(aw_addr.pop_front());
+          void'(aw_len.pop_front());
+          void'(aw_nbase.pop_front());
+          beat = 0;
+        end else beat++;
+      end
+      if (env.axi.bvalid === 1'b1 && env.axi.bready === 1'b1) begin
+        pw_outstanding--;
+        pw_b_clock.push_back(env.top.now);
+      end
+      if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b1 &&
+          apb.pslverr !== 1'b1 && int'(apb.paddr) == REG_LLR + 16 * PW_C) begin
+        pw_base.push_back(merge((pw_base.size() > 0) ? pw_base[$] : 0, apb.pwdata, apb.pstrb) & 32'hffff_fff8);
+        pw_base_clock.push_back(env.top.now);
+      end
+    end
+  endtask
+
+  task automatic llr_base_page_sweep();
+    int c = PW_C;
+    plan_bank b = new();
+    tx_burst x0;
+    tx_burst x1;
+    int page_dist[2] = '{64, 8};
+    int n_points = 1 + 2 * 5;
+    int done_points = 0;
+    int lat = 1;
+    longint last_base_write = 0;
+    int unsigned v;
+    b.cfg[c].enable = 1'b1;
+    b.cfg[c].set_period(20.0);
+    b.cfg[c].rolloff = 0;
+    b.cfg[c].set_nco_hz(0.0);
+    b.cfg[c].llr6 = 1'b1;
+    b.add(mk(c, 120, 4000, 2, 2, 4));
+    b.add(mk(c, 120 + 4000 + 200, 300, 2, 2, 4));
+    b.build();
+    env.sf_len = 131072;
+    env.bk.esn0_db = 26.0;
+    env.bk.gain_step_db = 0.0;
+    env.bk.f_off_max = 0.003;
+    env.bk.strong_mask = 0;
+    env.mem.aw_stall = 0;
+    env.mem.w_stall = 0;
+    env.mem.b_stall = 0;
+    env.reset(8, 1'b1);
+    pw_size = env.llr_ring_size[c];
+    fork
+      ring_watch();
+      pw_port_watch();
+      pw_aw_watch();
+    join_none
+    env.program_common();
+    env.mon.llr_base[c] = PW_CANON;
+    env.start_plan(b, 1);
+    if (env.pred.expected[c].size() != 2 || env.pred.expected[c][0].burst == null ||
+        env.pred.expected[c][1].burst == null) begin
+      env.error($sformatf("carrier %0d: %0d tickets, two bursts expected", c, env.pred.expected[c].size()));
+      return;
+    end
+    x0 = env.pred.expected[c][0].burst;
+    x1 = env.pred.expected[c][1].burst;
+    pw_first_beats = (x0.llr_bytes() + 7) / 8;
+    // The long burst is in flight at every change: its beats are checked
+    // here and by rw_llr_exact's count, not by the ring watch's placement
+    rw_llr_logging[c] = 1'b1;
+    rw_llr_loose[c * 65536 + 0] = 1'b1;
+    rw_llr_loose_left[c] = 1;
+    $display("carrier %0d: burst 0 of %0d symbols from %.0f to %.0f, %0d LLR bytes; burst 1 opens at %.0f",
+             c, x0.entry.length, x0.t_s, x0.t_end, x0.llr_bytes(), x1.t_open);
+
+    // The sweep starts with the LLR stream, the host away (no record is due)
+    while (pw_llr_beats == 0 && env.top.now < longint'(x0.t_end)) @(posedge env.top.clk);
+    env.mon.enabled = 1'b0;
+    for (int p = 0; p < n_points; p++) begin
+      bit calibrate = p == 0;
+      int s = calibrate ? 0 : (p - 1) % 5 - 2;
+      int d = calibrate ? 0 : page_dist[(p-1)/5];
+      longint t0;
+      longint t4;
+      longint e;
+      longint w = -1;
+      longint e_seen = -1;
+      int k_aw = -1;
+      int unsigned o;
+      int unsigned base_a;
+      int unsigned base_b;
+      int unsigned rdata;
+      bit slverr;
+      longint t_done;
+      if (env.top.now + 6000 > longint'(x0.t_end)) begin
+        env.error($sformatf("only %0d of %0d sweep points fit in the long burst", done_points, n_points));
+        break;
+      end
+      // Four writes outstanding, AW and W complete
+      env.mem.b_hold_until = 64'h7fff_ffff_ffff_ffff;
+      t0 = env.top.now;
+      while (!(pw_outstanding == 4 && pw_w_beats == pw_aw_beats) && env.top.now < t0 + 8000)
+        @(posedge env.top.clk);
+      if (pw_outstanding != 4) begin
+        env.error($sformatf("sweep point %0d: %0d writes outstanding %0d clocks into the hold of B", p,
+                            pw_outstanding, env.top.now - t0));
+        env.mem.b_hold_until = -1;
+        break;
+      end
+      t4 = env.top.now;
+      o = int'((8 * pw_llr_beats) % pw_size);
+      base_a = PW_REGION + 32'h2_0000 + ((32'h1000 + 32'h7c0 - (o & 32'hfff)) & 32'hfff);
+      base_b = PW_REGION + 32'h6_0000 + ((32'h2000 - d - (o & 32'hfff)) & 32'hfff);
+      env.apb.wr(REG_LLR + 16 * c, base_a);
+      last_base_write = env.top.now;
+      // At least 16 words of the chunk at offset o waiting in staging
+      env.wait_time(t4 + 1100);
+      e = env.top.now + 32;
+      env.mem.b_hold_until = e;
+      if (!calibrate) begin
+        w = e + lat - 1 + s;
+        access_at(w - 1, 1'b1, REG_LLR + 16 * c, base_b, rdata, slverr, t_done);
+        last_base_write = t_done;
+        if (slverr || t_done != w)
+          env.error($sformatf("sweep point %0d: LLR_BASE write meant for clock %0d done in clock %0d, PSLVERR %0d",
+                              p, w, t_done, slverr));
+      end
+      // The release and the waiting chunk's AW
+      while (env.top.now < e + 64) @(posedge env.top.clk);
+      foreach (pw_b_clock[i]) if (e_seen < 0 && pw_b_clock[i] >= e) e_seen = pw_b_clock[i];
+      foreach (pw_aw_clock[i]) if (k_aw < 0 && pw_aw_clock[i] > t4) k_aw = i;
+      if (e_seen != e)
+        env.error($sformatf("sweep point %0d: first write response released in clock %0d, meant for clock %0d",
+                            p, e_seen, e));
+      if (k_aw < 0) begin
+        env.error($sformatf("sweep point %0d: no LLR AW after the release in clock %0d", p, e));
+        continue;
+      end
+      if (pw_aw_clock[k_aw] <= e || (pw_aw_addr[k_aw] != base_a + o && pw_aw_addr[k_aw] != base_b + o))
+        env.error($sformatf("sweep point %0d: first LLR AW after four outstanding in clock %0d at 0x%08x, expected after the release in clock %0d at ring offset %0d (0x%08x or 0x%08x)",
+                            p, pw_aw_clock[k_aw], pw_aw_addr[k_aw], e, o, base_a + o, base_b + o));
+      if (calibrate) begin
+        lat = int'(pw_aw_clock[k_aw] - e);
+        $display("sweep calibration: 4 writes outstanding in clock %0d, chunk at ring offset %0d waits, LLR_BASE 0x%08x; first response released in clock %0d, AW in clock %0d at 0x%08x AWLEN %0d: AWVALID %0d clocks after the release",
+                 t4, o, base_a, e, pw_aw_clock[k_aw], pw_aw_addr[k_aw], pw_aw_len[k_aw], lat);
+        if (lat < 1 || lat > 8) begin
+          env.error($sformatf("sweep calibration: AWVALID %0d clocks after the release", lat));
+          lat = 1;
+        end
+        done_points++;
+      end else begin
+        longint rel = pw_aw_clock[k_aw] - (w + 1);
+        $display("sweep point %0d, s %0d, %0d bytes before a page end: chunk at ring offset %0d; LLR_BASE 0x%08x, then 0x%08x in clock %0d (holds from %0d); first response released in clock %0d; AW in clock %0d at 0x%08x AWLEN %0d (%0d clocks from the new base)",
+                 p, s, d, o, base_a, base_b, w, w + 1, e_seen, pw_aw_clock[k_aw], pw_aw_addr[k_aw],
+                 pw_aw_len[k_aw], rel);
+        if (rel < -2 || rel > 2)
+          env.error($sformatf("sweep point %0d: the waiting chunk issued in clock %0d, not within two clocks of clock %0d, the first in which LLR_BASE 0x%08x holds; the point proves nothing",
+                              p, pw_aw_clock[k_aw], w + 1, base_b));
+        else done_points++;
+      end
+      // Responses flow again before the next hold
+      env.clocks(64);
+    end
+    env.mem.b_hold_until = -1;
+    env.mon.enabled = 1'b1;
+    $display("%0d of %0d sweep points issued the waiting chunk around the LLR_BASE write", done_points, n_points);
+    if (done_points != n_points) env.error($sformatf("%0d of %0d sweep points done", done_points, n_points));
+    if (real'(last_base_write) + 64.0 >= x1.t_open)
+      env.error($sformatf("last LLR_BASE write in clock %0d, burst 1 opens at %.0f", last_base_write, x1.t_open));
+    env.stop_at_frame(1);
+    finish_run();
+    env.apb.rd(REG_STATUS, v);
+    if (!v[0]) env.error($sformatf("STATUS 0x%0x at the end, IDLE expected", v));
+    later_ring_check(c, 1, pw_size, -1, $sformatf("carrier %0d", c));
+    rw_llr_exact(c, 1, pw_base[$], pw_size, 1'b1, $sformatf("carrier %0d, burst after the sweep", c));
+    if (env.mon.items.size() != 2 || env.sb.n_status[0] != 2)
+      env.error($sformatf("%0d records, %0d detected; both bursts must be detected", env.mon.items.size(),
+                          env.sb.n_status[0]));
+    if (pw_beats_placed != pw_llr_beats || pw_beats_placed == 0)
+      env.error($sformatf("%0d LLR beats paired with data of %0d accepted", pw_beats_placed, pw_llr_beats));
+    $display("4 KB rule: %0d AWs checked, %0d cross a page; %0d LLR beats of carrier %0d placed from %0d bases, %0d misplaced",
+             pw_aw_checked, pw_cross, pw_beats_placed, c, pw_base.size(), pw_place_errors);
+    $display("ring watch: %0d records and %0d LLR beats checked for placement, %0d errors", rw_rec_written,
+             rw_llr_beats, rw_errors);
+    if (pw_aw_checked == 0) env.error("no AW checked");
+  endtask
+
   task automatic run_ring(string test);
     case (test)
       "llr_ring_cut_idle": llr_ring_cut_idle();
       "rec_ring_cut_idle": rec_ring_cut_idle(1'b0);
       "rec_ring_cut_idle_rd_kept": rec_ring_cut_idle(1'b1);
       "ring_cut_running": ring_cut_running();
+      "llr_base_page_sweep": llr_base_page_sweep();
       default: env.error({"unknown test ", test});
     endcase
   endtask
