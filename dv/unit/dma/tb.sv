@@ -110,6 +110,8 @@ module tb;
   bit ring_move = 0;  // rings also move to a new base
   int run_cuts = 0;  // ring changes while traffic runs
   int run_gap = 2000;
+  int base_flip = 0;  // mean clocks between LLR_BASE flips of a carrier
+  int near_issue_min = 20;
   int n_llr_cut = 0, n_rec_cut = 0, n_llr_move = 0, n_rec_move = 0;  // cuts and moves
   int n_llr_change = 0, n_rec_change = 0;
   int cnt_full_stale = 0, n_rec_rd_stale = 0;
@@ -135,6 +137,7 @@ module tb;
   int w_beat = 0;
   bit w_busy = 0;
   bit b_q[$];
+  bit b_taken = 0;  // B handshake at the last rising edge
   bit b_rec_q[$];
 
   // record writes in bus order, and REC_WR values as they move
@@ -153,13 +156,33 @@ module tb;
   longint unsigned rec_err_addr[$];
   int w_stall_left = 0;
 
+  // LLR_BASE flips and the AWs that follow them
+  localparam int FLIP_LAGS = 16;
+  localparam int NEAR_LAG = 1;  // clocks from an issue to its AW at the port
+  longint unsigned flip_base[NUM_CARRIERS][2];
+  bit flip_side[NUM_CARRIERS];
+  longint unsigned flip_due[NUM_CARRIERS];
+  int flip_lag[NUM_CARRIERS];  // clocks after a write response, 0 for any clock
+  longint flip_at[NUM_CARRIERS];  // first clock the DUT sees the new base
+  int n_flip[NUM_CARRIERS];
+  int n_near[NUM_CARRIERS];
+  int lag_new[FLIP_LAGS];  // AWs after an idle clock, by clocks since the flip and base
+  int lag_old[FLIP_LAGS];
+  bit flip_stop = 0;
+  longint unsigned last_b = 0;
+  bit aw_prev = 0;
+  int n_aw = 0;
+  int n_aw_llr = 0;
+
   always @(negedge clk) begin
     awready <= rst_n && ($urandom_range(99) >= memory.aw_stall_pct);
     wready  <= rst_n && w_stall_left == 0 && ($urandom_range(99) >= memory.w_stall_pct);
     if (w_stall_left > 0) w_stall_left--;
+    // A response is replaced only after its handshake, because the DUT may
+    // lower BREADY in the clock after one.
     if (!rst_n) begin
       bvalid <= 1'b0;
-    end else if (!bvalid || bready) begin
+    end else if (!bvalid || b_taken) begin
       if (b_q.size() > 0 && $urandom_range(99) >= memory.b_stall_pct) begin
         bvalid <= 1'b1;
         bresp  <= b_q[0] ? ($urandom_range(1) ? 2'b10 : 2'b11) : 2'b00;
@@ -171,6 +194,7 @@ module tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    b_taken = bvalid && bready;
     if (!rst_n) begin
       aw_q.delete();
       b_q.delete();
@@ -201,6 +225,7 @@ module tb;
         end else begin
           longint unsigned c;
           c = (awaddr - LLR_REGION) >> 20;
+          n_aw_llr++;
           if (c >= NUM_CARRIERS)
             model.fail($sformatf("LLR write at 0x%0h outside every ring", awaddr));
           else if (!model.llr_write_inside(int'(c), awaddr, 8 * a.beats)) begin
@@ -213,13 +238,42 @@ module tb;
         end
         if (awsize != 3'd3 || awburst != 2'b01 || awcache != 4'b0011 || awprot != 3'b000 || awid != '0)
           model.fail("AW attributes");
-        if ((awaddr % 4096) + 8 * (awlen + 1) > 4096) model.fail("4 KB crossing");
+        n_aw++;
+        if ((awaddr % 4096) + 8 * (awlen + 1) > 4096)
+          model.fail($sformatf("4 KB crossing: AW at 0x%0h, %0d beats", awaddr, awlen + 1));
         a.err = memory.decide_error(a.addr, a.beats, cycle);
         if (a.err && a.addr >= rec_ring.base && a.addr < rec_ring.base + 32 * rec_ring.size)
           rec_err_addr.push_back(a.addr);
         aw_q.push_back(a);
       end
+      // AW lag after a flip, taken only where the address channel was idle
+      if (base_flip > 0 && awvalid && !aw_prev && awaddr >= LLR_REGION) begin
+        int c;
+        longint lag;
+        c   = int'((awaddr - LLR_REGION) >> 20);
+        lag = (c < NUM_CARRIERS) ? longint'(cycle) - flip_at[c] : -1;
+        if (lag >= 0 && lag < FLIP_LAGS && n_flip[c] > 0) begin
+          bit on_new;
+          on_new = awaddr >= flip_base[c][flip_side[c]]
+              && awaddr < flip_base[c][flip_side[c]] + llr_ring[c].size;
+          if (on_new) lag_new[lag]++;
+          else lag_old[lag]++;
+          if (lag == NEAR_LAG) n_near[c]++;
+          if (lag == NEAR_LAG && $test$plusargs("flip_trace"))
+            $display(
+                "%0t: carrier %0d AW at 0x%0h, %0d beats, %0d clock after a flip, %s base",
+                $time,
+                c,
+                awaddr,
+                awlen + 1,
+                lag,
+                on_new ? "new" : "old"
+            );
+        end
+      end
+      aw_prev = awvalid;
       if (bvalid && bready) begin
+        last_b = cycle;
         void'(b_q.pop_front());
         if (b_rec_q.pop_front()) begin
           foreach (rec_writes[i])
@@ -552,6 +606,7 @@ module tb;
       llr_ring[c].rd = '0;
       base += 64'h10_0000;
     end
+    if (base_flip > 0) place_flip_rings();
     rec_ring.base = 32'h0800_0000 + 32'(4096 - 32 * 3);
     rec_ring.size = 16'(rec_size);
     rec_ring.rd   = '0;
@@ -682,6 +737,50 @@ module tb;
     rec_ring.base = AXI_ADDR_W'(base);
     rec_ring.size = 16'(size);
     model.rec_change(base, size, issued, cycle);
+  endtask
+
+  // Two bases per carrier, each with a 4 KB boundary inside the ring at a
+  // different offset, so that a chunk cut for one base crosses under the other.
+  task automatic place_flip_rings();
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      int span;
+      int below;
+      int other;
+      longint unsigned base;
+      span  = ((llr_ring[c].size < 4096) ? int'(llr_ring[c].size) : 4096) / 8;
+      below = $urandom_range(1, span - 1);
+      do other = $urandom_range(1, span - 1); while (other == below);
+      base = LLR_REGION + 64'h10_0000 * c + 4096 * $urandom_range(1, 8) - 8 * below;
+      flip_base[c][0] = base;
+      flip_base[c][1] = base + 4096 + 8 * (below - other);
+      flip_side[c] = 0;
+      flip_due[c] = $urandom_range(base_flip / 2, 3 * base_flip / 2);
+      flip_lag[c] = 0;
+      flip_at[c] = -1;
+      llr_ring[c].base = AXI_ADDR_W'(base);
+    end
+  endtask
+
+  // A due carrier flips in any clock, or a chosen number of clocks after a
+  // write response, because a waiting chunk is issued then.
+  task automatic base_flip_step();
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (!carrier_ok(c) || cycle < flip_due[c]) continue;
+      if (flip_lag[c] > 0 && !(last_b >= flip_due[c] && cycle - last_b == flip_lag[c])) continue;
+      if (cycle - last_header[c] < 8) continue;
+      flip_side[c] = !flip_side[c];
+      set_llr_ring(c, flip_base[c][flip_side[c]], int'(llr_ring[c].size));
+      flip_at[c] = longint'(cycle);
+      n_flip[c]++;
+      flip_due[c] = cycle + $urandom_range(base_flip / 2, 3 * base_flip / 2);
+      case ($urandom_range(
+          3
+      ))
+        0: flip_lag[c] = 0;
+        1: flip_lag[c] = $urandom_range(2, 5);
+        default: flip_lag[c] = 1;
+      endcase
+    end
   endtask
 
   function automatic void check_pointers(string when);
@@ -838,6 +937,8 @@ module tb;
     void'($value$plusargs("cut_hold=%d", cut_hold));
     void'($value$plusargs("run_cuts=%d", run_cuts));
     void'($value$plusargs("run_gap=%d", run_gap));
+    void'($value$plusargs("base_flip=%d", base_flip));
+    void'($value$plusargs("near_issue_min=%d", near_issue_min));
     rec_cut = $test$plusargs("rec_cut");
     stale_rd = $test$plusargs("stale_rd");
     ring_move = $test$plusargs("ring_move");
@@ -944,6 +1045,16 @@ module tb;
         end
       join_none
 
+    if (base_flip > 0)
+      fork
+        begin : base_flips
+          while (!flip_stop) begin
+            @(negedge clk);
+            if (rst_n) base_flip_step();
+          end
+        end
+      join_none
+
     // drain: every ticket recorded and the block idle
     wait (issued >= n_tickets);
     timeout = 0;
@@ -968,6 +1079,7 @@ module tb;
         break;
       end
     end
+    flip_stop = 1;
     repeat (20) @(negedge clk);
 
     // counters and pointers
@@ -1043,6 +1155,43 @@ module tb;
       $display("REC: slot 0 after a cut %0d, written with REC_RD stale %0d, full with it stale %0d",
                model.n_rec_wrap, n_rec_rd_stale, cnt_full_stale);
       $display("REC: selected around a change %0d", model.n_rec_across);
+    end
+    if (base_flip > 0) begin
+      string lags_new;
+      string lags_old;
+      int flips;
+      int near;
+      flips = 0;
+      near = 0;
+      lags_new = "";
+      lags_old = "";
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (!carrier_ok(c)) continue;
+        $display(
+            "carrier %0d: bases 0x%0h and 0x%0h, size %0d, %0d flips, %0d AWs %0d clock after", c,
+            flip_base[c][0], flip_base[c][1], llr_ring[c].size, n_flip[c], n_near[c], NEAR_LAG);
+        flips += n_flip[c];
+        near += n_near[c];
+        if (n_flip[c] == 0) model.fail($sformatf("carrier %0d: LLR_BASE never flipped", c));
+        if (n_near[c] == 0)
+          model.fail($sformatf("carrier %0d: no AW %0d clock after a flip", c, NEAR_LAG));
+      end
+      for (int k = 0; k < FLIP_LAGS; k++) begin
+        lags_new = {lags_new, $sformatf(" %0d", lag_new[k])};
+        lags_old = {lags_old, $sformatf(" %0d", lag_old[k])};
+      end
+      $display("AWs checked against the 4 KB rule %0d (LLR %0d), LLR_BASE flips %0d", n_aw,
+               n_aw_llr, flips);
+      $display("AWs after an idle clock, 0 to %0d clocks after the flip, new base:%s",
+               FLIP_LAGS - 1, lags_new);
+      $display("AWs after an idle clock, 0 to %0d clocks after the flip, old base:%s",
+               FLIP_LAGS - 1, lags_old);
+      $display("AWs %0d clock after a flip %0d, bursts checked in either ring %0d", NEAR_LAG, near,
+               model.n_llr_split);
+      if (near < near_issue_min)
+        model.fail(
+            $sformatf(
+            "%0d AWs %0d clock after a flip, at least %0d needed", near, NEAR_LAG, near_issue_min));
     end
     if (model.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", model.errors);

@@ -216,6 +216,7 @@ package tb_pkg;
     int n_llr_placed;  // allocations checked for placement after a change
     int n_llr_unplaced;  // allocations across a change, placement not checked
     int n_rec_across;  // records selected around a REC change
+    int n_llr_split;  // bursts across a base change with every word in one of its rings
     localparam int CHANGE_MARGIN = 8;  // clocks around a ring change counted as either side
 
     function new();
@@ -254,6 +255,7 @@ package tb_pkg;
       n_llr_placed = 0;
       n_llr_unplaced = 0;
       n_rec_across = 0;
+      n_llr_split = 0;
     endfunction
 
     // RING SETTINGS
@@ -299,6 +301,19 @@ package tb_pkg;
       for (int i = 1; i < llr_hist[c].size(); i++)
       if (longint'(llr_hist[c][i].at) >= t0 && longint'(llr_hist[c][i].at) <= t1) return 1;
       return 0;
+    endfunction
+
+    function bit llr_size_changed_in(int c, longint signed t0, longint signed t1);
+      for (int i = 1; i < llr_hist[c].size(); i++)
+      if (longint'(llr_hist[c][i].at) >= t0 && longint'(llr_hist[c][i].at) <= t1
+          && llr_hist[c][i].size != llr_hist[c][i-1].size)
+        return 1;
+      return 0;
+    endfunction
+
+    function bit llr_size_fixed(int c);
+      foreach (llr_hist[c][i]) if (llr_hist[c][i].size != llr_hist[c][0].size) return 0;
+      return 1;
     endfunction
 
     // An LLR write must lie in the carrier's ring as it stands, or in an
@@ -374,13 +389,19 @@ package tb_pkg;
       job.ring_next = wr[c];
     endfunction
 
+    // A record dropped at its header can be written before the burst's last
+    // item, so its selection window may start at the record write.
+    function longint selection_from(burst_job job, longint unsigned aw_time);
+      return ((job.end_time < aw_time) ? longint'(job.end_time) : longint'(aw_time)) - CHANGE_MARGIN;
+    endfunction
+
     // Record slot and REC_WR. A record selected with one REC ring setting
     // throughout lies at its write index, and one selected around a change
     // lies at the old ring's write index or anywhere in a newer ring.
     function void check_record_slot(burst_job job, longint unsigned addr, longint unsigned aw_time,
                                     int wr_after);
       rec_epoch_t epochs[$];
-      rec_epochs_in(longint'(job.end_time) - CHANGE_MARGIN, longint'(aw_time), epochs);
+      rec_epochs_in(selection_from(job, aw_time), longint'(aw_time), epochs);
       if (epochs.size() == 1) begin
         int k;
         k = wrap_ofs(rec_chain, epochs[0].size);
@@ -579,10 +600,13 @@ package tb_pkg;
       end
       if (rec.reserved3 !== '0) fail("reserved field not zero");
 
-      // LLR placement, for allocations made and written under one ring setting
+      // LLR offset, for allocations made and written under one LLR_SIZE. The
+      // base takes no part in the allocation.
       if (job.fate == FATE_DETECT && job.allocated) begin
         last_next[c] = job.ring_next;
-        if (llr_changed_in(c, longint'(job.hdr_time) - CHANGE_MARGIN, longint'(rec_aw_time))) begin
+        if (llr_size_changed_in(
+                c, longint'(job.hdr_time) - CHANGE_MARGIN, longint'(rec_aw_time)
+            )) begin
           n_llr_unplaced++;
         end else if (rec.llr_offset !== RING_OFS_W'(job.offset)) begin
           fail($sformatf(
@@ -599,7 +623,7 @@ package tb_pkg;
       end
 
       // RING_NEXT is the carrier's end, read 0 at or beyond LLR_SIZE at the selection
-      llr_epochs_in(c, longint'(job.end_time) - CHANGE_MARGIN, longint'(rec_aw_time), epochs);
+      llr_epochs_in(c, selection_from(job, rec_aw_time), longint'(rec_aw_time), epochs);
       next_ok = 0;
       foreach (epochs[i])
       if (rec.ring_next === RING_OFS_W'(wrap_ofs(last_next[c], epochs[i].size))) next_ok = 1;
@@ -630,6 +654,38 @@ package tb_pkg;
           if (mem.read8(addr) !== job.llr_byte(i)) bad++;
         end
         if (bad != 0) fail($sformatf("carrier %0d seq %0d: %0d LLR bytes differ", c, job.seq, bad));
+      end else if (status == STATUS_DETECTED && llr_size_fixed(c)) begin
+        // With LLR_SIZE never changed, every placement the interface allows
+        // puts a word at its own offset under one of the bases that held.
+        int bad;
+        n_llr_split++;
+        llr_epochs_in(c, longint'(job.hdr_time) - CHANGE_MARGIN, longint'(now), epochs);
+        bad = 0;
+        for (int w = 0; w < job.alloc_bytes / 8; w++) begin
+          bit found;
+          found = 0;
+          foreach (epochs[e]) begin
+            bit same;
+            same = 1;
+            for (int i = 0; i < 8; i++)
+            if (mem.read8(
+                    epochs[e].base + (job.offset + 8 * w + i) % job.ring_size
+                ) !== job.llr_byte(
+                    8 * w + i
+                ))
+              same = 0;
+            if (same) found = 1;
+          end
+          if (!found) bad++;
+        end
+        if (bad != 0)
+          fail($sformatf(
+               "carrier %0d seq %0d: %0d LLR words in none of %0d rings",
+               c,
+               job.seq,
+               bad,
+               epochs.size()
+               ));
       end
     endfunction
   endclass
