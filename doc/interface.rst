@@ -561,7 +561,6 @@ Ordering and races
   A switch requested while one is pending has no further effect.
 * A write to a carrier's LLR_BASE or LLR_SIZE, or to REC_BASE or REC_SIZE, while the block is not idle applies to the LLRs and records of every burst that opens after it, and these lie inside the ring as written.
   The LLRs and records of bursts in flight are placed by the old ring's registers, by the new ones or by a mix of the two (the new base with an offset in the old ring), so they can land outside both rings, and RING_NEXT, LLR_WR and REC_WR count them as placed.
-  An LLR write burst issued in the clock of an LLR_BASE write can cross a 4 KB boundary.
   A read pointer at or beyond the new size counts as 0, so entries that software has not read yet can be overwritten.
   The block never hangs on such a write, and every burst still yields exactly one record.
 * Clearing RUN stops new openings at once.

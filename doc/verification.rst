@@ -352,6 +352,9 @@ Most tests take a minute of wall time or less on one core. ``dv/long_tests.list`
    * - ``top_ring_cut_running``
      - the plan of ``top_llr_ring_move``, with the LLR rings of carriers 2, 9 and 13 cut below their LLR_WR in the payload of one of their bursts and the record ring cut from 256 to 8 records at a REC_WR of 134, without waiting for IDLE. The host takes each record as it was written on the bus. Bursts in flight at a change are checked for order and outcome only. Every later burst is checked in full, its LLR beats exactly in its allocation inside the ring as written and its record at the next index of the ring of 8, never into a full ring. IDLE at the end, with REC_WR at the index after the last record written
      - none
+   * - ``top_llr_base_page_sweep``
+     - carrier 4 alone, an 8PSK burst of 4,000 symbols at 3.2 Msym/s with 6-bit LLRs and then a short burst. At ten points of the long payload B is held until four writes are outstanding and a chunk waits, and LLR_BASE is written so that the chunk's 16 beats would reach past a page end (64 bytes, then 8 bytes before it), the new base holding from two clocks before to two clocks after the chunk's AWVALID. Every AW is checked against the 4 KB rule, each point must issue the waiting chunk within two clocks of the new base, the in-flight burst's beats lie at their ring offset from a base already written, and the short burst lies in the ring at the last base. Both records and all LLRs are checked in full
+     - none
    * - ``top_random_1`` to ``top_random_8``
      - a plan drawn from ``+seed``: eight rates (3.2 and 0.2 Msym/s and six uniform), lengths, apertures, back to back, bursts without signal, payload-rule and overlap drops, phase walks (on QPSK and pi/2-BPSK payloads of 400 symbols or more, as the specification sets no walk rate for the tracker), 4 and 6-bit LLRs, strong carriers, aperture edges, AXI stalls, an AXI hold (LLR overflow allowed across it) and a plan switch, each by chance. The test seeds its own thread with ``+seed`` before its first draw, so the plan, the bursts and the stalls follow it, while the UW table follows the simulator seed of the run script
      - none
@@ -1589,6 +1592,8 @@ Runs behind the table, one at a time with ``dv/bin/run_tests`` and the default p
 * ``top_switch_decision`` (19 s), ``top_switch_window`` (7 s), ``top_run_stop_open`` (4 s), ``top_uw_rewrite`` (6 s) and ``top_llr_ring_move`` (5 s) passed with ``make test-<name>``, two at a time on the shared machine, and so did ``top_switch_again_int`` (30 s) and ``top_switch_again_ext`` (39 s) with the bank decision rule of ``design.rst`` in their model. On a copy of the bench that expected a request one clock before the decision to switch at that superframe, a window write set up in the clock before a switch to be taken, and an opening two clocks after w to take a ticket, the first three tests failed on exactly those checks.
 * After the rule for rings cut below their pointers (``interface.rst``, Memory), ``top_llr_ring_move`` (23 s), ``top_llr_ring_cut_idle`` (44 s), ``top_rec_ring_cut_idle`` (37 s), ``top_rec_ring_cut_idle_rd_kept`` (34 s), ``top_ring_cut_running`` (32 s), ``top_ring_race``, ``top_drop_run``, ``top_axi_drop``, ``top_apb_access``, ``top_quiesce`` and ``top_twin_axi_drop`` passed, two at a time, and so did every unit test of sd_dma but the two known failing ones (``dma.rst``, Verification).
   With the RTL of sd_dma from before that rule and the same testbench, ``top_llr_ring_cut_idle`` failed (carrier 6's first burst after the cut dropped for LLR space with RING_NEXT 6,048 in a ring of 1,592 bytes), ``top_rec_ring_cut_idle`` failed (REC_RING_FULL with an empty ring of 8, no record written, the block not idle and the cycle watchdog) and ``top_ring_cut_running`` failed (carrier 9's burst at offset 1,456 of a ring of 728 bytes).
+* With the LLR write address registered beside its chunk length in sd_dma_axi, ``top_llr_base_page_sweep`` (10 s) passed, and so did ``top_ring_cut_running``, ``top_llr_ring_move``, ``top_ring_race``, ``top_axi_drop``, ``top_axi_stall_all``, ``top_twin_axi_drop``, ``top_llr_ring_cut_idle``, ``top_rec_ring_cut_idle``, ``top_rec_ring_cut_idle_rd_kept`` and ``top_random_1``, and every unit test of sd_dma but the known failing ones.
+  On the RTL before, the sweep failed at both points whose new base holds from the clock before the chunk's AWVALID, with a 16-beat burst at 0x20460FC0 across 0x20461000 and one at 0x20461FF8, and ``dma_base_flip`` failed with 24 page crossings (on 16 of 16 seeds from 41 to 56, where the present RTL passed 16 of 16).
 * Not run for this table: the other top-level tests and the other unit tests.
 
 The first version of ``top_aperture_out`` also sent 8PSK, and with the earlier seam rule of sd_est one 8PSK bit of a seam symbol was wrong (carrier 11 seq 7 at 3.2 Msym/s and Es/N0 21.8 dB, LLRs 31, -32 and -32 for sent bits 0, 0 and 1), as in ``top_seam_8psk`` then. For a while the test sent QPSK only. With the seam interpolation of sd_est it sends every modulation again and passes: 33 UWs outside the window (12 early, 21 late), all missed, 37 bursts detected inside with no bit error in 9,884, and 365 CARRIER_ACTIVE reads, 294 of them with a carrier active.

@@ -47,7 +47,8 @@ A candidate chunk is registered every clock per carrier.
 Its length is the smallest of 16 beats, the words to the 4 KB page end, the words to the ring end and the words left in the burst, and the chunk is ready when that many words are complete in staging.
 One issue engine serves the carriers round robin, taking turns with the record buffer.
 For a chunk it pushes the AW entry and a response-queue entry, then reads one staging word per clock into the 16-entry W FIFO.
-The chunk's address is formed at issue as LLR_BASE plus eight times the burst's current word offset, so only the offset is kept per carrier.
+The candidate also registers the chunk's address, LLR_BASE plus eight times the burst's current word offset.
+Length and address then come from the same LLR_BASE, so a base written by software in the clock before issue cannot send a chunk across a page.
 The engine reserves W FIFO space before it issues, so the W channel never waits on staging.
 At most four writes are outstanding, all with AWID 0, so responses return in issue order.
 
@@ -209,6 +210,8 @@ A record whose write gets an error response cannot be read back, but the model s
      - 30 ring sizes changed at random clocks while traffic runs, bases kept
    * - dma_ring_cut_run_1, dma_ring_cut_run_2
      - the same with bases moved too, known failing (README, Known issues)
+   * - dma_base_flip
+     - LLR_BASE of every carrier written back and forth about every 40 clocks between two bases of different 4 KB phase, sizes kept, B stalled 95 % of clocks so that chunks wait and issue right after a response. Every AW against the 4 KB rule, every LLR word at its offset under a base that held during its burst, and at least 20 AWs (at least one per carrier) issued in the first clock after their carrier's base changed
 
 All pass but dma_ring_cut_run_1 and _2 (``make test-unit/dma``), and dma_rec_error also passes on seeds 9 to 26 (``+seed=N``), which are not in the list.
 The SymbiYosys run in ``formal/dma`` proves the sequencer at two carriers without a bound (k-induction with strengthening invariants, see the verification plan): records leave in sequence order, the queue and run account for every ticket without a record, open tickets stay in the queue, and a ready head leaves when the ring has room.
