@@ -210,10 +210,12 @@ A record whose write gets an error response cannot be read back, but the model s
      - 30 ring sizes changed at random clocks while traffic runs, bases kept
    * - dma_ring_cut_run_1, dma_ring_cut_run_2
      - the same with bases moved too, known failing (README, Known issues)
+   * - dma_overflow_hang, dma_overflow_data
+     - write responses held back on 95 % of clocks, so that staging slices fill and bursts are dropped for LLR overflow at their first item, known failing (README, Known issues)
    * - dma_base_flip
      - LLR_BASE of every carrier written back and forth about every 40 clocks between two bases of different 4 KB phase, sizes kept, B stalled 95 % of clocks so that chunks wait and issue right after a response. Every AW against the 4 KB rule, every LLR word at its offset under a base that held during its burst, and at least 20 AWs (at least one per carrier) issued in the first clock after their carrier's base changed
 
-All pass but dma_ring_cut_run_1 and _2 (``make test-unit/dma``), and dma_rec_error also passes on seeds 9 to 26 (``+seed=N``), which are not in the list.
+All pass but dma_ring_cut_run_1 and _2 and dma_overflow_hang and _data (``make test-unit/dma``), and dma_rec_error also passes on seeds 9 to 26 (``+seed=N``), which are not in the list.
 The SymbiYosys run in ``formal/dma`` proves the sequencer at two carriers without a bound (k-induction with strengthening invariants, see the verification plan): records leave in sequence order, the queue and run account for every ticket without a record, open tickets stay in the queue, and a ready head leaves when the ring has room.
 
 Synthesis and layout

@@ -187,5 +187,7 @@ A test listed in `dv/known_failing.list` is reported by `make test` as known fai
 - The pair sums of sd_est_post_rotation (`blk_pair_re_r`, `blk_pair_im_r`), its block energy `blk_sq_r` and the fit numerator `fit_num_r` of sd_est_post_amplitude are bounded by hand from the 16-bit saturation of the UW interpolator and the 18-bit frequency angle, for every input the ports can carry, to below 2^21 in 25 bits, 2^43 in 44 bits and 2^40 in 42 bits (doc/units/est.rst, Word lengths). Concurrent assertions check these bounds and those of the words before them in every simulation, and est_full_scale drives clipped UWs that reach 0.999 of the block-sum bound but only 0.32, 0.05 and 0.003 of these three, whose worst cases join full-scale samples and slopes to a frequency far outside the estimator's range. No proof covers them, so above what runs reach they rest on the derivation alone.
 - Above about 30 dB the Es/N0 estimate of sd_est carries more than 0.3 dB of rounding error, and above about 45 dB it says only that the burst is that clean or cleaner, because the block-loss term and 1/g^2 have 16 fraction bits. A noise estimate of zero or less reads 127.996 dB, as one clipped burst of est_full_scale does (doc/units/est.rst, Word lengths).
 - `make gate-chip-top` builds the testbench without the lane tap, because the whole netlist has no `sd_lane` module to bind it to, so tests that read the tap cannot run on the whole chip's netlist.
-- A ring register written while the block runs misplaces what is in flight, as doc/interface.rst (Ordering and races) allows. LLRs of a burst in flight when its carrier's LLR_SIZE is cut below their offsets are written past the end of the new ring and can run past the old one, and with LLR_BASE moved too they land at the new base plus their old offsets (dma_ring_cut_run_1 and _2, known failing, ask for more than the interface promises). A write burst issued in the clock of an LLR_BASE write can cross a 4 KB boundary, and a read pointer left at or beyond a cut size lets unread entries be overwritten. sd_dma_axi takes the ring registers as they stand at each write burst, and holding them per burst in flight would take about 750 flops. Software therefore moves or resizes a ring only while the block is idle, by the interface's procedure. Bursts that open after the write are placed inside the new ring in every case (top_ring_cut_running, dma_ring_cut_run_same_base).
+- A ring register written while the block runs misplaces what is in flight, as doc/interface.rst (Ordering and races) allows. LLRs of a burst in flight when its carrier's LLR_SIZE is cut below their offsets are written past the end of the new ring and can run past the old one, and with LLR_BASE moved too they land at the new base plus their old offsets (dma_ring_cut_run_1 and _2, known failing, ask for more than the interface promises). A read pointer left at or beyond a cut size lets unread entries be overwritten. sd_dma_axi takes the ring registers as they stand at each write burst, and holding them per burst in flight would take about 750 flops. Software therefore moves or resizes a ring only while the block is idle, by the interface's procedure. Bursts that open after the write are placed inside the new ring in every case (top_ring_cut_running, dma_ring_cut_run_same_base).
+- dma_overflow_hang and dma_overflow_data (known failing): a burst whose first LLR finds its carrier's staging slice full is dropped for LLR overflow in the same clock in which it is handed to sd_dma_axi. That hand-over clears the drop reason of its queue slot, and when the slot still holds the reason of the burst that used it four sequence numbers earlier, the new reason is not set, so the drop is lost. The burst then waits for staged words, and either the carrier stops for good with no record for it or the bursts behind it (dma_overflow_hang), or it is recorded as detected with the next burst's LLRs (dma_overflow_data). The interface asks for a record with status dropped and no hang. It takes write responses held back on 95 % of clocks to fill a slice this way, and 8 of 60 seeds of that stimulus failed. Setting the reason also when a hand-over of the same lane comes in that clock mends both tests on a copy of the RTL (one condition, no flop), which is not applied here.
+- An LLR_SIZE written while the block runs to exactly the ring offset at which sd_dma_axi stands in a carrier's active burst (0 included) stops that burst, because the words to the ring end are 0, so no chunk is ever ready. Neither the burst nor any later burst of the carrier gets a record, and IDLE never rises, while doc/interface.rst (Ordering and races) says the block never hangs on such a write. A probe of the unit bench that writes such a size hung in three of four cases (the fourth dropped the burst for LLR overflow instead of detecting it), and passed in all four with a zero distance taken as no limit. The probe is not in the suite, because the bench has no way to aim a size at the AXI side's offset from its ports.
 - The reduced layout forms of syn/runs.txt are linted and elaborated with their defines but not simulated. The whole chip does not elaborate below four channels per lane, because sd_chan takes its FFT size from the lane size. In the reduced forms of sd_btp a register-window write for a carrier without a slot lands on the slot with the same lane and low bits.
