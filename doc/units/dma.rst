@@ -240,13 +240,14 @@ The record buffer keeps no copy of the record, which also keeps 190 pins out of 
    * - ``sd_dma_rest``
      - 26,384
      - 3,637
-     - macros in edge columns, no overflow in global routing, 3,946 hold buffers (15.0 %), 7 router violations left after antenna repair when the run was stopped
+     - macros in edge columns, no overflow in global routing, 3,759 hold buffers (13.5 %), 1 short after detailed routing and 4 violations in the routing after antenna repair when the run was stopped
    * - ``sd_dma_axi``
-     - 45,497
-     - 5,807
-     - routed, no router DRC violation, 5,816 hold buffers (12.8 %), setup missed at the slow corner by 1.136 ns (below)
+     - 47,928
+     - 6,271
+     - routed, no router DRC violation, 5,762 hold buffers (12.0 %), setup missed at the slow corner by 0.816 ns (below)
 
 Cells are standard cells, and the 22 SRAM macros of ``sd_dma_rest`` are not counted.
+The 464 flops that ``sd_dma_axi`` gained hold each carrier's next write address (16 carriers of 29 bits).
 After flow synthesis the worst setup slack of ``sd_dma_rest`` is 4.042 ns at the slow corner, and the one-stage LLR count of stage 1 has 7.251 ns.
 In a flow run up to clock tree synthesis on earlier RTL, the tightest setup path (0.36 ns at the slow corner) ran from the AXI side's read positions through the packer's room check to its drop notes.
 Both of its ends are pins of the split, so it is a path inside ``sd_dma`` that only the joined netlist of ``make synth`` times whole.
@@ -254,14 +255,15 @@ Both of its ends are pins of the split, so it is a path inside ``sd_dma`` that o
 Setup of sd_dma_axi
 ^^^^^^^^^^^^^^^^^^^
 
-The ``make pnr`` run of ``sd_dma_axi`` misses setup at the slow corner by 1.136 ns, with a total of -14.633 ns over 10 endpoints.
+The ``make pnr`` run of ``sd_dma_axi`` misses setup at the slow corner by 0.816 ns, with a total of -95.136 ns over 331 endpoints.
 Every failing path starts at the write credit count (``credit_r``) and passes through the round-robin choice of the next LLR carrier (``llr_ok``, ``llr_carrier``) in the same clock.
 
-* Eight end at the staging read word (``o_rd_word``), after about 25 cells and two hold delay cells of 0.7 ns each, which the port's minimum output delay asks for.
-* Two end in the address FIFO (``u_aw_fifo``, -0.361 ns), after the address arithmetic, about 40 cells and a chain of nine placement buffers on one high-fanout net.
+* Eleven end at the staging read word (``o_rd_word``), after about 35 cells and a hold delay cell of 0.6 ns, which the port's minimum output delay asks for.
+* 320 end in the word offsets of the active bursts (``act_offset_r``, -0.470 ns at worst), where the chosen carrier's offset, chunk length and ring size are selected, added and compared.
 
+No path into the address FIFO fails, because the address is now registered in the candidate stage.
 ``make synth`` meets these paths, because it times ideal clocks without wires.
-The choice has to be registered before the staging read and the address arithmetic. That pipeline stage would change the engine's read latency and the record bypass rule, and this revision does not make it.
+The choice has to be registered before the staging read and the offset update. That pipeline stage would change the engine's read latency and the record bypass rule, and this revision does not make it.
 
 Hold buffers of sd_dma_rest
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -356,12 +356,12 @@ A run that fails only the 5 % rule has every net routed, no router DRC violation
      - not reached (0.20 ns after global routing, estimated)
      - 7.0 h, stopped
    * - ``sd_dma_axi``
-     - 45,497
+     - 47,928
      - fails setup at the slow corner and the 5 % rule
-     - 5,816 (12.8 %)
-     - -1.136 / 4.512
-     - 0.558 / 0.120
-     - 1.5 h
+     - 5,762 (12.0 %)
+     - -0.816 / 5.080
+     - 0.576 / 0.168
+     - 1.7 h
    * - ``sd_mf_lc2t3_rest``
      - 31,419
      - fails only the 5 % rule
@@ -452,10 +452,15 @@ The runs shared the 8-core machine with two or three other runs and, for part of
   The layout before this one, on the RTL before the cut-ring rule, reached 0 routing violations and was left with 7 shorts on Metal2 to Metal5 after the same post-route antenna repair (170 violations, 314 diodes).
   A second repair pass after global routing with a ratio margin of 20 % and of 50 % found no violation beyond those the flow had repaired, so it changed nothing, and it was taken out of the config.
   Two more runs of this RTL, one with the core at 25 % and one without the post-route antenna repair, were still in detailed routing when the session ended.
-* ``sd_dma_axi`` misses setup at the slow corner by 1.136 ns (total -14.633 ns over 10 endpoints).
-  Its worst paths start at the write credit count (``credit_r``) and run through the round-robin choice of the next LLR carrier, either into the staging read word (``o_rd_word``, about 25 cells and two hold delay cells of 0.7 ns each, which the port's minimum output delay asks for) or through the address arithmetic into the address FIFO (``u_aw_fifo``, -0.361 ns, about 40 cells and a chain of nine placement buffers).
+* ``sd_dma_axi`` is laid out on the RTL that registers each carrier's write address beside its chunk length (``dma.rst``, AXI side), with every net routed and no router DRC violation.
+  It misses setup at the slow corner by 0.816 ns, with a total of -95.136 ns over 331 endpoints.
+  Every failing path starts at the write credit count (``credit_r``) and runs through the round-robin choice of the next LLR carrier.
+  Eleven end at the staging read word (``o_rd_word``), after about 35 cells and a hold delay cell of 0.6 ns, which the port's minimum output delay asks for.
+  The other 320 end in the word offsets of the active bursts (``act_offset_r``, -0.470 ns at worst), after about 45 cells, in which the offset, length and ring size of the chosen carrier are selected, added and compared.
+  The address arithmetic no longer follows the choice, and no path into the address FIFO fails.
   The choice and what follows it must be split into pipeline stages in the RTL of ``sd_dma_axi``, which this revision does not do.
   ``make synth`` meets these paths, because it times ideal clocks without wires.
+  The layout before, on the RTL that formed the address at issue, missed setup by 1.136 ns (total -14.633 ns over 10 endpoints, into ``o_rd_word`` and the address FIFO), and its offset paths did not fail.
 * ``sd_regs`` takes 5,360 of its hold buffers at clock tree synthesis.
   It has 2,673 output bits, most of them register settings driven straight from flops, and each needs about 0.5 ns of delay (Hold repair).
 * ``sd_chan_lc4t2`` takes 1,923 hold buffers at clock tree synthesis, as many as with its ports captured at one fixed latency (1,922), so they sit on registers and not on its ports (``chan.rst``, Reduced form).
@@ -559,10 +564,10 @@ At each corner the clock's arrival at the reference flop lies inside the range o
      - 0.401
      - 0.367 to 0.450
    * - ``sd_dma_axi``
-     - 0.974
-     - 0.868 to 1.066
-     - 0.521
-     - 0.431 to 0.604
+     - 0.897
+     - 0.841 to 0.983
+     - 0.461
+     - 0.418 to 0.530
    * - ``sd_tune_rest``
      - 1.253
      - 1.076 to 1.314
@@ -677,7 +682,7 @@ Results
 ^^^^^^^
 
 Every check below ran on the netlists of ``make synth`` on this RTL (Synthesis results).
-These runs (``GATE_JOBS`` at its default of 3) and that ``make synth`` shared the 8-core machine with three layout runs in detailed routing and with simulations (load average about 10), so no time in this section or in Synthesis results is that of an idle machine.
+These runs (``GATE_JOBS`` at its default of 3) and that ``make synth`` ran one after another and shared the 8-core machine with one layout run and with simulations (load average about 7 to 9), so no time in this section or in Synthesis results is that of an idle machine.
 
 .. list-table:: Gate-level checks on this RTL
    :header-rows: 1
@@ -689,19 +694,19 @@ These runs (``GATE_JOBS`` at its default of 3) and that ``make synth`` shared th
    * - ``make gate-reset``
      - the eleven units and the second lane's ``sd_tune``
      - pass, all 12
-     - 434 s
+     - 196 s
    * - ``make gate-top``
      - the same 12, with ``sd_bdm`` and ``sd_lane`` in RTL
      - ``gate_mix`` passes
-     - 3,928 s
+     - 1,955 s
    * - ``make gate-chip``
      - whole chip
      - pass
-     - 364 s
+     - 139 s
    * - ``make gate-chip-top``
      - whole chip
      - ``gate_mix`` passes
-     - 4,101 s
+     - 1,989 s
 
 Every unit netlist leaves reset from X with every control output known at the end of reset and on each of the 64 clocks after it.
 In every unit but ``sd_fe`` some data outputs stay unknown while their valid is low (``o_win`` of ``sd_regs``, the AXI address and write data of ``sd_dma``, for example), and these are only reported.
@@ -717,68 +722,68 @@ The table gives the cells of each unit before buffering (Synthesis results), whi
      - result
    * - sd_fe
      - 8,981
-     - 1.15 s, 0.09 GB
-     - 0.87 s, 0.04 GB
+     - 0.51 s, 0.09 GB
+     - 0.44 s, 0.04 GB
      - pass
    * - sd_regs
      - 15,884
-     - 6.0 s, 0.18 GB
-     - 2.7 s, 0.07 GB
+     - 2.0 s, 0.18 GB
+     - 1.49 s, 0.07 GB
      - pass
    * - sd_map
      - 19,422
-     - 2.8 s, 0.18 GB
-     - 2.1 s, 0.07 GB
+     - 1.17 s, 0.18 GB
+     - 1.45 s, 0.07 GB
      - pass
    * - sd_tune (lane 0, lane 1)
      - 71,292, 71,292
-     - 8.7 s, 8.6 s, 0.70 GB
-     - 7.9 s, 10.0 s, 0.26 GB
+     - 4.3 s, 5.9 s, 0.70 GB
+     - 3.9 s, 3.8 s, 0.26 GB
      - pass, pass
    * - sd_dma
-     - 72,085
-     - 11.0 s, 0.71 GB
-     - 12.2 s, 0.26 GB
+     - 75,341
+     - 5.4 s, 0.74 GB
+     - 5.3 s, 0.27 GB
      - pass
    * - sd_trk
      - 88,292
-     - 11.6 s, 0.70 GB
-     - 9.9 s, 0.25 GB
+     - 5.3 s, 0.70 GB
+     - 3.4 s, 0.25 GB
      - pass
    * - sd_btp
      - 151,895
-     - 22.4 s, 1.30 GB
-     - 16.8 s, 0.46 GB
+     - 9.6 s, 1.30 GB
+     - 7.9 s, 0.46 GB
      - pass
    * - sd_chan
      - 268,282
-     - 32.1 s, 2.14 GB
-     - 29.2 s, 0.77 GB
+     - 12.8 s, 2.14 GB
+     - 11.1 s, 0.77 GB
      - pass
    * - sd_mf
      - 283,826
-     - 34.0 s, 2.31 GB
-     - 32.7 s, 0.82 GB
+     - 15.1 s, 2.31 GB
+     - 14.3 s, 0.82 GB
      - pass
    * - sd_det
      - 337,109
-     - 38.3 s, 2.76 GB
-     - 41.0 s, 0.99 GB
+     - 22.7 s, 2.76 GB
+     - 18.6 s, 0.99 GB
      - pass
    * - sd_est
      - 252,916
-     - 34.0 s, 2.17 GB
-     - 36.9 s, 0.78 GB
+     - 16.1 s, 2.17 GB
+     - 14.0 s, 0.78 GB
      - pass
 
 ``make gate-chip`` finds every checked output known at the end of reset and on every clock after it.
 The ID and STATUS reads return 0x53440100 and 0x00000001 with ``o_pslverr`` low.
 The AXI address and write data stay unknown while their valid is low, and are only reported.
-``inline_cells.py`` inlines 988,592 cells and drops 656,871 buffers.
-Icarus compiled the chip in 224.3 s with a peak of 5.44 GB and ran it in 82.0 s with 1.80 GB.
+``inline_cells.py`` inlines 991,022 cells and drops 657,689 buffers.
+Icarus compiled the chip in 72.3 s with a peak of 5.45 GB and ran it in 36.5 s with 1.80 GB.
 
 ``make gate-top`` takes all eleven units and the second lane's ``sd_tune`` from their buffered netlists.
-These hold 9,045 cells (``sd_fe``), 270,340 (``sd_chan``), 71,469 in each lane (``sd_tune``), 284,035 (``sd_mf``), 337,653 (``sd_det``), 253,283 (``sd_est``), 88,435 (``sd_trk``), 19,515 (``sd_map``), 152,090 (``sd_btp``), 72,223 (``sd_dma``) and 15,904 (``sd_regs``).
+These hold 9,045 cells (``sd_fe``), 270,340 (``sd_chan``), 71,469 in each lane (``sd_tune``), 284,035 (``sd_mf``), 337,653 (``sd_det``), 253,283 (``sd_est``), 88,435 (``sd_trk``), 19,515 (``sd_map``), 152,090 (``sd_btp``), 75,471 (``sd_dma``) and 15,904 (``sd_regs``).
 In both runs ``gate_mix`` wrote and checked 12 records, all detected, with no bit error in 1,536.
 The testbench, the APB and AXI checkers and the scoreboard counted no error, and the test carried every modulation with both LLR widths in both lanes (26 AXI bursts, 192 beats).
 ``gate_mix`` writes ``PLAN_SWITCH`` once, to start its plan, so no request meets a pending switch in these runs.
@@ -793,14 +798,14 @@ The testbench, the APB and AXI checkers and the scoreboard counted no error, and
      - not recorded
      - not recorded
    * - Verilation
-     - 1,325 s, 13.28 GB
-     - 1,312 s, 13.28 GB
+     - 1,008 s, 13.30 GB
+     - 1,037 s, 13.31 GB
    * - C++ compile, three jobs
-     - 2,278 s, 1.06 GB largest process, 2.28 GB in all
-     - 2,430 s, 1.08 GB largest process, 2.16 GB in all
+     - 767 s, 1.06 GB largest process, 2.32 GB in all
+     - 733 s, 1.07 GB largest process, 2.09 GB in all
    * - ``gate_mix``
-     - 218.1 s, 75 MB
-     - 272.6 s, 75 MB
+     - 139.0 s, 75 MB
+     - 182.2 s, 75 MB
 
 Verilation needs about 13.3 GB in either target, so the two builds cannot run side by side on a machine of 23 GB.
 
@@ -973,13 +978,13 @@ The last column gives the seconds of each unit's flow synthesis, and the glue to
      - 195
      - 453
    * - sd_dma
-     - 72,085
-     - 9,504
-     - 1,123,811
+     - 75,341
+     - 9,968
+     - 1,172,833
      - 22 (1,506,825)
-     - 3.993 / 3.993
-     - 138
-     - 307
+     - 4.710 / 4.710
+     - 130
+     - 155
    * - sd_regs
      - 15,884
      - 2,764
@@ -1018,15 +1023,15 @@ The whole design
    * - figure
      - value
    * - standard cells, before buffering
-     - 2,622,843
+     - 2,626,099
    * - flops
-     - 180,808
+     - 181,272
    * - standard-cell area
-     - 36,046,682 um2 (36.0 mm2)
+     - 36,095,703 um2 (36.1 mm2)
    * - SRAM macros
      - 61 (4,824,860 um2, 4.8 mm2)
    * - worst setup slack, joined netlist
-     - 2.377 ns, 0 of 183,845 endpoints failing (total 0 ns), inside ``sd_btp_fetch`` from ``u_btp/u_fetch/sel_ptr_r[15]`` into ``o_cand[4]``
+     - 2.377 ns, 0 of 184,309 endpoints failing (total 0 ns), inside ``sd_btp_fetch`` from ``u_btp/u_fetch/sel_ptr_r[15]`` into ``o_cand[4]``
    * - next worst paths
      - 2.754 ns in ``sd_trk`` (both lanes), 3.122 ns inside ``sd_btp_fetch`` from ``scan_hot_r`` into ``ptr_r``
    * - worst hold slack, ideal clocks

@@ -83,7 +83,7 @@ Done:
 Not done:
 
 - The invariant of no cycle slip on a detected burst at the target SNR is not met for QPSK after a 32-symbol UW. sd_trk widens its carrier loop on QPSK symbols whose index from the UW start is below 64, and with that gear the loop model slips on 2 of 10,000 512-symbol QPSK payloads after a 32-symbol UW at Es/N0 10 dB (143 without it). top_slip_qpsk_uw32 sends 2,168 such bursts and sees 1 slip (45 before the gear). In top_est_acc_10 no QPSK burst slips, carrier 12 seq 78 included, which slipped before the gear (Known issues).
-- The layout is not complete. All 20 runs of `syn/runs.txt` are laid out under the present SDC, and 19 of them finished. sd_trk_gain, sd_mf_farrow, sd_map, sd_tune_mix, sd_trk_lc2_rest and sd_est_cubic_uw_lc2uw4 pass every check. Twelve more meet the requirements' checks but exceed the layout plan's 5 % of hold buffers. sd_dma_axi misses setup at the slow corner by 1.136 ns on paths from its write credit count through the choice of the next LLR carrier, which must be split into pipeline stages in the RTL. sd_dma_rest, laid out twice, has not finished: on this revision's RTL its detailed routing ended with one short on Metal5, and the incremental routing after post-route antenna repair was stopped with the session (Known issues, Layout).
+- The layout is not complete. All 20 runs of `syn/runs.txt` are laid out under the present SDC, and 19 of them finished. sd_trk_gain, sd_mf_farrow, sd_map, sd_tune_mix, sd_trk_lc2_rest and sd_est_cubic_uw_lc2uw4 pass every check. Twelve more meet the requirements' checks but exceed the layout plan's 5 % of hold buffers. sd_dma_axi misses setup at the slow corner by 0.816 ns on paths from its write credit count through the choice of the next LLR carrier, which must be split into pipeline stages in the RTL. sd_dma_rest, laid out twice, has not finished: on this revision's RTL its detailed routing ended with one short on Metal5, and the incremental routing after post-route antenna repair was stopped with the session (Known issues, Layout).
 - top_gate_mix writes PLAN_SWITCH once, so no gate-level run exercises a request that meets a pending switch (doc/units/syn.rst, Gate-level checks).
 - Nine tests are listed as known failing: top_reg_rules, top_switch_mid_101 and top_b2b_102 (wrong 8PSK bits at Es/N0 18 to 19 dB), top_est_acc_10 (8PSK slips at 10 dB), top_slip_qpsk_uw32 (QPSK slips at 10 dB after the 32-symbol UW), top_full_scale (frequency estimates out of tolerance for bursts near the ADC's full scale above about 40 dB Es/N0), top_power_short (the power target on 64-symbol bursts), and dma_ring_cut_run_1 and _2 (LLRs of bursts in flight at a ring move, Known issues).
 - The ticket-bank property of sd_btp is proved to depth 24 only. Its harness also runs in Verilator under random stimulus (`make formal-btp-switch-sim`).
@@ -129,7 +129,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | cycle slips of detected 96-symbol bursts at Es/N0 10 dB, UW 32 / 48 / 64 | none (the requirements' invariant) | QPSK 0 / 0 / 0 of 300 each, with the carrier loop's gear; 8PSK 27 of 295 / 1 of 300 / 0 of 295 (known issue) | top_est_acc_10 |
 | RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,701 of 4,755), 98.5% branches (5,701 of 5,789) | make coverage |
-| layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, setup and hold slack at the slow and fast corners, hold buffers | every net routed, no router DRC violation and no negative slack (requirements), hold buffers within 5 % of cells (layout plan) | not met. All 20 runs are laid out under the present SDC and 19 finished. 18 meet the requirements' checks, and 6 of them keep hold buffers within 5 % (2.8 to 4.3 %) while 12 exceed it (5.5 to 34.3 %). sd_dma_axi misses setup at the slow corner (-1.136 ns), and sd_dma_rest ended detailed routing with 1 short and was stopped in the routing after antenna repair (doc/units/syn.rst, Runs) | make pnr |
+| layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, setup and hold slack at the slow and fast corners, hold buffers | every net routed, no router DRC violation and no negative slack (requirements), hold buffers within 5 % of cells (layout plan) | not met. All 20 runs are laid out under the present SDC and 19 finished. 18 meet the requirements' checks, and 6 of them keep hold buffers within 5 % (2.8 to 4.3 %) while 12 exceed it (5.5 to 34.3 %). sd_dma_axi misses setup at the slow corner (-0.816 ns), and sd_dma_rest ended detailed routing with 1 short and was stopped in the routing after antenna repair (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.872 ns worst unit after buffering (sd_det), 2.377 ns whole design (none of 183,845 endpoints failing), on this revision's RTL. sd_btp's netlist misses by 0.143 ns on 6 endpoints before `repair_design` and meets it after (2.377 ns), and the chip is built from the buffered netlists | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
 | formal properties of the record ordering and the plan (SymbiYosys, doc/verification.rst, Formal) | proved, a bounded proof with its depth | proved without a bound: the record ordering (sd_dma_seq at two carriers and a full queue of four, k-induction), the superframe timer and bank switch of the plan (sd_btp_frame and sd_btp_bank, both superframe modes, PDR), and the superframe timer and pointer invariants of the whole sd_btp (k-induction, bank lead of 64 clocks, two enabled carriers). Bounded to depth 24: that every ticket carries the bank decided for its superframe (whole sd_btp, both modes). Passed in the `.ci/run` of this revision's final RTL | make formal |
@@ -151,7 +151,7 @@ mkdir -p build/out/loop_trk_gains_2 && cd build/out/loop_trk_gains_2
 ../../bench/top/Vtb +verilator+rand+reset+2 +verilator+seed+7 +test=loop_trk +seed=2 +verilator+seed+2 +car_kp=4 +car_ki=9 +tim_kp=6 +tim_ki=12
 ```
 
-Synthesis figures per unit are in `doc/units/syn.rst` (Synthesis results). Counting both lanes, `make synth` on this revision's RTL gives 2,622,843 standard cells (180,808 flops) and 36.0 mm2 of standard-cell area, with 61 SRAM macros (4.8 mm2).
+Synthesis figures per unit are in `doc/units/syn.rst` (Synthesis results). Counting both lanes, `make synth` on this revision's RTL gives 2,626,099 standard cells (181,272 flops) and 36.1 mm2 of standard-cell area, with 61 SRAM macros (4.8 mm2).
 
 ## Known issues
 
@@ -170,8 +170,8 @@ A test listed in `dv/known_failing.list` is reported by `make test` as known fai
 - With the 32-symbol UW and sd_trk's gear, the carrier loop model (`python3 scripts/trk_slip_mc.py --uw 32 --modulation qpsk --length 544 --bursts 10000`) slips on 2 of 10,000 QPSK bursts at Es/N0 10 dB when the payload is 512 symbols long, both in the fixed window mode, against 143 without the gear (`--no-gear`). In that mode the window reference advances by the frequency integrator only, so after the loop has pulled in a UW frequency error df the reference stays about (kp/ki) df away from the tracked phase, and a large header error puts the tracked phase near the edge of a 30-degree window, where updates are rejected. The gear lowers kp/ki during the pull-in and with it this offset, from 11.5 to 6.7 degrees per 1e-3 cycles per symbol. top_slip_qpsk_uw32 sends such bursts and measures the chain's rate (below). Over those payloads the model's RMS phase error is 3.08 degrees, the two slipped bursts included, where the phase target is measured after 64-symbol UWs (doc/units/trk.rst, Wider gains at the start of the payload).
 - sd_trk's gear weakens outlier rejection while it acts: in the loop model at trk_walk's gains and window, an outlier walk of 70 degrees that starts in the first 32 payload symbols after a 32-symbol UW pulls the fixed-mode loop a quarter cycle off, where without the gear it moves 16.5 degrees and returns. trk_walk uses a 64-symbol UW, where the gear never acts, and no test sends such a walk inside the gear's span (doc/units/trk.rst, Wider gains at the start of the payload).
 - The power target is missed on short bursts. With 64-symbol bursts at 25% load the active bits are high on 41.3% of cycles on average (top_power_short, known failing) and on 42.0% in the 64-symbol carriers of top_power, against 35%. With burst lengths and apertures over their full ranges the figure is 26.2% (top_power). Besides its own 64 symbols a burst keeps its chain running for the fill time of 20 symbols, about 8 symbols of aperture before its UW, the chain's latency of 9 to 19 symbols until its last LLR leaves sd_map, and about 4 more until its feed ends (109.9 symbols in all on average). The burst, the aperture and the latency alone take 1.34 times the burst, and no change that keeps the fill time, the window from S - A and the chain's latency reaches 35%: ending the feed at the last LLR and raising the active bit when the opening reaches sd_tune would give about 38.4% (estimated from the test's recorded events, not built) (doc/verification.rst, Power on short bursts).
-- Hold buffers exceed the layout plan's 5 % of a run's cells in sd_est_lc2uw4_rest (5.5 %), sd_chan_lc4t2 (5.6 %), sd_fe (5.8 %), sd_est_post_rotation_lc2uw4 (5.9 %), sd_det_lc2_uw32_rest (7.8 %), sd_mf_lc2t3_rest (7.9 %), sd_est_post_lc2uw4_rest (8.8 %), sd_est_calc_lc2uw4_rest (10.3 %), sd_btp_lc2 (11.1 %), sd_det_corr_lc2_uw32 (11.9 %), sd_dma_axi (12.8 %), sd_tune_rest (13.6 %), sd_dma_rest (15.0 % by global routing) and sd_regs (34.3 %) (doc/units/syn.rst, Runs). These are missed figures of the layout plan, whose limit is the project's own rule, checked by `syn/pnr_check.py`, and not one of the requirements' checks. SG13G2 has no flop with an enable, so a register that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to its 0.2 ns margin. An output port driven from a flop needs about 0.5 ns of delay, because the minimum output delay of -0.3 ns and the hold uncertainty of 0.1 ns exceed a flop's clock-to-output delay of about 0.11 ns, and sd_regs has 2,673 output bits. Clock gating is not used in synthesis. The mapping of enable flops onto the PDK's clock gate that the architecture notes plan is not built, so every register that holds keeps its mux (doc/units/syn.rst, Hold repair).
-- Layout (`make pnr`, doc/units/syn.rst, Runs) is not complete. sd_dma_axi misses setup at the slow corner by 1.136 ns (total -14.633 ns over 10 endpoints). Its worst paths start at the write credit count and run through the round-robin choice of the next LLR carrier into the staging read word at its port, where two hold delay cells of 0.7 ns each sit on the path, and through the address arithmetic into its address FIFO (-0.361 ns). `make synth` meets them with ideal clocks and no wires, and the fix is a pipeline stage in the RTL of sd_dma_axi, which is not made. sd_dma_rest has been laid out twice and has not finished. It routes with its SRAM macros in two edge columns (doc/units/syn.rst, Layout), and global routing has no overflow. On this revision's RTL, detailed routing took 4.3 h on the loaded machine and ended with one short on Metal5 between VSS and a clock tree leaf over the right macro column, post-route antenna repair then inserted 232 diodes, and the incremental routing after it was stopped with the session at 4 violations, so its timing after routing was not measured (after global routing the flow estimated 1.11 ns of setup and 0.20 ns of hold slack). The layout before, on the RTL before the cut-ring rule, reached 0 routing violations and was left with 7 shorts after the same antenna repair. Hold buffers take 13.5 % of its cells. The final layouts of sd_map, sd_tune_mix, sd_regs and sd_btp_lc2 were made while the SDC took another reference flop, and were timed again from the present rule's flop outside `make` (positive slack at both corners).
+- Hold buffers exceed the layout plan's 5 % of a run's cells in sd_est_lc2uw4_rest (5.5 %), sd_chan_lc4t2 (5.6 %), sd_fe (5.8 %), sd_est_post_rotation_lc2uw4 (5.9 %), sd_det_lc2_uw32_rest (7.8 %), sd_mf_lc2t3_rest (7.9 %), sd_est_post_lc2uw4_rest (8.8 %), sd_est_calc_lc2uw4_rest (10.3 %), sd_btp_lc2 (11.1 %), sd_det_corr_lc2_uw32 (11.9 %), sd_dma_axi (12.0 %), sd_tune_rest (13.6 %), sd_dma_rest (15.0 % by global routing) and sd_regs (34.3 %) (doc/units/syn.rst, Runs). These are missed figures of the layout plan, whose limit is the project's own rule, checked by `syn/pnr_check.py`, and not one of the requirements' checks. SG13G2 has no flop with an enable, so a register that holds its value feeds itself through a mux, a loop of about 0.18 ns at the fast corner that the repair buffers up to its 0.2 ns margin. An output port driven from a flop needs about 0.5 ns of delay, because the minimum output delay of -0.3 ns and the hold uncertainty of 0.1 ns exceed a flop's clock-to-output delay of about 0.11 ns, and sd_regs has 2,673 output bits. Clock gating is not used in synthesis. The mapping of enable flops onto the PDK's clock gate that the architecture notes plan is not built, so every register that holds keeps its mux (doc/units/syn.rst, Hold repair).
+- Layout (`make pnr`, doc/units/syn.rst, Runs) is not complete. sd_dma_axi misses setup at the slow corner by 0.816 ns (total -95.136 ns over 331 endpoints), with every net routed and no router DRC violation. Its failing paths start at the write credit count and run through the round-robin choice of the next LLR carrier, into the staging read word at its port (11 endpoints, a hold delay cell of 0.6 ns on the worst) and into the word offsets of the active bursts (320 endpoints, -0.470 ns at worst). `make synth` meets them with ideal clocks and no wires, and the fix is a pipeline stage in the RTL of sd_dma_axi, which is not made. Its layout before, on the RTL that formed the write address at issue, missed by 1.136 ns over 10 endpoints, and its offset paths did not fail then. sd_dma_rest has been laid out twice and has not finished. It routes with its SRAM macros in two edge columns (doc/units/syn.rst, Layout), and global routing has no overflow. On this revision's RTL, detailed routing took 4.3 h on the loaded machine and ended with one short on Metal5 between VSS and a clock tree leaf over the right macro column, post-route antenna repair then inserted 232 diodes, and the incremental routing after it was stopped with the session at 4 violations, so its timing after routing was not measured (after global routing the flow estimated 1.11 ns of setup and 0.20 ns of hold slack). The layout before, on the RTL before the cut-ring rule, reached 0 routing violations and was left with 7 shorts after the same antenna repair. Hold buffers take 13.5 % of its cells. The final layouts of sd_map, sd_tune_mix, sd_regs and sd_btp_lc2 were made while the SDC took another reference flop, and were timed again from the present rule's flop outside `make` (positive slack at both corners).
 - The line and branch figure does not measure the functions of the packages `sd_pkg` (`decim_of`, `uw_symbols`, `lane_of`, `map_hdr_of`, `dma_hdr_of`), `sd_btp_pkg`, `sd_det_pkg` and `sd_mf_pkg`, because Verilator 5.052 places no coverage point in them, although no file is excluded. They are exercised only through the units that call them (doc/verification.rst, Line and branch coverage).
 - `make formal` checks that every ticket carries the bank decided for its superframe to depth 24 only. With the wrap-safe instant compares of sd_btp the induction step of the unbounded proof does not close, because no invariant bounds how long a waiting slot is overdue. The superframe timer and pointer invariants are still proved without a bound. Every harness, the ticket banks included (`make formal-btp-switch-sim`), also runs its properties as concurrent assertions in Verilator under random stimulus, where the 24-bit superframe number and the 48-bit time base never wrap. The unit testbench of sd_btp checks the bank of every ticket against its model.
 - sd_det scales its 9-bit word from the noise after each cold opening. Samples clip above about 32 dB Es/N0, detection is unaffected up to 45 dB, and the timing metric sent to sd_est moves by less than 0.01 symbols on an unshaped stream (det_strong). With pulse shaping the clipped metrics move sd_est's timing much further (top_full_scale, above). A signal in items 18 to 33 after a cold opening gives a coarser scale to the whole warm chain. At 2.5 samples per symbol (3.2 Msym/s, and 1.6 Msym/s at d = 1) the items of that measurement start before sd_mf's delay line, cleared at the cold opening, has filled (35 input samples, 14 symbols), so the scale is taken partly on a filter that is still filling. This was found by reading the unit notes and has not been simulated. The detection figures at 3.2 and 1.6 Msym/s (top_detect) include its effect.
