@@ -64,7 +64,7 @@ make gate-ram  # the SRAM macro mapping against the flop model in Icarus (outsid
 
 CI runs `bash .ci/run`, which installs NumPy and SciPy and runs `make lint elab`, `make formal` with one job per core, `make test COVERAGE=1`, `make coverage`, `make known-check` and `make mutants`, so every test runs once (top_reg_rules twice).
 `make test` builds every testbench before it starts a test, then starts the tests of `dv/long_tests.list` first, and fails a test that runs past 5,400 s of wall-clock time.
-On the shared 8-core machine, beside three layout runs, the top-level gate-level test and its build for part of the time (load average 16 to 28), the whole `.ci/run` of this revision's RTL on a clean clone with an empty HOME took 113 minutes (6,778 s) and passed, its jobs given a lower share of the processors than one layout run for the last hour. The test stage (`make test COVERAGE=1` at 8 jobs, 266 tests, 257 passed and 9 known failing) ended after about 95 minutes, `make coverage` (98.9 % of lines, 98.5 % of branches) and `make known-check` took about a minute each and `make mutants` about 16 minutes (28 killed, 2 proved equivalent). Its longest tests were model_awgn (1,318 s under that load), the shards of the second PLAN_SWITCH sweep (up to 1,193 s), top_ber_d4 (1,031 s) and top_slip_qpsk_uw32 (827 s). The same script on an earlier revision took 64 minutes (3,810 s) beside three layout runs. It has not been timed on an idle machine.
+On the shared 8-core machine, with no layout run beside it (load average about 8 from its own jobs), the whole `.ci/run` of this revision's RTL on a clean clone with an empty HOME took 31 minutes (1,884 s) and passed. The test stage (`make test COVERAGE=1` at 8 jobs, 270 tests, 259 passed and 11 known failing) took about 22 minutes, `make coverage` (98.9 % of lines, 98.5 % of branches) and `make known-check` about a minute together and `make mutants` about 9 minutes (28 killed, 2 proved equivalent). Its longest tests were top_ber_d4 (283 s), top_slip_qpsk_uw32 (248 s), top_power_short (228 s) and top_detect_d4_2 (213 s). Beside three layout runs and the top-level gate-level test (load average 16 to 28), the same script took 113 minutes (6,778 s) on an earlier revision.
 
 `make pnr` lays out each run of `PNR_UNITS` on its own, from the list in `syn/runs.txt`, and each run holds at most about 60,000 cells so that it routes within a working session. sd_fe, sd_regs and sd_map are laid out whole, and sd_chan and sd_btp in reduced forms: size defines whose defaults are the chip's sizes set fewer channels per lane, taps, history segments, UW blocks or plan slots, and keep every module and pipeline stage. sd_tune and sd_dma (whole) and sd_mf, sd_det, sd_est and sd_trk (reduced) are laid out in pieces: their largest submodules are runs of their own, and the rest of the unit is laid out with those submodules left out and their nets as pins. sd_bdm and sd_lane hold only instances and nets and have no run.
 `doc/units/syn.rst` gives the table of runs with their sizes and results.
@@ -128,7 +128,7 @@ Figures from the tests' own logs (fixed seeds). Most rows come from a `make test
 | estimator time per detection, eight aligned carriers | at most 160 clocks | 133.5 clocks, worst of six groups | est_catchup |
 | tracker loop latency | at most 14 clocks | met: symbols read 14 clocks apart equal those read 40 to 90 clocks apart | trk_latency |
 | cycle slips of detected 96-symbol bursts at Es/N0 10 dB, UW 32 / 48 / 64 | none (the requirements' invariant) | QPSK 0 / 0 / 0 of 300 each, with the carrier loop's gear; 8PSK 27 of 295 / 1 of 300 / 0 of 295 (known issue) | top_est_acc_10 |
-| RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,701 of 4,755), 98.5% branches (5,701 of 5,789) | make coverage |
+| RTL line and branch coverage over every test | at least 90% | 98.9% lines (4,705 of 4,759), 98.5% branches (5,704 of 5,792) | make coverage |
 | layout at 64 MHz, every run of syn/runs.txt: nets routed, router DRC, setup and hold slack at the slow and fast corners, hold buffers | every net routed, no router DRC violation and no negative slack (requirements), hold buffers within 5 % of cells (layout plan) | not met. All 20 runs are laid out under the present SDC and 19 finished. 18 meet the requirements' checks, and 6 of them keep hold buffers within 5 % (2.8 to 4.3 %) while 12 exceed it (5.5 to 34.3 %). sd_dma_axi misses setup at the slow corner (-0.816 ns), and sd_dma_rest ended detailed routing with 1 short and was stopped in the routing after antenna repair (doc/units/syn.rst, Runs) | make pnr |
 | setup slack of every unit and of the whole design joined as one netlist, slow corner, 64 MHz | no negative slack | 1.872 ns worst unit after buffering (sd_det), 2.377 ns whole design (none of 183,845 endpoints failing), on this revision's RTL. sd_btp's netlist misses by 0.143 ns on 6 endpoints before `repair_design` and meets it after (2.377 ns), and the chip is built from the buffered netlists | make synth |
 | mutants (30 rows, M31 to M35 drawn to replace rows whose lines are gone) | every one killed, proved equivalent or waived (at most two waived) | 28 killed, 2 proved equivalent (M22, M23), none waived | make mutants |
